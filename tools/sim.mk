@@ -1,0 +1,13 @@
+# Builds one simulation binary: make -f tools/sim.mk TOP=tb FILELIST=list OUT=dir [DEFINES=...] [COV=1]
+include tools/tools.mk
+
+ifeq ($(COV),1)
+COV_FLAGS = $(VERILATOR_COV)
+endif
+
+.PHONY: build
+build:
+	@mkdir -p $(OUT)
+	$(VERILATOR_SIM) $(COV_FLAGS) $(addprefix +define+,$(DEFINES)) -Mdir $(OUT) \
+	  --top-module $(TOP) -f $(FILELIST) -o V$(TOP) > $(OUT)/build.log 2>&1 || \
+	  (tail -40 $(OUT)/build.log; exit 1)
