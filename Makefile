@@ -1,0 +1,38 @@
+# verdigris-cc build targets; tool commands live in tools/tools.mk
+include tools/tools.mk
+
+PYTHON ?= /usr/bin/python3
+BUILDS := rtl/vg_top.f rtl/vg_top_asap7.f
+SV_SOURCES := $(shell find rtl dv -name '*.sv' -not -path '*/build/*')
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for f in $(BUILDS); do echo "lint $$f"; $(VERILATOR_LINT) -f $$f || exit 1; done
+
+lint-slang:
+	@for f in $(BUILDS); do echo "slang $$f"; $(SLANG) --top vg_top -f $$f -q || exit 1; done
+
+lint-format:
+	@$(VERIBLE_FORMAT) --verify --inplace $(SV_SOURCES) > build_format.log 2>&1; rc=$$?; \
+	  cat build_format.log; rm -f build_format.log; \
+	  if [ $$rc -ne 0 ]; then echo "format check failed: run make format"; exit 1; fi
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
+
+test:
+	$(PYTHON) dv/run_tests.py
+
+elab:
+	@mkdir -p build/elab
+	@for f in $(BUILDS); do echo "elab $$f"; \
+	  $(ELAB_CHECK) --top vg_top -f $$f > build/elab/$$(basename $$f .f).log 2>&1 || \
+	  { cat build/elab/$$(basename $$f .f).log; exit 1; }; done
+
+clean:
+	rm -rf build

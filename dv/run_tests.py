@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Builds and runs the test list in dv/tests.py and prints a pass/fail count."""
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import tests as test_list  # noqa: E402
+
+FAIL_PAT = re.compile(r"(%Error|%Fatal|TEST FAILED|Assertion failed|\bERROR\b)")
+
+
+def build(key, top, filelist, defines, cov, out):
+    cmd = ["make", "-s", "-f", "tools/sim.mk", f"TOP={top}", f"FILELIST={filelist}",
+           f"OUT={out}", f"DEFINES={' '.join(defines)}", f"COV={1 if cov else 0}"]
+    res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    return res.returncode == 0, res.stdout + res.stderr
+
+
+def run_cmd(cmd, cwd, timeout, log):
+    try:
+        res = subprocess.run(cmd, cwd=cwd, capture_output=True, text=True, timeout=timeout,
+                             shell=isinstance(cmd, str))
+        log.write(res.stdout + res.stderr)
+        return res.returncode, res.stdout + res.stderr
+    except subprocess.TimeoutExpired:
+        log.write(f"\ntime-out after {timeout} s\n")
+        return -1, "time-out"
+
+
+def run_test(t, binaries, build_root, seed_offset):
+    wd = os.path.join(build_root, "tests", t.name)
+    os.makedirs(wd, exist_ok=True)
+    env_subst = {"ROOT": ROOT, "WD": wd, "PY": sys.executable}
+    start = time.time()
+    with open(os.path.join(wd, "run.log"), "w") as log:
+        for pre in t.pre:
+            rc, _ = run_cmd(pre.format(**env_subst), wd, t.timeout, log)
+            if rc != 0:
+                return t, False, "pre-step failed", time.time() - start
+        if t.top:
+            ok, msg = binaries[t.build_key()]
+            if not ok:
+                log.write(msg)
+                return t, False, "build failed", time.time() - start
+            exe = os.path.join(build_root, "sim", t.build_key(), f"V{t.top}")
+            args = [exe] + [a.format(**env_subst) for a in t.plusargs]
+            args.append(f"+seed={t.seed + seed_offset}")
+            if t.random_init:
+                args.append("+verilator+rand+reset+2")
+                args.append(f"+verilator+seed+{t.seed + seed_offset + 1}")
+            rc, out = run_cmd(args, wd, t.timeout, log)
+            if rc != 0:
+                return t, False, f"simulation exit {rc}", time.time() - start
+            if FAIL_PAT.search(out):
+                return t, False, "failure message", time.time() - start
+            if "TEST PASSED" not in out:
+                return t, False, "no TEST PASSED line", time.time() - start
+        for post in t.post:
+            rc, _ = run_cmd(post.format(**env_subst), wd, t.timeout, log)
+            if rc != 0:
+                return t, False, "check step failed", time.time() - start
+    return t, True, "", time.time() - start
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("names", nargs="*", help="tests or groups to run (default: all)")
+    ap.add_argument("-j", type=int, default=os.cpu_count())
+    ap.add_argument("--build", default=os.path.join(ROOT, "build"))
+    ap.add_argument("--cov", action="store_true")
+    ap.add_argument("--list", action="store_true")
+    args = ap.parse_args()
+
+    tests = test_list.TESTS
+    if args.names:
+        tests = [t for t in tests if t.name in args.names or t.group in args.names]
+    if args.list:
+        for t in tests:
+            print(f"{t.group:8s} {t.name}" + (f"  [known issue: {t.known_issue}]" if t.known_issue else ""))
+        return 0
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    for t in tests:
+        t.cov = args.cov
+    keys = {}
+    for t in tests:
+        if t.top:
+            keys.setdefault(t.build_key(), t)
+    binaries = {}
+    with cf.ThreadPoolExecutor(max_workers=max(1, min(args.j, 4))) as pool:
+        futs = {pool.submit(build, k, t.top, t.filelist, t.defines, t.cov,
+                            os.path.join(args.build, "sim", k)): k for k, t in keys.items()}
+        for f in cf.as_completed(futs):
+            binaries[futs[f]] = f.result()
+            if not binaries[futs[f]][0]:
+                print(f"build failed: {futs[f]}\n{binaries[futs[f]][1][-3000:]}")
+
+    passed = failed = known = 0
+    with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
+        futs = [pool.submit(run_test, t, binaries, args.build, 0) for t in tests]
+        for f in cf.as_completed(futs):
+            t, ok, why, secs = f.result()
+            if ok:
+                passed += 1
+                tag = "PASS" + (" (listed as a known issue, now passing)" if t.known_issue else "")
+            elif t.known_issue:
+                known += 1
+                tag = f"KNOWN ISSUE ({why}): {t.known_issue}"
+            else:
+                failed += 1
+                tag = f"FAIL ({why}), log in build/tests/{t.name}/run.log"
+            print(f"{t.name:40s} {secs:7.1f}s {tag}", flush=True)
+
+    print(f"{known} failing tests are listed as known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

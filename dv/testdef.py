@@ -1,0 +1,24 @@
+"""Test description used by dv/tests.py."""
+import hashlib
+
+
+class Test:
+    def __init__(self, name, group, top=None, filelist=None, plusargs=(), pre=(), post=(),
+                 defines=(), seed=1, timeout=600, random_init=True, known_issue=None):
+        self.name = name
+        self.group = group
+        self.top = top
+        self.filelist = filelist
+        self.plusargs = list(plusargs)
+        self.pre = list(pre)
+        self.post = list(post)
+        self.defines = list(defines)
+        self.seed = seed
+        self.timeout = timeout
+        self.random_init = random_init
+        self.known_issue = known_issue
+        self.cov = False
+
+    def build_key(self):
+        text = f"{self.top}|{self.filelist}|{' '.join(sorted(self.defines))}|{self.cov}"
+        return f"{self.top}_{hashlib.sha1(text.encode()).hexdigest()[:8]}"
