@@ -269,7 +269,8 @@ package vg_pkg;
     ST_EXISTS = 4'd2,
     ST_MISSING = 4'd3,
     ST_QPS_EXIST = 4'd4,
-    ST_BAD_OP = 4'd5
+    ST_BAD_OP = 4'd5,
+    ST_BAD_PARAM = 4'd6
   } vg_status_e;
 
   typedef struct packed {

@@ -1,0 +1,921 @@
+=======================================
+verdigris-cc interface specification
+=======================================
+
+verdigris-cc is the congestion-control and transmit-pacing block of a 400 Gb/s RoCEv2 NIC.
+It keeps DCQCN reaction-point state for up to 8,192 queue pairs (QPs), paces every
+backlogged QP at its current rate Rc, issues at most one transmit grant per clock, and turns
+ECN-marked arrivals into CNP requests. This document describes what is seen at the ports
+and registers. It is written so that a testbench and a reference model can be built from
+it alone.
+
+The block runs on one clock (``clk_i``, 333 MHz nominal) with one asynchronous active-low
+reset. A cycle below is one period of ``clk_i``. Times in nanoseconds refer to the block's
+own timebase, which is described in `Timebase`_.
+
+.. contents::
+   :local:
+   :depth: 2
+
+
+Block configuration
+===================
+
+The block is sized by one configuration value, ``vg_cfg_t`` in ``vg_pkg``. The fields that
+change what is seen at the ports are listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - full size
+     - proof size
+     - meaning
+   * - ``num_qp``
+     - 8,192
+     - 4
+     - QPs. A QPN at or above this is out of range on every port.
+   * - ``wheel_slots``
+     - 64
+     - 8
+     - slots of 1 us in each of the two timer-wheel levels
+   * - ``cal_fine_slots``
+     - 2,048
+     - 8
+     - 16 ns slots of the pacer's fine calendar level
+   * - ``cnp_fifo_depth``
+     - 64
+     - 8
+     - CNP events that can wait for the event pipeline
+   * - ``np_queue_depth``
+     - 64
+     - 4
+     - CNP requests that can wait for the packet builder
+   * - ``ram_macro``
+     - 0 (simulation), 1 (ASAP7 build)
+     - 0
+     - tables over 4,096 bits on register-file macros; no effect at the ports
+
+Port field widths do not depend on the configuration: a QPN is always 13 bits and a
+traffic class 3 bits.
+
+
+Ports
+=====
+
+Every valid/ready port follows the usual rule: a transfer happens on a rising clock edge
+where both valid and ready are high. The block never makes an input's ready depend on that
+input's valid. Unless stated, a valid output stays high with stable payload until it is
+accepted.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low; deassertion is synchronized inside
+   * - ``s_axil_*``
+     - slave
+     - 16-bit address, 32-bit data
+     - AXI4-Lite register port (aw, w, b, ar, r channels; ``awprot`` and ``arprot``
+       are ignored)
+   * - ``bl_valid_i``, ``bl_ready_o``, ``bl_i``
+     - in
+     - 45
+     - backlog report: ``qpn[12:0]``, ``tc[2:0]``, ``len[13:0]``, ``adj[14:0]`` (signed)
+   * - ``gnt_valid_o``, ``gnt_ready_i``, ``gnt_o``
+     - out
+     - 30
+     - grant: ``qpn[12:0]``, ``tc[2:0]``, ``len[13:0]`` (bytes charged)
+   * - ``cpl_valid_i``, ``cpl_ready_o``, ``cpl_i``
+     - in
+     - 29
+     - transmit completion: ``qpn[12:0]``, ``bytes[15:0]``
+   * - ``rx_valid_i``, ``rx_i``
+     - in
+     - 18
+     - receive metadata: ``qpn[12:0]``, ``tc[2:0]``, ``ce``, ``cnp``. No ready: one
+       packet is accepted in every cycle.
+   * - ``cnp_valid_o``, ``cnp_ready_i``, ``cnp_o``
+     - out
+     - 16
+     - CNP request: ``qpn[12:0]`` (the QP that received the marked packet), ``tc[2:0]``
+       (the CNP class)
+   * - ``pfc_pause_i``
+     - in
+     - 8
+     - PFC pause, one level per traffic class, bit *c* pauses class *c*
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, high while an enabled ``IRQ_STATUS`` bit is set
+   * - ``trace_valid_o``, ``trace_o``
+     - out
+     - 180
+     - event trace, one record per event applied by the event pipeline (see
+       `Event trace`_). It has no ready and can be left open.
+
+Struct fields are packed most significant first in the order listed, as in ``vg_pkg``
+(for example ``bl_i[44:32]`` is the QPN and ``bl_i[14:0]`` is ``adj``).
+
+Backlog reports
+---------------
+
+The transport sends a backlog report for a QP whenever the packet at the head of that QP's
+send queue changes: when a packet arrives at an empty queue, after every grant that exposes
+a new head, and when the queue becomes empty (``len`` = 0). ``len`` is the length of the
+head packet in bytes as counted against the rate (bytes on the wire), 1 to 16,383.
+
+A report sets the QP's head length. That length stays in force for every following grant of
+the QP until the next report. A report with ``len`` = 0 makes the QP empty; it is granted no
+more until a report with a non-zero length. A grant that reaches a QP which has become empty
+in the transport, inside the latency of that report, is dropped by the transport, and the
+block has charged its length all the same.
+
+``adj`` corrects the charge of an earlier grant. When the transport has sent a packet of a
+different length than the grant charged (because a report was still in flight), it adds the
+difference (sent minus charged, in bytes, -16,383 to +16,383) to the ``adj`` field of its
+next report for that QP. The block moves the QP's next departure by ``adj`` times the QP's
+per-byte interval. A transport that always reports before the next grant can leave ``adj``
+at zero.
+
+``bl_ready_o`` is high except while the pacer's report path is full; the transport must hold
+the report until it is accepted. A report for a QPN at or above ``num_qp``, for a QP that is
+not created, or whose ``tc`` differs from the QP's class is dropped and counted (`Port drop
+counters`_).
+
+Grants
+------
+
+The block presents at most one grant at a time. ``gnt_o.len`` is the head length in force
+for the QP. A presented grant is normally held until ``gnt_ready_i`` is high. There are two
+exceptions, where ``gnt_valid_o`` falls without a transfer (a withdrawal):
+
+* the grant's class becomes paused by ``pfc_pause_i``; the QP stays at the head of its class
+  and is presented again when the class is released and chosen;
+* the grant's QP is destroyed.
+
+A withdrawn grant did not happen: nothing is charged for it. The transport may hold
+``gnt_ready_i`` low for any number of cycles.
+
+Transmit completions
+--------------------
+
+The transport returns one completion per transmitted packet or message segment, with the
+bytes sent. Completions feed the byte counters (`Byte counter`_). ``cpl_ready_o`` is high
+except while the byte-counter table's one port is taken by epoch writes from the event
+pipeline; at the plan's load (one CNP per QP per 50 us over 8,192 QPs and completions every
+cycle) it stays high. A completion for a QPN out of range or a QP that is not created is
+dropped and counted.
+
+Receive metadata
+----------------
+
+One record per received packet, at most one per cycle, never back-pressured.
+
+* ``cnp`` = 1: the packet is a CNP for QP ``qpn`` (the sending QP on this side). It goes to
+  the event pipeline as a CNP event. ``ce`` is ignored on a CNP.
+* ``cnp`` = 0 and ``ce`` = 1: a CE-marked data packet for the receiving QP ``qpn`` of class
+  ``tc``. It goes to the notification point.
+* otherwise the record is ignored.
+
+The event pipeline takes one CNP per cycle for distinct QPs. It assumes that CNPs for one QP
+arrive at least 16 cycles apart. CNPs that arrive while the CNP event FIFO
+(``cnp_fifo_depth`` entries) is full are dropped, counted as ``RX_CNP_OVERFLOW`` and set the
+``CNP_OVERFLOW`` error. At the stated spacing the FIFO never overflows, including with
+repeated commits; closer same-QP CNPs can overflow it, because each waits out the event
+spacing of `Event spacing`_ while arrivals continue.
+
+CNP requests
+------------
+
+``cnp_o.qpn`` is the QP that received the marked packet; the packet builder addresses the CNP
+to that QP's peer. ``cnp_o.tc`` is the CNP class (``CNP_CLASS`` register). The block presents
+at most one CNP request every two cycles. A request is held until accepted, except that it
+is not presented while the CNP class is paused.
+
+PFC pause
+---------
+
+``pfc_pause_i`` is sampled every cycle. A class whose bit is high gets no grant from the
+second rising edge after the bit is seen high, and a presented grant of that class is
+withdrawn in the cycle after the edge that samples the bit. Pause also applies to the CNP
+class. Paused cycles are counted per class.
+
+
+Arbitration
+===========
+
+One decision is made per cycle. A CNP request goes first, unless its class is paused, the
+rate cap holds it, or the packet builder was not ready in the previous cycle. Otherwise one
+data class is chosen by deficit round robin over the classes that have an eligible head and
+are not paused. Weights count bytes: each visit adds ``weight`` x 4,096 bytes to a class's
+deficit, the class is served while its deficit is positive, and each grant subtracts its
+length. A class that has no eligible head loses its deficit. Under continuous backlog the
+byte shares of two classes match their weights within one 16 KB packet per round.
+
+
+Reaction point
+==============
+
+Each QP has a reaction-point context with these fields (``vg_rp_ctx_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``rc``
+     - 24
+     - current rate, LSB 31.25 kb/s (400 Gb/s = 12,800,000)
+   * - ``rt``
+     - 24
+     - target rate, same format
+   * - ``alpha``
+     - 25
+     - congestion estimate, unsigned with a 24-bit fraction; 1.0 = 2^24
+   * - ``tstage``, ``bstage``
+     - 8 each
+     - timer and byte stage counters, saturating at 255
+   * - ``inc_flag``
+     - 1
+     - an increase has happened since the last CNP
+   * - ``k_armed``, ``t_armed``
+     - 1 each
+     - the alpha timer (K) and the rate timer (T) are running
+   * - ``k_deadline``, ``t_deadline``
+     - 13 each
+     - deadlines in microseconds of the timebase, modulo 8,192
+   * - ``tc``
+     - 3
+     - traffic class, fixed at create
+   * - ``created``
+     - 1
+     - the QP exists
+   * - ``gen``
+     - 4
+     - generation, incremented on destroy
+   * - ``epoch``
+     - 4
+     - byte epoch, incremented on every CNP that is applied
+
+The update rules are those of the DCQCN paper (Zhu et al., *Congestion Control for
+Large-Scale RDMA Deployments*, SIGCOMM 2015, section 3.1 "The DCQCN algorithm", reaction
+point), in fixed point. We write ``a >> s`` for a right shift (floor), ``n`` for the class
+``g_shift`` (gain g = 2^-n), F for ``f_rounds``, and ``now_us`` for the integer microseconds
+of the timebase when the event is applied. Every result is clamped to its field as stated.
+
+CNP
+---
+
+A CNP is applied when the QP exists, its class has ``rp_en`` = 1 and its class mode is DCQCN.
+Otherwise it is ignored and counted as ``CNP_IGNORED`` of the QP's class (or dropped and
+counted at the port if the QP does not exist).
+
+.. code-block:: none
+
+   rt'      = rc                      if tgt_clamp = 1 or inc_flag = 1
+            = rt                      otherwise
+   rc'      = max(rc - ((rc * alpha) >> 25), min_rate)
+   alpha'   = min(alpha - (alpha >> n) + (2^24 >> n), 2^24)
+   tstage'  = 0,  bstage' = 0,  inc_flag' = 0
+   epoch'   = epoch + 1 (mod 16)
+   K, T     armed, k_deadline = now_us + k_us, t_deadline = now_us + t_us
+
+``rc * alpha`` is the exact 49-bit product, so ``rc'`` is ``rc (1 - alpha/2)`` rounded up to
+a whole LSB. The cut uses the old alpha. With target clamping off, only the first CNP after
+an increase records the target rate, so a burst of CNPs cannot drag Rt down.
+
+Alpha timer (K)
+---------------
+
+When ``now_us`` has reached ``k_deadline`` and K is armed:
+
+.. code-block:: none
+
+   alpha'   = alpha - ((alpha + 2^n - 1) >> n)
+   K        re-armed at now_us + k_us if alpha' > 0, otherwise disarmed
+
+The decrement is rounded up, so alpha reaches zero and the timer stops.
+
+Rate increase (T expiry and byte events)
+----------------------------------------
+
+A rate timer expiry (T armed and ``now_us`` has reached ``t_deadline``) increments
+``tstage``; a byte event whose epoch equals the context's epoch increments ``bstage``. Both
+counters saturate at 255. With the counters after the increment, ``hi = max(tstage,
+bstage)`` and ``lo = min(tstage, bstage)``:
+
+.. code-block:: none
+
+   fast recovery   if hi <= F:                 rt' = rt
+   additive        if hi > F and (lo <= F or hai_en = 0):
+                                               rt' = min(rt + r_ai, max_rate)
+   hyper           if lo > F and hai_en = 1:   rt' = min(rt + (lo - F) * r_hai, max_rate)
+
+   rc'      = min(max((rt' + rc + 1) >> 1, min_rate), max_rate)
+   inc_flag' = 1
+
+So F = 5 gives five rounds of fast recovery per counter. After a timer increase, T is re-armed
+at ``now_us + t_us`` if ``rc' < max_rate`` and disarmed otherwise. A byte increase leaves
+the timers alone. A byte event whose epoch differs from the context's is stale (counted
+before a CNP) and is discarded without any change; it is still counted as a byte event.
+
+Combined timer events
+---------------------
+
+The timing wheel keeps one node per QP at the nearer of its armed deadlines, and one timer
+event applies every deadline of the QP that has passed when the event is applied: the alpha
+decay first, then the rate increase. A timer event that finds no passed deadline (the QP was
+re-armed later meanwhile) changes nothing except re-arming the node at the nearer deadline.
+A timer event whose generation differs from the context's is stale and is discarded.
+
+Deadlines compare modulo 8,192 us: a deadline has passed when ``(now_us - deadline) mod
+8,192`` is below 4,096.
+
+Create, destroy and class modes
+-------------------------------
+
+A create sets ``rc = rt = max_rate`` of the class, ``alpha`` = 1.0, both stage counters to
+zero, ``inc_flag`` = 1, no timer armed, ``created`` = 1 and the class. The generation is kept
+and the epoch is incremented, which restarts the QP's byte count. A destroy clears
+``created``, increments ``gen``, disarms both timers and removes the QP from the pacer (see
+`Commands`_).
+
+Timer and byte events of a QP whose class has ``rp_en`` = 0 or is not in DCQCN mode change
+nothing and disarm both timers. A class switched back to DCQCN continues from the stored
+state, with timers armed again at the next CNP.
+
+Each class is in one of three modes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - value
+     - pacing
+   * - DCQCN
+     - 0
+     - each QP at its own Rc
+   * - static
+     - 1
+     - each QP at the class ``static_rate``
+   * - unlimited
+     - 2
+     - no pacing; a backlogged QP is eligible at once
+
+Rates and intervals
+-------------------
+
+The pacer never divides. Each new Rc, and each class ``static_rate`` at commit, is turned
+into a per-byte interval of ``256,000 / rate`` ns (one LSB of rate is 31.25 kb/s, or
+1/256,000 bytes per ns). The interval is carried as a 16-bit mantissa normalized to
+[2^15, 2^16) and a 6-bit exponent, ``ivl = mant x 2^(exp - 40)`` ns. A rate of zero is
+treated as one LSB. The interval's relative error against the exact quotient is at most
+2^-15 (the reciprocal unit's measured figure is in the README).
+
+
+Pacer
+=====
+
+The pacer keeps, for every QP, a departure time *d* with 48 bits of nanoseconds and a 16-bit
+fraction. A backlogged QP whose class is not unlimited is eligible when the timebase has
+passed the end of the 16 ns calendar slot that holds *d*, so no grant is ever earlier than
+*d*. When a grant of length L is accepted (or, for the grant that follows it, when the head
+register grants the same QP again):
+
+.. code-block:: none
+
+   d' = max(d, now - allowance) + L x ivl
+
+where ``ivl`` is the QP's interval (DCQCN mode) or the class static interval (static mode),
+and ``allowance`` is the class ``allowance_ns``. The max keeps slot rounding and arbitration
+delay from accumulating as lost rate, and stops a QP that was paused or held back from
+bursting above its rate afterwards by more than ``allowance`` worth of bytes. A QP that
+becomes backlogged gets ``d' = max(d, now - allowance)``. A new interval from a rate change
+applies from the next departure computed for the QP.
+
+Window rate
+-----------
+
+A QP's delivered rate over a window of 100 us is the sum of the lengths of every grant of
+the QP accepted in the window except the last, divided by the time from the first of those
+grants to the last. It must lie within 0.5% of the rate in force (Rc, or the static rate)
+from 1 Gb/s to 400 Gb/s and for packets of 64 to 4,096 bytes of payload, while the rate does
+not change in the window and the QP stays backlogged and unpaused. The window is measured
+between grants because a byte count over a fixed window has a one-packet error, which at
+1 Gb/s with 4 KB packets is about a third of the window's bytes.
+
+Throughput
+----------
+
+With every QP backlogged, in one class or spread over classes, and at 64-byte and 4 KB
+payloads, a grant is presented in every cycle in which the transport is ready and no CNP is
+sent. A single QP at 400 Gb/s with 162-byte packets is granted on consecutive cycles while it
+is due. QPs of one class take turns: a QP is granted again ahead of other QPs of its class
+only while no other QP of the class is eligible.
+
+
+Notification point
+==================
+
+For a CE-marked data packet for QP *q* with packet class *c* (see `Receive metadata`_):
+
+1. If *q* is out of range it is dropped and counted (``RX_CE_BAD_QPN``); if *q* is not
+   created, ``RX_CE_NOT_CREATED``.
+2. ``CE_MARKED`` of class *c* counts the packet. If class *c* has ``np_en`` = 0 or is not in
+   DCQCN mode, the packet is counted as ``CE_IGNORED`` and nothing else happens.
+3. If a CNP request for *q* is pending (queued and not yet accepted at the port), nothing
+   happens.
+4. If *q* has a last-CNP time *t* and ``(now - t) mod 2^30`` is below the class ``n_ns``,
+   nothing happens.
+5. Otherwise a CNP request for *q* is queued and marked pending. If the CNP queue is full,
+   the request is dropped, counted as ``CNP_DROPPED`` of class *c*, the ``CNP_QUEUE_FULL``
+   error is set, and the last-CNP time is not changed.
+
+The last-CNP time is written with the timebase's nanoseconds (30 bits) in the cycle the
+request is accepted at ``cnp_o``, and the pending mark is cleared then. Two CNP requests for
+one QP are therefore never accepted at the port less than N apart. Entries not visited for
+a long time are expired by a background scrub, so that a last-CNP time never aliases after
+the 2^30 ns wrap.
+
+A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
+``CAP_BURST`` tokens, and each accepted request takes one. With ``CAP_INTERVAL`` = 0 there is
+no cap. Independently the block presents at most one request every two cycles.
+
+Latency: with the CNP queue empty, a rate-cap token available, the CNP class unpaused and the
+packet builder ready, a request is presented within 64 cycles of the marked packet at
+``rx_i`` (about 8 on the direct path).
+
+
+Byte counter
+============
+
+Each QP counts the bytes of its completions. When the count reaches the class ``b_bytes``,
+a byte event carrying the QP's current byte epoch is sent to the event pipeline and the
+count keeps the remainder (count - B). The epoch advances on every CNP and on create; a
+completion that finds a different epoch from the one its count was kept under first restarts
+the count at zero. A byte event that waits while a CNP advances the epoch is discarded as
+stale by the event pipeline, so bytes counted before a CNP never count after it.
+
+
+Event pipeline
+==============
+
+The event pipeline applies CNP, config, byte and timer events to the contexts, one per cycle
+for distinct QPs, in the priority CNP, config, byte, timer. A lower-priority event can be
+issued ahead of a higher-priority event that waits on a same-QP hazard, but the events of
+one QP are applied in the order they were issued into their inputs, and CNPs of one QP in
+their arrival order.
+
+Event spacing
+-------------
+
+Two events of the same QP are applied at least one and at most three cycles apart when
+both are ready; the exact spacing of each pair is given in the event pipeline's own notes.
+The rx port's assumption of 16 cycles between CNPs of one QP leaves a wide margin.
+
+Latency
+-------
+
+A CNP applied to a QP in DCQCN mode changes the interval that the pacer uses for the QP's
+next departure within 32 cycles of the CNP at ``rx_i``, when no other event is waiting.
+
+Timer load
+----------
+
+With every QP rate-limited, K = T and CNPs for every QP at a spacing S >= K, the worst
+phase gives one CNP and one combined timer event per QP per S, so the pipeline load is
+``2 x num_qp / S`` events per second against a capacity of one event per cycle. At reset
+defaults (K = T = 55 us, S = 56 us, 8,192 QPs) that is 293 M/s, 88% of 333 M/s. With
+K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. Beyond capacity
+timer events are applied late, never lost; lateness is reported by the load test.
+
+
+Timebase
+========
+
+The timebase counts nanoseconds in 48 bits with a 24-bit fraction. Each cycle it adds
+``TB_INC`` (8.24 fixed point; 3.003003 ns at 333 MHz is 50,381,707). It also keeps
+``now_us``, the whole microseconds, used by the timing wheel. The timebase is loaded by the
+timebase-load command, which is refused while any QP exists. It wraps modulo 2^48 ns; every
+stored timestamp compares modulo its own width.
+
+
+Event trace
+===========
+
+``trace_o`` carries one record for each event the pipeline applies (CNP, timer, byte and
+config), in the cycle its context is written back: ``op`` (cnp, alpha_decay, inc_timer,
+inc_byte flags of what was applied), ``cfg`` (a config event), ``qpn``, ``now_us`` (the
+microsecond time used for deadlines) and the context after the event. A discarded event
+(stale generation or epoch, or a QP not created) produces no record. Ignored CNPs produce
+no record.
+
+
+Registers
+=========
+
+All registers are 32 bits, at word addresses. Reads and writes to an unmapped address, and
+writes to a read-only register, get SLVERR and change nothing. ``wstrb`` must be all ones;
+a write with any other strobe gets SLVERR. Reserved bits read as zero.
+
+Parameters are written to a shadow copy and take effect together at a commit. The active
+copy can be read back.
+
+.. list-table:: Block registers
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x56474343
+     - block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - specification version 1.0
+   * - 0x0008
+     - ``NUM_QP``
+     - RO
+     - ``num_qp``
+     - configured QPs
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``INIT_DONE`` (context sweep finished), [1] ``CMD_BUSY``, [2] ``COMMIT_BUSY``
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] ``CMD_DONE``, [1] ``COMMIT_DONE``, [4] ``CNP_OVERFLOW``, [5] ``CNP_QUEUE_FULL``,
+       [6] ``BAD_QPN`` (any port), [7] ``NOT_CREATED`` (any port). Sticky; write 1 to clear.
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bit positions; ``irq_o`` = OR of (``IRQ_STATUS`` AND ``IRQ_ENABLE``)
+   * - 0x0018
+     - ``TIME_LO``
+     - RO
+     - 0
+     - timebase ns [31:0]; reading it captures [47:32] for ``TIME_HI``
+   * - 0x001C
+     - ``TIME_HI``
+     - RO
+     - 0
+     - [15:0] timebase ns [47:32] captured by the last ``TIME_LO`` read
+   * - 0x0040
+     - ``CMD``
+     - WO
+     - --
+     - [3:0] opcode, [10:8] class (create). Writing starts a command; SLVERR while
+       ``CMD_BUSY``.
+   * - 0x0044
+     - ``CMD_QPN``
+     - RW
+     - 0
+     - [12:0] QPN of the command
+   * - 0x0048
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - [3:0] status of the last command, [11:8] its opcode, [31] busy
+   * - 0x0050 to 0x0060
+     - ``CMD_DATA0`` to ``CMD_DATA4``
+     - RW
+     - 0
+     - 160-bit data word, ``CMD_DATA0`` least significant. Context read and write use the
+       packed ``vg_rp_ctx_t`` (130 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
+       ``CMD_DATA1[15:0]`` as ns [47:32].
+   * - 0x0080
+     - ``COMMIT``
+     - WO
+     - --
+     - write 1 to bit 0 to start a commit; SLVERR while ``COMMIT_BUSY``
+   * - 0x0084
+     - ``COMMIT_STATUS``
+     - RO
+     - 0
+     - [3:0] status of the last commit, [31] busy
+   * - 0x0100
+     - ``CNP_CLASS``
+     - RW (shadow)
+     - 7
+     - [2:0] class of CNP requests
+   * - 0x0104
+     - ``CNP_CAP``
+     - RW (shadow)
+     - 0x00080000
+     - [15:0] ``CAP_INTERVAL`` cycles per token (0 = no cap), [23:16] ``CAP_BURST``
+   * - 0x0108
+     - ``TB_INC``
+     - RW (shadow)
+     - 50,381,707
+     - ns per cycle, 8.24 fixed point
+   * - 0x0180 to 0x0188
+     - active copies
+     - RO
+     - as above
+     - active values of 0x0100 to 0x0108
+
+Class parameters
+----------------
+
+Class *c* has its shadow set at ``0x1000 + 0x40 c`` and its active set, read only, at
+``0x2000 + 0x40 c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - fields
+     - reset
+     - range
+   * - 0x00
+     - ``CTRL``
+     - [1:0] mode, [4] ``rp_en``, [5] ``np_en``, [6] ``hai_en``, [7] ``tgt_clamp``,
+       [11:8] ``g_shift``, [23:16] ``f_rounds``, [31:24] ``weight``
+     - DCQCN, 1, 1, 1, 1, 8, 5, 1
+     - mode 0 to 2; ``f_rounds`` >= 1; ``weight`` >= 1
+   * - 0x04
+     - ``TIMERS``
+     - [11:0] ``k_us``, [27:16] ``t_us``
+     - 55, 55
+     - 1 to 4,095 us each
+   * - 0x08
+     - ``B_BYTES``
+     - [25:0]
+     - 4,194,304
+     - 64 to 2^26 - 1
+   * - 0x0C
+     - ``R_AI``
+     - [23:0]
+     - 6,400 (200 Mb/s)
+     - any
+   * - 0x10
+     - ``R_HAI``
+     - [23:0]
+     - 64,000 (2 Gb/s)
+     - any
+   * - 0x14
+     - ``MIN_RATE``
+     - [23:0]
+     - 3,200 (100 Mb/s)
+     - 1 to ``MAX_RATE``
+   * - 0x18
+     - ``MAX_RATE``
+     - [23:0]
+     - 12,800,000 (400 Gb/s)
+     - ``MIN_RATE`` to 12,800,000
+   * - 0x1C
+     - ``STATIC_RATE``
+     - [23:0]
+     - 12,800,000
+     - 1 to 12,800,000
+   * - 0x20
+     - ``N_NS``
+     - [23:0]
+     - 50,000
+     - any; 0 sends a CNP for every mark that finds no request pending
+   * - 0x24
+     - ``ALLOWANCE_NS``
+     - [15:0]
+     - 256
+     - any
+
+The gain default g = 1/256 follows the DCQCN paper. R_AI and R_HAI are five times the
+paper's 40 Gb/s settings; B of 4 MiB is about 84 us at 400 Gb/s, in step with T. N, K and F
+are the values the requirements fix.
+
+Statistics
+----------
+
+Counters are 64 bits and are read from the snapshot bank, which the snapshot command loads
+from the live counters in one cycle. The low word is at the address below and the high word
+4 bytes above it. Live counters start at zero after reset and wrap.
+
+Class counter *i* of class *c* is at ``0x4000 + 0x80 c + 8 i``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - name
+     - counts
+   * - 0
+     - ``GRANTS``
+     - grants accepted at ``gnt_o``
+   * - 1
+     - ``GRANT_BYTES``
+     - their ``len``
+   * - 2
+     - ``CNP_SENT``
+     - CNP requests accepted at ``cnp_o``, by CNP class
+   * - 3
+     - ``CNP_DROPPED``
+     - CNP requests dropped on a full CNP queue, by the marked packet's class
+   * - 4
+     - ``CNP_RX``
+     - CNPs received at ``rx_i`` with the QPN in range, by ``rx_i.tc``
+   * - 5
+     - ``CNP_IGNORED``
+     - CNPs not applied because the QP's class has RP disabled or is not in DCQCN mode
+   * - 6
+     - ``CE_MARKED``
+     - CE-marked data packets with the QPN in range, by ``rx_i.tc``
+   * - 7
+     - ``CE_IGNORED``
+     - CE-marked packets of a class with NP disabled or not in DCQCN mode
+   * - 8
+     - ``COMPLETIONS``
+     - completions accepted for created QPs, by the QP's class
+   * - 9
+     - ``COMPL_BYTES``
+     - their bytes
+   * - 10
+     - ``RATE_CUTS``
+     - CNPs applied
+   * - 11
+     - ``TIMER_EVENTS``
+     - timer events applied, including those that found no passed deadline
+   * - 12
+     - ``BYTE_EVENTS``
+     - byte events received by the event pipeline, including stale ones
+   * - 13
+     - ``PAUSED_CYCLES``
+     - cycles with the class's ``pfc_pause_i`` bit high
+
+Port drop counters
+------------------
+
+Cause *k* is at ``0x4800 + 8 k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - name
+   * - 0
+     - ``RX_CNP_BAD_QPN``
+   * - 1
+     - ``RX_CNP_NOT_CREATED``
+   * - 2
+     - ``RX_CNP_OVERFLOW``
+   * - 3
+     - ``RX_CE_BAD_QPN``
+   * - 4
+     - ``RX_CE_NOT_CREATED``
+   * - 5
+     - ``BL_BAD_QPN``
+   * - 6
+     - ``BL_NOT_CREATED``
+   * - 7
+     - ``BL_BAD_CLASS``
+   * - 8
+     - ``CPL_BAD_QPN``
+   * - 9
+     - ``CPL_NOT_CREATED``
+
+
+Commands
+========
+
+A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD_DATA``.
+``CMD_BUSY`` is set from the write until the command completes; ``CMD_DONE`` is then set in
+``IRQ_STATUS`` and ``CMD_STATUS`` holds the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - command
+     - effect
+     - errors
+   * - 1
+     - create
+     - creates QP ``CMD_QPN`` in class ``CMD[10:8]`` (see `Create, destroy and class
+       modes`_); waits while the context sweep has not yet passed the QP
+     - ``BAD_QPN``, ``EXISTS``
+   * - 2
+     - destroy
+     - destroys the QP; completes only after the pacer has removed it from every list,
+       prefetch FIFO and head register and withdrawn any presented grant. No grant for the
+       QP is presented from the cycle ``CMD_BUSY`` falls.
+     - ``BAD_QPN``, ``MISSING``
+   * - 3
+     - context read
+     - copies the context to ``CMD_DATA``
+     - ``BAD_QPN``, ``MISSING``
+   * - 4
+     - context write
+     - writes ``rc``, ``rt``, ``alpha``, ``tstage``, ``bstage`` from ``CMD_DATA``; other
+       fields are kept. A new ``rc`` reaches the pacer as a rate change.
+     - ``BAD_QPN``, ``MISSING``
+   * - 5
+     - timebase load
+     - loads the timebase from ``CMD_DATA0`` and ``CMD_DATA1``, fraction zero
+     - ``QPS_EXIST``
+   * - 6
+     - statistics snapshot
+     - copies every live counter to the snapshot bank in one cycle
+     - none
+   * - other
+     -
+     - none
+     - ``BAD_OP``
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - name
+   * - 0
+     - ``OK``
+   * - 1
+     - ``BAD_QPN`` (QPN at or above ``num_qp``)
+   * - 2
+     - ``EXISTS``
+   * - 3
+     - ``MISSING``
+   * - 4
+     - ``QPS_EXIST``
+   * - 5
+     - ``BAD_OP``
+   * - 6
+     - ``BAD_PARAM`` (commit)
+
+A command with an error changes no state.
+
+Commit
+------
+
+Writing ``COMMIT`` checks every shadow value against its range. If any is outside,
+``COMMIT_STATUS`` reports ``BAD_PARAM`` and nothing changes. Otherwise the commit waits
+until the CNP event FIFO has room for a whole drain, stops event issue, lets every event in
+flight write back, switches every class's active set and the global set in one cycle, and
+resumes. No event therefore sees two parameter sets. A static rate changed by a commit is
+converted to an interval and reaches the pacer a few cycles after the switch. The new K and
+T apply from the next event of each QP; an armed timer keeps its deadline until then, and a
+re-arm to an earlier deadline takes effect at once.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - CNP, timer and byte events of one QP in consecutive cycles
+     - applied in issue order, each on the result of the one before
+   * - a command and events for the same QP
+     - the command is an event in the config input and is ordered with the QP's other
+       events by the pipeline's priority; which one is first is free
+   * - a destroy and a grant being presented for the QP
+     - the grant is withdrawn unless it is accepted in the same cycle the pacer flushes it;
+       an accepted grant is counted
+   * - a backlog report and a destroy of the same QP
+     - a report accepted before the destroy completes is discarded with the QP
+   * - a CE mark and the acceptance of a CNP request for the same QP in one cycle
+     - the mark sees the QP as pending and sends nothing
+   * - two CE marks for one QP in consecutive cycles
+     - the second sees the first's pending mark
+   * - a completion and an epoch write for the same QP
+     - the epoch write is applied first
+   * - an AXI read and write in the same cycle
+     - the write is performed first
+   * - commit and command together
+     - both proceed; a create uses the class's active set in force when it is applied
+
+
+Reset
+=====
+
+While ``rst_ni`` is low every valid and ready output is low, ``irq_o`` is low and
+``trace_valid_o`` is low. ``rst_ni`` is synchronized: the block leaves reset on the second
+rising edge of ``clk_i`` after ``rst_ni`` rises, and from the next cycle every ready is
+high and the AXI port accepts accesses. Reset clears every register to its reset value,
+the statistics, every FIFO and queue, and marks every QP not created. The per-QP tables
+are then swept at one entry per cycle; ``STATUS.INIT_DONE`` rises when the sweep ends
+(about ``num_qp`` cycles). A create for a QP the sweep has not reached waits. Backlog
+reports, completions and receive metadata in the sweep see every QP as not created and are
+counted as such. The block has a single clock domain, so there is no partial reset.
