@@ -215,13 +215,18 @@ class. Paused cycles are counted per class.
 Arbitration
 ===========
 
-One decision is made per cycle. A CNP request goes first, unless its class is paused, the
-rate cap holds it, or the packet builder was not ready in the previous cycle. Otherwise one
-data class is chosen by deficit round robin over the classes that have an eligible head and
-are not paused. Weights count bytes: each visit adds ``weight`` x 4,096 bytes to a class's
-deficit, the class is served while its deficit is positive, and each grant subtracts its
-length. A class that has no eligible head loses its deficit. Under continuous backlog the
-byte shares of two classes match their weights within one 16 KB packet per round.
+One decision is made per cycle in which no grant is waiting at the port (no grant is
+presented, or the presented grant has just been accepted). A waiting CNP request goes first,
+unless its class is paused or the packet builder was not ready in the previous cycle; the
+rate cap and the one-request-per-two-cycles limit hold a request back before it waits. In a
+cycle in which a CNP request is presented, no grant is presented, and a presented grant that
+waits on ``gnt_ready_i`` keeps the port until it is accepted or withdrawn, so a CNP can wait
+behind it. Otherwise one data class is chosen by deficit round robin over the classes that
+have an eligible head and are not paused. Weights count bytes: each visit adds ``weight`` x
+4,096 bytes to a class's deficit, the class is served while its deficit is positive, and each
+grant subtracts its length. A class that has no eligible head loses its deficit. Under
+continuous backlog the byte shares of two classes match their weights within one 16 KB
+packet per round. A class granted in one cycle can be granted again in the next.
 
 
 Reaction point
