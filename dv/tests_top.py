@@ -1,0 +1,5 @@
+"""Top-level tests."""
+from testdef import Test  # noqa: F401
+
+TESTS = [
+]

@@ -1,0 +1,5 @@
+"""Unit testbenches."""
+from testdef import Test  # noqa: F401
+
+TESTS = [
+]
