@@ -26,7 +26,7 @@ format:
 	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
 
 test:
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py $(CHECKS)
 
 elab:
 	@mkdir -p build/elab

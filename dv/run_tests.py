@@ -75,6 +75,8 @@ def main():
     ap.add_argument("--build", default=os.path.join(ROOT, "build"))
     ap.add_argument("--cov", action="store_true")
     ap.add_argument("--list", action="store_true")
+    ap.add_argument("--check", action="append", default=[],
+                    help="NAME=RC of a check run before the tests, counted with them")
     args = ap.parse_args()
 
     tests = test_list.TESTS
@@ -105,6 +107,12 @@ def main():
                 print(f"build failed: {futs[f]}\n{binaries[futs[f]][1][-3000:]}")
 
     passed = failed = known = 0
+    for item in args.check:
+        name, rc = item.split("=")
+        ok = rc == "0"
+        passed += ok
+        failed += not ok
+        print(f"{name:40s} {'':8s} {'PASS' if ok else 'FAIL'}", flush=True)
     with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
         futs = [pool.submit(run_test, t, binaries, args.build, 0) for t in tests]
         for f in cf.as_completed(futs):

@@ -1,0 +1,138 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reading it against the requirements,
+working concrete cases through it and recomputing its budgets. A second reading of the plan
+later added rows 11 to 14. Each row below is a fault that the plan had, with the case that
+shows it, how bad it is, what the design does about it, and the test or run that covers it.
+A row whose last column says "no test yet" is fixed in the design but not yet shown by a
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - 8,192 QPs of one class at equal share with 64 B payloads. Every grant needs a new QP
+       from the eligible list, but a two-cycle table read lets one linked list pop only every
+       two or three cycles, so grants fall to 0.33 to 0.5 per cycle. Calendar slots and timer
+       wheel slots have the same limit.
+     - high
+     - Every list that must deliver one entry per cycle is split into four sub-lists,
+       appended and walked in rotation, and each class head register is fed by a prefetch
+       FIFO.
+     - no test yet
+   * - 2
+     - A calendar of 1,024 slots of 16 ns spans 16.4 us, less than the 26.5 us fair-share gap
+       of 8,192 QPs at 64 B, so every QP recirculates once per packet and the schedule
+       pipeline needs 1.85 operations per cycle.
+     - high
+     - Two-level calendar: a fine level of 2,048 slots (32.8 us) and a coarse level with its
+       own link tables. A packet enters the fine level once and cascades bypass the schedule
+       pipeline.
+     - no test yet
+   * - 3
+     - With separate K and T events, 8,192 QPs with a CNP every 56 us need 439 M events/s,
+       132% of the event pipeline, and timers fall behind without bound.
+     - high
+     - One wheel node per QP at the nearer deadline; one timer event applies every passed
+       deadline. The worst case at reset defaults is 88% of capacity, and the specification
+       gives the load formula.
+     - no test yet
+   * - 4
+     - At congestion onset CNPs take every issue slot, the timer FIFO fills, the wheel stalls,
+       its arm FIFO fills and the event pipeline stalls on an arm: a deadlock, after which
+       the rx CNP FIFO overflows.
+     - high
+     - Units that take the event pipeline's side effects accept them ahead of their own
+       work. The wheel walk pauses on a full output, and byte accounting back-pressures
+       completions instead.
+     - no test yet
+   * - 5
+     - A QP paused for 1 ms keeps its old departure time and bursts on release, about 11 Gb/s
+       in the next window at Rc = 1 Gb/s. Two line-rate QPs of one class under grant
+       back-pressure: the head register keeps one of them forever.
+     - high
+     - Next departure = max(stored, now - allowance) + gap at every point it is computed, and
+       a head register keeps its QP only while no other QP of its class is eligible.
+     - no test yet
+   * - 6
+     - A slot holds A, q, B, C. q is destroyed with its link left in place, re-created and
+       activated, which rewrites q's next pointer, so B and C are lost or another list is
+       entered.
+     - high
+     - Doubly linked lists. Destroy unlinks the QP in one operation and flushes the prefetch
+       FIFOs, head registers and any presented grant before it completes.
+     - no test yet
+   * - 7
+     - K = T = 4,000 us, a commit sets 55 us, and the next CNP asks for an earlier deadline.
+       An in-place update can only move a deadline later, so about 70 decays and increases
+       are missed.
+     - medium
+     - An arm with an earlier deadline unlinks and relinks the node.
+     - no test yet
+   * - 8
+     - A CNP request waits 300 cycles behind the rate cap while the last-CNP time holds its
+       enqueue time, so two requests for one QP leave N - 292 cycles apart. Stamping in whole
+       microseconds adds up to 1 us more.
+     - medium
+     - A pending bit set at enqueue suppresses further CNPs, and the last-CNP time is written
+       in nanoseconds when the request is accepted at the port. Requests are limited to one
+       per two cycles so one table write port carries both.
+     - no test yet
+   * - 9
+     - CNPs for distinct QPs arrive every cycle. A commit drain adds 8 entries to the CNP
+       event FIFO that never drain, and a second commit or a same-QP pair overflows it.
+     - medium
+     - A commit starts only when the FIFO has room for a whole drain. The specification
+       states the per-QP CNP spacing the rx port assumes (16 cycles) and counts CNPs beyond
+       it as input errors.
+     - no test yet
+   * - 10
+     - Line-rate completions at 64 B use 0.93 operations per cycle of the byte-counter table,
+       and a count restart on every CNP adds 0.49 more.
+     - medium
+     - The byte epoch has its own table written by the event pipeline. A completion restarts
+       the count when the epochs differ, and stale byte events are dropped by epoch.
+     - no test yet
+   * - 11
+     - The schedule table records which list holds a QP, but moves from a fine slot to an
+       eligible list and coarse-to-fine cascades do not pass through its pipeline. A QP that
+       has moved on is destroyed and the destroy edits the list it has left, so the QP is
+       granted after destroy or a re-created QP is linked twice.
+     - high
+     - Each QP's current list and sub-list are kept in their own table, banked by QPN so
+       that every move can write it. Destroy reads it only after pending moves finish.
+     - no test yet
+   * - 12
+     - A QP at 200 Gb/s alternates 162-byte and 4,194-byte packets. A new head length takes
+       effect a few cycles after the grant that exposes it, so grants charge the stale
+       length and the QP sends about 372 Gb/s. Tests with one length per QP do not see it.
+     - high
+     - The backlog report carries a signed adjustment, the difference between the bytes
+       sent and the bytes charged for an earlier grant, and the pacer moves the QP's
+       departure by that many bytes at its interval.
+     - no test yet
+   * - 13
+     - One class holds a QP at 300 Gb/s and 81 QPs at 1 Gb/s. A slow QP becomes eligible
+       every 16 ns and displaces the fast one from the head register, which needs at least
+       7 cycles to return through the schedule and list path, so it reaches about 200 Gb/s.
+     - high
+     - Each class keeps a small ring in flops for displaced QPs that are due again within the
+       loop time, with their departure and gap, taken in turn with the eligible list.
+     - no test yet
+   * - 14
+     - At K = T = 55 us and a CNP every 56 us on 8,192 QPs, a lazily re-armed node surfaces
+       twice per period, so the wheel needs two arms and two surfacings per QP per 56 us,
+       585 M operations/s, against one operation per cycle (333 M/s). Expiries run late and
+       the next CNP restarts them, so decays and increases are lost.
+     - high
+     - The wheel is split into four banks by low QPN bits, each with its own node tables,
+       slot lists, arm FIFO and walk, and the budget counts surfacings and relinks.
+     - no test yet
