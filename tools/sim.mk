@@ -1,5 +1,5 @@
 # Builds one simulation binary: make -f tools/sim.mk TOP=tb FILELIST=list OUT=dir [DEFINES=...] [COV=1]
-include tools/tools.mk
+include $(dir $(lastword $(MAKEFILE_LIST)))tools.mk
 
 ifeq ($(COV),1)
 COV_FLAGS = $(VERILATOR_COV)
@@ -11,3 +11,9 @@ build:
 	$(VERILATOR_SIM) $(COV_FLAGS) $(addprefix +define+,$(DEFINES)) -Mdir $(OUT) \
 	  --top-module $(TOP) -f $(FILELIST) -o V$(TOP) > $(OUT)/build.log 2>&1 || \
 	  (tail -40 $(OUT)/build.log; exit 1)
+
+# Compiles and runs one test in one step (the team's simulator): make -f tools/sim.mk run-poppy
+# TOP=tb FILELIST=list SEED=n ARGS="+plusargs"
+.PHONY: run-poppy
+run-poppy:
+	$(POPPY) sim -f $(FILELIST) $(addprefix +define+,$(DEFINES)) --top $(TOP) --seed $(SEED) $(ARGS)
