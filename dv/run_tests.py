@@ -33,7 +33,21 @@ def run_cmd(cmd, cwd, timeout, log):
         return -1, "time-out"
 
 
-def run_test(t, binaries, build_root, seed_offset):
+def poppy_args(t, wd, args):
+    """Command that compiles and runs a test in the team's simulator."""
+    flist = os.path.join(wd, "files.f")
+    with open(os.path.join(ROOT, t.filelist)) as src, open(flist, "w") as dst:
+        for line in src:
+            word = line.strip()
+            if word and not word.startswith(("//", "#", "+", "-")):
+                word = os.path.join(ROOT, word)
+            dst.write(word + "\n")
+    return ["make", "-s", "--no-print-directory", "-f", os.path.join(ROOT, "tools", "sim.mk"),
+            "run-poppy", f"TOP={t.top}", f"FILELIST={flist}",
+            f"DEFINES={' '.join(t.defines)}", f"SEED={t.seed}", "ARGS=" + " ".join(args)]
+
+
+def run_test(t, binaries, build_root, seed_offset, sim="verilator"):
     wd = os.path.join(build_root, "tests", t.name)
     os.makedirs(wd, exist_ok=True)
     env_subst = {"ROOT": ROOT, "WD": wd, "PY": sys.executable}
@@ -44,16 +58,21 @@ def run_test(t, binaries, build_root, seed_offset):
             if rc != 0:
                 return t, False, "pre-step failed", time.time() - start
         if t.top:
-            ok, msg = binaries[t.build_key()]
-            if not ok:
-                log.write(msg)
-                return t, False, "build failed", time.time() - start
-            exe = os.path.join(build_root, "sim", t.build_key(), f"V{t.top}")
-            args = [exe] + [a.format(**env_subst) for a in t.plusargs]
-            args.append(f"+seed={t.seed + seed_offset}")
-            if t.random_init:
-                args.append("+verilator+rand+reset+2")
-                args.append(f"+verilator+seed+{t.seed + seed_offset + 1}")
+            plus = [a.format(**env_subst) for a in t.plusargs]
+            plus.append(f"+seed={t.seed + seed_offset}")
+            plus.append(f"+wd={wd}")
+            if sim == "poppy":
+                args = poppy_args(t, wd, plus)
+            else:
+                ok, msg = binaries[t.build_key()]
+                if not ok:
+                    log.write(msg)
+                    return t, False, "build failed", time.time() - start
+                exe = os.path.join(build_root, "sim", t.build_key(), f"V{t.top}")
+                args = [exe] + plus
+                if t.random_init:
+                    args.append("+verilator+rand+reset+2")
+                    args.append(f"+verilator+seed+{t.seed + seed_offset + 1}")
             rc, out = run_cmd(args, wd, t.timeout, log)
             if rc != 0:
                 return t, False, f"simulation exit {rc}", time.time() - start
@@ -74,6 +93,8 @@ def main():
     ap.add_argument("-j", type=int, default=os.cpu_count())
     ap.add_argument("--build", default=os.path.join(ROOT, "build"))
     ap.add_argument("--cov", action="store_true")
+    ap.add_argument("--sim", default=os.environ.get("SIM", "verilator"),
+                    help="verilator (default, also measures coverage) or poppy")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--check", action="append", default=[],
                     help="NAME=RC of a check run before the tests, counted with them")
@@ -95,7 +116,7 @@ def main():
         t.cov = args.cov
     keys = {}
     for t in tests:
-        if t.top:
+        if t.top and args.sim != "poppy":
             keys.setdefault(t.build_key(), t)
     binaries = {}
     with cf.ThreadPoolExecutor(max_workers=max(1, min(args.j, 4))) as pool:
@@ -114,7 +135,7 @@ def main():
         failed += not ok
         print(f"{name:40s} {'':8s} {'PASS' if ok else 'FAIL'}", flush=True)
     with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
-        futs = [pool.submit(run_test, t, binaries, args.build, 0) for t in tests]
+        futs = [pool.submit(run_test, t, binaries, args.build, 0, args.sim) for t in tests]
         for f in cf.as_completed(futs):
             t, ok, why, secs = f.result()
             if ok:
