@@ -1,0 +1,330 @@
+=====================================
+Event pipeline and context store
+=====================================
+
+The event pipeline (``vg_evpipe``) is the only reader and writer of the reaction-point
+contexts. It takes CNPs from the receive metadata and config, byte and timer events from the
+other units, issues one event per cycle, reads the QP's context, brings it up to date from
+the events still in flight, applies the event rules and the reaction datapath
+(``vg_rpalu``), and writes the result back. Every applied event leaves a trace record, and
+the side effects go to the reciprocal unit, the timing wheel, byte accounting and the
+notification point.
+
+The contexts live in ``vg_ctx``, one ``vg_ram_1r1w`` of ``num_qp`` entries of
+``vg_rp_ctx_t``. The pipeline is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``vg_evpipe``
+     - issue history, pipeline registers, forwarding, write-back, trace and counts
+   * - ``vg_evpipe_issue``
+     - the four input FIFOs and the arbiter
+   * - ``vg_evpipe_rules``
+     - the event rules outside the rate datapath (timers, epoch, generation, state)
+   * - ``vg_evpipe_side``
+     - the four side-effect queues and their room check
+
+
+Pipeline
+========
+
+Cycles are counted from the arbitration cycle, in which the event is at the head of its
+input FIFO. ``RPALU_LAT`` is 3, and the offsets after the rules stage move with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - 0
+     - arbitration
+     - pick one head, check the QP against the last ``RPALU_LAT - 1`` issues
+   * - 1
+     - read
+     - context RAM read issued
+   * - 2
+     - read wait
+     - RAM output register
+   * - 3
+     - select
+     - RAM data or a written-back result, class parameters looked up
+   * - 4
+     - rules
+     - youngest result taken from the datapath output, event rules, datapath input
+   * - 5, 6
+     - datapath
+     - ``vg_rpalu`` stages, the rules outcome waits beside it
+   * - 7
+     - result
+     - datapath output merged, rate-timer decision
+   * - 8
+     - write-back
+     - RAM write, trace, config response, counts, side effects queued
+   * - 9, 10
+     - history
+     - written results kept for forwarding
+
+A CNP that is at ``rx_i`` in cycle *t* is at the head of the CNP FIFO in *t* + 1, is written
+back in *t* + 9 and is presented on ``rate_o`` in *t* + 10, when nothing else is waiting.
+With the reciprocal unit (about 10 cycles) and the pacer (2) that is well inside the 32
+cycles the specification allows.
+
+Forwarding
+----------
+
+The RAM read in cycle 1 returns every result written before that cycle. A later result of
+the same QP is taken from the pipeline instead. If the older event was issued *d* cycles
+earlier, its result comes from:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *d*
+     - source
+     - taken in
+   * - 3
+     - datapath output of that cycle (cycle 7 of the older event)
+     - rules stage
+   * - 4
+     - write-back register
+     - rules stage
+   * - 5
+     - write-back register
+     - select stage
+   * - 6, 7
+     - history registers
+     - select stage
+   * - 8 or more
+     - RAM
+     - select stage
+
+Newer sources win. The datapath output feeds the next event's datapath input through two
+multiplexers, so the same-QP recurrence runs at ``RPALU_LAT`` cycles per event.
+
+One field is decided late. After a rate increase by a timer event, T stays armed only while
+the new Rc is below the class ``max_rate``, and Rc is known in cycle 7. When a timer event of
+the same QP follows at *d* = 3, this compare feeds its decision on whether T has passed.
+This is the longest path into the datapath input. At the proof size, synthesis of the
+pipeline together with ``vg_rpalu`` meets the 3.0 ns clock with this as the worst path,
+before layout.
+
+Issue rules
+-----------
+
+The heads are taken in the order CNP, config, byte, timer. A head is held back when its QP
+was issued in the last ``RPALU_LAT - 1`` cycles, or when a higher-priority head belongs to
+the same QP. Heads of other QPs can still go past it, so distinct QPs issue one per cycle.
+Nothing is issued while ``drain_req_i`` is high or while a side-effect queue lacks room.
+
+
+Event spacing
+=============
+
+Every pair of events of one QP is issued exactly ``RPALU_LAT`` (3) cycles apart when the
+second one is ready and no drain or queue stall holds it back. The spacing does not depend
+on the kinds, so the table is uniform.
+
+.. list-table::
+   :header-rows: 1
+
+   * - first \\ second
+     - CNP
+     - config
+     - byte
+     - timer
+   * - CNP
+     - 3
+     - 3
+     - 3
+     - 3
+   * - config
+     - 3
+     - 3
+     - 3
+     - 3
+   * - byte
+     - 3
+     - 3
+     - 3
+     - 3
+   * - timer
+     - 3
+     - 3
+     - 3
+     - 3
+
+For example, a CNP issued in cycle 10 and a byte event of the same QP that is waiting in its
+FIFO give issues in cycles 10 and 13, and an event of another QP can use cycles 11 and 12.
+
+
+Event rules
+===========
+
+The rules use the context after forwarding, the class parameters of the QP's class (or of
+the new class for a create) and ``now_us_i`` sampled in the rules stage. That ``now_us`` is
+the one in the trace record. A deadline has passed when ``(now_us - deadline) mod 8,192`` is
+below 4,096. "Active" below means the class has ``rp_en`` = 1 and is in DCQCN mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - condition
+     - outcome
+   * - CNP
+     - QP not created
+     - dropped, ``drop_not_created_o``
+   * - CNP
+     - class not active
+     - ignored, ``CNP_IGNORED``, no record
+   * - CNP
+     - otherwise
+     - datapath ``cnp``, epoch + 1, K and T armed at ``now_us + k_us`` and
+       ``now_us + t_us``, ``RATE_CUTS``
+   * - timer
+     - not created or generation differs
+     - discarded, not counted
+   * - timer
+     - class not active
+     - both timers disarmed, ``TIMER_EVENTS``
+   * - timer
+     - otherwise
+     - ``alpha_decay`` if K armed and passed, ``inc_timer`` if T armed and passed,
+       ``TIMER_EVENTS``
+   * - byte
+     - not created or epoch differs
+     - discarded, ``BYTE_EVENTS``
+   * - byte
+     - class not active
+     - both timers disarmed, ``BYTE_EVENTS``
+   * - byte
+     - otherwise
+     - ``inc_byte``, ``BYTE_EVENTS``
+   * - create
+     - created
+     - ``EXISTS``
+   * - create
+     - otherwise
+     - Rc = Rt = ``max_rate``, alpha = 1.0, stages 0, ``inc_flag`` = 1, timers off,
+       class set, epoch + 1
+   * - destroy
+     - not created
+     - ``MISSING``
+   * - destroy
+     - otherwise
+     - ``created`` = 0, generation + 1, timers off
+   * - context read
+     - not created
+     - ``MISSING``
+   * - context read
+     - otherwise
+     - context returned unchanged
+   * - context write
+     - not created
+     - ``MISSING``
+   * - context write
+     - otherwise
+     - Rc, Rt, alpha and both stages from the event, other fields kept
+
+After an alpha decay K is re-armed at ``now_us + k_us`` when the decayed alpha is above
+zero. Because the decay rounds up, that is the case exactly when alpha was at least 2 LSB
+and ``g_shift`` is not zero, so we decide it from the old alpha in the rules stage. After an
+increase by the rate timer T is re-armed at ``now_us + t_us`` if the new Rc is below
+``max_rate`` and disarmed otherwise. A timer event that finds nothing passed changes nothing.
+
+Every event that is not dropped, ignored, discarded or refused writes its context back and
+leaves a trace record. A context read leaves a record but does not write. Config events
+always get one response on ``cfg_rsp_o``, in order, carrying the context after the event.
+The per-class counts use the QP's stored class, and ``CNP_RX`` is counted at the input by
+``rx_i.tc``.
+
+
+Side effects
+============
+
+Side effects are queued at write-back, one queue per receiver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - sent for
+     - payload
+   * - ``rate_o``
+     - an Rc change by a CNP, timer or byte event or by a context write in a DCQCN-mode
+       class, a create, or a destroy
+     - ``RU_RATE`` with the new Rc, ``RU_CREATE`` with the class ``max_rate``,
+       ``RU_DESTROY`` with the old generation
+   * - ``arm_o``
+     - every applied CNP and timer event, a byte event that disarms armed timers, or a
+       destroy
+     - the earlier of the armed deadlines, or a disarm when none is armed or on destroy
+   * - ``epoch_o``
+     - every applied CNP, create and destroy
+     - QPN, ``created``, class and the new epoch
+   * - ``qpctl_o``
+     - create and destroy
+     - QPN, class and ``create``
+
+A timer event always re-arms or disarms, because the wheel gave up the QP's node when it
+sent the event. Of two armed deadlines the earlier is the one the other is less than 4,096
+after, modulo 8,192.
+
+Between the read and write-back the pipeline cannot stall, since ``vg_rpalu`` has a fixed
+latency. We therefore count the events in flight (issued and not yet past write-back, at
+most 8) and issue only when every queue holds fewer than ``side_fifo_depth`` minus that
+count. A slow receiver stops issue, and the input FIFOs fill. The receivers accept side
+effects ahead of their own work, so this cannot turn into a wait loop with the wheel or
+byte accounting.
+
+
+Commit drain
+============
+
+``cnp_room_o`` is high when the CNP FIFO has at least ``min(8 + side_fifo_depth + 4,
+cnp_fifo_depth)`` free entries, which is 28 at full size and the whole FIFO of 8 at the
+proof size. That covers the in-flight events, the side queues emptying at one entry per
+cycle and a few cycles of handshake. While ``drain_req_i`` is high nothing is issued, and
+``drained_o`` rises when no event is in flight and every side queue is empty. Issue resumes
+in the cycle after ``drain_req_i`` falls. The class parameters are only read by events in
+flight, so they never change under an event.
+
+
+Context store
+=============
+
+After reset ``vg_ctx`` writes zero to every entry, one per cycle. A write-back takes the
+write port first and the sweep waits that cycle. ``sweep_ptr_o`` counts from 0 to
+``num_qp`` and ``init_done_o`` is high once it gets there. A read of an entry at or above the
+pointer returns zero (not created). The flag for that follows the RAM's two read stages, so
+an entry swept in the same cycle as its read also reads as zero, because the RAM returns the
+old data then.
+
+Table load
+----------
+
+The context table has one read and one write port, and each event uses at most one of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - reads
+     - writes
+   * - applied CNP, timer, byte, create, destroy, context write
+     - 1
+     - 1
+   * - context read, dropped, ignored, discarded or refused event
+     - 1
+     - 0
+   * - sweep step (after reset)
+     - 0
+     - 1 in a cycle without write-back
+
+At one event per cycle both ports are busy at most every cycle, so the table never limits
+the pipeline. The sweep finishes in ``num_qp`` cycles plus one cycle for each write-back
+during the sweep.
