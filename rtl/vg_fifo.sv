@@ -75,12 +75,15 @@ module vg_fifo #(
   assert property (p_count_bound)
   else $error("vg_fifo: count above depth");
 
-  property p_ptr_bound;
-    @(posedge clk_i) disable iff (!rst_ni)
-      (wr_ptr <= PTR_W'(DEPTH - 1)) && (rd_ptr <= PTR_W'(DEPTH - 1));
-  endproperty
-  assert property (p_ptr_bound)
-  else $error("vg_fifo: pointer out of range");
+  // Pointers can only leave the range when the depth is not a power of two
+  if ((1 << PTR_W) != DEPTH) begin : g_ptr_check
+    property p_ptr_bound;
+      @(posedge clk_i) disable iff (!rst_ni)
+        (wr_ptr <= PTR_W'(DEPTH - 1)) && (rd_ptr <= PTR_W'(DEPTH - 1));
+    endproperty
+    assert property (p_ptr_bound)
+    else $error("vg_fifo: pointer out of range");
+  end
 
   property p_occupancy;
     @(posedge clk_i) disable iff (!rst_ni)
