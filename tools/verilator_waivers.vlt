@@ -1,1 +1,13 @@
 `verilator_config
+
+// An assertion's disable iff on the asynchronous reset is counted as a synchronous use of
+// the reset net; the flops themselves use it asynchronously only.
+lint_off -rule SYNCASYNCNET
+
+// In the macro build a wide table has one entry per word, so the lane select and the upper
+// bits of the padded word are unused there.
+lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*rd_lane*"
+lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*wr_lane*"
+lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*sel_word*"
+lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*rd_addr_ext*"
+lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*wr_addr_ext*"
