@@ -486,15 +486,18 @@ their arrival order.
 Event spacing
 -------------
 
-Two events of the same QP are applied at least one and at most three cycles apart when
-both are ready; the exact spacing of each pair is given in the event pipeline's own notes.
-The rx port's assumption of 16 cycles between CNPs of one QP leaves a wide margin.
+Two events of the same QP, of any kinds, are applied exactly three cycles apart when the
+second is ready and neither a commit drain nor a full side-effect queue holds issue back.
+Events of different QPs issue in consecutive cycles. When the heads of several inputs belong
+to one QP they are issued in the priority order CNP, config, byte, timer. The rx port's
+assumption of 16 cycles between CNPs of one QP leaves a wide margin.
 
 Latency
 -------
 
 A CNP applied to a QP in DCQCN mode changes the interval that the pacer uses for the QP's
-next departure within 32 cycles of the CNP at ``rx_i``, when no other event is waiting.
+next departure within 32 cycles of the CNP at ``rx_i``, when no other event is waiting. The
+rate change leaves the event pipeline 10 cycles after the CNP is at ``rx_i``.
 
 Timer load
 ----------
@@ -525,7 +528,10 @@ config), in the cycle its context is written back: ``op`` (cnp, alpha_decay, inc
 inc_byte flags of what was applied), ``cfg`` (a config event), ``qpn``, ``now_us`` (the
 microsecond time used for deadlines) and the context after the event. A discarded event
 (stale generation or epoch, or a QP not created) produces no record. Ignored CNPs produce
-no record.
+no record. A record is also produced for a timer event that finds no passed deadline, for a
+timer or byte event of a QP whose class has RP disabled or is not in DCQCN mode (both timers
+are then disarmed), and for every config event that completes with ``OK``, including a
+context read. A config event that fails produces no record.
 
 
 Registers
@@ -714,6 +720,10 @@ are the values the requirements fix.
 Statistics
 ----------
 
+``CNP_IGNORED``, ``RATE_CUTS``, ``TIMER_EVENTS`` and ``BYTE_EVENTS`` count by the class
+stored in the QP's context. ``TIMER_EVENTS`` counts timer events whose generation matches and
+whose QP exists, including those of a class with RP disabled.
+
 Counters are 64 bits and are read from the snapshot bank, which the snapshot command loads
 from the live counters in one cycle. The low word is at the address below and the high word
 4 bytes above it. Live counters start at zero after reset and wrap.
@@ -828,12 +838,13 @@ A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD
      - ``BAD_QPN``, ``MISSING``
    * - 3
      - context read
-     - copies the context to ``CMD_DATA``
+     - copies the context to ``CMD_DATA`` (the context as the command leaves it)
      - ``BAD_QPN``, ``MISSING``
    * - 4
      - context write
      - writes ``rc``, ``rt``, ``alpha``, ``tstage``, ``bstage`` from ``CMD_DATA``; other
-       fields are kept. A new ``rc`` reaches the pacer as a rate change.
+       fields are kept. A new ``rc`` reaches the pacer as a rate change when the QP's
+       class is in DCQCN mode.
      - ``BAD_QPN``, ``MISSING``
    * - 5
      - timebase load
