@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*wr_lane*"
 lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*sel_word*"
 lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*rd_addr_ext*"
 lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*wr_addr_ext*"
+
+// Every unit takes the configuration struct; these datapaths have nothing sized by it.
+lint_off -rule UNUSEDPARAM -file "*/vg_rpalu.sv" -match "*'CFG'*"
+lint_off -rule UNUSEDPARAM -file "*/vg_recip.sv" -match "*'CFG'*"
