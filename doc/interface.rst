@@ -387,7 +387,14 @@ into a per-byte interval of ``256,000 / rate`` ns (one LSB of rate is 31.25 kb/s
 1/256,000 bytes per ns). The interval is carried as a 16-bit mantissa normalized to
 [2^15, 2^16) and a 6-bit exponent, ``ivl = mant x 2^(exp - 40)`` ns. A rate of zero is
 treated as one LSB. The interval's relative error against the exact quotient is at most
-2^-15 (the reciprocal unit's measured figure is in the README).
+2^-15.
+
+The mantissa is the exact quotient rounded to nearest. For a rate r (0 is taken as 1) with
+lz leading zeros in 24 bits, let m = r << lz and p = 22 if m > 16,384,000, else 21. Then
+``mant = round(256,000 x 2^p / m)`` and ``exp = 40 + lz - p``. A tie cannot occur. When the
+rounding gives 2^16, ``mant`` is 2^15 and ``exp`` is one higher, so ``exp`` lies between 18
+and 42. The reciprocal takes one rate per cycle, rate updates ahead of static conversions,
+and delivers each interval 8 cycles later in the order taken.
 
 
 Pacer
