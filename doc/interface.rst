@@ -120,7 +120,7 @@ accepted.
      - interrupt, level, high while an enabled ``IRQ_STATUS`` bit is set
    * - ``trace_valid_o``, ``trace_o``
      - out
-     - 180
+     - 196
      - event trace, one record per event applied by the event pipeline (see
        `Event trace`_). It has no ready and can be left open.
 
@@ -246,6 +246,9 @@ Each QP has a reaction-point context with these fields (``vg_rp_ctx_t``):
    * - ``rt``
      - 24
      - target rate, same format
+   * - ``rc_frac``, ``rt_frac``
+     - 8 each
+     - fractions of Rc and Rt below the 31.25 kb/s LSB, in units of 2^-8 LSB
    * - ``alpha``
      - 25
      - congestion estimate, unsigned with a 24-bit fraction; 1.0 = 2^24
@@ -280,6 +283,14 @@ point), in fixed point. We write ``a >> s`` for a right shift (floor), ``n`` for
 ``g_shift`` (gain g = 2^-n), F for ``f_rounds``, and ``now_us`` for the integer microseconds
 of the timebase when the event is applied. Every result is clamped to its field as stated.
 
+The rules work on R = ``{rc, rc_frac}`` and T = ``{rt, rt_frac}``, 32-bit values in units of
+2^-8 LSB. The 8 fraction bits keep rounding from accumulating: without them a flow that is
+cut and recovers again and again drifts by a fraction of an LSB per round, which near
+100 Mb/s exceeds the 0.1% + 1 LSB that Rc must hold against a float64 model over 100,000
+events. Rate parameters (``min_rate``, ``max_rate``, ``r_ai``, ``r_hai``) are in whole LSBs
+and are scaled by 2^8 where they meet R and T. The pacer and the trace's Rc are the integer
+part ``rc``.
+
 CNP
 ---
 
@@ -289,17 +300,18 @@ counted at the port if the QP does not exist).
 
 .. code-block:: none
 
-   rt'      = rc                      if tgt_clamp = 1 or inc_flag = 1
-            = rt                      otherwise
-   rc'      = max(rc - ((rc * alpha) >> 25), min_rate)
+   T'       = R                       if tgt_clamp = 1 or inc_flag = 1
+            = T                       otherwise
+   R'       = max(R - ((R * alpha + 2^24) >> 25), min_rate * 2^8)
    alpha'   = min(alpha - (alpha >> n) + (2^24 >> n), 2^24)
    tstage'  = 0,  bstage' = 0,  inc_flag' = 0
    epoch'   = epoch + 1 (mod 16)
    K, T     armed, k_deadline = now_us + k_us, t_deadline = now_us + t_us
 
-``rc * alpha`` is the exact 49-bit product, so ``rc'`` is ``rc (1 - alpha/2)`` rounded up to
-a whole LSB. The cut uses the old alpha. With target clamping off, only the first CNP after
-an increase records the target rate, so a burst of CNPs cannot drag Rt down.
+``R * alpha`` is the exact 57-bit product, so ``R'`` is ``R (1 - alpha/2)`` with the cut
+rounded to the nearest 2^-8 LSB (a half rounds the cut up). The cut uses the old alpha. With
+target clamping off, only the first CNP after an increase records the target rate, so a
+burst of CNPs cannot drag Rt down.
 
 Alpha timer (K)
 ---------------
@@ -323,16 +335,17 @@ bstage)`` and ``lo = min(tstage, bstage)``:
 
 .. code-block:: none
 
-   fast recovery   if hi <= F:                 rt' = rt
+   fast recovery   if hi <= F:                 T' = T
    additive        if hi > F and (lo <= F or hai_en = 0):
-                                               rt' = min(rt + r_ai, max_rate)
-   hyper           if lo > F and hai_en = 1:   rt' = min(rt + (lo - F) * r_hai, max_rate)
+                                               T' = min(T + r_ai * 2^8, max_rate * 2^8)
+   hyper           if lo > F and hai_en = 1:
+                                 T' = min(T + (lo - F) * r_hai * 2^8, max_rate * 2^8)
 
-   rc'      = min(max((rt' + rc + 1) >> 1, min_rate), max_rate)
+   R'       = min(max((T' + R + 1) >> 1, min_rate * 2^8), max_rate * 2^8)
    inc_flag' = 1
 
 So F = 5 gives five rounds of fast recovery per counter. After a timer increase, T is re-armed
-at ``now_us + t_us`` if ``rc' < max_rate`` and disarmed otherwise. A byte increase leaves
+at ``now_us + t_us`` if ``rc' < max_rate`` (integer part) and disarmed otherwise. A byte increase leaves
 the timers alone. A byte event whose epoch differs from the context's is stale (counted
 before a CNP) and is discarded without any change; it is still counted as a byte event.
 
@@ -351,11 +364,15 @@ Deadlines compare modulo 8,192 us: a deadline has passed when ``(now_us - deadli
 Create, destroy and class modes
 -------------------------------
 
-A create sets ``rc = rt = max_rate`` of the class, ``alpha`` = 1.0, both stage counters to
-zero, ``inc_flag`` = 1, no timer armed, ``created`` = 1 and the class. The generation is kept
-and the epoch is incremented, which restarts the QP's byte count. A destroy clears
-``created``, increments ``gen``, disarms both timers and removes the QP from the pacer (see
-`Commands`_).
+A create sets ``rc = rt = max_rate`` of the class with zero fractions, ``alpha`` = 1.0,
+both stage counters to zero, ``inc_flag`` = 1, no timer armed, ``created`` = 1 and the
+class. The generation is kept and the epoch is incremented, which restarts the QP's byte
+count. A destroy clears ``created``, increments ``gen``, disarms both timers and removes the
+QP from the pacer (see `Commands`_). Create and destroy leave ``k_deadline`` and
+``t_deadline`` as they were; they mean nothing while the timer is not armed.
+
+A rate change goes to the pacer when the integer part ``rc`` changes. The reaction datapath
+given no operation returns its inputs unchanged.
 
 Timer and byte events of a QP whose class has ``rp_en`` = 0 or is not in DCQCN mode change
 nothing and disarm both timers. A class switched back to DCQCN continues from the stored
@@ -411,6 +428,8 @@ register grants the same QP again):
    d' = max(d, now - allowance) + L x ivl
 
 where ``ivl`` is the QP's interval (DCQCN mode) or the class static interval (static mode),
+``L x ivl`` is truncated to the 16-bit fraction, ``now`` is the timebase's nanoseconds with
+the upper 16 bits of its fraction,
 and ``allowance`` is the class ``allowance_ns``. The max keeps slot rounding and arbitration
 delay from accumulating as lost rate, and stops a QP that was paused or held back from
 bursting above its rate afterwards by more than ``allowance`` worth of bytes. A QP that
@@ -462,8 +481,7 @@ a long time are expired by a background scrub, so that a last-CNP time never ali
 the 2^30 ns wrap.
 
 A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
-``CAP_BURST`` tokens, and each accepted request takes one. With ``CAP_INTERVAL`` = 0 there is
-no cap. Independently the block presents at most one request every two cycles.
+``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap. Independently the block presents at most one request every two cycles.
 
 Latency: with the CNP queue empty, a rate-cap token available, the CNP class unpaused and the
 packet builder ready, a request is presented within 64 cycles of the marked packet at
@@ -475,7 +493,8 @@ Byte counter
 
 Each QP counts the bytes of its completions. When the count reaches the class ``b_bytes``,
 a byte event carrying the QP's current byte epoch is sent to the event pipeline and the
-count keeps the remainder (count - B). The epoch advances on every CNP and on create; a
+count keeps the remainder (count - B). One completion gives at most one byte event, so a
+remainder still at or above B gives its event at the QP's next completion. The epoch advances on every CNP and on create; a
 completion that finds a different epoch from the one its count was kept under first restarts
 the count at zero. A byte event that waits while a CNP advances the epoch is discarded as
 stale by the event pipeline, so bytes counted before a CNP never count after it.
@@ -621,7 +640,7 @@ copy can be read back.
      - RW
      - 0
      - 160-bit data word, ``CMD_DATA0`` least significant. Context read and write use the
-       packed ``vg_rp_ctx_t`` (130 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
+       packed ``vg_rp_ctx_t`` (146 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
        ``CMD_DATA1[15:0]`` as ns [47:32].
    * - 0x0080
      - ``COMMIT``
@@ -849,7 +868,8 @@ A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD
      - ``BAD_QPN``, ``MISSING``
    * - 4
      - context write
-     - writes ``rc``, ``rt``, ``alpha``, ``tstage``, ``bstage`` from ``CMD_DATA``; other
+     - writes ``rc``, ``rt``, their fractions, ``alpha``, ``tstage``, ``bstage`` from
+       ``CMD_DATA``; other
        fields are kept. A new ``rc`` reaches the pacer as a rate change when the QP's
        class is in DCQCN mode.
      - ``BAD_QPN``, ``MISSING``

@@ -11,6 +11,7 @@ package vg_pkg;
 
   // Reaction point formats
   localparam int unsigned RATE_W = 24;
+  localparam int unsigned RATE_FRAC_W = 8;
   localparam int unsigned ALPHA_FRAC_W = 24;
   localparam int unsigned ALPHA_W = ALPHA_FRAC_W + 1;
   localparam logic [ALPHA_W-1:0] ALPHA_ONE = ALPHA_W'(1) << ALPHA_FRAC_W;
@@ -215,6 +216,8 @@ package vg_pkg;
   typedef struct packed {
     logic [RATE_W-1:0] rc;
     logic [RATE_W-1:0] rt;
+    logic [RATE_FRAC_W-1:0] rc_frac;
+    logic [RATE_FRAC_W-1:0] rt_frac;
     logic [ALPHA_W-1:0] alpha;
     logic [STAGE_W-1:0] tstage;
     logic [STAGE_W-1:0] bstage;
@@ -292,6 +295,8 @@ package vg_pkg;
     vg_rp_op_t op;
     logic [RATE_W-1:0] rc;
     logic [RATE_W-1:0] rt;
+    logic [RATE_FRAC_W-1:0] rc_frac;
+    logic [RATE_FRAC_W-1:0] rt_frac;
     logic [ALPHA_W-1:0] alpha;
     logic [STAGE_W-1:0] tstage;
     logic [STAGE_W-1:0] bstage;
@@ -302,6 +307,8 @@ package vg_pkg;
   typedef struct packed {
     logic [RATE_W-1:0] rc;
     logic [RATE_W-1:0] rt;
+    logic [RATE_FRAC_W-1:0] rc_frac;
+    logic [RATE_FRAC_W-1:0] rt_frac;
     logic [ALPHA_W-1:0] alpha;
     logic [STAGE_W-1:0] tstage;
     logic [STAGE_W-1:0] bstage;
