@@ -1,0 +1,164 @@
+"""Rate intervals, pacer departures, window rate, class arbitration and the timebase."""
+from fractions import Fraction
+
+IVL_BIAS = 40
+MANT_MIN = 1 << 15
+INTERVAL_BOUND = Fraction(1, 1 << 15)
+BYTES_PER_NS_LSB = 256_000
+TS_MOD = 1 << 48
+QUANTUM = 4096
+NUM_TC = 8
+
+
+# Rate to interval
+
+def interval_exact(rate):
+    """ns per byte at `rate` (LSB 31.25 kb/s); a rate of zero counts as one LSB."""
+    return Fraction(BYTES_PER_NS_LSB, max(rate, 1))
+
+
+def interval_value(mant, exp):
+    return Fraction(mant * (1 << exp), 1 << IVL_BIAS)
+
+
+def interval_error(rate, mant, exp):
+    exact = interval_exact(rate)
+    return abs(interval_value(mant, exp) - exact) / exact
+
+
+def interval_ok(rate, mant, exp):
+    return MANT_MIN <= mant < 2 * MANT_MIN and interval_error(rate, mant, exp) <= INTERVAL_BOUND
+
+
+def interval_nearest(rate):
+    """The representable interval nearest the exact quotient, as (mant, exp)."""
+    exact = interval_exact(rate)
+    k = exact.numerator.bit_length() - exact.denominator.bit_length()
+    if exact < Fraction(2) ** k:
+        k -= 1
+    exp = k - 15 + IVL_BIAS
+    mant = round(exact * Fraction(2) ** (IVL_BIAS - exp))
+    if mant == 2 * MANT_MIN:
+        mant, exp = MANT_MIN, exp + 1
+    return mant, exp
+
+
+# Pacer
+
+def ts_later(a, b):
+    """The later of two timestamps compared modulo 2^48 ns."""
+    return a if (a - b) % TS_MOD < TS_MOD // 2 else b
+
+
+def departure_floor(d, now, allowance_ns):
+    return ts_later(d, (now - allowance_ns) % TS_MOD)
+
+
+def next_departure(d, now, allowance_ns, length, ivl):
+    """Departure after a grant of `length` bytes at `now`; exact, in ns (Fractions work)."""
+    return (departure_floor(d, now, allowance_ns) + length * ivl) % TS_MOD
+
+
+def activation_departure(d, now, allowance_ns):
+    """Departure of a QP that becomes backlogged at `now`."""
+    return departure_floor(d, now, allowance_ns)
+
+
+# Window rate
+
+def window_rate(grants):
+    """Rate in LSB of grants [(time_ns, length), ...] in one window: the bytes of every
+    grant but the last over the time from the first to the last. None below two grants."""
+    if len(grants) < 2:
+        return None
+    span = grants[-1][0] - grants[0][0]
+    if span <= 0:
+        return None
+    sent = sum(length for _, length in grants[:-1])
+    return Fraction(sent) * BYTES_PER_NS_LSB / Fraction(span)
+
+
+def window_rates(grants, window_ns=100_000, start=None, step=None):
+    """(start, rate, grants) of each window over a QP's grants, sorted by time."""
+    if not grants:
+        return []
+    step = step or window_ns
+    t = grants[0][0] if start is None else start
+    end = grants[-1][0]
+    out = []
+    first = 0
+    while t <= end:
+        while first < len(grants) and grants[first][0] < t:
+            first += 1
+        last = first
+        while last < len(grants) and grants[last][0] < t + window_ns:
+            last += 1
+        rate = window_rate(grants[first:last])
+        if rate is not None:
+            out.append((t, rate, last - first))
+        t += step
+    return out
+
+
+def rate_error(measured, rate):
+    return abs(Fraction(measured) - rate) / rate
+
+
+# Arbitration among data classes
+
+class DeficitRoundRobin:
+    """Each visit adds weight x 4,096 bytes; a class is served while its deficit is positive;
+    a class without an eligible head loses its deficit. Paused classes are passed over
+    and keep their deficit."""
+
+    def __init__(self, weights=(1,) * NUM_TC):
+        self.weights = list(weights)
+        self.deficit = [0] * NUM_TC
+        self.current = NUM_TC - 1
+
+    def pick(self, eligible, paused=(False,) * NUM_TC):
+        for tc in range(NUM_TC):
+            if not eligible[tc]:
+                self.deficit[tc] = 0
+        ready = [bool(eligible[tc]) and not paused[tc] for tc in range(NUM_TC)]
+        if not any(ready):
+            return None
+        if ready[self.current] and self.deficit[self.current] > 0:
+            return self.current
+        while True:
+            self.current = (self.current + 1) % NUM_TC
+            if ready[self.current]:
+                self.deficit[self.current] += self.weights[self.current] * QUANTUM
+                if self.deficit[self.current] > 0:
+                    return self.current
+
+    def charge(self, tc, length):
+        self.deficit[tc] -= length
+
+
+# Timebase
+
+class Timebase:
+    """48-bit ns with a 24-bit fraction, advanced by TB_INC (8.24) every cycle."""
+
+    def __init__(self, tb_inc=50_381_707, ns=0):
+        self.tb_inc = tb_inc
+        self.value = (ns % TS_MOD) << 24
+
+    def tick(self, cycles=1):
+        self.value = (self.value + cycles * self.tb_inc) % (TS_MOD << 24)
+
+    def load(self, ns):
+        self.value = (ns % TS_MOD) << 24
+
+    @property
+    def ns(self):
+        return self.value >> 24
+
+    @property
+    def now(self):
+        return Fraction(self.value, 1 << 24)
+
+    @property
+    def now_us(self):
+        return (self.ns // 1000) % (1 << 32)
