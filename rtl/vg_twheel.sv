@@ -1,3 +1,7 @@
+// Timebase and banked two-level timing wheel with one node per QP.
+// Arms are routed to a bank by the low QPN bits. Each bank has its own tables, lists and walk,
+// so surfacings in one bank never wait on arms of another. The banks' timer events are merged
+// round robin, and a presented event is held until the event pipeline takes it.
 module vg_twheel
   import vg_pkg::*;
 #(
@@ -26,5 +30,129 @@ module vg_twheel
     input  logic      timer_ready_i,
     output timer_ev_t timer_o
 );
+
+  localparam int unsigned NUM_BANKS = CFG.wheel_banks;
+  localparam int unsigned SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+
+  // Timebase
+  logic resync;
+  logic unused_glob;
+
+  assign unused_glob = ^{glob_i.cnp_tc, glob_i.cap_interval, glob_i.cap_burst};
+
+  vg_twheel_timebase u_timebase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .inc_i     (glob_i.tb_inc),
+      .load_i    (tb_load_i),
+      .value_i   (tb_value_i),
+      .now_ns_o  (now_ns_o),
+      .now_frac_o(now_frac_o),
+      .now_us_o  (now_us_o),
+      .resync_o  (resync)
+  );
+
+  // Banks
+  logic [NUM_BANKS-1:0] bank_arm_valid;
+  logic [NUM_BANKS-1:0] bank_arm_ready;
+  logic [NUM_BANKS-1:0] bank_init_done;
+  logic [NUM_BANKS-1:0] bank_timer_valid;
+  logic [NUM_BANKS-1:0] bank_timer_ready;
+  timer_ev_t bank_timer[NUM_BANKS];
+
+  // One ready for all banks, so that it does not depend on the arm's QPN
+  assign arm_ready_o = (&bank_arm_ready) && (&bank_init_done);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign bank_arm_valid[b] = arm_valid_i && arm_ready_o && ((32'(arm_i.qpn) % NUM_BANKS) == b);
+
+    vg_twheel_bank #(
+        .CFG       (CFG),
+        .BANK      (b),
+        .arm_t     (arm_t),
+        .timer_ev_t(timer_ev_t)
+    ) u_bank (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .now_i        (now_us_o[DL_W-1:0]),
+        .resync_i     (resync),
+        .arm_valid_i  (bank_arm_valid[b]),
+        .arm_ready_o  (bank_arm_ready[b]),
+        .arm_i        (arm_i),
+        .timer_valid_o(bank_timer_valid[b]),
+        .timer_ready_i(bank_timer_ready[b]),
+        .timer_o      (bank_timer[b]),
+        .init_done_o  (bank_init_done[b])
+    );
+  end
+
+  // Merge, round robin, locked while the presented event waits
+  logic [SEL_W-1:0] rotate_q;
+  logic [SEL_W-1:0] held_q;
+  logic hold_q;
+  logic [SEL_W-1:0] pick;
+  logic pick_any;
+  logic [SEL_W-1:0] sel;
+
+  always_comb begin
+    pick_any = 1'b0;
+    pick = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      logic [SEL_W-1:0] b;
+      b = SEL_W'((32'(rotate_q) + k) % NUM_BANKS);
+      if (!pick_any && bank_timer_valid[b]) begin
+        pick_any = 1'b1;
+        pick = b;
+      end
+    end
+  end
+
+  assign sel = hold_q ? held_q : pick;
+  assign timer_valid_o = hold_q || pick_any;
+  assign timer_o = bank_timer[sel];
+
+  always_comb begin
+    bank_timer_ready = '0;
+    bank_timer_ready[sel] = timer_valid_o && timer_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+      held_q   <= '0;
+      hold_q   <= 1'b0;
+    end else begin
+      hold_q <= timer_valid_o && !timer_ready_i;
+      held_q <= sel;
+      if (timer_valid_o && timer_ready_i) begin
+        rotate_q <= (32'(sel) == NUM_BANKS - 1) ? '0 : sel + SEL_W'(1);
+      end
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_timer_hold;
+    @(posedge clk_i) disable iff (!rst_ni)
+      timer_valid_o && !timer_ready_i |=> timer_valid_o && $stable(
+        timer_o
+    );
+  endproperty
+  assert property (p_timer_hold)
+  else $error("vg_twheel: timer event changed before it was taken");
+
+  property p_held_bank_valid;
+    @(posedge clk_i) disable iff (!rst_ni) hold_q |-> bank_timer_valid[held_q];
+  endproperty
+  assert property (p_held_bank_valid)
+  else $error("vg_twheel: held bank has no event");
+
+  property p_arm_hold;
+    @(posedge clk_i) disable iff (!rst_ni) arm_valid_i && !arm_ready_o |=> arm_valid_i && $stable(
+        arm_i
+    );
+  endproperty
+  assume property (p_arm_hold);
+`endif
 
 endmodule
