@@ -494,7 +494,9 @@ Byte counter
 Each QP counts the bytes of its completions. When the count reaches the class ``b_bytes``,
 a byte event carrying the QP's current byte epoch is sent to the event pipeline and the
 count keeps the remainder (count - B). One completion gives at most one byte event, so a
-remainder still at or above B gives its event at the QP's next completion. The epoch advances on every CNP and on create; a
+remainder still at or above B gives its event at the QP's next completion. The kept count
+saturates at 2^26 - 1. The epoch is 4 bits, so a QP whose epoch advances 16 times with no
+completion in between keeps its old count. The epoch advances on every CNP and on create; a
 completion that finds a different epoch from the one its count was kept under first restarts
 the count at zero. A byte event that waits while a CNP advances the epoch is discarded as
 stale by the event pipeline, so bytes counted before a CNP never count after it.
@@ -535,13 +537,21 @@ defaults (K = T = 55 us, S = 56 us, 8,192 QPs) that is 293 M/s, 88% of 333 M/s. 
 K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. Beyond capacity
 timer events are applied late, never lost; lateness is reported by the load test.
 
+With the event pipeline taking timer events and no bank of the timing wheel busier than one
+operation per cycle in any microsecond, a timer event reaches the event pipeline at most
+4 us after ``now_us`` reaches its deadline, and never before. A QP armed again while its
+event waits gets a second event later; the first then finds no passed deadline.
+
 
 Timebase
 ========
 
 The timebase counts nanoseconds in 48 bits with a 24-bit fraction. Each cycle it adds
 ``TB_INC`` (8.24 fixed point; 3.003003 ns at 333 MHz is 50,381,707). It also keeps
-``now_us``, the whole microseconds, used by the timing wheel. The timebase is loaded by the
+``now_us``, the whole microseconds, used by the timing wheel. ``now_us`` counts whole
+microseconds since the last timebase load (the loaded value divided by 1,000) and does not
+wrap when the nanoseconds wrap at 2^48. After a load it keeps its old value until the new
+value is ready, and it is exact within 80 cycles of the load. The timebase is loaded by the
 timebase-load command, which is refused while any QP exists. It wraps modulo 2^48 ns; every
 stored timestamp compares modulo its own width.
 
@@ -959,6 +969,7 @@ rising edge of ``clk_i`` after ``rst_ni`` rises, and from the next cycle every r
 high and the AXI port accepts accesses. Reset clears every register to its reset value,
 the statistics, every FIFO and queue, and marks every QP not created. The per-QP tables
 are then swept at one entry per cycle; ``STATUS.INIT_DONE`` rises when the sweep ends
-(about ``num_qp`` cycles). A create for a QP the sweep has not reached waits. Backlog
+(about ``num_qp`` cycles). Side effects of the event pipeline that reach a table still being
+swept wait for its sweep, so events issued in the sweep can be applied late. A create for a QP the sweep has not reached waits. Backlog
 reports, completions and receive metadata in the sweep see every QP as not created and are
 counted as such. The block has a single clock domain, so there is no partial reset.
