@@ -1,3 +1,8 @@
+// Notification point. A CE mark reads its QP's last-CNP entry, is decided four cycles after
+// it arrives and either queues a CNP request, which writes the pending state, or does nothing.
+// Requests leave the queue through one presented register under the rate cap, and the send
+// time is written when the packet builder accepts one, through a few stamp slots that use the
+// table's write port whenever the mark pipeline leaves it free.
 module vg_np
   import vg_pkg::*;
 #(
@@ -37,5 +42,634 @@ module vg_np
     output logic      drop_not_created_o,
     output logic      err_queue_full_o
 );
+
+  localparam int unsigned NUM_QP = CFG.num_qp;
+  localparam int unsigned ADDR_W = (NUM_QP > 1) ? $clog2(NUM_QP) : 1;
+  localparam int unsigned QUEUE_DEPTH = CFG.np_queue_depth;
+  localparam int unsigned QPTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned SCRUB_W = $clog2(CFG.scrub_period + 1);
+  localparam int unsigned STAMP_SLOTS = 4;
+  localparam int unsigned ACCEPT_HIST = 4;
+  localparam int unsigned TOKEN_W = 8;
+  localparam int unsigned TICK_W = 16;
+
+  // Table entry
+  typedef enum logic [1:0] {
+    NP_FREE    = 2'd0,
+    NP_IDLE    = 2'd1,
+    NP_STAMPED = 2'd2,
+    NP_PENDING = 2'd3
+  } np_state_e;
+
+  typedef struct packed {
+    np_state_e state;
+    logic [NP_TS_W-1:0] stamp;
+  } entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ADDR_W-1:0] addr;
+    entry_t data;
+  } table_wr_t;
+
+  // Mark or scrub visit in the read pipeline
+  typedef struct packed {
+    logic valid;
+    logic scrub;
+    logic swept;
+    logic [ADDR_W-1:0] addr;
+    logic [TC_W-1:0] tc;
+    logic [NP_TS_W-1:0] now;
+  } visit_t;
+
+  typedef struct packed {
+    visit_t visit;
+    np_state_e state;
+    logic [NP_TS_W-1:0] age;
+    logic np_on;
+    logic [NWIN_W-1:0] n_ns;
+  } decide_t;
+
+  // Reset sweep
+  logic sweep_done_q;
+  logic [ADDR_W-1:0] sweep_ptr_q;
+  logic sweep_last;
+
+  assign sweep_last = (sweep_ptr_q == ADDR_W'(NUM_QP - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_done_q <= 1'b0;
+      sweep_ptr_q  <= '0;
+    end else if (!sweep_done_q) begin
+      sweep_ptr_q  <= sweep_ptr_q + ADDR_W'(1);
+      sweep_done_q <= sweep_last;
+    end
+  end
+
+  // Input stage
+  logic   ce_mark;
+  logic   in_range;
+  visit_t mark_q;
+  logic   bad_qpn_q;
+
+  assign ce_mark  = rx_valid_i && rx_i.ce && !rx_i.cnp;
+  assign in_range = (32'(rx_i.qpn) < NUM_QP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+      bad_qpn_q <= 1'b0;
+    end else begin
+      mark_q.valid <= ce_mark && in_range;
+      mark_q.scrub <= 1'b0;
+      mark_q.swept <= 1'b0;
+      mark_q.addr <= ADDR_W'(rx_i.qpn);
+      mark_q.tc <= rx_i.tc;
+      mark_q.now <= now_ns_i[NP_TS_W-1:0];
+      bad_qpn_q <= ce_mark && !in_range;
+    end
+  end
+
+  // Scrub takes read slots that no mark needs
+  logic scrub_due_q;
+  logic [SCRUB_W-1:0] scrub_timer_q;
+  logic [ADDR_W-1:0] scrub_ptr_q;
+  logic scrub_go;
+
+  assign scrub_go = scrub_due_q && sweep_done_q && !mark_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_due_q   <= 1'b0;
+      scrub_timer_q <= '0;
+      scrub_ptr_q   <= '0;
+    end else begin
+      if (scrub_go) begin
+        scrub_due_q <= 1'b0;
+        scrub_ptr_q <= (scrub_ptr_q == ADDR_W'(NUM_QP - 1)) ? '0 : scrub_ptr_q + ADDR_W'(1);
+      end else if (scrub_timer_q == SCRUB_W'(CFG.scrub_period - 1)) begin
+        scrub_due_q <= 1'b1;
+      end
+      if (scrub_go) begin
+        scrub_timer_q <= '0;
+      end else if (!scrub_due_q) begin
+        scrub_timer_q <= scrub_timer_q + SCRUB_W'(1);
+      end
+    end
+  end
+
+  // Table read
+  visit_t issue;
+  visit_t read_q;
+  visit_t select_q;
+  entry_t rd_data;
+  table_wr_t wr_q;
+
+  always_comb begin
+    issue = mark_q;
+    if (!mark_q.valid) begin
+      issue.valid = scrub_go;
+      issue.scrub = 1'b1;
+      issue.addr = scrub_ptr_q;
+      issue.tc = '0;
+      issue.now = '0;
+    end
+    issue.swept = sweep_done_q;
+  end
+
+  vg_ram_1r1w #(
+      .DEPTH    (NUM_QP),
+      .WIDTH    ($bits(entry_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_table (
+      .clk_i    (clk_i),
+      .rd_en_i  (issue.valid),
+      .rd_addr_i(issue.addr),
+      .rd_data_o(rd_data),
+      .wr_en_i  (wr_q.valid),
+      .wr_addr_i(wr_q.addr),
+      .wr_data_i(wr_q.data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q   <= '0;
+      select_q <= '0;
+    end else begin
+      read_q   <= issue;
+      select_q <= read_q;
+    end
+  end
+
+  // Stamp slots hold accepted requests until their stamp is written
+  logic [STAMP_SLOTS-1:0] slot_valid_q;
+  logic [STAMP_SLOTS-1:0][ADDR_W-1:0] slot_addr_q;
+  logic [STAMP_SLOTS-1:0][NP_TS_W-1:0] slot_stamp_q;
+
+  // Writes applied in the last two cycles, for forwarding
+  table_wr_t wr_prev_q;
+  table_wr_t wr_prev2_q;
+
+  // Forward select. The table read misses writes applied in the read cycle and the two after
+  // it, and a stamp slot is newer than any of them.
+  entry_t merged;
+  logic [NP_TS_W-1:0] age_now;
+  decide_t decide_q;
+
+  always_comb begin
+    merged = select_q.swept ? rd_data : '{state: NP_FREE, stamp: '0};
+    if (wr_prev2_q.valid && wr_prev2_q.addr == select_q.addr) begin
+      merged = wr_prev2_q.data;
+    end
+    if (wr_prev_q.valid && wr_prev_q.addr == select_q.addr) begin
+      merged = wr_prev_q.data;
+    end
+    if (wr_q.valid && wr_q.addr == select_q.addr) begin
+      merged = wr_q.data;
+    end
+    for (int i = 0; i < STAMP_SLOTS; i++) begin
+      if (slot_valid_q[i] && slot_addr_q[i] == select_q.addr) begin
+        merged = '{state: NP_STAMPED, stamp: slot_stamp_q[i]};
+      end
+    end
+  end
+
+  // Marks measure age from their arrival, scrub visits from the present
+  assign age_now = (select_q.scrub ? now_ns_i[NP_TS_W-1:0] : select_q.now) - merged.stamp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_q <= '0;
+    end else begin
+      decide_q.visit <= select_q;
+      decide_q.state <= merged.state;
+      decide_q.age   <= age_now;
+      decide_q.np_on <= prm_i[select_q.tc].np_en && (prm_i[select_q.tc].mode == MODE_DCQCN);
+      decide_q.n_ns  <= prm_i[select_q.tc].n_ns;
+    end
+  end
+
+  // Accepts of the last four cycles. A mark sees the QP as pending if its request was accepted
+  // in the cycle the mark arrived or later, even when the stamp has already been forwarded.
+  logic [ACCEPT_HIST-1:0] accept_hist_valid_q;
+  logic [ACCEPT_HIST-1:0][ADDR_W-1:0] accept_hist_addr_q;
+  logic accepted_since_arrival;
+
+  always_comb begin
+    accepted_since_arrival = 1'b0;
+    for (int i = 0; i < ACCEPT_HIST; i++) begin
+      if (accept_hist_valid_q[i] && accept_hist_addr_q[i] == decide_q.visit.addr) begin
+        accepted_since_arrival = 1'b1;
+      end
+    end
+  end
+
+  // Decision
+  np_state_e state;
+  logic created;
+  logic in_window;
+  logic expired;
+  logic mark;
+  logic mark_counted;
+  logic mark_ignored;
+  logic want_cnp;
+  logic queue_room;
+  logic enqueue;
+  logic queue_drop;
+  logic expire;
+  logic decide_we;
+
+  assign state = (wr_q.valid && wr_q.addr == decide_q.visit.addr) ? wr_q.data.state :
+      decide_q.state;
+  assign created = (state != NP_FREE);
+  assign in_window = (decide_q.age[NP_TS_W-1:NWIN_W] == '0) &&
+      (decide_q.age[NWIN_W-1:0] < decide_q.n_ns);
+
+  // Expire from 2^25 ns, not 2^24, because a scrub measures age a few cycles after the marks
+  // still in flight and must not clear a stamp that one of them still finds in its window
+  assign expired = (decide_q.age[NP_TS_W-1:NWIN_W+1] != '0);
+
+  assign mark = decide_q.visit.valid && !decide_q.visit.scrub;
+  assign mark_counted = mark && created;
+  assign mark_ignored = mark_counted && !decide_q.np_on;
+  assign want_cnp = mark_counted && decide_q.np_on && !accepted_since_arrival &&
+      ((state == NP_IDLE) || (state == NP_STAMPED && !in_window));
+  assign enqueue = want_cnp && queue_room;
+  assign queue_drop = want_cnp && !queue_room;
+  assign expire = decide_q.visit.valid && decide_q.visit.scrub && (state == NP_STAMPED) && expired;
+  assign decide_we = enqueue || expire;
+
+  // Create and destroy wait in one register for a free write slot
+  logic ctl_valid_q;
+  logic ctl_create_q;
+  logic [ADDR_W-1:0] ctl_addr_q;
+  logic ctl_go;
+  logic destroy_go;
+
+  assign qpctl_ready_o = sweep_done_q && !ctl_valid_q;
+  assign ctl_go = ctl_valid_q && !decide_we;
+  assign destroy_go = ctl_go && !ctl_create_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_valid_q  <= 1'b0;
+      ctl_create_q <= 1'b0;
+      ctl_addr_q   <= '0;
+    end else if (qpctl_valid_i && qpctl_ready_o) begin
+      ctl_valid_q  <= 1'b1;
+      ctl_create_q <= qpctl_i.create;
+      ctl_addr_q   <= ADDR_W'(qpctl_i.qpn);
+    end else if (ctl_go) begin
+      ctl_valid_q <= 1'b0;
+    end
+  end
+
+  // Write port: sweep, then the decision, then create and destroy, then stamps
+  logic [STAMP_SLOTS-1:0] slot_pick;
+  logic stamp_go;
+  table_wr_t wr_next;
+
+  always_comb begin
+    slot_pick = '0;
+    for (int i = STAMP_SLOTS - 1; i >= 0; i--) begin
+      if (slot_valid_q[i]) begin
+        slot_pick = '0;
+        slot_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  assign stamp_go = sweep_done_q && !decide_we && !ctl_valid_q && (slot_valid_q != '0);
+
+  always_comb begin
+    wr_next = '0;
+    if (!sweep_done_q) begin
+      wr_next.valid = 1'b1;
+      wr_next.addr  = sweep_ptr_q;
+      wr_next.data  = '{state: NP_FREE, stamp: '0};
+    end else if (decide_we) begin
+      wr_next.valid = 1'b1;
+      wr_next.addr  = decide_q.visit.addr;
+      wr_next.data  = '{state: enqueue ? NP_PENDING : NP_IDLE, stamp: '0};
+    end else if (ctl_valid_q) begin
+      wr_next.valid = 1'b1;
+      wr_next.addr  = ctl_addr_q;
+      wr_next.data  = '{state: ctl_create_q ? NP_IDLE : NP_FREE, stamp: '0};
+    end else if (stamp_go) begin
+      wr_next.valid = 1'b1;
+      for (int i = 0; i < STAMP_SLOTS; i++) begin
+        if (slot_pick[i]) begin
+          wr_next.addr = slot_addr_q[i];
+          wr_next.data = '{state: NP_STAMPED, stamp: slot_stamp_q[i]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q       <= '0;
+      wr_prev_q  <= '0;
+      wr_prev2_q <= '0;
+    end else begin
+      wr_q       <= wr_next;
+      wr_prev_q  <= wr_q;
+      wr_prev2_q <= wr_prev_q;
+    end
+  end
+
+  // Request queue. A destroy marks the QP's queued requests dead, and a dead request is
+  // dropped at the head, which is why the queue keeps a live bit per entry.
+  logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] queue_addr_q;
+  logic [QUEUE_DEPTH-1:0] queue_live_q;
+  logic [QPTR_W-1:0] queue_wr_ptr_q;
+  logic [QPTR_W-1:0] queue_rd_ptr_q;
+  logic [QCNT_W-1:0] queue_count_q;
+  logic queue_pop;
+  logic head_live;
+
+  assign queue_room = (queue_count_q != QCNT_W'(QUEUE_DEPTH));
+  assign head_live  = queue_live_q[queue_rd_ptr_q];
+
+  function automatic logic [QPTR_W-1:0] queue_next(input logic [QPTR_W-1:0] ptr);
+    return (ptr == QPTR_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + QPTR_W'(1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wr_ptr_q <= '0;
+      queue_rd_ptr_q <= '0;
+      queue_count_q  <= '0;
+    end else begin
+      if (enqueue) begin
+        queue_wr_ptr_q <= queue_next(queue_wr_ptr_q);
+      end
+      if (queue_pop) begin
+        queue_rd_ptr_q <= queue_next(queue_rd_ptr_q);
+      end
+      if (enqueue && !queue_pop) begin
+        queue_count_q <= queue_count_q + QCNT_W'(1);
+      end else if (queue_pop && !enqueue) begin
+        queue_count_q <= queue_count_q - QCNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_live_q <= '0;
+    end else begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (destroy_go && queue_addr_q[i] == ctl_addr_q) begin
+          queue_live_q[i] <= 1'b0;
+        end
+      end
+      if (enqueue) begin
+        queue_live_q[queue_wr_ptr_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enqueue) begin
+      queue_addr_q[queue_wr_ptr_q] <= decide_q.visit.addr;
+    end
+  end
+
+  // Rate cap
+  logic cap_on;
+  logic [TICK_W-1:0] tick_q;
+  logic tick_token;
+  logic [TOKEN_W-1:0] tokens_q;
+  logic [TOKEN_W:0] tokens_sum;
+  logic token_ok;
+  logic accept;
+
+  assign cap_on = (glob_i.cap_interval != '0);
+  assign tick_token = cap_on && (TICK_W'(tick_q + TICK_W'(1)) >= glob_i.cap_interval);
+  assign token_ok = !cap_on || (tokens_q != '0);
+  assign tokens_sum = (TOKEN_W + 1)'(tokens_q) + (TOKEN_W + 1)'(tick_token) -
+      (TOKEN_W + 1)'(accept && tokens_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q   <= '0;
+      tokens_q <= GLOB_PARAM_RESET.cap_burst;
+    end else if (!cap_on) begin
+      tick_q   <= '0;
+      tokens_q <= glob_i.cap_burst;
+    end else begin
+      tick_q <= tick_token ? '0 : tick_q + TICK_W'(1);
+      tokens_q <= (tokens_sum > (TOKEN_W + 1)'(glob_i.cap_burst)) ? glob_i.cap_burst :
+          tokens_sum[TOKEN_W-1:0];
+    end
+  end
+
+  // Presented request, reloaded at most every other cycle
+  logic pres_valid_q;
+  logic pres_live_q;
+  logic [ADDR_W-1:0] pres_addr_q;
+  logic [TC_W-1:0] pres_tc_q;
+  logic pres_load;
+  logic slot_free;
+  logic accept_live;
+
+  assign slot_free = (slot_valid_q != '1);
+  assign pres_load = !pres_valid_q && (queue_count_q != '0) && head_live && token_ok && slot_free;
+  assign queue_pop = (queue_count_q != '0) && (!head_live || pres_load);
+  assign accept = pres_valid_q && cnp_ready_i;
+  assign accept_live = accept && pres_live_q && !(destroy_go && pres_addr_q == ctl_addr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pres_valid_q <= 1'b0;
+      pres_live_q  <= 1'b0;
+      pres_addr_q  <= '0;
+      pres_tc_q    <= '0;
+    end else begin
+      if (pres_load) begin
+        pres_valid_q <= 1'b1;
+        pres_live_q  <= !(destroy_go && queue_addr_q[queue_rd_ptr_q] == ctl_addr_q);
+        pres_addr_q  <= queue_addr_q[queue_rd_ptr_q];
+        pres_tc_q    <= glob_i.cnp_tc;
+      end else begin
+        if (accept) begin
+          pres_valid_q <= 1'b0;
+        end
+        if (destroy_go && pres_addr_q == ctl_addr_q) begin
+          pres_live_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cnp_valid_o = pres_valid_q;
+  assign cnp_o.qpn = QPN_W'(pres_addr_q);
+  assign cnp_o.tc = pres_tc_q;
+
+  // Stamp slots. A newer pending write or a destroy of the same QP cancels a waiting stamp.
+  logic [STAMP_SLOTS-1:0] slot_alloc;
+
+  always_comb begin
+    slot_alloc = '0;
+    for (int i = STAMP_SLOTS - 1; i >= 0; i--) begin
+      if (!slot_valid_q[i]) begin
+        slot_alloc = '0;
+        slot_alloc[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_addr_q  <= '0;
+      slot_stamp_q <= '0;
+    end else begin
+      for (int i = 0; i < STAMP_SLOTS; i++) begin
+        if (stamp_go && slot_pick[i]) begin
+          slot_valid_q[i] <= 1'b0;
+        end
+        if (enqueue && slot_addr_q[i] == decide_q.visit.addr) begin
+          slot_valid_q[i] <= 1'b0;
+        end
+        if (destroy_go && slot_addr_q[i] == ctl_addr_q) begin
+          slot_valid_q[i] <= 1'b0;
+        end
+        if (accept_live && slot_alloc[i]) begin
+          slot_valid_q[i] <= 1'b1;
+          slot_addr_q[i]  <= pres_addr_q;
+          slot_stamp_q[i] <= now_ns_i[NP_TS_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Accept history
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_hist_valid_q <= '0;
+      accept_hist_addr_q  <= '0;
+    end else begin
+      accept_hist_valid_q <= {accept_hist_valid_q[ACCEPT_HIST-2:0], accept_live};
+      accept_hist_addr_q  <= {accept_hist_addr_q[ACCEPT_HIST-2:0], pres_addr_q};
+    end
+  end
+
+  // Statistics and errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_ce_marked_o <= '0;
+      stat_ce_ignored_o <= '0;
+      stat_cnp_sent_o <= '0;
+      stat_cnp_dropped_o <= '0;
+      drop_not_created_o <= 1'b0;
+      err_queue_full_o <= 1'b0;
+    end else begin
+      stat_ce_marked_o.valid <= mark_counted;
+      stat_ce_marked_o.tc <= decide_q.visit.tc;
+      stat_ce_marked_o.amount <= BYTES_W'(1);
+      stat_ce_ignored_o.valid <= mark_ignored;
+      stat_ce_ignored_o.tc <= decide_q.visit.tc;
+      stat_ce_ignored_o.amount <= BYTES_W'(1);
+      stat_cnp_dropped_o.valid <= queue_drop;
+      stat_cnp_dropped_o.tc <= decide_q.visit.tc;
+      stat_cnp_dropped_o.amount <= BYTES_W'(1);
+      stat_cnp_sent_o.valid <= accept;
+      stat_cnp_sent_o.tc <= pres_tc_q;
+      stat_cnp_sent_o.amount <= BYTES_W'(1);
+      drop_not_created_o <= mark && !created;
+      err_queue_full_o <= queue_drop;
+    end
+  end
+
+  assign drop_bad_qpn_o = bad_qpn_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{prm_i, glob_i, now_ns_i[TS_W-1:NP_TS_W], qpctl_i};
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_cnp_held;
+    @(posedge clk_i) disable iff (!rst_ni) cnp_valid_o && !cnp_ready_i |=> cnp_valid_o && $stable(
+        cnp_o
+    );
+  endproperty
+  assert property (p_cnp_held)
+  else $error("vg_np: CNP request dropped before it was accepted");
+
+  property p_cnp_spacing;
+    @(posedge clk_i) disable iff (!rst_ni) accept |=> !cnp_valid_o;
+  endproperty
+  assert property (p_cnp_spacing)
+  else $error("vg_np: CNP requests closer than two cycles");
+
+  property p_stamp_room;
+    @(posedge clk_i) disable iff (!rst_ni) accept_live |-> slot_free;
+  endproperty
+  assert property (p_stamp_room)
+  else $error("vg_np: accepted request found no stamp slot");
+
+  property p_pres_room;
+    @(posedge clk_i) disable iff (!rst_ni) pres_valid_q |-> slot_free;
+  endproperty
+  assert property (p_pres_room)
+  else $error("vg_np: request presented without a reserved stamp slot");
+
+  property p_queue_bound;
+    @(posedge clk_i) disable iff (!rst_ni) queue_count_q <= QCNT_W'(QUEUE_DEPTH);
+  endproperty
+  assert property (p_queue_bound)
+  else $error("vg_np: queue count above depth");
+
+  property p_ctl_held;
+    @(posedge clk_i) disable iff (!rst_ni) qpctl_valid_i && !qpctl_ready_o |=> qpctl_valid_i;
+  endproperty
+  assert property (p_ctl_held)
+  else $error("vg_np: create or destroy withdrawn before it was taken");
+
+  property p_sweep_quiet;
+    @(posedge clk_i) disable iff (!rst_ni) !sweep_done_q |-> !decide_we && !ctl_valid_q &&
+        (slot_valid_q == '0) && (queue_count_q == '0);
+  endproperty
+  assert property (p_sweep_quiet)
+  else $error("vg_np: table activity during the reset sweep");
+
+  property p_one_writer;
+    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {!sweep_done_q, decide_we, ctl_go, stamp_go}
+    );
+  endproperty
+  assert property (p_one_writer)
+  else $error("vg_np: two writers granted the table port");
+
+  property p_ctl_progress;
+    @(posedge clk_i) disable iff (!rst_ni) ctl_valid_q |-> ##[0:2*QUEUE_DEPTH+16] ctl_go;
+  endproperty
+  assert property (p_ctl_progress)
+  else $error("vg_np: create or destroy starved of the write port");
+
+  property p_known;
+    @(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        {cnp_valid_o, qpctl_ready_o, decide_we, wr_q.valid}
+    );
+  endproperty
+  assert property (p_known)
+  else $error("vg_np: unknown control");
+
+  // One live stamp per QP, so slots need no order
+  for (genvar i = 0; i < STAMP_SLOTS; i++) begin : g_slot_check
+    for (genvar j = i + 1; j < STAMP_SLOTS; j++) begin : g_pair
+      property p_slot_unique;
+        @(posedge clk_i) disable iff (!rst_ni)
+          !(slot_valid_q[i] && slot_valid_q[j] && slot_addr_q[i] == slot_addr_q[j]);
+      endproperty
+      assert property (p_slot_unique)
+      else $error("vg_np: two stamps waiting for one QP");
+    end
+  end
+`endif
 
 endmodule

@@ -1,0 +1,161 @@
+=====================================
+Notification point (``vg_np``)
+=====================================
+
+``vg_np`` turns CE-marked data packets into CNP requests under the N-window rule of the
+interface specification (section "Notification point"). Every QP has one 32-bit entry in a
+``vg_ram_1r1w`` table. A mark reads its entry, is decided in the fourth cycle after it
+arrives, and either queues a request or does nothing. Requests wait in the CNP queue, pass
+the rate cap into one presented register and go to the arbiter, which hands them to the
+packet builder. The send time is written back into the table when the request is accepted.
+
+Table entry
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``state``
+     - 2
+     - ``NP_FREE`` (0, not created), ``NP_IDLE`` (1, created, no last-CNP time),
+       ``NP_STAMPED`` (2, last-CNP time valid), ``NP_PENDING`` (3, request queued or presented)
+   * - ``stamp``
+     - 30
+     - ``now_ns[29:0]`` in the cycle the last request was accepted, used in ``NP_STAMPED`` only
+
+While a request is pending the stamp is never looked at, so one state field covers the
+created, valid and pending bits of the plan and the entry fits 32 bits (two entries per
+macro word on the ASAP7 build).
+
+Pipeline
+========
+
+Cycle 0 is the cycle the packet is on ``rx_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - 0
+     - input
+     - CE filter and range check, ``now_ns[29:0]`` captured
+   * - 1
+     - read
+     - table read issued (a scrub visit uses this slot when no mark does);
+       ``RX_CE_BAD_QPN`` is counted
+   * - 2
+     - read wait
+     -
+   * - 3
+     - select
+     - forward newer writes and waiting stamps onto the read data, age = now - stamp,
+       class parameters looked up by ``rx_i.tc``
+   * - 4
+     - decide
+     - state check, window compare, queue push or drop, table write chosen
+   * - 5
+     - write
+     - table written; the queue head is loaded into the presented register
+   * - 6
+     - present
+     - ``cnp_valid_o`` high
+
+With the queue empty, a token in the bucket and the arbiter passing the request, a marked
+packet in cycle 0 gives ``cnp_valid_o`` at the top in cycle 6. The counters leave one cycle
+after the decision.
+
+Write port
+==========
+
+The table has one write port, chosen in the decide cycle and applied from a register in the
+next cycle. The priority is fixed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - writer
+     - data
+     - when it cannot write
+   * - 1
+     - reset sweep
+     - ``NP_FREE``
+     - never blocked, runs alone
+   * - 2
+     - decision (mark that queues, scrub that expires)
+     - ``NP_PENDING`` or ``NP_IDLE``
+     - never blocked
+   * - 3
+     - create or destroy
+     - ``NP_IDLE`` or ``NP_FREE``
+     - waits in a one-entry register, ``qpctl_ready_o`` low meanwhile
+   * - 4
+     - stamp slot
+     - ``NP_STAMPED`` with the accept time
+     - waits in its slot
+
+There are four stamp slots. A request is only loaded into the presented register while a
+slot is free, and only one request is presented at a time, so an accept always finds a slot.
+If decision writes keep the port busy, the slots fill, nothing new is presented, the queue
+fills, and marks are then dropped without a write, which frees the port again. A create or
+destroy waits only on decision writes and gets through in the same way.
+
+Hazards
+=======
+
+The read misses the writes applied in its own cycle and the two after it (cycles 1 to 3
+above). The select stage keeps the last three writes and picks the newest that hits,
+and a stamp slot for the QP beats all of them because a slot is always newer than any
+applied write of its QP. The decide stage also checks the write applied in cycle 4, which
+covers the mark directly ahead of it.
+
+A mark must see a request accepted in its own arrival cycle or later as still pending (the
+table in "Requests that meet"). We keep the QPNs of the live accepts of the last four cycles
+and treat a hit as ``NP_PENDING``. Marks measure age from their arrival time, so an accept
+after arrival cannot show as an old stamp.
+
+Two waiting stamps for one QP cannot exist. A mark that queues a new request for the QP
+cancels a waiting stamp, and so does a destroy. For example, with ``n_ns`` = 0 a mark two
+cycles after an accept can queue again while the stamp still waits, and the stamp must not
+overwrite the new pending state afterwards.
+
+Scrub
+=====
+
+A scrub visit reads one entry every ``scrub_period`` cycles, in a cycle with no mark read,
+and rewrites a ``NP_STAMPED`` entry older than 2^25 ns as ``NP_IDLE``. The largest ``n_ns``
+is just under 2^24 ns, so the rewrite never changes a decision. The threshold is 2^25 rather
+than 2^24 because the scrub measures age a few cycles later than the marks still in flight.
+At full size a pass takes 8,192 x 4,096 cycles, about 0.1 s, against 2^30 - 2^25 ns (about
+1.04 s) before a stamp could alias. Scrub visits need free read cycles, so CE marks on more
+than about nine cycles in ten for a full second would let an entry alias.
+
+Create, destroy and the queue
+=============================
+
+A create writes ``NP_IDLE`` and a destroy writes ``NP_FREE``. A destroy also marks every
+queued request of the QP dead, which is why the queue is built here with a live bit per entry
+instead of on ``vg_fifo``. Dead entries are dropped when they reach the head and still take a
+queue slot until then. A request already in the presented register is sent, because a
+presented request is not withdrawn, but its acceptance writes no stamp.
+
+Rate cap
+========
+
+The bucket holds up to ``CAP_BURST`` tokens. With ``CAP_INTERVAL`` = 0 it is held full.
+Otherwise a token is added every ``CAP_INTERVAL`` cycles and each accept takes one. A
+request is loaded only when a token is there, and the token is taken at the accept. The
+presented register is reloaded at the earliest in the cycle after an accept, which gives the
+limit of one request every two cycles.
+
+Timing
+======
+
+The select stage is the longest path: the seven-way forward select followed by the 30-bit
+age subtract. Synthesis at the ASAP7 slow corner estimated it as met at 3.0 ns with little
+margin. If layout misses it, the subtract can be done per candidate ahead of the select.
