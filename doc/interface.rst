@@ -228,6 +228,31 @@ grant subtracts its length. A class that has no eligible head loses its deficit.
 continuous backlog the byte shares of two classes match their weights within one 16 KB
 packet per round. A class granted in one cycle can be granted again in the next.
 
+Cycle by cycle, the arbiter keeps a selected class and a signed byte deficit per class. It
+registers ``pfc_pause_i`` and ``cnp_ready_i`` once, and remembers whether a grant waited
+unaccepted in the previous cycle.
+
+* In cycle *t* the CNP request is presented when the notification point has one, its class
+  was not paused in cycle *t*-1, the packet builder was ready in cycle *t*-1, and no grant
+  was presented and left unaccepted in cycle *t*-1.
+* Otherwise the head of the selected class is presented as the grant if the class has a
+  head and was not paused in cycle *t*-1.
+* If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
+  held for cycle *t*+1, except that a class with no head loses its deficit.
+* In every other cycle a decision is made at the edge. A taken grant's ``len`` is subtracted
+  from its class's deficit first. The selected class is kept if it has a head, is not
+  paused and its deficit is above zero. Otherwise the classes with a head that are not
+  paused are visited in order starting after the selected class, which comes last, each
+  visit adding ``weight`` x 4,096. The first class in that order that reaches a positive
+  deficit in the fewest rounds is selected, and all the rounds needed are credited in the
+  same cycle, so no cycle is left without a grant. Classes before the selected one are
+  credited that many rounds and classes after it one round fewer.
+* A class with no head has its deficit set to zero in every cycle. A paused class that has
+  a head keeps its deficit.
+
+A CNP request can therefore be withdrawn without a transfer when the packet builder was not
+ready in the previous cycle, and while it waits it is presented at most every other cycle.
+
 
 Reaction point
 ==============
@@ -475,13 +500,23 @@ For a CE-marked data packet for QP *q* with packet class *c* (see `Receive metad
    error is set, and the last-CNP time is not changed.
 
 The last-CNP time is written with the timebase's nanoseconds (30 bits) in the cycle the
-request is accepted at ``cnp_o``, and the pending mark is cleared then. Two CNP requests for
+request is accepted at ``cnp_o``, and the pending mark is cleared then. "now" for a mark is
+the timebase in the cycle the packet is at ``rx_i``; the class parameters used are those in
+force three cycles later. A request accepted in the mark's own cycle or later counts as
+pending for that mark. ``cnp_o.tc`` is the CNP class when the request was first presented
+and does not change while it is presented.
+
+A destroy drops the QP's queued requests when they reach the head of the queue; they hold a
+queue entry until then. A request already presented is still sent and counted in
+``CNP_SENT`` but writes no last-CNP time. Two CNP requests for
 one QP are therefore never accepted at the port less than N apart. Entries not visited for
 a long time are expired by a background scrub, so that a last-CNP time never aliases after
 the 2^30 ns wrap.
 
 A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
-``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap. Independently the block presents at most one request every two cycles.
+``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap and the bucket is held full.
+A lower ``CAP_BURST`` clamps the bucket at once. A request already presented is held even
+when no token is left. Independently the block presents at most one request every two cycles.
 
 Latency: with the CNP queue empty, a rate-cap token available, the CNP class unpaused and the
 packet builder ready, a request is presented within 64 cycles of the marked packet at
@@ -792,7 +827,7 @@ Class counter *i* of class *c* is at ``0x4000 + 0x80 c + 8 i``:
      - CNPs not applied because the QP's class has RP disabled or is not in DCQCN mode
    * - 6
      - ``CE_MARKED``
-     - CE-marked data packets with the QPN in range, by ``rx_i.tc``
+     - CE-marked data packets for created QPs, by ``rx_i.tc``
    * - 7
      - ``CE_IGNORED``
      - CE-marked packets of a class with NP disabled or not in DCQCN mode
