@@ -445,6 +445,8 @@ module vg_evpipe
     alu_o.op       = rules_op;
     alu_o.rc       = cur.rc;
     alu_o.rt       = cur.rt;
+    alu_o.rc_frac  = cur.rc_frac;
+    alu_o.rt_frac  = cur.rt_frac;
     alu_o.alpha    = cur.alpha;
     alu_o.tstage   = cur.tstage;
     alu_o.bstage   = cur.bstage;
@@ -491,6 +493,8 @@ module vg_evpipe
     if (last_alu) begin
       result_ctx.rc       = alu_i.rc;
       result_ctx.rt       = alu_i.rt;
+      result_ctx.rc_frac  = alu_i.rc_frac;
+      result_ctx.rt_frac  = alu_i.rt_frac;
       result_ctx.alpha    = alu_i.alpha;
       result_ctx.tstage   = alu_i.tstage;
       result_ctx.bstage   = alu_i.bstage;

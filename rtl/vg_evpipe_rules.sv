@@ -170,6 +170,8 @@ module vg_evpipe_rules
           end else begin
             ctx_o.rc = prm_i.max_rate;
             ctx_o.rt = prm_i.max_rate;
+            ctx_o.rc_frac = '0;
+            ctx_o.rt_frac = '0;
             ctx_o.alpha = ALPHA_ONE;
             ctx_o.tstage = '0;
             ctx_o.bstage = '0;
@@ -215,6 +217,8 @@ module vg_evpipe_rules
           end else begin
             ctx_o.rc = cfg_i.ctx.rc;
             ctx_o.rt = cfg_i.ctx.rt;
+            ctx_o.rc_frac = cfg_i.ctx.rc_frac;
+            ctx_o.rt_frac = cfg_i.ctx.rt_frac;
             ctx_o.alpha = cfg_i.ctx.alpha;
             ctx_o.tstage = cfg_i.ctx.tstage;
             ctx_o.bstage = cfg_i.ctx.bstage;

@@ -106,11 +106,11 @@ Newer sources win. The datapath output feeds the next event's datapath input thr
 multiplexers, so the same-QP recurrence runs at ``RPALU_LAT`` cycles per event.
 
 One field is decided late. After a rate increase by a timer event, T stays armed only while
-the new Rc is below the class ``max_rate``, and Rc is known in cycle 7. When a timer event of
-the same QP follows at *d* = 3, this compare feeds its decision on whether T has passed.
-This is the longest path into the datapath input. At the proof size, synthesis of the
-pipeline together with ``vg_rpalu`` meets the 3.0 ns clock with this as the worst path,
-before layout.
+the integer part ``rc`` of the new Rc is below the class ``max_rate``, and ``rc`` is known in
+cycle 7. When a timer event of the same QP follows at *d* = 3, this compare feeds its decision on
+whether T has passed, which makes it the deepest logic into the datapath input. At the proof
+size, synthesis of the pipeline together with ``vg_rpalu`` meets the 3.0 ns clock before layout,
+and the estimate of a speed build shows about 1.1 ns of slack.
 
 Issue rules
 -----------
@@ -209,8 +209,8 @@ below 4,096. "Active" below means the class has ``rp_en`` = 1 and is in DCQCN mo
      - ``EXISTS``
    * - create
      - otherwise
-     - Rc = Rt = ``max_rate``, alpha = 1.0, stages 0, ``inc_flag`` = 1, timers off,
-       class set, epoch + 1
+     - Rc = Rt = ``max_rate`` with zero fractions, alpha = 1.0, stages 0, ``inc_flag`` = 1,
+       timers off, class set, epoch + 1
    * - destroy
      - not created
      - ``MISSING``
@@ -228,12 +228,12 @@ below 4,096. "Active" below means the class has ``rp_en`` = 1 and is in DCQCN mo
      - ``MISSING``
    * - context write
      - otherwise
-     - Rc, Rt, alpha and both stages from the event, other fields kept
+     - Rc, Rt, their fractions, alpha and both stages from the event, other fields kept
 
 After an alpha decay K is re-armed at ``now_us + k_us`` when the decayed alpha is above
 zero. Because the decay rounds up, that is the case exactly when alpha was at least 2 LSB
 and ``g_shift`` is not zero, so we decide it from the old alpha in the rules stage. After an
-increase by the rate timer T is re-armed at ``now_us + t_us`` if the new Rc is below
+increase by the rate timer T is re-armed at ``now_us + t_us`` if the new ``rc`` is below
 ``max_rate`` and disarmed otherwise. A timer event that finds nothing passed changes nothing.
 
 Every event that is not dropped, ignored, discarded or refused writes its context back and
@@ -255,9 +255,9 @@ Side effects are queued at write-back, one queue per receiver.
      - sent for
      - payload
    * - ``rate_o``
-     - an Rc change by a CNP, timer or byte event or by a context write in a DCQCN-mode
+     - a change of ``rc`` by a CNP, timer or byte event or by a context write in a DCQCN-mode
        class, a create, or a destroy
-     - ``RU_RATE`` with the new Rc, ``RU_CREATE`` with the class ``max_rate``,
+     - ``RU_RATE`` with the new ``rc``, ``RU_CREATE`` with the class ``max_rate``,
        ``RU_DESTROY`` with the old generation
    * - ``arm_o``
      - every applied CNP and timer event, a byte event that disarms armed timers, or a
@@ -269,6 +269,11 @@ Side effects are queued at write-back, one queue per receiver.
    * - ``qpctl_o``
      - create and destroy
      - QPN, class and ``create``
+
+The pacer works on whole LSBs, so only the integer part ``rc`` reaches it. An event that moves
+only ``rc_frac`` (for example a CNP while alpha is close to zero) writes the context back and
+sends no rate update. The datapath's ``rate_changed`` and the context write's own compare both
+look at ``rc`` alone.
 
 A timer event always re-arms or disarms, because the wheel gave up the QP's node when it
 sent the event. Of two armed deadlines the earlier is the one the other is less than 4,096

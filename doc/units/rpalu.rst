@@ -4,9 +4,15 @@ Reaction datapath (``vg_rpalu``)
 
 ``vg_rpalu`` applies the DCQCN reaction-point rules of the interface specification (section
 "Reaction point") to one event per cycle. The event pipeline hands it the old ``rc``, ``rt``,
-``alpha``, stage counters and ``inc_flag`` of a QP together with the class parameter set and the
-operation flags, and gets the new values back ``RPALU_LAT`` = 3 cycles later. The unit has no state
-of its own apart from the pipeline registers, and only the valid bits are reset.
+their fractions, ``alpha``, stage counters and ``inc_flag`` of a QP together with the class
+parameter set and the operation flags, and gets the new values back ``RPALU_LAT`` = 3 cycles
+later. The unit has no state of its own apart from the pipeline registers, and only the valid
+bits are reset.
+
+All rate arithmetic is done on R = ``{rc, rc_frac}`` and T = ``{rt, rt_frac}``, 32-bit values in
+units of 2^-8 LSB. The class bounds and increments (``min_rate``, ``max_rate``, ``r_ai``, ``r_hai``)
+are whole LSBs, and we append 8 zero bits where they meet R and T. Those bits are constant, so
+synthesis drops them from the adders and comparators.
 
 Ports
 =====
@@ -28,12 +34,17 @@ Ports
      - result valid, exactly three cycles after ``in_valid_i``
    * - ``out_o``
      - out
-     - ``vg_rpalu_out_t``: new ``rc``, ``rt``, ``alpha``, ``tstage``, ``bstage``, ``inc_flag``,
-       and ``rate_changed`` (new ``rc`` differs from the old one)
+     - ``vg_rpalu_out_t``: new ``rc``, ``rt``, ``rc_frac``, ``rt_frac``, ``alpha``, ``tstage``,
+       ``bstage``, ``inc_flag``, and ``rate_changed`` (the integer part ``rc`` differs from the
+       old one)
 
 An event presented in cycle *n* has its result on ``out_o`` in cycle *n* + 3. ``out_o`` comes
 straight from flops, so the event pipeline can forward it into the next event of the same QP in
 that cycle.
+
+``rate_changed`` looks at ``rc`` only, because the pacer works on whole LSBs. A cut or an increase
+that moves only ``rc_frac`` gives ``rate_changed`` = 0 and no rate update, and the fraction is
+still written back with the context.
 
 Operations
 ==========
@@ -46,14 +57,14 @@ apply the decay and the increase in one pass because the increase does not read 
    :header-rows: 1
 
    * - flags
-     - rc
-     - rt
+     - R
+     - T
      - alpha
      - tstage, bstage
      - inc_flag
    * - ``cnp``
-     - cut, floored at ``min_rate``
-     - old ``rc`` if ``tgt_clamp`` or ``inc_flag``, else kept
+     - cut rounded to nearest, floored at ``min_rate``
+     - old R if ``tgt_clamp`` or ``inc_flag``, else kept
      - raised, capped at 1.0
      - 0, 0
      - 0
@@ -102,27 +113,42 @@ Pipeline
      - increase path
      - other
    * - 1
-     - four partial products of ``rc`` x ``alpha`` (16 x 16, 16 x 9, 8 x 16, 8 x 9)
+     - four partial products of R x ``alpha`` (16 x 16, 16 x 9, 16 x 16, 16 x 9)
      - stage counters, ``hi`` and ``lo``, choice of fast, additive or hyper, ``lo`` - F,
-       ``max_rate`` + ``rc`` + 1
+       ``max_rate`` x 2^8 + R + 1
      - new alpha, counters and ``inc_flag``, CNP target
    * - 2
-     - sum of the partial products, cut = product >> 25
-     - (``lo`` - F) x ``r_hai`` (8 x 24), step select, Rc for a target capped at
+     - sum of the partial products and 2^24, cut = sum >> 25
+     - (``lo`` - F) x ``r_hai`` (8 x 24), step select, R for a target capped at
        ``max_rate``
      -
    * - 3
-     - ``rc`` - cut, floor at ``min_rate``
-     - new target, average with ``rc``, clamps
+     - R - cut, floor at ``min_rate``
+     - new target, average with R, clamps
      - ``rate_changed``
 
-In cycle 3 the increase needs ``rt`` + step, a comparison with ``max_rate``, the average
-``(rt' + rc + 1) >> 1`` and two clamps, which in a row would be four adders deep. We therefore
-compute the capped case (``rt'`` = ``max_rate``) a cycle early, and test the uncapped sum against the
-doubled bounds (for example ``rt + step + rc + 1 < 2 min_rate``) with adders of their own that run
-beside the main sum. Each stage is then at most one multiply or two adders deep. Synthesis at the slow corner
-meets 3.0 ns for the unit on its own, and the estimate of a speed build shows about 1.4 ns of
-slack.
+The rounding half (2^24) of the cut is one more term of the cycle 2 sum, so it needs no adder of
+its own.
+
+In cycle 3 the increase needs T + step, a comparison with ``max_rate``, the average
+``(T' + R + 1) >> 1`` and two clamps, which in a row would be four adders deep. We therefore
+compute the capped case (T' = ``max_rate`` x 2^8) a cycle early, and test the uncapped sum against
+the doubled bounds (for example ``T + step + R + 1 < 2 min_rate x 2^8``) with adders of their own
+that run beside the main sum. Each stage is then at most one multiply or two adders deep, and
+``RPALU_LAT`` stays at 3. Synthesis at the slow corner meets 3.0 ns for the unit on its own, and
+the estimate of a speed build shows about 1.35 ns of slack.
+
+Fractions
+=========
+
+The fraction keeps the half LSBs that whole-LSB rounding would throw away. For example, a CNP at
+``rc`` = 6,400 (200 Mb/s), ``rc_frac`` = 0 and alpha = 1/256 cuts R by 3,200 units of 2^-8 LSB,
+which is 12.5 LSB. The result is ``rc`` = 6,387 and ``rc_frac`` = 128. A rule on whole LSBs would
+have to round the 12.5 one way or the other, and after many cut and recovery rounds those half
+LSBs add up.
+
+A cut is a tie when ``R x alpha`` mod 2^25 is 2^24, and the tie rounds the cut up.
+The average ``(T' + R + 1) >> 1`` rounds a half up in the same way.
 
 Values outside the committed ranges
 ===================================
@@ -131,9 +157,11 @@ The commit checks keep ``min_rate`` <= ``max_rate`` and ``f_rounds`` >= 1, and t
 keep alpha within 1.0. A context write can still store any 25-bit alpha and any rates, and the
 datapath gives the specification's result for every input:
 
-* ``min_rate`` > ``max_rate``: every increase gives ``rc`` = ``max_rate``, as
+* ``min_rate`` > ``max_rate``: every increase gives R = ``max_rate`` x 2^8, as
   ``min(max(x, min_rate), max_rate)`` does.
-* alpha above 1.0: the CNP cut stays below ``rc`` because alpha is below 2.0, and the raised alpha is
-  capped at 1.0.
+* alpha above 1.0: the rounded CNP cut is at most R because alpha is below 2.0, so R - cut never
+  wraps, and the raised alpha is capped at 1.0.
 * ``f_rounds`` = 0: the first increase is already additive or hyper.
-* ``rt`` above ``max_rate`` in fast recovery: ``rt`` is kept as it is, only ``rc`` is clamped.
+* ``rt`` above ``max_rate`` in fast recovery: T is kept as it is, only R is clamped.
+* ``rc_frac`` and ``rt_frac`` can hold any value a context write gives, and they take part in the
+  rules like any other bits of R and T.
