@@ -313,8 +313,9 @@ The rules work on R = ``{rc, rc_frac}`` and T = ``{rt, rt_frac}``, 32-bit values
 cut and recovers again and again drifts by a fraction of an LSB per round, which near
 100 Mb/s exceeds the 0.1% + 1 LSB that Rc must hold against a float64 model over 100,000
 events. Rate parameters (``min_rate``, ``max_rate``, ``r_ai``, ``r_hai``) are in whole LSBs
-and are scaled by 2^8 where they meet R and T. The pacer and the trace's Rc are the integer
-part ``rc``.
+and are scaled by 2^8 where they meet R and T. The pacer uses the integer part ``rc``; the
+trace record and the context read carry the whole context, fractions included. A timer
+increase and a byte increase are never applied in the same event.
 
 CNP
 ---
