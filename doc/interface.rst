@@ -616,6 +616,36 @@ a write with any other strobe gets SLVERR. Reserved bits read as zero.
 Parameters are written to a shadow copy and take effect together at a commit. The active
 copy can be read back.
 
+The register port takes one write and one read at a time. ``awready`` and ``wready`` are
+high while no write address (or write data) is held and no write response waits, and
+``arready`` is high while no read is in progress. A write is performed on the first rising
+edge after the later of its AW and W handshakes, and ``bvalid`` is high from that edge. A
+read samples the registers on the second rising edge after its AR handshake, and ``rvalid``
+is high from the third, so a read returns the effect of every write whose last handshake
+was on or before its own AR handshake. With ``bready`` and ``rready`` held high, a write
+takes three cycles and a read five. The two low address bits are ignored. A read of ``CMD``
+or ``COMMIT`` returns zero with OKAY.
+
+A write to ``CMD_QPN`` or ``CMD_DATA0`` to ``CMD_DATA4`` while ``CMD_BUSY``, and a write to a
+shadow parameter (0x0100 to 0x0108 and the class shadow sets) while ``COMMIT_BUSY``, gets
+SLVERR and changes nothing. A write to ``COMMIT`` with bit 0 clear does nothing. A mode of 3
+can be written to a shadow set and reads back as written; the commit then reports
+``BAD_PARAM``. The commit range check covers the class sets only.
+
+``CMD_STATUS`` bits [3:0] and [11:8] change together when a command completes and until then
+show the previous command. ``COMMIT_STATUS`` [3:0] likewise changes when a commit completes.
+``CMD_DONE`` and ``COMMIT_DONE`` are set at the clock edge where ``CMD_BUSY`` or
+``COMMIT_BUSY`` falls. When a set and a write-one-to-clear of the same ``IRQ_STATUS`` bit meet
+in one cycle, the bit stays set. ``irq_o`` changes at the same edge as the ``IRQ_STATUS`` or
+``IRQ_ENABLE`` bit that causes it.
+
+A context read that succeeds writes all of ``CMD_DATA``, with bits 159 to 146 zero. A
+command with an error leaves ``CMD_DATA`` unchanged. Every successful commit converts the
+static rate of all eight classes, in class order, whether or not it changed. The statistics
+snapshot is taken at one clock edge, two cycles after the ``CMD`` write is performed, and the
+snapshot bank holds the new values by the time ``CMD_BUSY`` reads low. An event whose count
+has not yet reached the statistics unit at that edge appears in the next snapshot.
+
 .. list-table:: Block registers
    :header-rows: 1
 
