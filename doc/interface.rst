@@ -200,8 +200,10 @@ CNP requests
 
 ``cnp_o.qpn`` is the QP that received the marked packet; the packet builder addresses the CNP
 to that QP's peer. ``cnp_o.tc`` is the CNP class (``CNP_CLASS`` register). The block presents
-at most one CNP request every two cycles. A request is held until accepted, except that it
-is not presented while the CNP class is paused.
+at most one CNP request every two cycles. Unlike a grant, a presented request may be
+withdrawn without a transfer: it is not presented in a cycle after one in which the packet
+builder was not ready or the CNP class was paused, and it is presented again later (see
+`Arbitration`_).
 
 PFC pause
 ---------
@@ -466,7 +468,8 @@ Window rate
 -----------
 
 A QP's delivered rate over a window of 100 us is the sum of the lengths of every grant of
-the QP accepted in the window except the last, divided by the time from the first of those
+the QP accepted in the window except the last (where the transport corrects lengths through
+``adj``, the bytes it actually sent for those grants), divided by the time from the first of those
 grants to the last. It must lie within 0.5% of the rate in force (Rc, or the static rate)
 from 1 Gb/s to 400 Gb/s and for packets of 64 to 4,096 bytes of payload, while the rate does
 not change in the window and the QP stays backlogged and unpaused. The window is measured
