@@ -45,13 +45,32 @@ def rule_cases():
     check("cnp alpha 0.5 alpha", new.alpha, 8_388_608 - 32_768 + 65_536)
     check("cnp clamp on, rt takes rc", new.rt, 8_000_000)
 
-    # 3 x (1 - 1/2) = 1.5 rounds up to 2
+    # 3 LSB halve to 1.5, kept in the fraction
     new, _ = alu(p, Op(cnp=1), rc=3, alpha=ALPHA_ONE, inc_flag=1)
-    check("cnp rounds up", new.rc, 3_200)
-    new, _ = alu(replace(p, min_rate=1), Op(cnp=1), rc=3, alpha=ALPHA_ONE)
-    check("cnp rounds up, min 1", new.rc, 2)
-    new, _ = alu(replace(p, min_rate=1), Op(cnp=1), rc=1, alpha=ALPHA_ONE)
-    check("cnp at 1 LSB", new.rc, 1)
+    check("cnp below min", (new.rc, new.rc_frac), (3_200, 0))
+    one = replace(p, min_rate=1)
+    new, changed = alu(one, Op(cnp=1), rc=3, alpha=ALPHA_ONE)
+    check("cnp halves into the fraction", (new.rc, new.rc_frac, changed), (1, 128, 1))
+    new, _ = alu(one, Op(cnp=1), rc=1, alpha=ALPHA_ONE)
+    check("cnp at 1 LSB", (new.rc, new.rc_frac), (1, 0))
+
+    # R = 769: the cut of 384.5 rounds up to 385
+    new, _ = alu(one, Op(cnp=1), rc=3, rc_frac=1, alpha=ALPHA_ONE)
+    check("cnp half rounds the cut up", (new.rc, new.rc_frac), (1, 128))
+
+    # alpha = 2^-24: R = 2^24 gives a cut of exactly one half, R = 2^24 - 1 just below
+    new, changed = alu(one, Op(cnp=1), rc=65_536, alpha=1)
+    check("cnp tiny alpha, tie", (new.rc, new.rc_frac, changed), (65_535, 255, 1))
+    new, changed = alu(one, Op(cnp=1), rc=65_535, rc_frac=255, alpha=1)
+    check("cnp tiny alpha, below the tie", (new.rc, new.rc_frac, changed), (65_535, 255, 0))
+
+    # A cut of 8/256 LSB moves only the fraction, so the pacer hears nothing
+    new, changed = alu(one, Op(cnp=1), rc=1_000, rc_frac=200, alpha=1 << 10)
+    check("cnp fraction only", (new.rc, new.rc_frac, changed), (1_000, 192, 0))
+
+    # Rt takes the whole of R, fraction included
+    new, _ = alu(p, Op(cnp=1), rc=5_000, rc_frac=77, rt=9, rt_frac=3, alpha=0)
+    check("cnp rt takes the fraction", (new.rt, new.rt_frac), (5_000, 77))
 
     # Cut below the minimum rate
     new, _ = alu(p, Op(cnp=1), rc=3_200, alpha=ALPHA_ONE)
@@ -81,11 +100,19 @@ def rule_cases():
     check("decay g_shift 0", new.alpha, 0)
 
     # Fast recovery toward Rt
-    new, _ = alu(p, Op(inc_timer=1), rc=6_400_000, rt=RATE_400G)
+    new, _ = alu(p, Op(inc_timer=1), rc=6_400_000, rt=RATE_400G, rc_frac=0, rt_frac=0)
     check("fast recovery", (new.rc, new.rt, new.tstage, new.inc_flag),
           (9_600_000, RATE_400G, 1, 1))
     new, _ = alu(p, Op(inc_byte=1), rc=4, rt=7, bstage=4, tstage=5)
     check("fast recovery at F", (new.rc, new.rt, new.bstage), (3_200, 7, 5))
+
+    # (2562 + 2561) / 2 = 2561.5 rounds up
+    new, _ = alu(replace(p, min_rate=1), Op(inc_byte=1), rc=10, rc_frac=1, rt=10, rt_frac=2)
+    check("average half rounds up", (new.rc, new.rc_frac, new.rt, new.rt_frac), (10, 2, 10, 2))
+
+    # Additive step keeps Rt's fraction
+    new, _ = alu(p, Op(inc_timer=1), rc=6_400_000, rt=6_400_000, rt_frac=9, tstage=5)
+    check("additive keeps rt fraction", (new.rt, new.rt_frac), (6_406_400, 9))
 
     # Additive: one counter past F
     new, _ = alu(p, Op(inc_timer=1), rc=6_400_000, rt=6_400_000, tstage=5)
@@ -106,9 +133,15 @@ def rule_cases():
     new, _ = alu(big, Op(inc_byte=1), rc=0, rt=(1 << 24) - 1, tstage=255, bstage=254)
     check("33-bit hyper step clamps", new.rt, (1 << 24) - 1)
 
-    # Combined timer event: decay, then increase
+    # Max clamp takes the fraction to zero
+    new, _ = alu(p, Op(inc_timer=1), rc=RATE_400G, rc_frac=200, rt=RATE_400G, rt_frac=200,
+                 tstage=255, bstage=255)
+    check("max clamp clears fractions", (new.rc, new.rc_frac, new.rt, new.rt_frac),
+          (RATE_400G, 0, RATE_400G, 0))
+
+    # Combined timer event: decay, then increase; the odd sum leaves half an LSB
     new, _ = alu(p, Op(alpha_decay=1, inc_timer=1), rc=2_000_000, rt=3_000_001, alpha=512)
-    check("combined", (new.alpha, new.rc, new.tstage), (510, 2_500_001, 1))
+    check("combined", (new.alpha, new.rc, new.rc_frac, new.tstage), (510, 2_500_000, 128, 1))
 
 
 def timer_cases():
@@ -122,8 +155,9 @@ def timer_cases():
     check("create", rp.create(1, 2)[0], "OK")
     check("create again", rp.create(1, 2)[0], "EXISTS")
     c = rp.ctx[1]
-    check("create context", (c.rc, c.rt, c.alpha, c.inc_flag, c.k_armed, c.epoch),
-          (RATE_400G, RATE_400G, ALPHA_ONE, 1, 0, 1))
+    check("create context", (c.rc, c.rt, c.rc_frac, c.rt_frac, c.alpha, c.inc_flag, c.k_armed,
+                             c.epoch),
+          (RATE_400G, RATE_400G, 0, 0, ALPHA_ONE, 1, 0, 1))
     _, rec = rp.cnp(1, 8_190)
     check("cnp arms", (rec.ctx.k_armed, rec.ctx.t_armed, rec.ctx.k_deadline, rec.ctx.epoch),
           (1, 1, 53, 2))
@@ -142,13 +176,23 @@ def timer_cases():
     check("timer disarms", (out, rec.ctx.k_armed, rec.ctx.t_armed), ("disarmed", 0, 0))
     rp.params[2] = ClassParam()
 
-    # K disarms when alpha reaches zero, T when Rc reaches the maximum
+    # K disarms when alpha reaches zero, T when the integer part of Rc reaches the maximum
     rp.write(1, 3_200, 3_200, 1, 6, 0)
     rp.cnp(1, 0)
-    rp.write(1, RATE_400G - 1, RATE_400G, 1, 0, 0)
+    rp.write(1, RATE_400G - 1, RATE_400G, 1, 0, 0, rc_frac=255)
     _, rec = rp.timer(1, 0, 55)
     check("both timers stop", (rec.ctx.alpha, rec.ctx.k_armed, rec.ctx.rc, rec.ctx.t_armed),
           (0, 0, RATE_400G, 0))
+    rp.cnp(1, 100)
+    rp.write(1, RATE_400G - 1, RATE_400G, 0, 0, 0)
+    _, rec = rp.timer(1, 0, 155)
+    check("T stays armed half an LSB below the maximum",
+          (rec.ctx.rc, rec.ctx.rc_frac, rec.ctx.t_armed, rec.ctx.t_deadline),
+          (RATE_400G - 1, 128, 1, 210))
+    rp.write(1, 5, 6, 7, 8, 9, rc_frac=10, rt_frac=11)
+    c = rp.ctx[1]
+    check("context write", (c.rc, c.rt, c.rc_frac, c.rt_frac, c.alpha, c.tstage, c.bstage),
+          (5, 6, 10, 11, 7, 8, 9))
 
     check("destroy", rp.destroy(1)[0], "OK")
     check("destroy again", rp.destroy(1)[0], "MISSING")
@@ -193,9 +237,15 @@ def trace_cases():
         else:
             _, rec = rp.write(qpn, rng.randrange(1 << 24), rng.randrange(1 << 24),
                               rng.randrange(ALPHA_ONE + 1), rng.randrange(256),
-                              rng.randrange(256), now)
+                              rng.randrange(256), now, rc_frac=rng.randrange(256),
+                              rt_frac=rng.randrange(256))
         if rec is not None:
             records.append(TraceRecord.from_applied(rec))
+
+    # K before T in class 3 gives a decay alone, then an increase alone
+    sequence = [rp.destroy(15, now)[1], rp.create(15, 3, now)[1], rp.cnp(15, now)[1],
+                rp.timer(15, rp.ctx[15].gen, now + 7)[1], rp.timer(15, rp.ctx[15].gen, now + 9)[1]]
+    records += [TraceRecord.from_applied(rec) for rec in sequence if rec is not None]
 
     kinds = {str(r.op) for r in records}
     check("trace covers every op", sorted(kinds),
@@ -212,14 +262,15 @@ def trace_cases():
     parsed = [parse_trace_line(line) for line in lines]
     check("trace lines round trip", all(parsed[2 * i] == r and parsed[2 * i + 1] == r
                                         for i, r in enumerate(records)), True)
-    check("trace width", TRACE.width, 180)
+    check("trace width", TRACE.width, 196)
 
     checker = TraceChecker(params, num_qp=16)
     problems = [p for r in records for p in checker.check(r)]
     check("clean trace replays", problems, [])
 
     # Each fault must be caught
-    for field, delta in [("rc", 1), ("alpha", 1), ("bstage", 1), ("k_deadline", 1),
+    for field, delta in [("rc", 1), ("rc_frac", 1), ("rt_frac", 128), ("alpha", 1),
+                         ("bstage", 1), ("k_deadline", 1),
                          ("epoch", 1), ("t_armed", 1)]:
         checker = TraceChecker(params, num_qp=16)
         target = next(i for i, r in enumerate(records) if r.op.cnp and i > 100)
@@ -250,14 +301,15 @@ def float_cases():
                       tgt_clamp=rng.randrange(2), hai_en=rng.randrange(2),
                       min_rate=rng.randrange(1, 5_000))
         ctx = Context(rc=rng.randrange(1 << 24), rt=rng.randrange(1 << 24),
+                      rc_frac=rng.randrange(256), rt_frac=rng.randrange(256),
                       alpha=rng.randrange(ALPHA_ONE + 1), tstage=rng.randrange(12),
                       bstage=rng.randrange(12), inc_flag=rng.randrange(2))
         op = rng.choice([Op(cnp=1), Op(alpha_decay=1), Op(inc_timer=1),
                          Op(alpha_decay=1, inc_timer=1), Op(inc_byte=1)])
         fixed, _ = apply_ops(ctx, op, prm)
         flt = apply_ops_float(FloatState.from_context(ctx), op, prm)
-        worst = max(worst, abs(fixed.rc - flt.rc))
-    check("one step within 1 LSB of float64", worst < 1.0, True)
+        worst = max(worst, abs(fixed.rc + fixed.rc_frac / 256 - flt.rc))
+    check("one step within half of 2^-8 LSB of float64", worst <= 1 / 512, True)
 
 
 def helper_cases():
@@ -301,7 +353,7 @@ def helper_cases():
     check("at N", np_.mark(1, 0, 50_100, 1, params), "queued")
     check("spacing check", spacing_violations([(100, 1), (50_099, 1)], lambda q: 50_000),
           [(1, 100, 50_099)])
-    check("rpalu input width", RPALU_IN.width, 330)
+    check("rpalu input width", RPALU_IN.width, 346)
 
 
 def main():

@@ -44,7 +44,7 @@ CLASS_PARAM = Layout([
 ])
 
 RP_CTX = Layout([
-    ("rc", 24), ("rt", 24), ("alpha", 25), ("tstage", 8), ("bstage", 8), ("inc_flag", 1),
+    ("rc", 24), ("rt", 24), ("rc_frac", 8), ("rt_frac", 8), ("alpha", 25), ("tstage", 8), ("bstage", 8), ("inc_flag", 1),
     ("k_armed", 1), ("t_armed", 1), ("k_deadline", 13), ("t_deadline", 13), ("tc", 3),
     ("created", 1), ("gen", 4), ("epoch", 4),
 ])
@@ -55,12 +55,12 @@ TRACE = Layout([("op", RP_OP.width), ("cfg", 1), ("qpn", 13), ("now_us", 32),
                 ("ctx", RP_CTX.width)])
 
 RPALU_IN = Layout([
-    ("op", RP_OP.width), ("rc", 24), ("rt", 24), ("alpha", 25), ("tstage", 8), ("bstage", 8),
-    ("inc_flag", 1), ("prm", CLASS_PARAM.width),
+    ("op", RP_OP.width), ("rc", 24), ("rt", 24), ("rc_frac", 8), ("rt_frac", 8), ("alpha", 25),
+    ("tstage", 8), ("bstage", 8), ("inc_flag", 1), ("prm", CLASS_PARAM.width),
 ])
 
 RPALU_OUT = Layout([
-    ("rc", 24), ("rt", 24), ("alpha", 25), ("tstage", 8), ("bstage", 8), ("inc_flag", 1),
+    ("rc", 24), ("rt", 24), ("rc_frac", 8), ("rt_frac", 8), ("alpha", 25), ("tstage", 8), ("bstage", 8), ("inc_flag", 1),
     ("rate_changed", 1),
 ])
 

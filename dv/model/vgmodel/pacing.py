@@ -162,3 +162,56 @@ class Timebase:
     @property
     def now_us(self):
         return (self.ns // 1000) % (1 << 32)
+
+
+# Measurement helpers for the top-level tests
+
+def cycle_ns(tb_inc=50_381_707):
+    """Exact ns per cycle for a timebase increment in 8.24 fixed point."""
+    return Fraction(tb_inc, 1 << 24)
+
+
+def sliding_window_rates(cycles, lengths, ns_per_cycle, window_ns=100_000, step_ns=10_000,
+                         first=None, last=None):
+    """Window rate of one QP over every window of `window_ns` that starts on a `step_ns` grid
+    and lies inside [first, last] (cycles). cycles must be sorted. Returns
+    [(start_cycle, rate, grants)], rate in LSB as a Fraction, windows with fewer than two
+    grants left out. Prefix sums keep this linear in the number of grants."""
+    if not cycles:
+        return []
+    first = cycles[0] if first is None else first
+    last = cycles[-1] if last is None else last
+    window = Fraction(window_ns) / ns_per_cycle
+    step = Fraction(step_ns) / ns_per_cycle
+    prefix = [0]
+    for length in lengths:
+        prefix.append(prefix[-1] + length)
+    out = []
+    lo = hi = 0
+    start = Fraction(first)
+    while start + window <= last:
+        while lo < len(cycles) and cycles[lo] < start:
+            lo += 1
+        hi = max(hi, lo)
+        while hi < len(cycles) and cycles[hi] < start + window:
+            hi += 1
+        if hi - lo >= 2 and cycles[hi - 1] > cycles[lo]:
+            span = (cycles[hi - 1] - cycles[lo]) * ns_per_cycle
+            sent = prefix[hi - 1] - prefix[lo]
+            out.append((start, Fraction(sent) * BYTES_PER_NS_LSB / span, hi - lo))
+        start += step
+    return out
+
+
+def jain_index(values):
+    """Jain's fairness index (sum x)^2 / (n sum x^2); 1.0 when every share is equal."""
+    values = [float(v) for v in values]
+    square = sum(v * v for v in values)
+    if not values or square == 0:
+        return 0.0
+    return sum(values) ** 2 / (len(values) * square)
+
+
+def gbps(rate):
+    """LSB of 31.25 kb/s to Gb/s."""
+    return float(rate) * 31.25e3 / 1e9

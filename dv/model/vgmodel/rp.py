@@ -6,6 +6,8 @@ from .fields import CLASS_PARAM, RP_CTX, RP_OP
 ALPHA_ONE = 1 << 24
 RATE_400G = 12_800_000
 STAGE_MAX = 255
+FRAC_BITS = 8
+FRAC_MASK = (1 << FRAC_BITS) - 1
 DEADLINE_MOD = 1 << 13
 MODE_DCQCN, MODE_STATIC, MODE_UNLIMITED = 0, 1, 2
 
@@ -90,6 +92,8 @@ class Op:
 class Context:
     rc: int = 0
     rt: int = 0
+    rc_frac: int = 0
+    rt_frac: int = 0
     alpha: int = 0
     tstage: int = 0
     bstage: int = 0
@@ -128,14 +132,26 @@ class Context:
                 for f in fields(self) if getattr(self, f.name) != getattr(other, f.name)]
 
 
-# Update rules on the datapath fields (rc, rt, alpha, tstage, bstage, inc_flag)
+# Update rules on the datapath fields (rc, rt and their fractions, alpha, tstage, bstage,
+# inc_flag). R and T are the rates with their fractions, in units of 2^-8 LSB.
+
+def rates(ctx):
+    return ctx.rc << FRAC_BITS | ctx.rc_frac, ctx.rt << FRAC_BITS | ctx.rt_frac
+
+
+def with_rates(ctx, r, t):
+    return replace(ctx, rc=r >> FRAC_BITS, rc_frac=r & FRAC_MASK, rt=t >> FRAC_BITS,
+                   rt_frac=t & FRAC_MASK)
+
 
 def cut(ctx, prm):
-    rt = ctx.rc if (prm.tgt_clamp or ctx.inc_flag) else ctx.rt
-    rc = max(ctx.rc - ((ctx.rc * ctx.alpha) >> 25), prm.min_rate)
+    r, t = rates(ctx)
+    if prm.tgt_clamp or ctx.inc_flag:
+        t = r
+    r = max(r - ((r * ctx.alpha + ALPHA_ONE) >> 25), prm.min_rate << FRAC_BITS)
     n = prm.g_shift
     alpha = min(ctx.alpha - (ctx.alpha >> n) + (ALPHA_ONE >> n), ALPHA_ONE)
-    return replace(ctx, rc=rc, rt=rt, alpha=alpha, tstage=0, bstage=0, inc_flag=0)
+    return replace(with_rates(ctx, r, t), alpha=alpha, tstage=0, bstage=0, inc_flag=0)
 
 
 def decay(ctx, prm):
@@ -151,21 +167,24 @@ def increase(ctx, prm, by_timer):
         bstage = min(bstage + 1, STAGE_MAX)
     hi, lo = max(tstage, bstage), min(tstage, bstage)
     f = prm.f_rounds
+    r, t = rates(ctx)
+    max_rate = prm.max_rate << FRAC_BITS
 
     if hi <= f:
-        rt = ctx.rt
+        pass
     elif lo <= f or not prm.hai_en:
-        rt = min(ctx.rt + prm.r_ai, prm.max_rate)
+        t = min(t + (prm.r_ai << FRAC_BITS), max_rate)
     else:
-        rt = min(ctx.rt + (lo - f) * prm.r_hai, prm.max_rate)
+        t = min(t + ((lo - f) * prm.r_hai << FRAC_BITS), max_rate)
 
-    rc = min(max((rt + ctx.rc + 1) >> 1, prm.min_rate), prm.max_rate)
-    return replace(ctx, rc=rc, rt=rt, tstage=tstage, bstage=bstage, inc_flag=1)
+    r = min(max((t + r + 1) >> 1, prm.min_rate << FRAC_BITS), max_rate)
+    return replace(with_rates(ctx, r, t), tstage=tstage, bstage=bstage, inc_flag=1)
 
 
 def apply_ops(ctx, op, prm):
     """The datapath's result for one event: a CNP, a timer event (decay, then increase)
-    or a byte event. Returns the new context and rate_changed."""
+    or a byte event. Returns the new context and rate_changed, which follows the integer
+    part of Rc only."""
     new = ctx
     if op.cnp:
         new = cut(new, prm)
@@ -204,7 +223,8 @@ def nearer_deadline(ctx, now_us):
 # Event handling on whole contexts
 
 def create(ctx, tc, prm):
-    return replace(ctx, rc=prm.max_rate, rt=prm.max_rate, alpha=ALPHA_ONE, tstage=0, bstage=0,
+    return replace(ctx, rc=prm.max_rate, rt=prm.max_rate, rc_frac=0, rt_frac=0,
+                   alpha=ALPHA_ONE, tstage=0, bstage=0,
                    inc_flag=1, k_armed=0, t_armed=0, tc=tc, created=1,
                    epoch=(ctx.epoch + 1) % 16)
 
@@ -213,8 +233,9 @@ def destroy(ctx):
     return replace(ctx, created=0, gen=(ctx.gen + 1) % 16, k_armed=0, t_armed=0)
 
 
-def write(ctx, rc, rt, alpha, tstage, bstage):
-    return replace(ctx, rc=rc, rt=rt, alpha=alpha, tstage=tstage, bstage=bstage)
+def write(ctx, rc, rt, alpha, tstage, bstage, rc_frac=0, rt_frac=0):
+    return replace(ctx, rc=rc, rt=rt, rc_frac=rc_frac, rt_frac=rt_frac, alpha=alpha,
+                   tstage=tstage, bstage=bstage)
 
 
 def disarm(ctx):
@@ -295,12 +316,12 @@ class ReactionPoint:
             return "MISSING", None
         return "OK", self._record(qpn, Op(), 1, now_us, self.ctx[qpn])
 
-    def write(self, qpn, rc, rt, alpha, tstage, bstage, now_us=0):
+    def write(self, qpn, rc, rt, alpha, tstage, bstage, now_us=0, rc_frac=0, rt_frac=0):
         if qpn >= self.num_qp:
             return "BAD_QPN", None
         if not self.ctx[qpn].created:
             return "MISSING", None
-        new = write(self.ctx[qpn], rc, rt, alpha, tstage, bstage)
+        new = write(self.ctx[qpn], rc, rt, alpha, tstage, bstage, rc_frac, rt_frac)
         return "OK", self._record(qpn, Op(), 1, now_us, new)
 
     # Events: (outcome, applied record or None)
@@ -385,8 +406,8 @@ class FloatState:
 
     @classmethod
     def from_context(cls, ctx):
-        return cls(float(ctx.rc), float(ctx.rt), ctx.alpha / ALPHA_ONE, ctx.tstage, ctx.bstage,
-                   ctx.inc_flag)
+        return cls(ctx.rc + ctx.rc_frac / 256.0, ctx.rt + ctx.rt_frac / 256.0,
+                   ctx.alpha / ALPHA_ONE, ctx.tstage, ctx.bstage, ctx.inc_flag)
 
 
 def apply_ops_float(state, op, prm):
@@ -418,5 +439,6 @@ def apply_ops_float(state, op, prm):
 
 
 def within_accuracy(rc_fixed, rc_float):
-    """The requirement's bound on Rc: 0.1% of the float64 result plus 1 LSB."""
+    """The requirement's bound on Rc: 0.1% of the float64 result plus 1 LSB. rc_fixed is the
+    integer part, as the pacer and the trace see it."""
     return abs(rc_fixed - rc_float) <= 0.001 * rc_float + 1.0

@@ -31,8 +31,8 @@ class TraceRecord:
 def parse_trace_line(line, skip=0):
     """One record from a line of hex numbers, after `skip` leading columns.
 
-    Accepted forms: the whole 180-bit record; op, cfg, qpn, now_us and the packed context;
-    op, cfg, qpn, now_us and the 14 context fields; or the same with the 4 op flags apart.
+    Accepted forms: the whole 196-bit record; op, cfg, qpn, now_us and the packed context;
+    op, cfg, qpn, now_us and the 16 context fields; or the same with the 4 op flags apart.
     Returns None for a blank or '#' line."""
     text = line.split("#", 1)[0].strip()
     if not text:
@@ -102,7 +102,8 @@ class TraceChecker:
             elif prior.created and not got.created:
                 expected = destroy(prior)
             elif prior.created:
-                expected = write(prior, got.rc, got.rt, got.alpha, got.tstage, got.bstage)
+                expected = write(prior, got.rc, got.rt, got.alpha, got.tstage, got.bstage,
+                                 got.rc_frac, got.rt_frac)
             else:
                 problems.append("config record for a QP that is not created")
                 expected = got

@@ -9,6 +9,7 @@ from dataclasses import replace
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 from vgmodel import (ALPHA_ONE, RATE_400G, RPALU_IN, RPALU_OUT, ClassParam, Context,  # noqa: E402
                      FloatState, Op, apply_ops, apply_ops_float)
+from vgmodel.rp import FRAC_BITS, rates  # noqa: E402
 
 RATE_MAX = (1 << 24) - 1
 ALPHA_MAX = (1 << 25) - 1
@@ -17,15 +18,16 @@ OPS = [Op(cnp=1), Op(alpha_decay=1), Op(inc_timer=1), Op(alpha_decay=1, inc_time
 
 
 def pack_in(op, ctx, prm):
-    return RPALU_IN.pack({"op": op.pack(), "rc": ctx.rc, "rt": ctx.rt, "alpha": ctx.alpha,
-                          "tstage": ctx.tstage, "bstage": ctx.bstage,
-                          "inc_flag": ctx.inc_flag, "prm": prm.pack()})
+    return RPALU_IN.pack({"op": op.pack(), "rc": ctx.rc, "rt": ctx.rt, "rc_frac": ctx.rc_frac,
+                          "rt_frac": ctx.rt_frac, "alpha": ctx.alpha, "tstage": ctx.tstage,
+                          "bstage": ctx.bstage, "inc_flag": ctx.inc_flag, "prm": prm.pack()})
 
 
 def pack_out(ctx, changed):
-    return RPALU_OUT.pack({"rc": ctx.rc, "rt": ctx.rt, "alpha": ctx.alpha,
-                           "tstage": ctx.tstage, "bstage": ctx.bstage,
-                           "inc_flag": ctx.inc_flag, "rate_changed": changed})
+    return RPALU_OUT.pack({"rc": ctx.rc, "rt": ctx.rt, "rc_frac": ctx.rc_frac,
+                           "rt_frac": ctx.rt_frac, "alpha": ctx.alpha, "tstage": ctx.tstage,
+                           "bstage": ctx.bstage, "inc_flag": ctx.inc_flag,
+                           "rate_changed": changed})
 
 
 # Directed cases
@@ -85,6 +87,26 @@ def directed():
                 add(Op(inc_timer=1), prm, rc=3_200, rt=RATE_400G - 7, tstage=t, bstage=b)
                 add(Op(inc_byte=1), prm, rc=RATE_MAX, rt=0, tstage=t, bstage=b)
 
+    # Fractions: carries, half-LSB ties of the cut and of the average
+    fracs = [0, 1, 127, 128, 129, 254, 255]
+    one = replace(base, min_rate=1)
+    for rc in (1, 2, 3, 3_200, 65_535, 65_536, 6_400_001, RATE_400G - 1, RATE_400G, RATE_MAX):
+        for rc_frac in fracs:
+            for alpha in (0, 1, 2, 1 << 15, ALPHA_ONE // 2, ALPHA_ONE - 1, ALPHA_ONE, ALPHA_MAX):
+                for prm in (base, one):
+                    add(Op(cnp=1), prm, rc=rc, rc_frac=rc_frac, rt=rc ^ 0x5A5A, rt_frac=rc_frac ^ 0xA5,
+                        alpha=alpha, inc_flag=rc_frac & 1)
+            for rt_frac in fracs:
+                for op in (Op(inc_timer=1), Op(inc_byte=1)):
+                    for stage in (0, 5, 6, 9):
+                        add(op, one, rc=rc, rc_frac=rc_frac, rt=max(rc - 1, 0), rt_frac=rt_frac,
+                            tstage=stage, bstage=6)
+    for k in range(25):
+        for m in (0, 1, 2, 77, 1_000, (1 << (6 + k)) - 1):
+            r = ((2 * m + 1) << (24 - k)) & 0xFFFF_FFFF
+            for prm in (base, one):
+                add(Op(cnp=1), prm, rc=r >> FRAC_BITS, rc_frac=r & 0xFF, alpha=1 << k)
+
     # Fields the datapath must not depend on, set to every extreme
     for op in OPS:
         for fill in (0, 1):
@@ -120,6 +142,10 @@ def random_alpha(rng, n):
                            ALPHA_ONE + 1, ALPHA_MAX]), ALPHA_MAX)
 
 
+def random_frac(rng):
+    return rng.randrange(256) if rng.random() < 0.7 else rng.choice([0, 1, 127, 128, 255])
+
+
 def random_stage(rng, f):
     pick = rng.random()
     if pick < 0.5:
@@ -153,34 +179,53 @@ def random_param(rng):
                       allowance_ns=rng.randrange(1 << 16), weight=rng.randrange(256))
 
 
+def tie_rate(rng, alpha):
+    """A 32-bit R whose cut R * alpha / 2^25 ends in exactly one half, or None."""
+    if alpha == 0:
+        return None
+    k = (alpha & -alpha).bit_length() - 1
+    odd = alpha >> k
+    modulus = 1 << (25 - k)
+    base = ((1 << (24 - k)) * pow(odd, -1, modulus)) % modulus
+    return (base + modulus * rng.randrange(max(1, (1 << 32) // modulus))) & 0xFFFF_FFFF
+
+
 def random_cases(rng, count):
     cases = []
     for _ in range(count):
         prm = random_param(rng)
         ctx = Context(rc=random_rate(rng, prm), rt=random_rate(rng, prm),
+                      rc_frac=random_frac(rng), rt_frac=random_frac(rng),
                       alpha=random_alpha(rng, prm.g_shift),
                       tstage=random_stage(rng, prm.f_rounds),
                       bstage=random_stage(rng, prm.f_rounds), inc_flag=rng.randrange(2))
-        cases.append((rng.choice(OPS), ctx, prm))
+        op = rng.choice(OPS)
+        if op.cnp and rng.random() < 0.2:
+            r = tie_rate(rng, ctx.alpha)
+            if r is not None:
+                ctx = replace(ctx, rc=r >> FRAC_BITS, rc_frac=r & 0xFF)
+        cases.append((op, ctx, prm))
     return cases
 
 
 # Event chains for the accuracy measurement
 
-CHAIN_CAPACITIES = [3_840, 32_000, 160_000, 800_000, 1_600_000, 3_200_000, 6_400_000,
+CHAIN_CAPACITIES = [3_200, 3_360, 3_840, 6_400, 16_000, 32_000, 160_000, 1_600_000, 6_400_000,
                     12_160_000]
-CHAIN_EVENTS = 12_500
+CHAIN_EVENTS = 10_000
 
 
 def chains(seed):
-    """Eight flows, each held near a bottleneck from 120 Mb/s to 380 Gb/s: a CNP comes with
+    """Ten flows, each held near a bottleneck from 100 Mb/s to 380 Gb/s: a CNP comes with
     some probability while Rc is above the bottleneck, otherwise a timer or byte event.
     Each event's input is the model's result of the flow's previous event."""
     rng = random.Random(seed * 7919 + 3)
     flows = []
     for capacity in CHAIN_CAPACITIES:
+        r_ai = rng.choice([6_400, 6_400, 640, 64, 3])
         prm = replace(ClassParam(), g_shift=rng.randrange(4, 12), f_rounds=rng.randrange(1, 8),
-                      tgt_clamp=rng.randrange(2), hai_en=rng.randrange(2))
+                      tgt_clamp=rng.randrange(2), hai_en=rng.randrange(2), r_ai=r_ai,
+                      r_hai=10 * r_ai)
         flows.append([capacity, prm, Context(rc=RATE_400G, rt=RATE_400G, alpha=ALPHA_ONE,
                                              inc_flag=1)])
     cases = []
@@ -199,10 +244,19 @@ def branches(op, ctx, prm):
     """Names of the rule branches a case takes, for the stimulus tally."""
     new, changed = apply_ops(ctx, op, prm)
     hit = [f"rate_changed={changed}"]
+    r, t = rates(ctx)
+    new_r, new_t = rates(new)
+    if new_r != r and not changed:
+        hit.append("fraction only")
+    if new_r >> FRAC_BITS != r >> FRAC_BITS and abs(new_r - r) < 1 << FRAC_BITS:
+        hit.append("fraction carry")
     if op.cnp:
         hit.append("cnp rt=rc" if (prm.tgt_clamp or ctx.inc_flag) else "cnp rt kept")
-        cut = ctx.rc - ((ctx.rc * ctx.alpha) >> 25)
-        hit.append("cnp min clamp" if cut < prm.min_rate else "cnp cut")
+        product = r * ctx.alpha
+        cut = r - ((product + ALPHA_ONE) >> 25)
+        hit.append("cnp min clamp" if cut < prm.min_rate << FRAC_BITS else "cnp cut")
+        if product % (1 << 25) == 1 << 24:
+            hit.append("cnp cut tie")
         n = prm.g_shift
         raw = ctx.alpha - (ctx.alpha >> n) + ((1 << 24) >> n)
         hit.append("cnp alpha clamp" if raw > ALPHA_ONE else "cnp alpha raised")
@@ -221,23 +275,26 @@ def branches(op, ctx, prm):
             hit.append("additive" if lo <= f else "additive, hyper off")
         else:
             hit.append("hyper")
-        if hi > f and new.rt == prm.max_rate:
+        if hi > f and new_t == prm.max_rate << FRAC_BITS:
             hit.append("rt max clamp")
-        average = (new.rt + ctx.rc + 1) >> 1
-        if average < prm.min_rate:
+        average = (new_t + r + 1) >> 1
+        if average < prm.min_rate << FRAC_BITS:
             hit.append("increase min clamp")
-        elif average > prm.max_rate:
+        elif average > prm.max_rate << FRAC_BITS:
             hit.append("increase max clamp")
         else:
             hit.append("increase average")
+            if (new_t + r) & 1:
+                hit.append("average tie")
         if ctx.tstage == 255 and op.inc_timer or ctx.bstage == 255 and op.inc_byte:
             hit.append("stage saturated")
         hit.append("combined" if op.alpha_decay else "timer" if op.inc_timer else "byte")
     return hit
 
 
-REQUIRED = (["rate_changed=0", "rate_changed=1", "cnp rt=rc", "cnp rt kept", "cnp min clamp",
-             "cnp cut", "cnp alpha clamp", "cnp alpha raised", "decay to zero", "decay",
+REQUIRED = (["rate_changed=0", "rate_changed=1", "fraction only", "fraction carry",
+             "cnp rt=rc", "cnp rt kept", "cnp min clamp", "cnp cut", "cnp cut tie",
+             "average tie", "cnp alpha clamp", "cnp alpha raised", "decay to zero", "decay",
              "fast recovery", "additive", "additive, hyper off", "hyper", "rt max clamp",
              "increase min clamp", "increase max clamp", "increase average", "stage saturated",
              "combined", "timer", "byte"]
@@ -281,8 +338,8 @@ def write_vectors(kind, seed, wd):
 
 
 def accuracy(seed, wd):
-    """Runs the float64 rules along each flow and compares the design's Rc after every event
-    with the requirement's bound of 0.1% plus 1 LSB."""
+    """Runs the float64 rules along each flow and compares the design's Rc (the integer part)
+    after every event with the requirement's bound of 0.1% plus 1 LSB."""
     cases = chains(seed)
     seen = {}
     with open(os.path.join(wd, "rpalu_out.txt")) as f:
@@ -296,6 +353,7 @@ def accuracy(seed, wd):
     states = {}
     flow_worst = [0.0] * len(CHAIN_CAPACITIES)
     flow_fails = [0] * len(CHAIN_CAPACITIES)
+    flow_low = [float("inf")] * len(CHAIN_CAPACITIES)
     for i, (op, ctx, prm, flow) in enumerate(cases):
         state = states.get(flow) or FloatState.from_context(ctx)
         state = apply_ops_float(state, op, prm)
@@ -303,13 +361,15 @@ def accuracy(seed, wd):
         ratio = abs(seen[i] - state.rc) / (0.001 * state.rc + 1.0)
         flow_worst[flow] = max(flow_worst[flow], ratio)
         flow_fails[flow] += ratio > 1.0
+        flow_low[flow] = min(flow_low[flow], state.rc)
 
     for flow, capacity in enumerate(CHAIN_CAPACITIES):
-        print(f"flow {flow} at {capacity * 31.25 / 1e3:8.1f} Mb/s: worst {flow_worst[flow]:.2f} "
-              f"of the bound, {flow_fails[flow]} events outside")
+        print(f"flow {flow} near {capacity * 31.25 / 1e3:8.1f} Mb/s (lowest "
+              f"{flow_low[flow] * 31.25 / 1e3:8.1f} Mb/s): worst {flow_worst[flow]:.3f} of the "
+              f"bound, {flow_fails[flow]} events outside")
     fails = sum(flow_fails)
     print(f"MEASURED: Rc against float64 over {len(cases):,} mixed events, "
-          f"bottlenecks 120 Mb/s to 380 Gb/s: worst error {max(flow_worst):.2f} of the bound "
+          f"bottlenecks 100 Mb/s to 380 Gb/s: worst error {max(flow_worst):.3f} of the bound "
           f"(0.1% + 1 LSB), {fails} events outside")
     if fails:
         print(f"ERROR: {fails} events outside 0.1% + 1 LSB")

@@ -54,9 +54,11 @@ module tb_rpalu;
 
   function automatic string fields(input vg_rpalu_out_t r);
     return $sformatf(
-        "rc %0d rt %0d alpha %0d tstage %0d bstage %0d inc_flag %0d rate_changed %0d",
+        "rc %0d+%0d/256 rt %0d+%0d/256 alpha %0d tstage %0d bstage %0d inc_flag %0d rate_changed %0d",
         r.rc,
+        r.rc_frac,
         r.rt,
+        r.rt_frac,
         r.alpha,
         r.tstage,
         r.bstage,
@@ -68,12 +70,14 @@ module tb_rpalu;
   function automatic string inputs(input vg_rpalu_in_t r);
     return $sformatf(
         {
-          "op %b rc %0d rt %0d alpha %0d tstage %0d bstage %0d inc_flag %0d g_shift %0d ",
-          "f_rounds %0d hai_en %0d tgt_clamp %0d r_ai %0d r_hai %0d min %0d max %0d"
+          "op %b rc %0d+%0d/256 rt %0d+%0d/256 alpha %0d tstage %0d bstage %0d inc_flag %0d ",
+          "g_shift %0d f_rounds %0d hai_en %0d tgt_clamp %0d r_ai %0d r_hai %0d min %0d max %0d"
         },
         r.op,
         r.rc,
+        r.rc_frac,
         r.rt,
+        r.rt_frac,
         r.alpha,
         r.tstage,
         r.bstage,

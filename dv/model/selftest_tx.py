@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Self-test of the notification-point and pacing parts of the reference model."""
+import os
+import sys
+from fractions import Fraction
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from vgmodel.notify import CnpRateCap, NotificationPoint, PortReplay  # noqa: E402
+from vgmodel.pacing import (cycle_ns, gbps, interval_exact, jain_index,  # noqa: E402
+                            next_departure, sliding_window_rates, window_rate)
+from vgmodel.rp import reset_params  # noqa: E402
+
+failures = 0
+
+
+def check(name, got, want):
+    global failures
+    ok = got == want
+    failures += not ok
+    print(f"{'ok  ' if ok else 'FAIL'} {name}: {got}" + ("" if ok else f" (expected {want})"))
+
+
+def notify_cases():
+    params = reset_params()
+    np_ = NotificationPoint(num_qp=8, queue_depth=2)
+    check("not created is not CE_MARKED", (np_.mark(3, 2, 0, 0, params), np_.ce_marked[2]),
+          ("not_created", 0))
+    check("created is CE_MARKED", (np_.mark(3, 2, 0, 1, params), np_.ce_marked[2]), ("queued", 1))
+    check("bad QPN", np_.mark(8, 0, 0, 1, params), "bad_qpn")
+
+    # Rate cap: burst 2, one token per 3 cycles
+    cap = CnpRateCap(3, 2)
+    cap.take()
+    cap.take()
+    check("cap empty", cap.allowed(), False)
+    for _ in range(3):
+        cap.tick()
+    check("cap refilled after the interval", cap.allowed(), True)
+
+    ns = Fraction(3)
+    n_of = {1: 300, 2: 300, 3: 300}.get
+
+    # Pending until accepted, then the N window from the acceptance, not the mark
+    replay = PortReplay(n_of, 4, ns)
+    marks = [(10, 1, 0), (12, 1, 0), (100, 1, 0), (135, 1, 0)]
+    problems = replay.run(marks, [(30, 1), (150, 1)])
+    check("pending, window, then queued", (problems, replay.outcomes),
+          ([], {"queued": 2, "pending": 1, "window": 1}))
+
+    # A request accepted in the mark's own cycle counts as pending for that mark
+    replay = PortReplay(n_of, 4, ns)
+    problems = replay.run([(10, 2, 0), (20, 2, 0)], [(20, 2)])
+    check("acceptance in the mark's cycle", (problems, replay.outcomes),
+          ([], {"queued": 1, "pending": 1}))
+
+    # Requests nobody asked for, and one out of order
+    replay = PortReplay(n_of, 4, ns)
+    check("request without a mark", len(replay.run([], [(5, 3)])), 1)
+    replay = PortReplay(n_of, 4, ns)
+    problems = replay.run([(1, 1, 0), (2, 2, 0)], [(5, 2), (7, 1)])
+    check("order kept", len(problems) >= 1, True)
+    replay = PortReplay(n_of, 4, ns)
+    check("queued and never sent", len(replay.run([(1, 1, 0)], [])), 1)
+
+    # A mark within one ns of N is flagged as a stimulus problem
+    replay = PortReplay(n_of, 4, ns)
+    check("mark on the N boundary", len(replay.run([(0, 1, 0), (100, 1, 0)], [(0, 1)])), 1)
+
+    # Near the depth the accepted requests decide; the rest count as dropped
+    replay = PortReplay(lambda q: 10**9, 4, ns, band=1)
+    marks = [(c, 10 + c, 5) for c in range(8)]
+    accepts = [(100 + c, 10 + c) for c in range(3)] + [(200, 15)]
+    problems = replay.run(marks, accepts)
+    check("maybes resolved by acceptance", (problems, replay.dropped), ([], {5: 4}))
+    check("occupancy from the accepted requests", replay.max_occupancy(), 4)
+
+
+def pacing_cases():
+    check("ns per cycle at 333 MHz", float(cycle_ns()), 50_381_707 / 2**24)
+    check("1 Gb/s", gbps(32_000), 1.0)
+
+    # 1,000 bytes every 80 ns is 100 Gb/s, with the last grant's bytes left out
+    cycles = list(range(0, 4000, 80))
+    lengths = [1000] * len(cycles)
+    rates = sliding_window_rates(cycles, lengths, Fraction(1), window_ns=800, step_ns=400)
+    check("sliding windows at 100 Gb/s", {r for _, r, _ in rates}, {3_200_000})
+    check("window count", len(rates), 8)
+    check("agrees with window_rate",
+          rates[0][1], window_rate([(c, 1000) for c in cycles if c < 800]))
+
+    # A gap one grant late reads 10% slow in a ten-gap window
+    cycles = [0, 80, 160, 240, 320, 400, 480, 560, 640, 720, 880]
+    rates = sliding_window_rates(cycles, [1000] * len(cycles), Fraction(1), window_ns=1000,
+                                 step_ns=1000, last=1000)
+    check("late grant", rates[0][1], Fraction(10_000 * 256_000, 880))
+    check("too few grants", sliding_window_rates([0], [100], Fraction(1)), [])
+
+    check("Jain equal", jain_index([5, 5, 5, 5]), 1.0)
+    check("Jain one of two", jain_index([7, 0]), 0.5)
+    check("Jain empty", jain_index([0, 0]), 0.0)
+
+    # Pacing one QP with the departure rule gives its rate exactly
+    d = Fraction(0)
+    ivl = interval_exact(320_000)
+    times = []
+    for _ in range(20):
+        times.append(d)
+        d = next_departure(d, d, 256, 4194, ivl)
+    check("departures at 10 Gb/s", window_rate([(t, 4194) for t in times]), 320_000)
+
+
+def main():
+    notify_cases()
+    pacing_cases()
+    if failures:
+        print(f"TEST FAILED: {failures} cases")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
