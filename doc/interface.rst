@@ -387,7 +387,8 @@ re-armed later meanwhile) changes nothing except re-arming the node at the neare
 A timer event whose generation differs from the context's is stale and is discarded.
 
 Deadlines compare modulo 8,192 us: a deadline has passed when ``(now_us - deadline) mod
-8,192`` is below 4,096.
+8,192`` is below 4,096. The deadline field of a timer that is not armed has no meaning; its
+value after an event that disarms the timer is not specified.
 
 Create, destroy and class modes
 -------------------------------
@@ -578,7 +579,9 @@ timer events are applied late, never lost; lateness is reported by the load test
 
 With the event pipeline taking timer events and no bank of the timing wheel busier than one
 operation per cycle in any microsecond, a timer event reaches the event pipeline at most
-4 us after ``now_us`` reaches its deadline, and never before. A QP armed again while its
+4 us after ``now_us`` reaches its deadline, and never before. Timer events rank last at
+issue, so a stream of higher-priority events for the same QP (for example byte events every
+three cycles) delays its timer events for as long as it lasts. A QP armed again while its
 event waits gets a second event later; the first then finds no passed deadline.
 
 
@@ -994,7 +997,9 @@ Writing ``COMMIT`` checks every shadow value against its range. If any is outsid
 ``COMMIT_STATUS`` reports ``BAD_PARAM`` and nothing changes. Otherwise the commit waits
 until the CNP event FIFO has room for a whole drain, stops event issue, lets every event in
 flight write back, switches every class's active set and the global set in one cycle, and
-resumes. No event therefore sees two parameter sets. A static rate changed by a commit is
+resumes. No event therefore sees two parameter sets. Under CNPs in every cycle each commit
+leaves its drain in the CNP event FIFO, so a later commit waits, with ``COMMIT_BUSY`` set,
+until the CNP stream pauses. A static rate changed by a commit is
 converted to an interval and reaches the pacer a few cycles after the switch. The new K and
 T apply from the next event of each QP; an armed timer keeps its deadline until then, and a
 re-arm to an earlier deadline takes effect at once.
