@@ -1,17 +1,35 @@
 // verdigris-cc RTL, behavioral tables
++incdir+rtl
 rtl/vg_pkg.sv
 rtl/vg_fifo.sv
 rtl/vg_ram_1r1w.sv
 rtl/vg_rst_sync.sv
+rtl/vg_csr_axil.sv
+rtl/vg_csr_cmd.sv
 rtl/vg_csr.sv
 rtl/vg_stats.sv
 rtl/vg_ctx.sv
+rtl/vg_evpipe_issue.sv
+rtl/vg_evpipe_rules.sv
+rtl/vg_evpipe_side.sv
 rtl/vg_evpipe.sv
 rtl/vg_rpalu.sv
 rtl/vg_recip.sv
+rtl/vg_twheel_timebase.sv
+rtl/vg_twheel_bank.sv
 rtl/vg_twheel.sv
 rtl/vg_txacct.sv
 rtl/vg_np.sv
 rtl/vg_txarb.sv
+rtl/vg_pacer_pkg.sv
+rtl/vg_pacer_chase.sv
+rtl/vg_pacer_class.sv
+rtl/vg_pacer_coarse.sv
+rtl/vg_pacer_destroy.sv
+rtl/vg_pacer_elig.sv
+rtl/vg_pacer_fine.sv
+rtl/vg_pacer_head.sv
+rtl/vg_pacer_report.sv
+rtl/vg_pacer_sched.sv
 rtl/vg_pacer.sv
 rtl/vg_top.sv
