@@ -15,3 +15,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/vg_ram_1r1w.sv" -match "*wr_addr_ext*"
 // Every unit takes the configuration struct; these datapaths have nothing sized by it.
 lint_off -rule UNUSEDPARAM -file "*/vg_rpalu.sv" -match "*'CFG'*"
 lint_off -rule UNUSEDPARAM -file "*/vg_recip.sv" -match "*'CFG'*"
+
+// Package constants serve other builds, the proof configuration and the testbench.
+lint_off -rule UNUSEDPARAM -file "*/vg_pkg.sv"
+
+// The register block takes initialization status from the sweep pointer; the context
+// store's done flag is kept on its port for unit tests.
+lint_off -rule UNUSEDSIGNAL -file "*/vg_top.sv" -match "*ctx_init_done*"
