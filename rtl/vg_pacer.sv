@@ -1,5 +1,11 @@
+// Transmit pacer. Every backlogged QP has a departure time in the schedule table and is
+// placed in a two-level calendar of 16 ns slots; a walk moves QPs whose slot has fully
+// passed onto per-class eligible lists, and a pop engine feeds each class's prefetch queue
+// and head register, which the arbiter grants from. Reports, interval updates, creates and
+// destroys all enter here and are passed to the submodule that owns the affected table.
 module vg_pacer
   import vg_pkg::*;
+  import vg_pacer_pkg::*;
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter type backlog_t = vg_backlog_t,
@@ -37,5 +43,425 @@ module vg_pacer
     output logic drop_not_created_o,
     output logic drop_bad_class_o
 );
+
+  localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1;
+  localparam int unsigned HLEN_W = 1 + TC_W + LEN_W;
+  localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1);
+
+  // 256,000 / 12,800,000 ns per byte, the reset static rate of 400 Gb/s
+  localparam vg_ivl_t IVL_400G = '{mant: 16'd41943, exp: 6'd19};
+
+  // Reset sweep of the per-QP tables
+  logic sweep;
+  logic [QI-1:0] sweep_qpn;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep <= 1'b1;
+      sweep_qpn <= '0;
+    end else if (sweep) begin
+      sweep_qpn <= sweep_qpn + QI'(1);
+      if (32'(sweep_qpn) == CFG.num_qp - 1) begin
+        sweep <= 1'b0;
+      end
+    end
+  end
+
+  // Time in departure units, and the per-class floor now - allowance
+  logic [DEP_W-1:0] now_dep;
+  logic [SLOT_W-1:0] now_slot;
+  logic [NUM_TC-1:0][DEP_W-1:0] floor_dep;
+
+  assign now_dep  = {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
+  assign now_slot = now_dep[DEP_W-1:SLOT_LSB];
+
+  // The floor is registered for the coming cycle, predicted from this cycle's step of the
+  // timebase, so a take sees now - allowance of its own cycle
+  localparam int unsigned FULL_W = TS_W + TS_FRAC_W;
+
+  logic [FULL_W-1:0] now_full;
+  logic [FULL_W-1:0] now_prev;
+  logic [FULL_W-1:0] now_ahead;
+  logic [ DEP_W-1:0] now_next;
+
+  assign now_full  = {now_ns_i, now_frac_i};
+  assign now_ahead = now_full + (now_full - now_prev);
+  assign now_next  = now_ahead[FULL_W-1-:DEP_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_prev  <= '0;
+      floor_dep <= '0;
+    end else begin
+      now_prev <= now_full;
+      for (int cls = 0; cls < NUM_TC; cls++) begin
+        floor_dep[cls] <= now_next - DEP_W'({prm_i[cls].allowance_ns, DEP_FRAC_W'(0)});
+      end
+    end
+  end
+
+  // Interval updates, creates and destroys
+  logic ivl_valid_q;
+  ivl_upd_t ivl_q;
+  vg_ivl_t [NUM_TC-1:0] class_ivl;
+  logic ivl_write;
+  logic ctl_valid;
+  logic ctl_create;
+  logic destroy_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ivl_valid_q <= 1'b0;
+    end else begin
+      ivl_valid_q <= ivl_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ivl_valid_i) begin
+      ivl_q <= ivl_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_ivl <= {NUM_TC{IVL_400G}};
+    end else if (ivl_valid_q && ivl_q.op == RU_STATIC) begin
+      class_ivl[ivl_q.tc] <= ivl_q.ivl;
+    end
+  end
+
+  assign ivl_write = ivl_valid_q && (ivl_q.op == RU_RATE || ivl_q.op == RU_CREATE) &&
+                     (32'(ivl_q.qpn) < CFG.num_qp);
+  assign ctl_valid = ivl_valid_q && (ivl_q.op == RU_CREATE || ivl_q.op == RU_DESTROY) &&
+                     (32'(ivl_q.qpn) < CFG.num_qp);
+  assign ctl_create = (ivl_q.op == RU_CREATE);
+  assign destroy_req = ctl_valid && !ctl_create;
+
+  // The frozen destroy makes generations unnecessary here
+  logic unused_bits;
+
+  assign unused_bits = ^{ivl_q.gen, now_ahead[FULL_W-DEP_W-1:0]};
+
+  // Report path
+  logic hlen_wr_en;
+  logic [QI-1:0] hlen_wr_qpn;
+  logic [HLEN_W-1:0] hlen_wr_data;
+  logic rep_valid;
+  logic rep_ready;
+  vg_pc_rep_t rep;
+  logic len_snoop;
+  vg_pc_snoop_t len_upd;
+
+  vg_pacer_report #(
+      .CFG      (CFG),
+      .backlog_t(backlog_t)
+  ) u_report (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .sweep_i           (sweep),
+      .sweep_qpn_i       (sweep_qpn),
+      .bl_valid_i        (bl_valid_i),
+      .bl_ready_o        (bl_ready_o),
+      .bl_i              (bl_i),
+      .ctl_valid_i       (ctl_valid),
+      .ctl_create_i      (ctl_create),
+      .ctl_qpn_i         (ivl_q.qpn),
+      .ctl_cls_i         (ivl_q.tc),
+      .hlen_wr_en_o      (hlen_wr_en),
+      .hlen_wr_qpn_o     (hlen_wr_qpn),
+      .hlen_wr_data_o    (hlen_wr_data),
+      .rep_valid_o       (rep_valid),
+      .rep_ready_i       (rep_ready),
+      .rep_o             (rep),
+      .snoop_valid_o     (len_snoop),
+      .snoop_o           (len_upd),
+      .drop_bad_qpn_o    (drop_bad_qpn_o),
+      .drop_not_created_o(drop_not_created_o),
+      .drop_bad_class_o  (drop_bad_class_o)
+  );
+
+  // Schedule pipeline
+  logic ret_valid;
+  logic ret_ready;
+  vg_pc_ret_t ret;
+  logic freeze;
+  logic sched_freeze;
+  logic sched_idle;
+  logic ins_valid;
+  logic ins_ready;
+  vg_pc_ins_t ins;
+  logic pay_wr_en;
+  logic [QI-1:0] pay_wr_qpn;
+  logic [DEP_W+PEND_W-1:0] pay_wr_data;
+  logic signed [PEND_W-1:0] adj_snoop_amount;
+  logic adj_snoop;
+  logic [QPN_W-1:0] adj_snoop_qpn;
+  logic [TC_W-1:0] adj_snoop_cls;
+
+  vg_pacer_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .prm_i             (prm_i),
+      .floor_i           (floor_dep),
+      .now_dep_i         (now_dep),
+      .class_ivl_i       (class_ivl),
+      .sweep_i           (sweep),
+      .sweep_qpn_i       (sweep_qpn),
+      .ivl_wr_en_i       (ivl_write),
+      .ivl_wr_qpn_i      (ivl_q.qpn[QI-1:0]),
+      .ivl_wr_data_i     (ivl_q.ivl),
+      .hlen_wr_en_i      (hlen_wr_en),
+      .hlen_wr_qpn_i     (hlen_wr_qpn),
+      .hlen_wr_data_i    (hlen_wr_data),
+      .ctl_valid_i       (ctl_valid),
+      .ctl_create_i      (ctl_create),
+      .ctl_qpn_i         (ivl_q.qpn),
+      .ctl_cls_i         (ivl_q.tc),
+      .ret_valid_i       (ret_valid),
+      .ret_ready_o       (ret_ready),
+      .ret_i             (ret),
+      .rep_valid_i       (rep_valid),
+      .rep_ready_o       (rep_ready),
+      .rep_i             (rep),
+      .freeze_i          (sched_freeze),
+      .idle_o            (sched_idle),
+      .ins_valid_o       (ins_valid),
+      .ins_ready_i       (ins_ready),
+      .ins_o             (ins),
+      .pay_wr_en_o       (pay_wr_en),
+      .pay_wr_qpn_o      (pay_wr_qpn),
+      .pay_wr_data_o     (pay_wr_data),
+      .adj_snoop_valid_o (adj_snoop),
+      .adj_snoop_qpn_o   (adj_snoop_qpn),
+      .adj_snoop_cls_o   (adj_snoop_cls),
+      .adj_snoop_amount_o(adj_snoop_amount)
+  );
+
+  // Calendar
+  logic casc_valid;
+  logic casc_ready;
+  vg_pc_ins_t casc;
+  logic coarse_app;
+  vg_pc_ins_t coarse_item;
+  logic coarse_empty;
+  logic [SLOT_W-$clog2(CFG.cal_fine_slots):0] claim_coarse;
+  logic walk_lagging;
+  logic due_valid;
+  logic due_ready;
+  logic [QPN_W-1:0] due_qpn;
+  logic [TC_W-1:0] due_cls;
+  logic fine_loc;
+  logic [QI-1:0] fine_loc_qpn;
+  logic coarse_loc;
+  logic [QI-1:0] coarse_loc_qpn;
+  logic fine_idle;
+  logic coarse_idle;
+  logic unlink_fine;
+  logic unlink_coarse;
+  logic unlink_elig;
+  logic [QPN_W-1:0] unlink_qpn;
+  logic fine_unlinked;
+  logic coarse_unlinked;
+  logic elig_unlinked;
+
+  vg_pacer_fine #(
+      .CFG(CFG)
+  ) u_fine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .prm_i         (prm_i),
+      .now_slot_i    (now_slot),
+      .ins_valid_i   (ins_valid),
+      .ins_ready_o   (ins_ready),
+      .ins_i         (ins),
+      .casc_valid_i  (casc_valid),
+      .casc_ready_o  (casc_ready),
+      .casc_i        (casc),
+      .coarse_valid_o(coarse_app),
+      .coarse_o      (coarse_item),
+      .coarse_empty_i(coarse_empty),
+      .claim_coarse_o(claim_coarse),
+      .lagging_o     (walk_lagging),
+      .elig_valid_o  (due_valid),
+      .elig_ready_i  (due_ready),
+      .elig_qpn_o    (due_qpn),
+      .elig_cls_o    (due_cls),
+      .loc_wr_en_o   (fine_loc),
+      .loc_wr_qpn_o  (fine_loc_qpn),
+      .freeze_i      (freeze),
+      .idle_o        (fine_idle),
+      .unlink_valid_i(unlink_fine),
+      .unlink_qpn_i  (unlink_qpn),
+      .unlink_done_o (fine_unlinked)
+  );
+
+  vg_pacer_coarse #(
+      .CFG(CFG)
+  ) u_coarse (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .claim_coarse_i(claim_coarse),
+      .app_valid_i   (coarse_app),
+      .app_i         (coarse_item),
+      .casc_valid_o  (casc_valid),
+      .casc_ready_i  (casc_ready),
+      .casc_o        (casc),
+      .empty_o       (coarse_empty),
+      .loc_wr_en_o   (coarse_loc),
+      .loc_wr_qpn_o  (coarse_loc_qpn),
+      .freeze_i      (freeze),
+      .idle_o        (coarse_idle),
+      .unlink_valid_i(unlink_coarse),
+      .unlink_qpn_i  (unlink_qpn),
+      .unlink_done_o (coarse_unlinked)
+  );
+
+  // Eligible lists
+  logic [NUM_TC-1:0][PF_CNT_W-1:0] pf_free;
+  logic [NUM_TC-1:0] pf_push;
+  vg_pc_entry_t pf_entry;
+  logic [NUM_TC-1:0][QI:0] list_count;
+  logic elig_loc;
+  logic [QI-1:0] elig_loc_qpn;
+  logic pop_loc;
+  logic [QI-1:0] pop_loc_qpn;
+  logic elig_idle;
+
+  vg_pacer_elig #(
+      .CFG(CFG)
+  ) u_elig (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .app_valid_i       (due_valid),
+      .app_ready_o       (due_ready),
+      .app_qpn_i         (due_qpn),
+      .app_cls_i         (due_cls),
+      .pay_wr_en_i       (pay_wr_en),
+      .pay_wr_qpn_i      (pay_wr_qpn),
+      .pay_wr_data_i     (pay_wr_data),
+      .ivl_wr_en_i       (ivl_write),
+      .ivl_wr_qpn_i      (ivl_q.qpn[QI-1:0]),
+      .ivl_wr_data_i     (ivl_q.ivl),
+      .hlen_wr_en_i      (hlen_wr_en),
+      .hlen_wr_qpn_i     (hlen_wr_qpn),
+      .hlen_wr_data_i    (hlen_wr_data),
+      .snoop_valid_i     (len_snoop),
+      .snoop_i           (len_upd),
+      .adj_snoop_valid_i (adj_snoop),
+      .adj_snoop_qpn_i   (adj_snoop_qpn),
+      .adj_snoop_amount_i(adj_snoop_amount),
+      .ivl_snoop_valid_i (ivl_write),
+      .ivl_snoop_qpn_i   (ivl_q.qpn),
+      .ivl_snoop_i       (ivl_q.ivl),
+      .pf_free_i         (pf_free),
+      .pf_push_o         (pf_push),
+      .pf_entry_o        (pf_entry),
+      .count_o           (list_count),
+      .loc_app_en_o      (elig_loc),
+      .loc_app_qpn_o     (elig_loc_qpn),
+      .loc_pop_en_o      (pop_loc),
+      .loc_pop_qpn_o     (pop_loc_qpn),
+      .freeze_i          (freeze),
+      .idle_o            (elig_idle),
+      .unlink_valid_i    (unlink_elig),
+      .unlink_qpn_i      (unlink_qpn),
+      .unlink_done_o     (elig_unlinked)
+  );
+
+  // Head registers
+  logic flush;
+  logic ret_empty;
+
+  vg_pacer_head #(
+      .CFG   (CFG),
+      .head_t(head_t)
+  ) u_head (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .prm_i         (prm_i),
+      .class_ivl_i   (class_ivl),
+      .floor_i       (floor_dep),
+      .now_slot_i    (now_slot),
+      .pf_push_i     (pf_push),
+      .pf_entry_i    (pf_entry),
+      .pf_free_o     (pf_free),
+      .list_count_i  (list_count),
+      .walk_lagging_i(walk_lagging),
+      .head_valid_o  (head_valid_o),
+      .head_o        (head_o),
+      .take_i        (take_i),
+      .take_tc_i     (take_tc_i),
+      .len_snoop_i   (len_snoop),
+      .len_upd_i     (len_upd),
+      .adj_snoop_i   (adj_snoop),
+      .adj_qpn_i     (adj_snoop_qpn),
+      .adj_amount_i  (adj_snoop_amount),
+      .adj_cls_i     (adj_snoop_cls),
+      .ivl_snoop_i   (ivl_write),
+      .ivl_qpn_i     (ivl_q.qpn),
+      .ivl_cls_i     (ivl_q.tc),
+      .ivl_upd_i     (ivl_q.ivl),
+      .flush_i       (flush),
+      .flush_qpn_i   (unlink_qpn),
+      .ret_empty_o   (ret_empty),
+      .ret_valid_o   (ret_valid),
+      .ret_ready_i   (ret_ready),
+      .ret_o         (ret)
+  );
+
+  // Destroy
+  vg_pacer_destroy #(
+      .CFG(CFG)
+  ) u_destroy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (destroy_req),
+      .req_qpn_i       (ivl_q.qpn),
+      .fine_app_i      (fine_loc),
+      .fine_app_qpn_i  (fine_loc_qpn),
+      .coarse_app_i    (coarse_loc),
+      .coarse_app_qpn_i(coarse_loc_qpn),
+      .elig_app_i      (elig_loc),
+      .elig_app_qpn_i  (elig_loc_qpn),
+      .elig_pop_i      (pop_loc),
+      .elig_pop_qpn_i  (pop_loc_qpn),
+      .freeze_o        (freeze),
+      .sched_freeze_o  (sched_freeze),
+      .sched_idle_i    (sched_idle),
+      .fine_idle_i     (fine_idle),
+      .coarse_idle_i   (coarse_idle),
+      .elig_idle_i     (elig_idle),
+      .ret_empty_i     (ret_empty),
+      .unlink_fine_o   (unlink_fine),
+      .unlink_coarse_o (unlink_coarse),
+      .unlink_elig_o   (unlink_elig),
+      .unlink_qpn_o    (unlink_qpn),
+      .unlink_done_i   (fine_unlinked || coarse_unlinked || elig_unlinked),
+      .flush_o         (flush),
+      .done_o          (destroy_done_o),
+      .done_qpn_o      (destroy_done_qpn_o)
+  );
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_ivl_known;
+    @(posedge clk_i) disable iff (!rst_ni) ivl_valid_i |-> !$isunknown(
+        ivl_i
+    );
+  endproperty
+  assert property (p_ivl_known)
+  else $error("vg_pacer: interval update with unknown bits");
+
+  property p_take_known;
+    @(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        take_i
+    );
+  endproperty
+  assert property (p_take_known)
+  else $error("vg_pacer: take unknown");
+`endif
 
 endmodule

@@ -1,0 +1,349 @@
+=====
+Pacer
+=====
+
+The pacer decides when each backlogged QP may send its next packet and offers one head per
+class to the arbiter. Every QP has a departure time *d* (48-bit ns and a 16-bit fraction)
+in the schedule table. A backlogged QP sits in exactly one place at a time: a fine calendar
+slot, a coarse calendar slot, an eligible list, or the flops of its class's head unit. The
+walk moves QPs whose 16 ns slot has fully passed onto per-class eligible lists, a pop engine
+fills each class's prefetch queue, and the class head register presents the QP at the front.
+When a QP leaves its head register it goes back through the schedule pipeline, which writes
+its new *d* and places it in the calendar again.
+
+Structure
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``vg_pacer``
+     - wiring, reset sweep of the per-QP tables, ``now - allowance`` per class, static
+       intervals, routing of ``ivl_i`` (rate, create, destroy, static)
+   * - ``vg_pacer_report``
+     - backlog reports: head-length read-modify-write, drops, activations and corrections
+       toward the schedule pipeline, length updates toward queued entries
+   * - ``vg_pacer_sched``
+     - schedule pipeline, sole owner of the schedule table
+   * - ``vg_pacer_fine``
+     - fine calendar level: slot-word appends, the walk, and routing to the coarse level or
+       straight to the eligible lists
+   * - ``vg_pacer_coarse``
+     - coarse calendar level and its cascade into the fine level
+   * - ``vg_pacer_chase``
+     - cursor engine that walks several linked sub-lists at one entry per cycle (used by the
+       walk and the cascade)
+   * - ``vg_pacer_elig``
+     - eligible lists, pop engine, departure copy, interval and head-length copies read at pop
+   * - ``vg_pacer_head``
+     - the eight class head units and the return path to the schedule pipeline
+   * - ``vg_pacer_class``
+     - one class: prefetch queue, ring, head register and the re-grant loop
+   * - ``vg_pacer_destroy``
+     - location table and destroy sequencer
+
+Every list that must deliver an entry per cycle (fine slots, coarse slots, eligible lists) is
+split into ``CFG.sublists`` sub-lists that are appended in rotation and walked by separate
+cursors, because a chain can only advance once per two-cycle table read.
+
+Normal operation
+================
+
+Departure times
+---------------
+
+At a grant of length L the next departure is::
+
+   d' = max(d, now - allowance) + L x ivl
+
+``ivl`` is the QP's own interval (DCQCN), the class static interval (static) or zero
+(unlimited). The product is one 16x16-class multiply followed by a shift of ``exp - 24`` into
+departure units. We work it out in three places:
+
+* in the head register at the take, with the gap already multiplied out (re-grant loop);
+* in the return path when a QP leaves its head register, with the multiply and the add in two
+  stages after the release;
+* in the schedule pipeline at activation, where an empty QP that becomes backlogged gets
+  ``d = max(d, now - allowance)``.
+
+The floor ``now - allowance`` is registered one cycle ahead for each class, predicted from the
+timebase step of the current cycle, so a take compares against ``now`` of its own cycle.
+
+Corrections from the report's ``adj`` field are multiplied by the interval in force in the
+schedule pipeline. For an idle QP the amount is added to *d*. For a queued QP it is added to
+a pending total in the schedule entry and to the departure copy read at the pop, and it is
+sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
+Every queued entry carries the total it has seen. When the QP comes back from its head
+register, the schedule pipeline adds the part it has not seen (pending total less seen), so
+each correction lands exactly once even when it crosses the QP on its way back. A correction
+that meets a take of the head register cannot join the one-add loop, so it stays unseen, the
+QP leaves the head after that take, and the fold applies it.
+
+Calendar
+--------
+
+The fine level has ``CFG.cal_fine_slots`` slots of 16 ns (2,048, or 32.8 us). A slot word
+holds the slot's lap tag and, for each sub-list, a valid bit, the head (QPN and class) and the
+tail. An insert reads the word, appends to the next sub-list in rotation and writes the word
+back. Inserts whose slot has already passed, and every QP of an unlimited class, skip the slot
+lists and go straight to the eligible lists. Inserts beyond the fine ring go to the coarse
+level.
+
+The walk claims a slot once ``now`` has passed its end, reads the word one cycle later, and
+queues up to two words. Each cursor takes its sub-list of the oldest queued word as soon as it
+is free, so slots with short lists cost no bubble. A QP therefore never reaches the eligible
+lists before its slot has fully passed.
+
+A coarse slot spans half the fine ring (1,024 fine slots, 16.4 us), and there are
+``CFG.cal_coarse_slots`` of them (64, about 1 ms). Coarse heads and tails are in flops. Coarse
+slot *j* is cascaded once the walk's claim pointer has reached the start of slot *j* - 1,
+which is the first moment the fine ring covers all of *j*, and leaves half a ring of lead time.
+The cascade hands each entry, with its slot number from the coarse link word, to the fine
+level's insert port ahead of new inserts. An entry still beyond the ring goes back to the last
+coarse slot of the horizon. That recirculation only happens beyond the coarse horizon and does
+not touch the schedule pipeline.
+
+Eligible lists and prefetch
+---------------------------
+
+Each class has ``CFG.sublists`` doubly linked eligible sub-lists with heads and tails in
+flops, so an append takes one cycle. The pop engine picks one class per cycle in rotation,
+among classes with a free prefetch entry and a sub-list that is not waiting for a read, and
+reads the next pointer, the departure copy, the interval and the head length of the popped QP.
+Two cycles later the entry is pushed into the class's prefetch queue. The credit loop (pop,
+push, load, free) is four cycles, which ``CFG.prefetch_depth`` = 4 just covers at one grant
+per cycle. A popped QP whose head length has become zero still goes through the prefetch queue
+and is sent back as idle by its head register.
+
+Head loop
+---------
+
+The class head register holds the QP, its length, interval, *d* and the gap ``L x ivl``.
+Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be granted again
+in the next cycle. A QP is presented (``head_valid_o``) when its slot has passed, or at once
+in an unlimited class. Once presented, ``head_o`` stays until a take.
+
+.. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
+   :header-rows: 1
+
+   * - cycle
+     - head register
+     - arbiter
+   * - T
+     - presents q, slot of *d* has passed
+     - take of class c
+   * - T
+     - computes ``base = max(d, now - allowance)`` and ``d' = base + gap`` (one compare, one
+       add), decides to keep q because no other QP of the class waits
+     -
+   * - T+1
+     - holds ``d'``; presents q again if the slot of ``d'`` has passed
+     - take
+   * - T+2
+     - same again
+     -
+
+A gap of 3.24 ns advances *d* slightly faster than the 3.003 ns clock, so q runs ahead of
+``now`` and stops at each slot boundary until that slot has passed, which gives exactly the
+configured rate. If the gap is not yet valid at the take (the length or interval has just
+changed), the take stores ``base`` and adds the gap in the next cycle, and q is presented
+one cycle later.
+
+At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
+a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
+ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
+the next QP is loaded in the same cycle.
+
+The ring (four entries per class) gives a fast QP a short way back. A ring entry records how
+many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
+loaded only after that many prefetch loads, so it takes its turn and does not jump the queue.
+While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
+sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
+of their schedule.
+
+Tables
+======
+
+All per-QP tables are ``vg_ram_1r1w`` (two-cycle registered read, a same-cycle read returns
+the old entry). A table read by two pipelines is kept in copies that are written together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - bits
+     - written by
+     - read by
+     - per grant
+     - per event
+   * - schedule
+     - 109: created, class, linked, *d* (64), pending correction (40)
+     - schedule pipeline
+     - schedule pipeline
+     - 1 read, 1 write at the return
+     - activation, correction, create, destroy: 1 read, 1 write each
+   * - interval, copy A
+     - 22
+     - ``ivl_i`` (rate, create)
+     - schedule pipeline
+     - 1 read at the return (unused)
+     - 1 write per rate change
+   * - interval, copy B
+     - 22
+     - ``ivl_i``
+     - pop engine
+     - 1 read at the pop
+     - 1 write per rate change
+   * - head length, copies A, B, C
+     - 18: created, class, length
+     - report path
+     - A report path, B schedule pipeline, C pop engine
+     - B 1 read at the return, C 1 read at the pop
+     - report, create, destroy: A 1 read, all 1 write
+   * - departure copy
+     - 104: *d* with the pending corrections (64), pending total (40)
+     - schedule pipeline
+     - pop engine
+     - 1 write at the insert, 1 read at the pop
+     - correction to a queued QP: 1 write
+   * - fine slot word, copies A and B
+     - 153 (lap tag 33, four sub-lists of 30)
+     - fine inserts
+     - A inserts, B walk
+     - A 1 read and both 1 write per fine insert, B 1 read per slot (every 16 ns)
+     - destroy unlink: A 1 read, 1 write
+   * - fine next, fine prev
+     - 16 and 26
+     - fine inserts
+     - next by the walk, prev by destroy
+     - next 1 write and 1 read, prev 1 write
+     - destroy unlink: 1 read and at most 1 write each
+   * - coarse next, coarse prev
+     - 60 and 21
+     - coarse appends
+     - next by the cascade, prev by destroy
+     - per packet that enters the coarse level: next 1 write and 1 read, prev 1 write
+     - destroy unlink: 1 read and at most 1 write each
+   * - eligible next, eligible prev
+     - 13 and 18
+     - eligible appends
+     - next by the pop engine, prev by destroy
+     - next 1 write and 1 read, prev 1 write
+     - destroy unlink: 1 read and at most 1 write each
+   * - location
+     - 2 per QP, in flops
+     - fine, coarse and eligible appends, pops
+     - destroy
+     - up to three writes for different QPs
+     - destroy: 1 read, 1 write
+
+The prev words hold the list identity (slot or class, and sub-list) next to the prev pointer,
+so an unlink needs no other state than the location table.
+
+Pipelines
+=========
+
+.. list-table:: Cycle numbers, from the stage a request enters
+   :header-rows: 1
+
+   * - path
+     - stages
+   * - report
+     - 0 accept and read, 2 check and write the head-length copies, 3 length update to
+       queued entries, activation or correction queued
+   * - schedule
+     - 0 issue and read, 2 multiply the correction, 3 forward the last three writes, compute,
+       write, queue the insert, 4 correction sent to queued entries
+   * - fine insert
+     - 0 route (eligible, coarse or fine) and read the slot word, 2 forward the last two word
+       writes, re-check the slot against the walk, write word, links and location
+   * - walk
+     - 0 claim, 1 read word, 3 word queued, then one entry per cycle toward the eligible
+       lists
+   * - pop
+     - 0 pick class and sub-list, read next, departure, interval and length, 2 patch
+       updates and push into the prefetch queue
+   * - return
+     - 0 release register, 1 multiply ``L x ivl``, 2 add to ``base``, 3 return FIFO
+
+A QP that leaves its head register and is due again at once reaches its head register again
+about 15 cycles later (return 4, schedule 4, insert 3, eligible append 1, pop 3).
+
+Hazards
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - hazard
+     - resolution
+   * - read-modify-write of the schedule, head-length and slot-word tables with one op per
+       cycle
+     - writes of the last three (schedule) or two (head length, slot word) cycles are
+       forwarded, newest first
+   * - an insert reads a slot word while the walk claims that slot
+     - the walk claims a slot one cycle before it reads the word, and the insert checks the
+       claim pointer and ``now`` again at its write stage. An insert that lost the race goes
+       to the eligible lists, since its slot has passed.
+   * - a walk that fell behind is fed by QPs that are already due
+     - an insert whose slot has passed never enters a slot list
+   * - a pop empties a sub-list in the cycle an append arrives
+     - the append starts the sub-list afresh with the new QP as head and tail
+   * - a length, correction or interval update arrives while the QP is being popped or sits in
+       a prefetch queue or ring
+     - the update is patched into every pop stage and queued entry, and the queued gap is
+       marked stale, so the head works it out again
+   * - a length update for a presented head
+     - held as pending and applied at the take, because ``head_o`` must not change while
+       presented. The take still charges the old length. A length of zero is never presented
+       again and sends the QP back as idle.
+   * - departures near zero after reset, or across the 2^48 ns wrap
+     - every time comparison (slot passed, floor, walk and cascade pointers) is a difference
+       taken modulo its width
+   * - a report activates a QP that is still queued
+     - the schedule pipeline ignores an activation of a linked QP. The report writes the head
+       length before it queues the activation, and a returning QP reads head-length copy B, so
+       whichever of the two comes second sees the other.
+   * - a correction for a QP that is queued, popped, held in a head register or on its way
+       back
+     - added in place through the departure copy and the update path, and the rest folded in
+       on return by the pending-less-seen rule above. A QP with mixed packet lengths is
+       therefore charged its true bytes.
+   * - destroy while moves are in flight (design review, finding 1)
+     - every mover writes the location table. The sequencer stops the walk, the cascade, the
+       pops and the schedule pipeline's returns, waits until all of them are idle, reads the
+       location and unlinks the QP from that list, flushes it from the head unit, then lets
+       the returns drain before it pulses ``destroy_done_o``
+   * - destroy of a presented grant
+     - the flush drops ``head_valid_o`` in the cycle after it. A take in the flush cycle is a
+       grant and is counted.
+   * - a flushed QP loaded into a head register in the flush cycle
+     - the load still pops the entry but leaves the head empty
+   * - returns of a destroyed QP still in the return path
+     - the schedule pipeline drops a return for a QP that is not created, and destroy does not
+       complete until the return path is empty, so a re-created QP never meets them
+   * - stale link words of a destroyed QP (design review, finding 6)
+     - lists are doubly linked, so the unlink mends both neighbours and the list's head and
+       tail, and a re-created QP starts from no list
+   * - a fast QP among slow ones of its class (design review, finding 3)
+     - the ring, with turns counted as described above
+   * - a QP held back by pause or by the arbiter
+     - the floor ``now - allowance`` at every take limits its catch-up burst, and the head
+       keeps a QP only while nothing else of the class waits (design review, finding 5)
+   * - a timebase load
+     - the walk and cascade pointers jump to ``now`` while nothing is queued. The timebase can
+       only be loaded while no QP exists.
+   * - slot words after reset
+     - swept to empty in ``cal_fine_slots`` cycles, and the walk and inserts wait for the
+       sweep. The schedule and head-length tables are swept in ``num_qp`` cycles, during
+       which every report is dropped as not created.
+
+Configuration limits
+====================
+
+``CFG.sublists`` must be a power of two. At the proof size (one sub-list, 8 fine and 4 coarse
+slots) the same RTL runs with one cursor per walk. The slot-word tag keeps all slot bits above
+the ring index, so a slot word untouched for a whole 2^48 ns wrap of the timebase could be
+taken for a current one.

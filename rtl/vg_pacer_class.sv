@@ -1,0 +1,546 @@
+// Head register of one class with its prefetch queue and its ring of recently granted QPs.
+// A granted QP stays in the head, with its next departure worked out in the take cycle,
+// only while no other QP of the class is waiting. Otherwise it goes to the ring when it will
+// be due again within a few slots, or back to the schedule pipeline. A ring entry remembers
+// how many QPs were waiting ahead of it and is loaded once they have all been loaded, so the
+// ring gives a fast QP a short way back without letting it jump the queue.
+module vg_pacer_class
+  import vg_pkg::*;
+  import vg_pacer_pkg::*;
+#(
+    parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
+    parameter type head_t = vg_head_t,
+    parameter int unsigned RING_DEPTH = 4,
+    localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
+    localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input vg_mode_e              mode_i,
+    input vg_ivl_t               class_ivl_i,
+    input logic     [ DEP_W-1:0] floor_i,
+    input logic     [SLOT_W-1:0] now_slot_i,
+
+    // Prefetch pushes from the pop engine
+    input  logic                        pf_push_i,
+    input  vg_pc_entry_t                pf_entry_i,
+    output logic         [PF_CNT_W-1:0] pf_free_o,
+    input  logic         [        QI:0] list_count_i,
+    input  logic                        walk_lagging_i,
+
+    // Arbiter
+    output logic  head_valid_o,
+    output head_t head_o,
+    input  logic  take_i,
+
+    // Updates, already filtered to this class
+    input logic                      len_snoop_i,
+    input vg_pc_snoop_t              len_upd_i,
+    input logic                      adj_snoop_i,
+    input logic         [ QPN_W-1:0] adj_qpn_i,
+    input logic signed  [PEND_W-1:0] adj_amount_i,
+    input logic                      ivl_snoop_i,
+    input logic         [ QPN_W-1:0] ivl_qpn_i,
+    input vg_ivl_t                   ivl_upd_i,
+
+    // Destroy flush
+    input logic             flush_i,
+    input logic [QPN_W-1:0] flush_qpn_i,
+
+    // QPs leaving the class, with the bytes still to be charged
+    output logic                     rel_valid_o,
+    input  logic                     rel_ready_i,
+    output logic        [ QPN_W-1:0] rel_qpn_o,
+    output logic        [ DEP_W-1:0] rel_base_o,
+    output logic        [ LEN_W-1:0] rel_len_o,
+    output vg_ivl_t                  rel_ivl_o,
+    output logic signed [PEND_W-1:0] rel_seen_o
+);
+
+  localparam int unsigned PF_DEPTH = CFG.prefetch_depth;
+  localparam int unsigned PF_PTR_W = (PF_DEPTH > 1) ? $clog2(PF_DEPTH) : 1;
+  localparam int unsigned RING_PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
+  localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1);
+  localparam int unsigned AHEAD_W = QI + 2;
+
+  // A granted QP goes to the ring only if its gap is below two slots (32 ns)
+  localparam logic [DEP_W-1:0] RING_GAP = DEP_W'(32) << DEP_FRAC_W;
+
+  // A slot has passed once now is past its end; times compare modulo their width
+  function automatic logic slot_passed(input logic [SLOT_W-1:0] slot,
+                                       input logic [SLOT_W-1:0] now_slot);
+    logic [SLOT_W-1:0] age;
+    age = now_slot - slot;
+    return !age[SLOT_W-1] && (age != '0);
+  endfunction
+
+  // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
+  // granted again in the next cycle
+  typedef struct packed {
+    vg_pc_entry_t entry;
+    logic gap_valid;
+    logic [DEP_W-1:0] gap;
+    logic [AHEAD_W-1:0] ahead;
+  } queued_t;
+
+  function automatic queued_t patch(input queued_t item, input logic len_hit,
+                                    input logic [QPN_W-1:0] len_qpn, input logic [LEN_W-1:0] len,
+                                    input logic adj_hit, input logic [QPN_W-1:0] adj_qpn,
+                                    input logic signed [PEND_W-1:0] adj_amount, input logic ivl_hit,
+                                    input logic [QPN_W-1:0] ivl_qpn, input vg_ivl_t ivl);
+    queued_t result;
+    result = item;
+    if (len_hit && item.entry.qpn == len_qpn) begin
+      result.entry.len = len;
+      result.gap_valid = 1'b0;
+    end
+    if (adj_hit && item.entry.qpn == adj_qpn) begin
+      result.entry.dep  = item.entry.dep + widen(adj_amount);
+      result.entry.seen = item.entry.seen + adj_amount;
+    end
+    if (ivl_hit && item.entry.qpn == ivl_qpn) begin
+      result.entry.ivl = ivl;
+      result.gap_valid = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Prefetch queue; destroyed entries stay in place as dead slots and are dropped at the front
+  queued_t [PF_DEPTH-1:0] pf_item;
+  logic [PF_DEPTH-1:0] pf_live;
+  logic [PF_PTR_W-1:0] pf_rd;
+  logic [PF_PTR_W-1:0] pf_wr;
+  logic [PF_CNT_W-1:0] pf_count;
+  logic pf_front_valid;
+  logic pf_front_dead;
+  logic pf_pop;
+  queued_t pf_front;
+  queued_t pf_new;
+
+  assign pf_front = pf_item[pf_rd];
+  assign pf_front_valid = (pf_count != '0) && pf_live[pf_rd];
+  assign pf_front_dead = (pf_count != '0) && !pf_live[pf_rd];
+  assign pf_free_o = PF_CNT_W'(PF_DEPTH) - pf_count;
+
+  always_comb begin
+    pf_new = '0;
+    pf_new.entry = pf_entry_i;
+    pf_new.gap_valid = 1'b1;
+    pf_new.gap = packet_gap(pf_entry_i.len, mode_ivl(mode_i, pf_entry_i.ivl, class_ivl_i));
+  end
+
+  // Ring of granted QPs waiting for their turn
+  queued_t [RING_DEPTH-1:0] ring_item;
+  logic [RING_DEPTH-1:0] ring_live;
+  logic [RING_PTR_W-1:0] ring_rd;
+  logic [RING_PTR_W-1:0] ring_wr;
+  logic [RING_CNT_W-1:0] ring_count;
+  logic ring_front_valid;
+  logic ring_front_dead;
+  logic ring_front_due;
+  logic ring_front_turn;
+  logic ring_pop;
+  logic ring_push;
+  logic ring_room;
+  queued_t ring_front;
+  queued_t ring_new;
+
+  assign ring_front = ring_item[ring_rd];
+  assign ring_front_valid = (ring_count != '0) && ring_live[ring_rd];
+  assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
+  assign ring_front_turn = ring_front_valid && (ring_front.ahead == '0);
+  assign ring_front_due = ring_front_turn && ((mode_i == MODE_UNLIMITED) || slot_passed(
+      ring_front.entry.dep[DEP_W-1:SLOT_LSB], now_slot_i
+  ));
+  assign ring_room = (ring_count != RING_CNT_W'(RING_DEPTH));
+
+  // Head register
+  logic head_full;
+  vg_pc_entry_t head;
+  logic presented;
+  logic add_pending;
+  logic len_pending;
+  logic [LEN_W-1:0] len_next;
+  logic [DEP_W-1:0] gap;
+  logic [LEN_W-1:0] gap_len;
+  vg_ivl_t gap_ivl;
+  vg_ivl_t head_ivl;
+  logic gap_ok;
+  logic gap_small;
+  logic due;
+
+  assign head_ivl = mode_ivl(mode_i, head.ivl, class_ivl_i);
+  assign gap_ok = (gap_len == head.len) && (gap_ivl == head_ivl);
+  assign gap_small = (gap < RING_GAP);
+
+  assign due = head_full && !add_pending && (head.len != '0) &&
+               !(len_pending && len_next == '0) &&
+               ((mode_i == MODE_UNLIMITED) || slot_passed(
+      head.dep[DEP_W-1:SLOT_LSB], now_slot_i
+  ));
+  assign head_valid_o = presented || due;
+  assign head_o = '{qpn: head.qpn, len: head.len};
+
+  // While the walk lags, only a QP within RING_SLACK of its schedule may use the ring,
+  // because QPs ahead of it may still sit in passed slots that no count covers. QPs far
+  // behind then take turns through the lists. The threshold lags now by a cycle, which only
+  // errs toward the lists.
+  localparam logic [DEP_W-1:0] RING_SLACK = DEP_W'(64) << DEP_FRAC_W;
+
+  logic [DEP_W-1:0] ring_threshold;
+  logic near_schedule;
+
+  always_ff @(posedge clk_i) begin
+    ring_threshold <= {now_slot_i, SLOT_LSB'(0)} - gap - RING_SLACK;
+  end
+
+  // Next departure on a take
+  logic [DEP_W-1:0] base;
+  logic [DEP_W-1:0] dep_next;
+  logic below_floor;
+
+  assign below_floor = $signed(head.dep - floor_i) < 0;
+  assign base = below_floor ? floor_i : head.dep;
+  assign dep_next = base + gap;
+  assign near_schedule = !($signed(base - ring_threshold) < 0);
+
+  // Decide what the head does this cycle
+  logic list_nonempty;
+  logic other;
+  logic candidate;
+  logic load_ring;
+  logic load;
+  logic release_head;
+  logic keep;
+  logic to_ring;
+  logic must_leave;
+  logic empty_now;
+  logic head_killed;
+
+  assign list_nonempty = (list_count_i != '0);
+  assign head_killed = flush_i && head_full && (head.qpn == flush_qpn_i);
+  assign candidate = pf_front_valid || ring_front_valid;
+  assign other = pf_front_valid || ring_front_due || list_nonempty;
+  assign load_ring = ring_front_valid && (!pf_front_valid || ring_front_due);
+  // An empty QP leaves at once. A correction that meets a take leaves with the QP, because
+  // the loop has no room for a third operand, and is folded in by the schedule pipeline.
+  logic adj_hit;
+
+  assign empty_now = (head.len == '0) || (len_pending && len_next == '0);
+  assign must_leave = empty_now;
+  assign adj_hit = adj_snoop_i && head_full && (head.qpn == adj_qpn_i);
+
+  always_comb begin
+    keep = 1'b0;
+    to_ring = 1'b0;
+    release_head = 1'b0;
+    load = 1'b0;
+    if (head_killed) begin
+      load = 1'b0;
+    end else if (take_i) begin
+      if (!other && !must_leave && !adj_hit && (gap_ok || !len_pending)) begin
+        keep = 1'b1;
+      end else if (gap_ok && gap_small && ring_room && !must_leave &&
+                   (near_schedule || !walk_lagging_i)) begin
+        to_ring = 1'b1;
+        load = candidate;
+      end else if (rel_ready_i) begin
+        release_head = 1'b1;
+        load = candidate;
+      end else begin
+        keep = 1'b1;
+      end
+    end else if (!head_valid_o) begin
+      if (!head_full) begin
+        load = candidate;
+      end else if (!add_pending && (empty_now || (!due && candidate)) && rel_ready_i) begin
+        release_head = 1'b1;
+        load = candidate;
+      end
+    end
+  end
+
+  assign pf_pop = (load && !load_ring) || (pf_front_dead && !(load && !load_ring));
+  assign ring_pop = (load && load_ring) || (ring_front_dead && !(load && load_ring));
+  assign ring_push = to_ring;
+
+  // A ring entry waits for every QP queued ahead of it in the class
+  logic [AHEAD_W-1:0] waiting_ahead;
+
+  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) +
+                         AHEAD_W'(pf_push_i) - AHEAD_W'(load && !load_ring);
+
+  always_comb begin
+    ring_new = '0;
+    ring_new.entry = head;
+    ring_new.entry.dep = dep_next;
+    if (len_pending) begin
+      ring_new.entry.len = len_next;
+    end
+    ring_new.gap_valid = !len_pending;
+    ring_new.gap = gap;
+    ring_new.ahead = waiting_ahead;
+  end
+
+  // Release toward the schedule pipeline
+  assign rel_valid_o = release_head;
+  assign rel_qpn_o   = head.qpn;
+  assign rel_base_o  = take_i ? base : head.dep;
+  assign rel_len_o   = take_i ? head.len : '0;
+  assign rel_ivl_o   = head_ivl;
+  assign rel_seen_o  = head.seen;
+
+  // Head state
+  queued_t load_item;
+  queued_t load_patched;
+
+  assign load_item = load_ring ? ring_front : pf_front;
+  assign load_patched = patch(
+      load_item,
+      len_snoop_i,
+      len_upd_i.qpn,
+      len_upd_i.len,
+      adj_snoop_i,
+      adj_qpn_i,
+      adj_amount_i,
+      ivl_snoop_i,
+      ivl_qpn_i,
+      ivl_upd_i
+  );
+
+  // Updates of a head register that stays, in priority order
+  logic keep_take;
+  logic apply_adj;
+  logic apply_gap;
+  logic apply_len;
+  logic stays;
+
+  assign stays = !head_killed && !load && !to_ring && !release_head;
+  assign keep_take = stays && keep && take_i;
+  assign apply_adj = stays && !keep_take && adj_hit;
+  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok;
+  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
+                     !add_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_full   <= 1'b0;
+      presented   <= 1'b0;
+      add_pending <= 1'b0;
+      len_pending <= 1'b0;
+    end else begin
+      presented <= head_valid_o && !take_i && !head_killed;
+      if (head_killed) begin
+        head_full   <= 1'b0;
+        add_pending <= 1'b0;
+        len_pending <= 1'b0;
+      end else if (load) begin
+        head_full   <= !(flush_i && load_item.entry.qpn == flush_qpn_i);
+        add_pending <= 1'b0;
+        len_pending <= 1'b0;
+      end else if (to_ring || release_head) begin
+        head_full   <= 1'b0;
+        add_pending <= 1'b0;
+        len_pending <= 1'b0;
+      end else if (keep_take) begin
+        add_pending <= !gap_ok;
+        len_pending <= len_pending && !gap_ok;
+      end else if (apply_gap) begin
+        add_pending <= 1'b0;
+      end else if (apply_len) begin
+        len_pending <= 1'b0;
+      end
+      if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && !load &&
+          !(to_ring || release_head)) begin
+        len_pending <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (len_snoop_i && head.qpn == len_upd_i.qpn) begin
+      len_next <= len_upd_i.len;
+    end
+    if (load) begin
+      head <= load_patched.entry;
+    end else begin
+      if (keep_take) begin
+        head.dep <= gap_ok ? dep_next : base;
+        if (len_pending && gap_ok) begin
+          head.len <= len_next;
+        end
+      end else if (apply_adj) begin
+        head.dep  <= head.dep + widen(adj_amount_i);
+        head.seen <= head.seen + adj_amount_i;
+      end else if (apply_gap) begin
+        head.dep <= head.dep + gap;
+      end else if (apply_len) begin
+        head.len <= len_next;
+      end
+      if (ivl_snoop_i && head.qpn == ivl_qpn_i) begin
+        head.ivl <= ivl_upd_i;
+      end
+    end
+  end
+
+  // The gap follows the head one cycle behind; a load brings its own gap when it has one
+  always_ff @(posedge clk_i) begin
+    if (load && load_patched.gap_valid) begin
+      gap <= load_patched.gap;
+      gap_len <= load_patched.entry.len;
+      gap_ivl <= mode_ivl(mode_i, load_patched.entry.ivl, class_ivl_i);
+    end else begin
+      gap <= packet_gap(head.len, head_ivl);
+      gap_len <= head.len;
+      gap_ivl <= head_ivl;
+    end
+  end
+
+  // Prefetch and ring storage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_live <= '0;
+      pf_rd <= '0;
+      pf_wr <= '0;
+      pf_count <= '0;
+      ring_live <= '0;
+      ring_rd <= '0;
+      ring_wr <= '0;
+      ring_count <= '0;
+    end else begin
+      if (pf_push_i) begin
+        pf_wr <= (32'(pf_wr) == PF_DEPTH - 1) ? '0 : pf_wr + PF_PTR_W'(1);
+        pf_live[pf_wr] <= !(flush_i && pf_entry_i.qpn == flush_qpn_i);
+      end
+      if (pf_pop) begin
+        pf_rd <= (32'(pf_rd) == PF_DEPTH - 1) ? '0 : pf_rd + PF_PTR_W'(1);
+      end
+      pf_count <= pf_count + PF_CNT_W'(pf_push_i) - PF_CNT_W'(pf_pop);
+      if (ring_push) begin
+        ring_wr <= (32'(ring_wr) == RING_DEPTH - 1) ? '0 : ring_wr + RING_PTR_W'(1);
+        ring_live[ring_wr] <= 1'b1;
+      end
+      if (ring_pop) begin
+        ring_rd <= (32'(ring_rd) == RING_DEPTH - 1) ? '0 : ring_rd + RING_PTR_W'(1);
+      end
+      ring_count <= ring_count + RING_CNT_W'(ring_push) - RING_CNT_W'(ring_pop);
+      if (flush_i) begin
+        for (int index = 0; index < PF_DEPTH; index++) begin
+          if (pf_item[index].entry.qpn == flush_qpn_i &&
+              !(pf_push_i && pf_wr == PF_PTR_W'(index))) begin
+            pf_live[index] <= 1'b0;
+          end
+        end
+        for (int index = 0; index < RING_DEPTH; index++) begin
+          if (ring_item[index].entry.qpn == flush_qpn_i &&
+              !(ring_push && ring_wr == RING_PTR_W'(index))) begin
+            ring_live[index] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      pf_item[index] <= patch(
+          pf_item[index],
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          adj_snoop_i,
+          adj_qpn_i,
+          adj_amount_i,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i
+      );
+    end
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      ring_item[index] <= patch(
+          ring_item[index],
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          adj_snoop_i,
+          adj_qpn_i,
+          adj_amount_i,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i
+      );
+      if (load && !load_ring && ring_item[index].ahead != '0) begin
+        ring_item[index].ahead <= ring_item[index].ahead - AHEAD_W'(1);
+      end
+    end
+    if (pf_push_i) begin
+      pf_item[pf_wr] <= patch(
+          pf_new,
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          adj_snoop_i,
+          adj_qpn_i,
+          adj_amount_i,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i
+      );
+    end
+    if (ring_push) begin
+      ring_item[ring_wr] <= patch(
+          ring_new,
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          adj_snoop_i,
+          adj_qpn_i,
+          adj_amount_i,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i
+      );
+    end
+  end
+
+  // The head unit has already filtered updates by class
+  logic unused_bits;
+
+  assign unused_bits = ^{len_upd_i.cls, load_patched.ahead};
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_take_presented;
+    @(posedge clk_i) disable iff (!rst_ni) take_i |-> head_valid_o;
+  endproperty
+  assert property (p_take_presented)
+  else $error("vg_pacer_class: take of a class with no head");
+
+  property p_head_stable;
+    @(posedge clk_i) disable iff (!rst_ni)
+      head_valid_o && !take_i && !flush_i |=> head_valid_o && $stable(
+        head_o
+    );
+  endproperty
+  assert property (p_head_stable)
+  else $error("vg_pacer_class: head changed while presented");
+
+  property p_never_early;
+    @(posedge clk_i) disable iff (!rst_ni)
+      head_valid_o && !presented && mode_i != MODE_UNLIMITED |->
+        slot_passed(
+        head.dep[DEP_W-1:SLOT_LSB], now_slot_i
+    );
+  endproperty
+  assert property (p_never_early)
+  else $error("vg_pacer_class: head presented before its departure slot has passed");
+
+  property p_pf_room;
+    @(posedge clk_i) disable iff (!rst_ni) pf_push_i |-> pf_count != PF_CNT_W'(PF_DEPTH);
+  endproperty
+  assert property (p_pf_room)
+  else $error("vg_pacer_class: prefetch overflow");
+`endif
+
+endmodule

@@ -1,0 +1,540 @@
+// Eligible lists of the pacer and the pop engine that feeds the prefetch queues. Every class
+// has several doubly linked sub-lists with heads and tails in flops, so an append takes one
+// cycle and pops of different sub-lists overlap their two-cycle next-pointer reads. A pop
+// also reads the QP's departure, interval and head length, and updates that arrive while
+// the pop is in flight are patched into it.
+module vg_pacer_elig
+  import vg_pkg::*;
+  import vg_pacer_pkg::*;
+#(
+    parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
+    localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1,
+    localparam int unsigned SUBS = CFG.sublists,
+    localparam int unsigned SUB_W = (SUBS > 1) ? $clog2(SUBS) : 1,
+    localparam int unsigned HLEN_W = 1 + TC_W + LEN_W,
+    localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Appends
+    input  logic             app_valid_i,
+    output logic             app_ready_o,
+    input  logic [QPN_W-1:0] app_qpn_i,
+    input  logic [ TC_W-1:0] app_cls_i,
+
+    // Table copies written by other owners
+    input logic                       pay_wr_en_i,
+    input logic    [          QI-1:0] pay_wr_qpn_i,
+    input logic    [DEP_W+PEND_W-1:0] pay_wr_data_i,
+    input logic                       ivl_wr_en_i,
+    input logic    [          QI-1:0] ivl_wr_qpn_i,
+    input vg_ivl_t                    ivl_wr_data_i,
+    input logic                       hlen_wr_en_i,
+    input logic    [          QI-1:0] hlen_wr_qpn_i,
+    input logic    [      HLEN_W-1:0] hlen_wr_data_i,
+
+    // Updates for pops in flight
+    input logic                      snoop_valid_i,
+    input vg_pc_snoop_t              snoop_i,
+    input logic                      adj_snoop_valid_i,
+    input logic         [ QPN_W-1:0] adj_snoop_qpn_i,
+    input logic signed  [PEND_W-1:0] adj_snoop_amount_i,
+    input logic                      ivl_snoop_valid_i,
+    input logic         [ QPN_W-1:0] ivl_snoop_qpn_i,
+    input vg_ivl_t                   ivl_snoop_i,
+
+    // Prefetch queues
+    input  logic         [NUM_TC-1:0][PF_CNT_W-1:0] pf_free_i,
+    output logic         [NUM_TC-1:0]               pf_push_o,
+    output vg_pc_entry_t                            pf_entry_o,
+    output logic         [NUM_TC-1:0][        QI:0] count_o,
+
+    // Location updates
+    output logic          loc_app_en_o,
+    output logic [QI-1:0] loc_app_qpn_o,
+    output logic          loc_pop_en_o,
+    output logic [QI-1:0] loc_pop_qpn_o,
+
+    // Destroy
+    input  logic             freeze_i,
+    output logic             idle_o,
+    input  logic             unlink_valid_i,
+    input  logic [QPN_W-1:0] unlink_qpn_i,
+    output logic             unlink_done_o
+);
+
+  typedef struct packed {
+    logic [QPN_W-1:0] prev;
+    logic [TC_W-1:0]  cls;
+    logic [SUB_W-1:0] sub;
+  } prev_t;
+
+  typedef struct packed {
+    logic created;
+    logic [TC_W-1:0] cls;
+    logic [LEN_W-1:0] len;
+  } hlen_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [QPN_W-1:0] qpn;
+    logic [TC_W-1:0] cls;
+    logic [SUB_W-1:0] sub;
+    logic last;
+    logic len_set;
+    logic [LEN_W-1:0] len;
+    logic ivl_set;
+    vg_ivl_t ivl;
+    logic signed [PEND_W-1:0] amount;
+  } pop_t;
+
+  // Sub-list state is sized to a power of two, so every index value names an entry
+  localparam int unsigned SUB_SLOTS = 1 << SUB_W;
+
+  logic [NUM_TC-1:0][SUB_SLOTS-1:0] list_valid;
+  logic [NUM_TC-1:0][SUB_SLOTS-1:0] list_busy;
+  logic [NUM_TC-1:0][SUB_SLOTS-1:0][QPN_W-1:0] list_head;
+  logic [NUM_TC-1:0][SUB_SLOTS-1:0][QPN_W-1:0] list_tail;
+  logic [NUM_TC-1:0][SUB_W-1:0] app_sub;
+  logic [NUM_TC-1:0][SUB_W-1:0] pop_sub;
+
+  // Tables
+  logic next_rd_en;
+  logic [QI-1:0] next_rd_addr;
+  logic [QPN_W-1:0] next_rd_data;
+  logic next_wr_en;
+  logic [QI-1:0] next_wr_addr;
+  logic [QPN_W-1:0] next_wr_data;
+  prev_t prev_rd_data;
+  logic prev_wr_en;
+  logic [QI-1:0] prev_wr_addr;
+  prev_t prev_wr_data;
+  logic pop_issue;
+  logic [QPN_W-1:0] pop_qpn;
+  logic [DEP_W-1:0] rd_dep;
+  logic signed [PEND_W-1:0] rd_pend;
+  vg_ivl_t rd_ivl;
+  hlen_t rd_hlen;
+  logic ul_start;
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    (QPN_W),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_next (
+      .clk_i    (clk_i),
+      .rd_en_i  (next_rd_en),
+      .rd_addr_i(next_rd_addr),
+      .rd_data_o(next_rd_data),
+      .wr_en_i  (next_wr_en),
+      .wr_addr_i(next_wr_addr),
+      .wr_data_i(next_wr_data)
+  );
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    ($bits(prev_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_prev (
+      .clk_i    (clk_i),
+      .rd_en_i  (ul_start),
+      .rd_addr_i(unlink_qpn_i[QI-1:0]),
+      .rd_data_o(prev_rd_data),
+      .wr_en_i  (prev_wr_en),
+      .wr_addr_i(prev_wr_addr),
+      .wr_data_i(prev_wr_data)
+  );
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    (DEP_W + PEND_W),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_pay (
+      .clk_i    (clk_i),
+      .rd_en_i  (pop_issue),
+      .rd_addr_i(pop_qpn[QI-1:0]),
+      .rd_data_o({rd_pend, rd_dep}),
+      .wr_en_i  (pay_wr_en_i),
+      .wr_addr_i(pay_wr_qpn_i),
+      .wr_data_i(pay_wr_data_i)
+  );
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    ($bits(vg_ivl_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_ivl (
+      .clk_i    (clk_i),
+      .rd_en_i  (pop_issue),
+      .rd_addr_i(pop_qpn[QI-1:0]),
+      .rd_data_o(rd_ivl),
+      .wr_en_i  (ivl_wr_en_i),
+      .wr_addr_i(ivl_wr_qpn_i),
+      .wr_data_i(ivl_wr_data_i)
+  );
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    (HLEN_W),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_hlen (
+      .clk_i    (clk_i),
+      .rd_en_i  (pop_issue),
+      .rd_addr_i(pop_qpn[QI-1:0]),
+      .rd_data_o(rd_hlen),
+      .wr_en_i  (hlen_wr_en_i),
+      .wr_addr_i(hlen_wr_qpn_i),
+      .wr_data_i(hlen_wr_data_i)
+  );
+
+  // Append
+  logic ul_busy;
+  logic [SUB_W-1:0] app_k;
+  logic app_fire;
+  logic app_old_valid;
+  logic [QPN_W-1:0] app_old_tail;
+
+  assign app_ready_o = !ul_busy;
+  assign app_fire = app_valid_i && app_ready_o;
+  assign app_k = app_sub[app_cls_i];
+  assign app_old_valid = list_valid[app_cls_i][app_k];
+  assign app_old_tail = list_tail[app_cls_i][app_k];
+
+  assign loc_app_en_o = app_fire;
+  assign loc_app_qpn_o = app_qpn_i[QI-1:0];
+
+  // Pop select: classes in rotation, and sub-lists in rotation within a class
+  localparam int unsigned POP_STAGES = 2;
+  logic [TC_W-1:0] class_turn;
+  logic [TC_W-1:0] pop_cls;
+  logic [SUB_W-1:0] pop_k;
+  logic pop_last;
+  logic [NUM_TC-1:0] class_ready;
+  logic [NUM_TC-1:0][SUB_W-1:0] class_pick;
+  logic [NUM_TC-1:0][PF_CNT_W:0] inflight;
+  pop_t [POP_STAGES:1] pop_stage;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      inflight[cls] = '0;
+      for (int stage = 1; stage <= POP_STAGES; stage++) begin
+        if (pop_stage[stage].valid && pop_stage[stage].cls == TC_W'(cls)) begin
+          inflight[cls] = inflight[cls] + (PF_CNT_W + 1)'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      class_ready[cls] = 1'b0;
+      class_pick[cls]  = pop_sub[cls];
+      for (int step = SUBS - 1; step >= 0; step--) begin
+        logic [SUB_W-1:0] index;
+        index = SUB_W'((32'(pop_sub[cls]) + 32'(step)) % SUBS);
+        if (list_valid[cls][index] && !list_busy[cls][index]) begin
+          class_ready[cls] = 1'b1;
+          class_pick[cls]  = index;
+        end
+      end
+      if ({1'b0, pf_free_i[cls]} <= inflight[cls]) begin
+        class_ready[cls] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    pop_issue = 1'b0;
+    pop_cls   = class_turn;
+    for (int step = NUM_TC - 1; step >= 0; step--) begin
+      logic [TC_W-1:0] index;
+      index = class_turn + TC_W'(step);
+      if (class_ready[index]) begin
+        pop_issue = 1'b1;
+        pop_cls   = index;
+      end
+    end
+    if (freeze_i || ul_busy) begin
+      pop_issue = 1'b0;
+    end
+  end
+
+  assign pop_k = class_pick[pop_cls];
+  assign pop_qpn = list_head[pop_cls][pop_k];
+  assign pop_last = (pop_qpn == list_tail[pop_cls][pop_k]);
+
+  assign loc_pop_en_o = pop_issue;
+  assign loc_pop_qpn_o = pop_qpn[QI-1:0];
+
+  // List state
+  logic ret_valid;
+  logic [TC_W-1:0] ret_cls;
+  logic [SUB_W-1:0] ret_sub;
+  logic ul_fix;
+  prev_t ul_prev;
+  logic [QPN_W-1:0] ul_next;
+  logic [QPN_W-1:0] ul_qpn;
+  logic ul_is_head;
+  logic ul_is_tail;
+
+  assign ret_valid = pop_stage[2].valid && !pop_stage[2].last;
+  assign ret_cls   = pop_stage[2].cls;
+  assign ret_sub   = pop_stage[2].sub;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_valid <= '0;
+      list_busy <= '0;
+      app_sub <= '0;
+      pop_sub <= '0;
+      class_turn <= '0;
+    end else begin
+      if (pop_issue) begin
+        class_turn <= pop_cls + TC_W'(1);
+        pop_sub[pop_cls] <= (32'(pop_k) == SUBS - 1) ? '0 : pop_k + SUB_W'(1);
+        if (pop_last) begin
+          list_valid[pop_cls][pop_k] <= 1'b0;
+        end else begin
+          list_busy[pop_cls][pop_k] <= 1'b1;
+        end
+      end
+      if (ret_valid) begin
+        list_busy[ret_cls][ret_sub] <= 1'b0;
+      end
+      if (app_fire) begin
+        app_sub[app_cls_i] <= (32'(app_k) == SUBS - 1) ? '0 : app_k + SUB_W'(1);
+        list_valid[app_cls_i][app_k] <= 1'b1;
+      end
+      if (ul_fix && ul_is_head && ul_is_tail) begin
+        list_valid[ul_prev.cls][ul_prev.sub] <= 1'b0;
+      end
+    end
+  end
+
+  // An append to a sub-list emptied by a pop in the same cycle starts it afresh
+  logic app_restart;
+
+  assign app_restart = !app_old_valid ||
+                       (pop_issue && pop_last && pop_cls == app_cls_i && pop_k == app_k);
+
+  always_ff @(posedge clk_i) begin
+    if (ret_valid) begin
+      list_head[ret_cls][ret_sub] <= next_rd_data;
+    end
+    if (app_fire) begin
+      list_tail[app_cls_i][app_k] <= app_qpn_i;
+      if (app_restart) begin
+        list_head[app_cls_i][app_k] <= app_qpn_i;
+      end
+    end
+    if (ul_fix) begin
+      if (ul_is_head && !ul_is_tail) begin
+        list_head[ul_prev.cls][ul_prev.sub] <= ul_next;
+      end
+      if (ul_is_tail && !ul_is_head) begin
+        list_tail[ul_prev.cls][ul_prev.sub] <= ul_prev.prev;
+      end
+    end
+  end
+
+  // Entries per class, which the head unit uses to keep QPs in turn
+  logic [NUM_TC-1:0][QI:0] list_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_count <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_TC; cls++) begin
+        list_count[cls] <= list_count[cls] +
+            (QI + 1)'(app_fire && app_cls_i == TC_W'(cls)) -
+            (QI + 1)'(pop_issue && pop_cls == TC_W'(cls)) -
+            (QI + 1)'(ul_fix && ul_prev.cls == TC_W'(cls));
+      end
+    end
+  end
+
+  assign count_o = list_count;
+
+  // Pop pipeline with update patches
+  function automatic pop_t patch(input pop_t entry, input logic len_hit,
+                                 input logic [QPN_W-1:0] len_qpn, input logic [LEN_W-1:0] len,
+                                 input logic adj_hit, input logic [QPN_W-1:0] adj_qpn,
+                                 input logic signed [PEND_W-1:0] adj_amount, input logic ivl_hit,
+                                 input logic [QPN_W-1:0] ivl_qpn, input vg_ivl_t ivl_upd);
+    pop_t result;
+    result = entry;
+    if (len_hit && entry.valid && entry.qpn == len_qpn) begin
+      result.len_set = 1'b1;
+      result.len = len;
+    end
+    if (adj_hit && entry.valid && entry.qpn == adj_qpn) begin
+      result.amount = entry.amount + adj_amount;
+    end
+    if (ivl_hit && entry.valid && entry.qpn == ivl_qpn) begin
+      result.ivl_set = 1'b1;
+      result.ivl = ivl_upd;
+    end
+    return result;
+  endfunction
+
+  pop_t pop_new;
+  pop_t push_patched;
+
+  always_comb begin
+    pop_new = '0;
+    pop_new.valid = pop_issue;
+    pop_new.qpn = pop_qpn;
+    pop_new.cls = pop_cls;
+    pop_new.sub = pop_k;
+    pop_new.last = pop_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_stage <= '0;
+    end else begin
+      pop_stage[1] <= patch(
+          pop_new,
+          snoop_valid_i,
+          snoop_i.qpn,
+          snoop_i.len,
+          adj_snoop_valid_i,
+          adj_snoop_qpn_i,
+          adj_snoop_amount_i,
+          ivl_snoop_valid_i,
+          ivl_snoop_qpn_i,
+          ivl_snoop_i
+      );
+      pop_stage[2] <= patch(
+          pop_stage[1],
+          snoop_valid_i,
+          snoop_i.qpn,
+          snoop_i.len,
+          adj_snoop_valid_i,
+          adj_snoop_qpn_i,
+          adj_snoop_amount_i,
+          ivl_snoop_valid_i,
+          ivl_snoop_qpn_i,
+          ivl_snoop_i
+      );
+    end
+  end
+
+  // Read data lands in the second stage and is pushed from there, which keeps the credit
+  // loop through the prefetch queue at four cycles
+  always_comb begin
+    push_patched = patch(
+      pop_stage[2],
+      snoop_valid_i,
+      snoop_i.qpn,
+      snoop_i.len,
+      adj_snoop_valid_i,
+      adj_snoop_qpn_i,
+      adj_snoop_amount_i,
+      ivl_snoop_valid_i,
+      ivl_snoop_qpn_i,
+      ivl_snoop_i
+    );
+    pf_entry_o.qpn = push_patched.qpn;
+    pf_entry_o.len = push_patched.len_set ? push_patched.len : rd_hlen.len;
+    pf_entry_o.ivl = push_patched.ivl_set ? push_patched.ivl : rd_ivl;
+    pf_entry_o.dep = rd_dep + widen(push_patched.amount);
+    pf_entry_o.seen = rd_pend + push_patched.amount;
+    pf_push_o = '0;
+    pf_push_o[pop_stage[2].cls] = pop_stage[2].valid;
+  end
+
+  // Destroy unlink
+  logic [1:0] ul_wait;
+
+  assign ul_start = unlink_valid_i && !ul_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ul_busy <= 1'b0;
+      ul_wait <= '0;
+      ul_fix <= 1'b0;
+      unlink_done_o <= 1'b0;
+    end else begin
+      ul_fix <= 1'b0;
+      unlink_done_o <= ul_fix;
+      if (ul_start) begin
+        ul_busy <= 1'b1;
+        ul_wait <= 2'd2;
+      end else if (ul_busy && !ul_fix) begin
+        ul_wait <= ul_wait - 2'd1;
+        if (ul_wait == 2'd0) begin
+          ul_fix <= 1'b1;
+        end
+      end else if (ul_fix) begin
+        ul_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ul_start) begin
+      ul_qpn <= unlink_qpn_i;
+    end
+    if (ul_busy && ul_wait == 2'd0 && !ul_fix) begin
+      ul_prev <= prev_rd_data;
+      ul_next <= next_rd_data;
+    end
+  end
+
+  assign ul_is_head = list_valid[ul_prev.cls][ul_prev.sub] &&
+                      (list_head[ul_prev.cls][ul_prev.sub] == ul_qpn);
+  assign ul_is_tail = list_valid[ul_prev.cls][ul_prev.sub] &&
+                      (list_tail[ul_prev.cls][ul_prev.sub] == ul_qpn);
+
+  // Port sharing
+  assign next_rd_en = ul_start || (pop_issue && !pop_last);
+  assign next_rd_addr = ul_start ? unlink_qpn_i[QI-1:0] : pop_qpn[QI-1:0];
+
+  always_comb begin
+    next_wr_en   = app_fire && !app_restart;
+    next_wr_addr = app_old_tail[QI-1:0];
+    next_wr_data = app_qpn_i;
+    prev_wr_en   = app_fire;
+    prev_wr_addr = app_qpn_i[QI-1:0];
+    prev_wr_data = '{prev: app_old_tail, cls: app_cls_i, sub: app_k};
+    if (ul_fix && !ul_is_head && !ul_is_tail) begin
+      next_wr_en   = 1'b1;
+      next_wr_addr = ul_prev.prev[QI-1:0];
+      next_wr_data = ul_next;
+      prev_wr_en   = 1'b1;
+      prev_wr_addr = ul_next[QI-1:0];
+      prev_wr_data = '{prev: ul_prev.prev, cls: ul_prev.cls, sub: ul_prev.sub};
+    end
+  end
+
+  logic unused_bits;
+
+  assign unused_bits = ^{snoop_i.cls, rd_hlen.created, rd_hlen.cls, push_patched.valid, push_patched.cls,
+                         push_patched.sub, push_patched.last};
+
+  assign idle_o = !pop_stage[1].valid && !pop_stage[2].valid;
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_unlink_frozen;
+    @(posedge clk_i) disable iff (!rst_ni) unlink_valid_i |-> freeze_i && idle_o && !app_valid_i;
+  endproperty
+  assert property (p_unlink_frozen)
+  else $error("vg_pacer_elig: unlink while the lists move");
+
+  property p_unlink_listed;
+    @(posedge clk_i) disable iff (!rst_ni) ul_fix |-> list_valid[ul_prev.cls][ul_prev.sub];
+  endproperty
+  assert property (p_unlink_listed)
+  else $error("vg_pacer_elig: unlinked QP is not in the sub-list it names");
+
+  property p_push_room;
+    @(posedge clk_i) disable iff (!rst_ni) pop_stage[2].valid |-> pf_free_i[pop_stage[2].cls] != '0;
+  endproperty
+  assert property (p_push_room)
+  else $error("vg_pacer_elig: prefetch push without room");
+`endif
+
+endmodule

@@ -1,0 +1,228 @@
+// Head unit of the pacer: one head register per class, and the path that returns QPs
+// leaving a head to the schedule pipeline. A leaving QP is parked in its class's release
+// register, picked in rotation, and charged for its last grant (len x interval) on the way.
+module vg_pacer_head
+  import vg_pkg::*;
+  import vg_pacer_pkg::*;
+#(
+    parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
+    parameter type head_t = vg_head_t,
+    localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
+    localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input vg_class_param_t [NUM_TC-1:0]            prm_i,
+    input vg_ivl_t         [NUM_TC-1:0]            class_ivl_i,
+    input logic            [NUM_TC-1:0][DEP_W-1:0] floor_i,
+    input logic            [SLOT_W-1:0]            now_slot_i,
+
+    // Prefetch pushes
+    input  logic         [NUM_TC-1:0]               pf_push_i,
+    input  vg_pc_entry_t                            pf_entry_i,
+    output logic         [NUM_TC-1:0][PF_CNT_W-1:0] pf_free_o,
+    input  logic         [NUM_TC-1:0][        QI:0] list_count_i,
+    input  logic                                    walk_lagging_i,
+
+    // Arbiter
+    output logic  [NUM_TC-1:0] head_valid_o,
+    output head_t [NUM_TC-1:0] head_o,
+    input  logic               take_i,
+    input  logic  [  TC_W-1:0] take_tc_i,
+
+    // Updates
+    input logic                      len_snoop_i,
+    input vg_pc_snoop_t              len_upd_i,
+    input logic                      adj_snoop_i,
+    input logic         [ QPN_W-1:0] adj_qpn_i,
+    input logic signed  [PEND_W-1:0] adj_amount_i,
+    input logic         [  TC_W-1:0] adj_cls_i,
+    input logic                      ivl_snoop_i,
+    input logic         [ QPN_W-1:0] ivl_qpn_i,
+    input logic         [  TC_W-1:0] ivl_cls_i,
+    input vg_ivl_t                   ivl_upd_i,
+
+    // Destroy flush
+    input  logic             flush_i,
+    input  logic [QPN_W-1:0] flush_qpn_i,
+    output logic             ret_empty_o,
+
+    // QPs back to the schedule pipeline
+    output logic       ret_valid_o,
+    input  logic       ret_ready_i,
+    output vg_pc_ret_t ret_o
+);
+
+  localparam int unsigned RET_DEPTH = 8;
+  localparam int unsigned RET_CNT_W = $clog2(RET_DEPTH + 1);
+
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [DEP_W-1:0] base;
+    logic [LEN_W-1:0] len;
+    vg_ivl_t ivl;
+    logic signed [PEND_W-1:0] seen;
+  } rel_t;
+
+  logic [NUM_TC-1:0] rel_valid;
+  logic [NUM_TC-1:0] rel_full;
+  rel_t [NUM_TC-1:0] rel_new;
+  rel_t [NUM_TC-1:0] rel_reg;
+  logic [NUM_TC-1:0] rel_pick;
+
+  // Classes
+  for (genvar cls = 0; cls < NUM_TC; cls++) begin : g_class
+    vg_pacer_class #(
+        .CFG   (CFG),
+        .head_t(head_t)
+    ) u_class (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .mode_i        (prm_i[cls].mode),
+        .class_ivl_i   (class_ivl_i[cls]),
+        .floor_i       (floor_i[cls]),
+        .now_slot_i    (now_slot_i),
+        .pf_push_i     (pf_push_i[cls]),
+        .pf_entry_i    (pf_entry_i),
+        .pf_free_o     (pf_free_o[cls]),
+        .list_count_i  (list_count_i[cls]),
+        .walk_lagging_i(walk_lagging_i),
+        .head_valid_o  (head_valid_o[cls]),
+        .head_o        (head_o[cls]),
+        .take_i        (take_i && take_tc_i == TC_W'(cls)),
+        .len_snoop_i   (len_snoop_i && len_upd_i.cls == TC_W'(cls)),
+        .len_upd_i     (len_upd_i),
+        .adj_snoop_i   (adj_snoop_i && adj_cls_i == TC_W'(cls)),
+        .adj_qpn_i     (adj_qpn_i),
+        .adj_amount_i  (adj_amount_i),
+        .ivl_snoop_i   (ivl_snoop_i && ivl_cls_i == TC_W'(cls)),
+        .ivl_qpn_i     (ivl_qpn_i),
+        .ivl_upd_i     (ivl_upd_i),
+        .flush_i       (flush_i),
+        .flush_qpn_i   (flush_qpn_i),
+        .rel_valid_o   (rel_valid[cls]),
+        .rel_ready_i   (!rel_full[cls] || rel_pick[cls]),
+        .rel_qpn_o     (rel_new[cls].qpn),
+        .rel_base_o    (rel_new[cls].base),
+        .rel_len_o     (rel_new[cls].len),
+        .rel_ivl_o     (rel_new[cls].ivl),
+        .rel_seen_o    (rel_new[cls].seen)
+    );
+  end
+
+  // Release registers, drained in rotation
+  logic [RET_CNT_W-1:0] ret_count;
+  logic pipe_room;
+  logic [TC_W-1:0] rel_turn;
+  logic pick_valid;
+  logic [TC_W-1:0] pick;
+
+  assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - 3));
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = rel_turn;
+    for (int step = NUM_TC - 1; step >= 0; step--) begin
+      logic [TC_W-1:0] index;
+      index = rel_turn + TC_W'(step);
+      if (rel_full[index]) begin
+        pick_valid = 1'b1;
+        pick = index;
+      end
+    end
+    if (!pipe_room) begin
+      pick_valid = 1'b0;
+    end
+    rel_pick = '0;
+    rel_pick[pick] = pick_valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_full <= '0;
+      rel_turn <= '0;
+    end else begin
+      rel_full <= (rel_full & ~rel_pick) | rel_valid;
+      if (pick_valid) begin
+        rel_turn <= pick + TC_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      if (rel_valid[cls]) begin
+        rel_reg[cls] <= rel_new[cls];
+      end
+    end
+  end
+
+  // Charge the last grant: multiply, then add
+  logic [1:0] stage_valid;
+  logic [QPN_W-1:0] stage1_qpn;
+  logic [DEP_W-1:0] stage1_base;
+  logic [DEP_W-1:0] stage1_gap;
+  logic signed [PEND_W-1:0] stage1_seen;
+  vg_pc_ret_t stage2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[0], pick_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage1_qpn  <= rel_reg[pick].qpn;
+    stage1_base <= rel_reg[pick].base;
+    stage1_gap  <= packet_gap(rel_reg[pick].len, rel_reg[pick].ivl);
+    stage1_seen <= rel_reg[pick].seen;
+    stage2.seen <= stage1_seen;
+    stage2.qpn  <= stage1_qpn;
+    stage2.dep  <= stage1_base + stage1_gap;
+  end
+
+  logic ret_push_ready;
+
+  vg_fifo #(
+      .T    (vg_pc_ret_t),
+      .DEPTH(RET_DEPTH)
+  ) u_ret_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(stage_valid[1]),
+      .push_ready_o(ret_push_ready),
+      .push_data_i (stage2),
+      .pop_valid_o (ret_valid_o),
+      .pop_ready_i (ret_ready_i),
+      .pop_data_o  (ret_o),
+      .count_o     (ret_count)
+  );
+
+  assign ret_empty_o = (rel_full == '0) && (stage_valid == '0) && !ret_valid_o;
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_rel_room;
+    @(posedge clk_i) disable iff (!rst_ni) (rel_valid & rel_full & ~rel_pick) == '0;
+  endproperty
+  assert property (p_rel_room)
+  else $error("vg_pacer_head: release register overwritten");
+
+  property p_ret_room;
+    @(posedge clk_i) disable iff (!rst_ni) stage_valid[1] |-> ret_push_ready;
+  endproperty
+  assert property (p_ret_room)
+  else $error("vg_pacer_head: return FIFO overflow");
+
+  property p_take_onehot;
+    @(posedge clk_i) disable iff (!rst_ni) take_i |-> head_valid_o[take_tc_i];
+  endproperty
+  assert property (p_take_onehot)
+  else $error("vg_pacer_head: take of a class with no head");
+`endif
+
+endmodule

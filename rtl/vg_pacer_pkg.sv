@@ -1,0 +1,114 @@
+// Pacer-internal types and arithmetic
+package vg_pacer_pkg;
+
+  import vg_pkg::*;
+
+  // Departure times: 48-bit ns with a 16-bit fraction, 16 ns slots
+  localparam int unsigned DEP_W = TS_W + DEP_FRAC_W;
+  localparam int unsigned SLOT_LSB = DEP_FRAC_W + 4;
+  localparam int unsigned SLOT_W = DEP_W - SLOT_LSB;
+
+  // Corrections not yet folded into a departure, in departure units
+  localparam int unsigned PEND_W = 40;
+
+  // Where a QP is linked
+  typedef enum logic [1:0] {
+    LOC_NONE   = 2'd0,
+    LOC_FINE   = 2'd1,
+    LOC_COARSE = 2'd2,
+    LOC_ELIG   = 2'd3
+  } vg_pc_loc_e;
+
+  // Insert into the calendar
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    logic [TC_W-1:0]   cls;
+    logic [SLOT_W-1:0] slot;
+  } vg_pc_ins_t;
+
+  // QP leaving a head register
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [DEP_W-1:0] dep;
+    logic signed [PEND_W-1:0] seen;
+  } vg_pc_ret_t;
+
+  // Report path to the schedule pipeline
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic activate;
+    logic adjust;
+    logic signed [ADJ_W-1:0] adj;
+  } vg_pc_rep_t;
+
+  // Prefetch, ring and head entries
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [LEN_W-1:0] len;
+    vg_ivl_t ivl;
+    logic [DEP_W-1:0] dep;
+    logic signed [PEND_W-1:0] seen;
+  } vg_pc_entry_t;
+
+  // Field updates snooped into queued entries
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [TC_W-1:0]  cls;
+    logic [LEN_W-1:0] len;
+  } vg_pc_snoop_t;
+
+  // Interval in force for a class mode
+  function automatic vg_ivl_t mode_ivl(input vg_mode_e mode, input vg_ivl_t qp_ivl,
+                                       input vg_ivl_t class_ivl);
+    vg_ivl_t result;
+    case (mode)
+      MODE_STATIC: result = class_ivl;
+      MODE_UNLIMITED: result = '0;
+      default: result = qp_ivl;
+    endcase
+    return result;
+  endfunction
+
+  // Scale a product of bytes and mantissa into departure units. The interval is
+  // mant x 2^(exp - 40) ns and departures keep 16 fraction bits, so the shift is exp - 24.
+  // Results that would pass 2^62 saturate.
+  function automatic logic [DEP_W-1:0] scale_product(input logic [31:0] product,
+                                                     input logic [IVL_EXP_W-1:0] exp);
+    logic [DEP_W-1:0] wide;
+    logic [DEP_W-1:0] result;
+    wide = DEP_W'(product);
+    if (exp >= IVL_EXP_W'(24)) begin
+      if (exp - IVL_EXP_W'(24) > IVL_EXP_W'(30)) begin
+        result = (product == '0) ? '0 : {2'b00, {(DEP_W - 2) {1'b1}}};
+      end else begin
+        result = wide << (exp - IVL_EXP_W'(24));
+      end
+    end else begin
+      result = wide >> (IVL_EXP_W'(24) - exp);
+    end
+    return result;
+  endfunction
+
+  // Gap of one packet: len x interval
+  function automatic logic [DEP_W-1:0] packet_gap(input logic [LEN_W-1:0] len, input vg_ivl_t ivl);
+    logic [31:0] product;
+    product = 32'(len) * 32'(ivl.mant);
+    return scale_product(product, ivl.exp);
+  endfunction
+
+  // Signed correction: adj x interval, two's complement in departure units
+  function automatic logic [DEP_W-1:0] adjust_amount(input logic signed [ADJ_W-1:0] adj,
+                                                     input vg_ivl_t ivl);
+    logic [ADJ_W-1:0] magnitude;
+    logic [DEP_W-1:0] scaled;
+    magnitude = adj[ADJ_W-1] ? ADJ_W'(-adj) : ADJ_W'(adj);
+    scaled = scale_product(32'(magnitude) * 32'(ivl.mant), ivl.exp);
+    return adj[ADJ_W-1] ? DEP_W'(-scaled) : scaled;
+  endfunction
+
+  // Correction widened to a departure
+  function automatic logic [DEP_W-1:0] widen(input logic signed [PEND_W-1:0] amount);
+    return {{(DEP_W - PEND_W) {amount[PEND_W-1]}}, amount};
+  endfunction
+
+endpackage
