@@ -34,8 +34,8 @@ module vg_csr_cmd
     output cfg_ev_t              cfg_o,
     input  logic                 cfg_rsp_valid_i,
     input  cfg_rsp_t             cfg_rsp_i,
-    input  logic                 destroy_done_i,
-    input  logic     [QPN_W-1:0] destroy_done_qpn_i,
+    input  logic                 qp_done_i,
+    input  logic     [QPN_W-1:0] qp_done_qpn_i,
     input  logic     [  QPN_W:0] sweep_ptr_i,
 
     // Timebase load and statistics snapshot
@@ -62,7 +62,7 @@ module vg_csr_cmd
     S_SWEEP_WAIT,
     S_SEND,
     S_RESPONSE,
-    S_DESTROY_WAIT,
+    S_PACER_WAIT,
     S_SNAPSHOT
   } state_e;
 
@@ -74,13 +74,14 @@ module vg_csr_cmd
   logic       [       3:0] last_opcode_q;
   vg_status_e              last_status_q;
   logic       [LIVE_W-1:0] live_q;
-  logic                    destroy_seen_q;
+  logic                    pacer_seen_q;
   logic                    tb_load_q;
   logic                    snap_q;
 
   logic                    qpn_bad;
   logic                    swept;
-  logic                    destroy_hit;
+  logic                    pacer_hit;
+  logic                    pacer_op;
   logic                    finish;
   vg_status_e              finish_status;
   vg_cfg_op_e              cfg_op;
@@ -88,7 +89,11 @@ module vg_csr_cmd
 
   assign qpn_bad = {1'b0, qpn_q} >= NUM_QP;
   assign swept = sweep_ptr_i > {1'b0, qpn_q};
-  assign destroy_hit = destroy_done_i && (destroy_done_qpn_i == qpn_q);
+  assign pacer_hit = qp_done_i && (qp_done_qpn_i == qpn_q);
+
+  // A create or destroy completes once the pacer has applied it, so every port sees the
+  // QP's new state from the cycle the busy bit falls
+  assign pacer_op = (opcode_q == OP_CREATE) || (opcode_q == OP_DESTROY);
   assign rsp_ok = (cfg_rsp_i.status == ST_OK);
 
   always_comb begin
@@ -124,11 +129,11 @@ module vg_csr_cmd
       end
       S_RESPONSE: begin
         if (cfg_rsp_valid_i) begin
-          finish = !(rsp_ok && (opcode_q == OP_DESTROY) && !destroy_seen_q && !destroy_hit);
+          finish = !(rsp_ok && pacer_op && !pacer_seen_q && !pacer_hit);
           finish_status = cfg_rsp_i.status;
         end
       end
-      S_DESTROY_WAIT: finish = destroy_seen_q || destroy_hit;
+      S_PACER_WAIT: finish = pacer_seen_q || pacer_hit;
       S_SNAPSHOT: finish = 1'b1;
       default: ;
     endcase
@@ -144,7 +149,7 @@ module vg_csr_cmd
       last_status_q <= ST_OK;
       tb_load_q <= 1'b0;
       snap_q <= 1'b0;
-      destroy_seen_q <= 1'b0;
+      pacer_seen_q <= 1'b0;
     end else begin
       tb_load_q <= 1'b0;
       snap_q <= 1'b0;
@@ -154,9 +159,8 @@ module vg_csr_cmd
         last_status_q <= finish_status;
       end
 
-      if (destroy_hit && (opcode_q == OP_DESTROY) &&
-          ((state_q == S_SEND) || (state_q == S_RESPONSE))) begin
-        destroy_seen_q <= 1'b1;
+      if (pacer_hit && pacer_op && ((state_q == S_SEND) || (state_q == S_RESPONSE))) begin
+        pacer_seen_q <= 1'b1;
       end
 
       unique case (state_q)
@@ -164,7 +168,7 @@ module vg_csr_cmd
           if (start_i) begin
             opcode_q <= wr_data_i[3:0];
             class_q <= wr_data_i[8+:TC_W];
-            destroy_seen_q <= 1'b0;
+            pacer_seen_q <= 1'b0;
             state_q <= S_DECODE;
           end
         end
@@ -193,10 +197,10 @@ module vg_csr_cmd
         end
         S_RESPONSE: begin
           if (cfg_rsp_valid_i) begin
-            state_q <= finish ? S_IDLE : S_DESTROY_WAIT;
+            state_q <= finish ? S_IDLE : S_PACER_WAIT;
           end
         end
-        S_DESTROY_WAIT, S_SNAPSHOT: begin
+        S_PACER_WAIT, S_SNAPSHOT: begin
           if (finish) begin
             state_q <= S_IDLE;
           end

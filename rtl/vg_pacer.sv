@@ -35,8 +35,8 @@ module vg_pacer
     input  logic  [  TC_W-1:0] take_tc_i,
 
     // Destroy completion
-    output logic             destroy_done_o,
-    output logic [QPN_W-1:0] destroy_done_qpn_o,
+    output logic             qp_done_o,
+    output logic [QPN_W-1:0] qp_done_qpn_o,
 
     // Drops
     output logic drop_bad_qpn_o,
@@ -413,6 +413,9 @@ module vg_pacer
   );
 
   // Destroy
+  logic destroy_done;
+  logic [QPN_W-1:0] destroy_done_qpn;
+
   vg_pacer_destroy #(
       .CFG(CFG)
   ) u_destroy (
@@ -441,12 +444,40 @@ module vg_pacer
       .unlink_qpn_o    (unlink_qpn),
       .unlink_done_i   (fine_unlinked || coarse_unlinked || elig_unlinked),
       .flush_o         (flush),
-      .done_o          (destroy_done_o),
-      .done_qpn_o      (destroy_done_qpn_o)
+      .done_o          (destroy_done),
+      .done_qpn_o      (destroy_done_qpn)
   );
+
+  // Create and destroy completion. A create is done one cycle after it enters the report
+  // path and the schedule queue: both take it ahead of any report accepted later.
+  logic create_done_q;
+  logic [QPN_W-1:0] create_done_qpn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      create_done_q <= 1'b0;
+    end else begin
+      create_done_q <= ctl_valid && ctl_create;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_valid && ctl_create) begin
+      create_done_qpn_q <= ivl_q.qpn;
+    end
+  end
+
+  assign qp_done_o = destroy_done || create_done_q;
+  assign qp_done_qpn_o = destroy_done ? destroy_done_qpn : create_done_qpn_q;
 
   // Checks
 `ifndef SYNTHESIS
+  property p_done_single;
+    @(posedge clk_i) disable iff (!rst_ni) !(destroy_done && create_done_q);
+  endproperty
+  assert property (p_done_single)
+  else $error("vg_pacer: create and destroy completed in one cycle");
+
   property p_ivl_known;
     @(posedge clk_i) disable iff (!rst_ni) ivl_valid_i |-> !$isunknown(
         ivl_i

@@ -81,6 +81,19 @@ module vg_top
       .rst_no(rst_n)
   );
 
+  // Port handshakes before the reset gate
+  logic s_axil_awready_int;
+  logic s_axil_wready_int;
+  logic s_axil_bvalid_int;
+  logic s_axil_arready_int;
+  logic s_axil_rvalid_int;
+  logic irq_int;
+  logic trace_valid_int;
+  logic cpl_ready_int;
+  logic bl_ready_int;
+  logic cnp_valid_int;
+  logic gnt_valid_int;
+
   // Parameters and time
   vg_class_param_t [NUM_TC-1:0] prm;
   vg_glob_param_t glob;
@@ -99,8 +112,8 @@ module vg_top
   vg_cfg_ev_t cfg_ev;
   logic cfg_rsp_valid;
   vg_cfg_rsp_t cfg_rsp;
-  logic destroy_done;
-  logic [QPN_W-1:0] destroy_done_qpn;
+  logic qp_done;
+  logic [QPN_W-1:0] qp_done_qpn;
   logic static_valid;
   logic static_ready;
   vg_rate_upd_t static_upd;
@@ -171,52 +184,52 @@ module vg_top
       .cfg_rsp_t (vg_cfg_rsp_t),
       .rate_upd_t(vg_rate_upd_t)
   ) u_csr (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .s_axil_awvalid_i  (s_axil_awvalid_i),
-      .s_axil_awready_o  (s_axil_awready_o),
-      .s_axil_awaddr_i   (s_axil_awaddr_i),
-      .s_axil_awprot_i   (s_axil_awprot_i),
-      .s_axil_wvalid_i   (s_axil_wvalid_i),
-      .s_axil_wready_o   (s_axil_wready_o),
-      .s_axil_wdata_i    (s_axil_wdata_i),
-      .s_axil_wstrb_i    (s_axil_wstrb_i),
-      .s_axil_bvalid_o   (s_axil_bvalid_o),
-      .s_axil_bready_i   (s_axil_bready_i),
-      .s_axil_bresp_o    (s_axil_bresp_o),
-      .s_axil_arvalid_i  (s_axil_arvalid_i),
-      .s_axil_arready_o  (s_axil_arready_o),
-      .s_axil_araddr_i   (s_axil_araddr_i),
-      .s_axil_arprot_i   (s_axil_arprot_i),
-      .s_axil_rvalid_o   (s_axil_rvalid_o),
-      .s_axil_rready_i   (s_axil_rready_i),
-      .s_axil_rdata_o    (s_axil_rdata_o),
-      .s_axil_rresp_o    (s_axil_rresp_o),
-      .prm_o             (prm),
-      .glob_o            (glob),
-      .cnp_room_i        (cnp_room),
-      .drain_req_o       (drain_req),
-      .drained_i         (drained),
-      .cfg_valid_o       (cfg_valid),
-      .cfg_ready_i       (cfg_ready),
-      .cfg_o             (cfg_ev),
-      .cfg_rsp_valid_i   (cfg_rsp_valid),
-      .cfg_rsp_i         (cfg_rsp),
-      .destroy_done_i    (destroy_done),
-      .destroy_done_qpn_i(destroy_done_qpn),
-      .sweep_ptr_i       (sweep_ptr),
-      .static_valid_o    (static_valid),
-      .static_ready_i    (static_ready),
-      .static_o          (static_upd),
-      .tb_load_o         (tb_load),
-      .tb_value_o        (tb_value),
-      .now_ns_i          (now_ns),
-      .snap_o            (snap),
-      .stat_rd_en_o      (stat_rd_en),
-      .stat_rd_addr_o    (stat_rd_addr),
-      .stat_rd_data_i    (stat_rd_data),
-      .err_i             (err),
-      .irq_o             (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_int),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awprot_i (s_axil_awprot_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_int),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_int),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_int),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arprot_i (s_axil_arprot_i),
+      .s_axil_rvalid_o (s_axil_rvalid_int),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .prm_o           (prm),
+      .glob_o          (glob),
+      .cnp_room_i      (cnp_room),
+      .drain_req_o     (drain_req),
+      .drained_i       (drained),
+      .cfg_valid_o     (cfg_valid),
+      .cfg_ready_i     (cfg_ready),
+      .cfg_o           (cfg_ev),
+      .cfg_rsp_valid_i (cfg_rsp_valid),
+      .cfg_rsp_i       (cfg_rsp),
+      .qp_done_i       (qp_done),
+      .qp_done_qpn_i   (qp_done_qpn),
+      .sweep_ptr_i     (sweep_ptr),
+      .static_valid_o  (static_valid),
+      .static_ready_i  (static_ready),
+      .static_o        (static_upd),
+      .tb_load_o       (tb_load),
+      .tb_value_o      (tb_value),
+      .now_ns_i        (now_ns),
+      .snap_o          (snap),
+      .stat_rd_en_o    (stat_rd_en),
+      .stat_rd_addr_o  (stat_rd_addr),
+      .stat_rd_data_i  (stat_rd_data),
+      .err_i           (err),
+      .irq_o           (irq_int)
   );
 
   // Context store
@@ -305,7 +318,7 @@ module vg_top
       .drop_bad_qpn_o    (port_drop[PD_RX_CNP_BAD_QPN]),
       .drop_not_created_o(port_drop[PD_RX_CNP_NOT_CREATED]),
       .drop_overflow_o   (port_drop[PD_RX_CNP_OVERFLOW]),
-      .trace_valid_o     (trace_valid_o),
+      .trace_valid_o     (trace_valid_int),
       .trace_o           (trace_o)
   );
 
@@ -375,7 +388,7 @@ module vg_top
       .rst_ni            (rst_n),
       .prm_i             (prm),
       .cpl_valid_i       (cpl_valid_i),
-      .cpl_ready_o       (cpl_ready_o),
+      .cpl_ready_o       (cpl_ready_int),
       .cpl_i             (cpl_i),
       .epoch_valid_i     (epoch_valid),
       .epoch_ready_o     (epoch_ready),
@@ -432,7 +445,7 @@ module vg_top
       .now_ns_i          (now_ns),
       .now_frac_i        (now_frac),
       .bl_valid_i        (bl_valid_i),
-      .bl_ready_o        (bl_ready_o),
+      .bl_ready_o        (bl_ready_int),
       .bl_i              (bl_i),
       .ivl_valid_i       (ivl_valid),
       .ivl_i             (ivl_upd),
@@ -440,8 +453,8 @@ module vg_top
       .head_o            (head),
       .take_i            (take),
       .take_tc_i         (take_tc),
-      .destroy_done_o    (destroy_done),
-      .destroy_done_qpn_o(destroy_done_qpn),
+      .qp_done_o         (qp_done),
+      .qp_done_qpn_o     (qp_done_qpn),
       .drop_bad_qpn_o    (port_drop[PD_BL_BAD_QPN]),
       .drop_not_created_o(port_drop[PD_BL_NOT_CREATED]),
       .drop_bad_class_o  (port_drop[PD_BL_BAD_CLASS])
@@ -467,10 +480,10 @@ module vg_top
       .cnp_valid_i       (np_cnp_valid),
       .cnp_ready_o       (np_cnp_ready),
       .cnp_i             (np_cnp),
-      .cnp_valid_o       (cnp_valid_o),
+      .cnp_valid_o       (cnp_valid_int),
       .cnp_ready_i       (cnp_ready_i),
       .cnp_o             (cnp_o),
-      .gnt_valid_o       (gnt_valid_o),
+      .gnt_valid_o       (gnt_valid_int),
       .gnt_ready_i       (gnt_ready_i),
       .gnt_o             (gnt_o),
       .stat_grants_o     (class_inc[SC_GRANTS]),
@@ -503,5 +516,20 @@ module vg_top
   assign err[ERR_NOT_CREATED] = port_drop[PD_RX_CNP_NOT_CREATED] ||
                                 port_drop[PD_RX_CE_NOT_CREATED] ||
                                 port_drop[PD_BL_NOT_CREATED] || port_drop[PD_CPL_NOT_CREATED];
+
+
+  // Every valid and ready output is low while the block is in reset. The synchronized reset
+  // asserts asynchronously, so the outputs fall with rst_ni and not at the next clock edge.
+  assign s_axil_awready_o = s_axil_awready_int && rst_n;
+  assign s_axil_wready_o = s_axil_wready_int && rst_n;
+  assign s_axil_bvalid_o = s_axil_bvalid_int && rst_n;
+  assign s_axil_arready_o = s_axil_arready_int && rst_n;
+  assign s_axil_rvalid_o = s_axil_rvalid_int && rst_n;
+  assign irq_o = irq_int && rst_n;
+  assign trace_valid_o = trace_valid_int && rst_n;
+  assign cpl_ready_o = cpl_ready_int && rst_n;
+  assign bl_ready_o = bl_ready_int && rst_n;
+  assign cnp_valid_o = cnp_valid_int && rst_n;
+  assign gnt_valid_o = gnt_valid_int && rst_n;
 
 endmodule
