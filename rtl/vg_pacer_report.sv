@@ -68,7 +68,6 @@ module vg_pacer_report
   localparam int unsigned REP_DEPTH = 8;
   localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1);
 
-  logic ready_en;
   logic take_report;
   logic in_range;
   op_t op_s0;
@@ -93,15 +92,7 @@ module vg_pacer_report
   logic rep_push_ready;
 
   // Input select
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_en <= 1'b0;
-    end else begin
-      ready_en <= 1'b1;
-    end
-  end
-
-  assign bl_ready_o = ready_en && !ctl_valid_i && (rep_count <= REP_CNT_W'(REP_DEPTH - 3));
+  assign bl_ready_o = !ctl_valid_i && (rep_count <= REP_CNT_W'(REP_DEPTH - 3));
   assign take_report = bl_valid_i && bl_ready_o;
   assign in_range = (32'(bl_i.qpn) < CFG.num_qp);
 
