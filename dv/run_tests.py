@@ -33,15 +33,30 @@ def run_cmd(cmd, cwd, timeout, log):
         return -1, "time-out"
 
 
+def flatten_filelist(path, out):
+    """Writes a file list with nested lists expanded and every path absolute."""
+    with open(os.path.join(ROOT, path)) as src:
+        for line in src:
+            word = line.strip()
+            if not word or word.startswith(("//", "#")):
+                continue
+            if word.startswith("-f "):
+                flatten_filelist(word[3:].strip(), out)
+            elif word.startswith("+incdir+"):
+                out.append("+incdir+" + os.path.join(ROOT, word[len("+incdir+"):]))
+            elif word.startswith(("+", "-")):
+                out.append(word)
+            else:
+                out.append(os.path.join(ROOT, word))
+
+
 def poppy_args(t, wd, args):
     """Command that compiles and runs a test in the team's simulator."""
     flist = os.path.join(wd, "files.f")
-    with open(os.path.join(ROOT, t.filelist)) as src, open(flist, "w") as dst:
-        for line in src:
-            word = line.strip()
-            if word and not word.startswith(("//", "#", "+", "-")):
-                word = os.path.join(ROOT, word)
-            dst.write(word + "\n")
+    words = []
+    flatten_filelist(t.filelist, words)
+    with open(flist, "w") as dst:
+        dst.write("\n".join(words) + "\n")
     return ["make", "-s", "--no-print-directory", "-f", os.path.join(ROOT, "tools", "sim.mk"),
             "run-poppy", f"TOP={t.top}", f"FILELIST={flist}",
             f"DEFINES={' '.join(t.defines)}", f"SEED={t.seed}", "ARGS=" + " ".join(args)]
