@@ -59,7 +59,8 @@ def poppy_args(t, wd, args):
         dst.write("\n".join(words) + "\n")
     return ["make", "-s", "--no-print-directory", "-f", os.path.join(ROOT, "tools", "sim.mk"),
             "run-poppy", f"TOP={t.top}", f"FILELIST={flist}",
-            f"DEFINES={' '.join(t.defines)}", f"SEED={t.seed}", "ARGS=" + " ".join(args)]
+            f"DEFINES={' '.join(t.defines)}", f"SEED={t.seed}",
+            f"RANDOM_INIT={t.dut() if t.random_init else ''}", "ARGS=" + " ".join(args)]
 
 
 def run_test(t, binaries, build_root, seed_offset, sim="verilator"):
@@ -108,8 +109,8 @@ def main():
     ap.add_argument("-j", type=int, default=os.cpu_count())
     ap.add_argument("--build", default=os.path.join(ROOT, "build"))
     ap.add_argument("--cov", action="store_true")
-    ap.add_argument("--sim", default=os.environ.get("SIM", "verilator"),
-                    help="verilator (default, also measures coverage) or poppy")
+    ap.add_argument("--sim", default=os.environ.get("SIM", "poppy"),
+                    help="poppy (the team's simulator, default) or verilator (also for coverage)")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--check", action="append", default=[],
                     help="NAME=RC of a check run before the tests, counted with them")

@@ -19,6 +19,12 @@ class Test:
         self.known_issue = known_issue
         self.cov = False
 
+    def dut(self):
+        """The design module whose state starts random: vg_X under testbench tb_X."""
+        if self.top == "tb_shared":
+            return "vg_fifo"
+        return "vg_" + self.top[len("tb_"):] if self.top.startswith("tb_") else self.top
+
     def build_key(self):
         text = f"{self.top}|{self.filelist}|{' '.join(sorted(self.defines))}|{self.cov}"
         return f"{self.top}_{hashlib.sha1(text.encode()).hexdigest()[:8]}"

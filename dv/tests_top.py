@@ -1,5 +1,75 @@
 """Top-level tests."""
-from testdef import Test  # noqa: F401
+from testdef import Test
+
+TB = dict(group="top", top="tb_top", filelist="dv/tb/tb_top.f")
+RP_CHECK = "{PY} {ROOT}/dv/tb/rp_check.py {WD}"
+TRACE_CHECK = "{PY} {ROOT}/dv/tb/check_trace.py {WD}/trace.txt {WD}/params.txt"
+TX_CHECK = "{PY} {ROOT}/dv/tb/check_tx.py {WD}"
 
 TESTS = [
+    Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
+    Test("top_reg_shadow", plusargs=["+test=reg_shadow"], seed=12, **TB),
+    Test("top_reg_commit_traffic", plusargs=["+test=reg_commit_traffic"], post=[TRACE_CHECK],
+         seed=13, **TB),
+    Test("top_reg_commands", plusargs=["+test=reg_commands"], seed=14, **TB),
+    Test("top_reg_bad_qpn", plusargs=["+test=reg_bad_qpn"], defines=["VG_TB_PROOF"], seed=15,
+         **TB),
+    Test("top_reg_stats", plusargs=["+test=reg_stats"], seed=16, **TB),
+    Test("top_reg_irq", plusargs=["+test=reg_irq"], seed=17, **TB),
+    Test("top_reset_traffic", plusargs=["+test=reset_traffic", "+check_reset"], seed=18,
+         **TB),
+    Test("top_cnp_port", plusargs=["+test=cnp_port"], seed=19, **TB),
+
+    # Second seeds of the randomized register tests
+    Test("top_reg_commit_traffic_2", plusargs=["+test=reg_commit_traffic"], post=[TRACE_CHECK],
+         seed=23, **TB),
+    Test("top_reg_stats_2", plusargs=["+test=reg_stats"], seed=26, **TB),
+    Test("top_reset_traffic_2", plusargs=["+test=reset_traffic", "+check_reset"], seed=28,
+         **TB),
+
+    # Transmit path: notification point, pacing accuracy, throughput, destroy and RED
+    Test("model_selftest_tx", "unit", pre=["{PY} {ROOT}/dv/model/selftest_tx.py"]),
+    Test("top_tx_np_latency", plusargs=["+test=tx_np_latency"], post=[TX_CHECK], seed=31, **TB),
+    Test("top_tx_np_window", plusargs=["+test=tx_np_window"], post=[TX_CHECK], seed=32, **TB),
+    Test("top_tx_np_pause", plusargs=["+test=tx_np_pause"], post=[TX_CHECK], seed=133, **TB),
+    Test("top_tx_window_alone", plusargs=["+test=tx_window_alone"], post=[TX_CHECK], seed=34,
+         **TB),
+    Test("top_tx_window_mix", plusargs=["+test=tx_window_mix"], post=[TX_CHECK], seed=35, **TB),
+    Test("top_tx_cnp_effect", plusargs=["+test=tx_cnp_effect"], seed=36, **TB),
+    Test("top_tx_fair_backpressure", plusargs=["+test=tx_fair_backpressure"], post=[TX_CHECK],
+         seed=37, **TB),
+    Test("top_tx_pause_release", plusargs=["+test=tx_pause_release"], post=[TX_CHECK], seed=58,
+         **TB),
+    Test("top_tx_destroy", plusargs=["+test=tx_destroy"], seed=57, **TB),
+    Test("top_tx_mode_change", plusargs=["+test=tx_mode_change"], post=[TX_CHECK], seed=53,
+         **TB),
+    Test("top_tx_red", plusargs=["+test=tx_red"], post=[TX_CHECK], seed=61, **TB),
+    Test("top_tx_throughput_one_64", plusargs=["+test=tx_throughput", "+layout=one",
+                                               "+payload=64"], post=[TX_CHECK], seed=41, **TB),
+    Test("top_tx_throughput_one_4k", plusargs=["+test=tx_throughput", "+layout=one",
+                                               "+payload=4096"], post=[TX_CHECK], seed=55, **TB),
+    Test("top_tx_throughput_spread_64", plusargs=["+test=tx_throughput", "+layout=spread",
+                                                  "+payload=64"], post=[TX_CHECK], seed=56, **TB),
+    Test("top_tx_throughput_spread_4k", plusargs=["+test=tx_throughput", "+layout=spread",
+                                                  "+payload=4096"], post=[TX_CHECK], seed=44,
+         **TB),
+    Test("top_tx_fast_slow", plusargs=["+test=tx_fast_slow"], post=[TX_CHECK], seed=59, **TB,
+         known_issue="a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s gets 267 Gb/s"),
+    Test("top_tx_adj_mix", plusargs=["+test=tx_adj_mix"], post=[TX_CHECK], seed=51, **TB,
+         known_issue="late head reports give bursts at the stale length, window rate 0.68% high"),
+    Test("top_tx_report_after_create", plusargs=["+test=tx_report_after_create"], seed=62,
+         **TB),
+    Test("top_rp_directed", plusargs=["+test=rp_directed"], post=[RP_CHECK], seed=71, **TB),
+    Test("top_rp_random", plusargs=["+test=rp_random"], post=[RP_CHECK], seed=72, **TB),
+    Test("top_rp_accuracy", plusargs=["+test=rp_accuracy"], post=[RP_CHECK], seed=73, **TB),
+    Test("top_rp_same_qp", plusargs=["+test=rp_same_qp"], post=[RP_CHECK], seed=74, **TB),
+    Test("top_rp_min_rate", plusargs=["+test=rp_min_rate"], post=[RP_CHECK], seed=75, **TB),
+    Test("top_rp_param_change", plusargs=["+test=rp_param_change"], post=[RP_CHECK], seed=76,
+         **TB),
+    Test("top_rp_timebase_wrap", plusargs=["+test=rp_timebase_wrap"], post=[RP_CHECK], seed=77,
+         **TB),
+    Test("top_rp_load", plusargs=["+test=rp_load"], post=[RP_CHECK], seed=78, **TB),
+    Test("top_rp_storm", plusargs=["+test=rp_storm"], post=[RP_CHECK], seed=79, **TB),
+    Test("top_rp_cnp_commit", plusargs=["+test=rp_cnp_commit"], post=[RP_CHECK], seed=80, **TB),
+    Test("top_rp_bytes", plusargs=["+test=rp_bytes"], post=[RP_CHECK], seed=81, **TB),
 ]
