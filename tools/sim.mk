@@ -16,4 +16,5 @@ build:
 # TOP=tb FILELIST=list SEED=n ARGS="+plusargs"
 .PHONY: run-poppy
 run-poppy:
-	$(POPPY) sim -f $(FILELIST) $(addprefix +define+,$(DEFINES)) --top $(TOP) --seed $(SEED) $(ARGS)
+	$(POPPY) sim -f $(FILELIST) $(addprefix +define+,$(DEFINES)) --top $(TOP) --seed $(SEED) \
+	  $(if $(RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(RANDOM_INIT)) $(ARGS)
