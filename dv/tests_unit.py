@@ -3,6 +3,9 @@ from testdef import Test
 
 RPALU_VECTORS = "{PY} {ROOT}/dv/unit/rpalu/rpalu_vectors.py"
 EVPIPE_REPLAY = "{PY} {ROOT}/dv/unit/evpipe/evpipe_replay.py --wd {WD}"
+PACER = dict(group="unit", top="tb_pacer", filelist="dv/unit/pacer/pacer.f")
+PACER_PROOF = dict(PACER, defines=["VG_TB_PROOF"])
+PACER_RATES = "{PY} {ROOT}/dv/unit/pacer/pacer_rates.py --wd {WD}"
 
 TESTS = [
     Test("model_selftest", "unit", pre=["{PY} {ROOT}/dv/model/selftest.py"]),
@@ -28,4 +31,46 @@ TESTS = [
          post=[EVPIPE_REPLAY + " --num-qp 4"]),
     Test("evpipe_proof_storm", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",
          seed=4, plusargs=["+phase=storm"], defines=["VG_TB_PROOF"]),
+    Test("twheel_timebase", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
+         plusargs=["+phase=timebase"]),
+    Test("twheel_random", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
+         plusargs=["+phase=random"]),
+    Test("twheel_load", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
+         plusargs=["+phase=load"]),
+    Test("twheel_proof_random", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f",
+         seed=2, plusargs=["+phase=random"], defines=["VG_TB_PROOF"]),
+    Test("pacer_proof_random", seed=1,
+         plusargs=["+phase=random", "+start_ns=5000000", "+cycles=300000"], **PACER_PROOF),
+    Test("pacer_proof_random_2", seed=2,
+         plusargs=["+phase=random", "+start_ns=5000000", "+cycles=300000"], **PACER_PROOF),
+    Test("pacer_random", seed=3,
+         plusargs=["+phase=random", "+start_ns=5000000", "+cycles=300000"], **PACER),
+    Test("pacer_proof_unlink", seed=4, plusargs=["+phase=unlink", "+cycles=400000"],
+         **PACER_PROOF),
+    Test("pacer_unlink", seed=5, plusargs=["+phase=unlink", "+cycles=300000"], **PACER),
+    Test("pacer_proof_wrap", seed=6,
+         plusargs=["+phase=unlink", "+start_ns=281474976510656", "+cycles=200000"],
+         **PACER_PROOF),
+    Test("pacer_proof_load_back", seed=6,
+         known_issue="calendar assertion after a timebase load that moves the time backward",
+         plusargs=["+phase=unlink", "+start_ns=281474976510656", "+direct_load",
+                   "+cycles=200000"], **PACER_PROOF),
+    Test("pacer_proof_adj", seed=7, plusargs=["+phase=adj", "+cycles=200000"], **PACER_PROOF),
+    Test("pacer_proof_line_rate", seed=8, plusargs=["+phase=line_rate", "+cycles=200000"],
+         post=[PACER_RATES], **PACER_PROOF),
+    Test("pacer_proof_modes", seed=9, plusargs=["+phase=modes", "+cycles=200000"],
+         post=[PACER_RATES], **PACER_PROOF),
+    Test("pacer_proof_head_rule", seed=10, plusargs=["+phase=head_rule", "+cycles=200000"],
+         **PACER_PROOF),
+    Test("pacer_head_rule", seed=11, plusargs=["+phase=head_rule", "+cycles=200000"], **PACER),
+    Test("pacer_rates", seed=12, plusargs=["+phase=rates", "+cycles=150000"],
+         post=[PACER_RATES], **PACER),
+    Test("pacer_throughput_class", seed=13, plusargs=["+phase=throughput_class", "+cycles=40000"],
+         **PACER),
+    Test("pacer_throughput_spread", seed=14,
+         plusargs=["+phase=throughput_spread", "+cycles=40000"], **PACER),
+    Test("pacer_create_early", seed=15,
+         known_issue="a create that reaches the pacer during its reset sweep trips an assertion",
+         plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
+         **PACER),
 ]

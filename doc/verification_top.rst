@@ -1,0 +1,201 @@
+Top-level testbench
+===================
+
+Every top-level test runs on one testbench, ``tb_top`` in ``dv/tb/``, built once from
+``dv/tb/tb_top.f``. It instantiates ``vg_top`` in its default configuration (8,192 QPs) and
+picks the test from the ``+test=NAME`` plusarg, so one simulation build serves the whole
+top-level list. The only other build defines ``VG_TB_PROOF``, which selects the proof
+configuration of 4 QPs. We need it for out-of-range QPNs, because at full size every 13-bit
+QPN is in range.
+
+The models are plain classes in the package ``vg_tb_pkg``. They share a state object that
+holds the port bundle, the error count and the testbench's view of which QPs exist and in
+which class. Each model drives its inputs with non-blocking assignments on the rising edge
+and samples the block's outputs on the same edge, before they update, so a transfer is
+counted exactly where valid and ready are both high.
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - ports
+     - behaviour
+   * - AXI4-Lite driver
+     - ``s_axil_*``
+     - Write and read tasks with response checking. ``max_delay`` sets a random delay of
+       0 to N cycles before each valid and each ready, and 0 gives back-to-back transfers.
+       The edges of the last AW, W and AR handshakes are kept for ordering checks.
+   * - register model
+     - none
+     - Every address of the register map with its access type, reset value and defined
+       bits, the shadow values written so far, the active values expected after a commit,
+       and the commit range rules.
+   * - transport
+     - ``bl_*``, ``gnt_*``, ``cpl_*``
+     - Per-QP send queues of packet lengths. A report is sent whenever the head changes: a
+       packet reaching an empty queue, every grant that exposes a new head, and
+       ``len`` = 0 when the queue empties. A grant for an empty queue is dropped. When the
+       granted length differs from the head packet, the difference goes into ``adj`` of the
+       report that follows. Grants are held off at random (``ready_pct``) or fully
+       (``hold``). Every transmitted packet returns a completion after 2 to 40 cycles, in
+       order. Accepted grants are logged with their cycle.
+   * - packet builder
+     - ``cnp_*``
+     - Random (``ready_pct``) or full (``hold``) back-pressure. Accepted requests are logged
+       with their cycle and counted by class.
+   * - MAC
+     - ``pfc_pause_i``
+     - A pause vector set by the test, optionally toggled at random per class. Paused cycles
+       are counted per class while the block is out of reset.
+   * - receive pipeline
+     - ``rx_*``
+     - A queue of records driven one per cycle, any mix of CNPs and CE marks. The cycle of
+       the last CNP of each QP is kept, so traffic generators can respect the 16-cycle
+       spacing the block assumes.
+   * - trace recorder
+     - ``trace_*``
+     - Writes every record to ``trace.txt`` in the test's working folder and keeps it in
+       memory for checks inside the simulation.
+
+The monitors also check the port rules they can see. The transport flags a grant for a QP
+that is not created, that has had no report since reset, that has the wrong class or a zero
+length, or that is accepted in a class paused for three sampled cycles. A grant that falls
+without a transfer must belong to a paused class or to a QP being destroyed. The packet
+builder checks the cycle rule of the arbiter for CNP requests: a request is presented only
+after a cycle in which the builder was ready, its class was not paused and no grant was left
+waiting, never in two consecutive cycles, and a request that was not taken comes back
+unchanged.
+
+Reset and the watchdog
+----------------------
+
+A test resets the block with ``rst_ni`` falling and rising at random points inside a cycle.
+The testbench keeps its own copy of the reset synchronizer, so it knows that the block
+leaves reset on the second rising edge after ``rst_ni`` rises. With ``+check_reset``, which
+``top_reset_traffic`` sets, every valid and ready output, ``irq_o`` and ``trace_valid_o``
+are checked low 50 ps after ``rst_ni`` falls and at every falling clock edge while it stays
+low, and every ready is checked low until the block leaves reset. The first check is there
+because the reset is asynchronous, so an output that waits for the next clock edge to fall
+is a fault. Other tests leave these checks off, so that one reset fault does not fail the
+whole list, and the trace recorder ignores ``trace_valid_o`` while the block is in reset. At a reset the models drop everything in flight and forget every QP.
+
+``rst_ni`` is high at time zero and falls 100 ps later, before the first clock edge. The
+simulation starts from a random state, and a reset with no falling edge would leave the
+asynchronous flops, the block's own reset synchronizer among them, at random values for the
+first edge, where assertions already sample.
+
+The watchdog fails the test after 4,000,000 cycles, or after 100,000 cycles with no
+transfer on any port and no trace record. Both limits can be changed with
+``+max_cycles=N`` and ``+idle_cycles=N``. Loops that poll a busy bit carry their own limit,
+because polling is itself a transfer.
+
+Trace file
+----------
+
+``trace.txt`` has one line per record. Lines starting with ``#`` are comments: the column
+header, and marks the tests add (for example the cycles of a commit). The first column is
+the cycle in decimal, counted in rising edges since the start of simulation. The others are
+the fields of ``vg_trace_t`` in hexadecimal, in the struct's order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - field
+     - bits
+   * - 2
+     - ``op`` (cnp, alpha_decay, inc_timer, inc_byte from the most significant bit)
+     - 4
+   * - 3
+     - ``cfg``
+     - 1
+   * - 4
+     - ``qpn``
+     - 13
+   * - 5
+     - ``now_us``
+     - 32
+   * - 6 to 21
+     - ``rc``, ``rt``, ``rc_frac``, ``rt_frac``, ``alpha``, ``tstage``, ``bstage``,
+       ``inc_flag``, ``k_armed``, ``t_armed``, ``k_deadline``, ``t_deadline``, ``tc``,
+       ``created``, ``gen``, ``epoch``
+     - as in ``vg_rp_ctx_t``
+
+For example, the line
+
+.. code-block:: none
+
+   12216 8 0 0019 00000024 000c80 000dee 00 cb 0feb7c2 00 00 0 1 1 005b 005b 0 1 0 8
+
+is a CNP applied to QP 25 at 36 us in cycle 12,216. It left Rc at the class minimum of
+3,200 (100 Mb/s), alpha just below 1.0, both timers armed for 91 us and the epoch at 8. The transport and the packet builder
+write ``grants.txt`` (cycle, QPN, class, length) and ``cnp_requests.txt`` (cycle, QPN,
+class) in the same way, in decimal.
+
+Register tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``top_reg_reset``
+     - Reset value of every register, read during the context sweep, with ``CMD`` and
+       ``COMMIT`` reading zero. ``INIT_DONE`` after the sweep. Write and read latency (3 and
+       5 cycles). The low address bits ignored. ``TIME_LO`` advancing at ``TB_INC``. Writes
+       to every read-only address get SLVERR and change nothing. Unmapped addresses (a fixed
+       list and 40 random ones) get SLVERR on read and write. Every read-write and shadow
+       register keeps exactly its defined bits. Partial strobes get SLVERR, also on ``CMD``
+       and ``COMMIT``. Writing 0 to ``COMMIT`` does nothing. W1C of ``IRQ_STATUS``. A read
+       returns every write whose last handshake came on or before its AR handshake.
+   * - ``top_reg_shadow``
+     - Legal sets stay in the shadow until a commit, then every active copy matches. Each
+       range rule alone gives ``BAD_PARAM`` and changes no active value, in any class or the
+       global set. ``CNP_CLASS`` reaches ``cnp_o.tc`` only at the commit.
+   * - ``top_reg_commit_traffic``
+     - 20 commits that alternate two parameter sets in classes 0 and 1 while CNPs, marks,
+       grants and completions flow. A post-step replays the trace against the reaction-point
+       rules and requires every record to match exactly one set in force at its cycle, never
+       an older set after a newer one.
+   * - ``top_reg_commands``
+     - Every command and error status at full size. While a create waits on the sweep:
+       ``CMD_BUSY``, ``CMD_STATUS``, SLVERR for ``CMD``, ``CMD_QPN`` and ``CMD_DATA``, and a
+       commit that still completes. The create state, generation and epoch after re-create,
+       the fields a context write changes, ``CMD_DATA`` after a failed and a successful
+       context read, the timebase load, and SLVERR for ``COMMIT`` and for a shadow write
+       while a commit is busy. ``CMD_DONE`` and ``irq_o`` with its enable.
+   * - ``top_reg_bad_qpn``
+     - Proof configuration. ``BAD_QPN`` for create, destroy, context read and context write,
+       and from each port alone, with its counter and its interrupt bit.
+   * - ``top_reg_stats``
+     - Classes in every mode and with RP or NP disabled, traffic with back-pressure and
+       pause. At two quiet points a snapshot must equal the testbench's own counts. In
+       between, the snapshot bank is read under traffic and must not move.
+   * - ``top_reg_irq``
+     - Each sticky bit from its own cause (command and commit done, ``NOT_CREATED`` from
+       each port, ``CNP_QUEUE_FULL``, ``CNP_OVERFLOW``), its enable and W1C, and ``irq_o``
+       for random enables. ``irq_o`` is checked at the response of the write that changes
+       it, since it follows the register in the same cycle.
+   * - ``top_reset_traffic``
+     - Four resets in mid-traffic, one of them while a create waits on the sweep and one a
+       pulse shorter than a cycle. In the first cycle out of reset an AXI write and read, a
+       backlog report, a completion and a CE mark are presented. They must be accepted in
+       that cycle and counted as for missing QPs, and every register, statistic and context
+       must be back at reset.
+   * - ``top_cnp_port``
+     - Mark-to-request latency, a request kept while the builder stalls, and one request
+       per marked QP under random builder back-pressure and pause of the CNP class.
+
+The statistics tests compare exact counts where the testbench can know them. Timer and
+byte events are checked against the trace instead. Every counted timer event leaves a
+record, so ``TIMER_EVENTS`` must lie between the timer records up to 20 cycles before the
+snapshot and those up to 20 cycles after it. A stale byte event is counted but leaves no
+record, so ``BYTE_EVENTS`` only has the byte records as a lower bound. Class 1 runs with
+K = 3 us and T = 4 us and few CNPs, so that its timers expire during the test.
+
+The randomized tests (``top_reg_commit_traffic``, ``top_reg_stats`` and
+``top_reset_traffic``) also run with a second seed, as the tests ending in ``_2``.

@@ -1,0 +1,334 @@
+#!/usr/bin/env python3
+"""Replays a reaction-point test's event trace through the reference model."""
+import os
+import sys
+from collections import Counter, defaultdict
+from dataclasses import replace
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+from vgmodel import ByteCounter, ClassParam, TraceChecker, parse_trace_line, reset_params  # noqa: E402
+from vgmodel.fields import CLASS_PARAM  # noqa: E402
+from vgmodel.rp import DEADLINE_MOD, passed  # noqa: E402
+
+NS_PER_CYCLE = 50_381_707 / (1 << 24)
+US_MOD = 1 << 32
+MAX_REPORTS = 40
+
+errors = 0
+
+
+def error(msg):
+    global errors
+    errors += 1
+    if errors <= MAX_REPORTS:
+        print(f"ERROR: {msg}")
+
+
+def read_setup(path):
+    """Parameter phases, commits, timebase loads, options and expectations written by the test."""
+    phases = {0: reset_params()}
+    commits, loads, options, expects = [], [], {}, {}
+    with open(path) as f:
+        for line in f:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            kind = words[0]
+            if kind == "phase":
+                index, tc = int(words[1]), int(words[3])
+                values = dict(w.split("=") for w in words[4:])
+                prm = ClassParam(**{k: int(v) for k, v in values.items()
+                                    if k in CLASS_PARAM.names})
+                phases.setdefault(index, reset_params())[tc] = prm
+            elif kind == "commit":
+                commits.append((int(words[1]), int(words[2]), int(words[3])))
+            elif kind == "tbload":
+                loads.append((int(words[1]), int(words[2])))
+            elif kind == "option":
+                options[words[1]] = [int(w) for w in words[2:]]
+            elif kind == "expect":
+                expects[words[1]] = int(words[2])
+    return phases, sorted(commits, key=lambda c: c[1]), loads, options, expects
+
+
+def read_stimulus(path):
+    cnps, completions = [], []
+    if not os.path.exists(path):
+        return cnps, completions
+    with open(path) as f:
+        for line in f:
+            words = line.split()
+            if words and words[0] == "cnp":
+                cnps.append((int(words[1]), int(words[2])))
+            elif words and words[0] == "cpl":
+                completions.append((int(words[1]), int(words[2]), int(words[3])))
+    return cnps, completions
+
+
+def due_lateness(prior, now_us):
+    """Microseconds since the oldest armed deadline that has passed, or None."""
+    late = [(now_us - d) % DEADLINE_MOD for armed, d in
+            ((prior.k_armed, prior.k_deadline), (prior.t_armed, prior.t_deadline))
+            if armed and passed(now_us, d)]
+    return max(late) if late else None
+
+
+def replay(records, phases, commits, options, loads):
+    """Checks every record bit for bit. Returns the checker and per-record facts."""
+    # The deadline of a timer that is not armed is compared only where the specification
+    # fixes it (create and destroy keep it); disarming after an increase is counted apart.
+    checker = TraceChecker(phases[0], strict_deadlines=False)
+    loose = Counter()
+    current = 0
+    lateness = []
+    early = 0
+    last_now = 0
+    last_cycle = 0
+    settle = options.get("settle", [0])[0]
+    late_limit = options.get("late_limit", [None])[0]
+
+    for cycle, rec in records:
+        low = max([i for i, _, done in commits if done < cycle] + [current])
+        high = max([i for i, start, _ in commits if start <= cycle] + [low])
+        chosen = low
+        for index in range(low, high + 1):
+            expected, problems = checker.expect(rec, phases[index])
+            if not problems and expected == rec.ctx:
+                chosen = index
+                break
+        current = chosen
+
+        prior = checker.state(rec.qpn)
+        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer)
+        if timer:
+            late = due_lateness(prior, rec.now_us)
+            if late is not None:
+                lateness.append((cycle, late))
+                if late_limit is not None and cycle >= settle and late > late_limit:
+                    error(f"cycle {cycle}: QP {rec.qpn} timer applied {late} us after its "
+                          f"deadline (limit {late_limit})")
+        elif not rec.cfg and not rec.op and prior.created and phases[current][prior.tc].dcqcn:
+            early += 1
+
+        if any(last_cycle < c <= cycle for c, _ in loads):
+            last_now = rec.now_us
+        if (rec.now_us - last_now) % US_MOD >= US_MOD // 2:
+            error(f"cycle {cycle}: now_us {rec.now_us} after {last_now}")
+        last_now = rec.now_us
+        last_cycle = cycle
+
+        for problem in checker.check(rec, phases[current]):
+            error(f"cycle {cycle}: {problem} (parameter phase {current})")
+        model = checker.state(rec.qpn)
+        for armed, name in (("k_armed", "k_deadline"), ("t_armed", "t_deadline")):
+            if not getattr(model, armed) and getattr(model, name) != getattr(rec.ctx, name):
+                loose[name] += 1
+                if rec.cfg:
+                    error(f"cycle {cycle}: QP {rec.qpn} config record changed {name} of a timer "
+                          f"that is not armed")
+                else:
+                    checker.ctx[rec.qpn] = replace(model, **{name: getattr(rec.ctx, name)})
+                    model = checker.ctx[rec.qpn]
+
+    # Timers still armed and overdue when the trace ends were lost
+    if late_limit is not None and records:
+        for qpn, ctx in checker.ctx.items():
+            if not ctx.created:
+                continue
+            late = due_lateness(ctx, last_now)
+            if late is not None and late > late_limit:
+                error(f"QP {qpn}: armed deadline {late} us behind the last record, no timer event")
+    if loose:
+        print("MEASURED: records whose disarmed deadline differs from the kept one: "
+              + ", ".join(f"{k} {v}" for k, v in sorted(loose.items())))
+    return checker, lateness, early, current
+
+
+def check_timebase(records, loads):
+    """now_us follows the loaded value, counted on from the load command."""
+    checked = 0
+    for cycle, rec in records:
+        active = [(c, ns) for c, ns in loads if c + 100 <= cycle]
+        if not active:
+            continue
+        start, ns = active[-1]
+        low = int((ns + (cycle - start - 100) * NS_PER_CYCLE) // 1000)
+        high = int((ns + (cycle - start) * NS_PER_CYCLE) // 1000) + 1
+        checked += 1
+        if (rec.now_us - low) % US_MOD > high - low:
+            error(f"cycle {cycle}: now_us {rec.now_us}, expected {low} to {high} after the "
+                  f"load of {ns} ns at cycle {start}")
+    return checked
+
+
+def check_bytes(records, cnps, completions, phases, guard):
+    """Byte events of every QP against the byte counter fed with the accepted completions.
+    A CNP's epoch write is placed at the cycle the CNP was at rx_i, and a create's at its
+    record."""
+    cnp_cycles = defaultdict(list)
+    for cycle, qpn in cnps:
+        cnp_cycles[qpn].append(cycle)
+    next_cnp = {qpn: iter(sorted(cycles)) for qpn, cycles in cnp_cycles.items()}
+
+    events = []
+    for cycle, rec in records:
+        if rec.op.cnp or rec.cfg:
+            at = cycle
+            if rec.op.cnp:
+                rx = next(next_cnp.get(rec.qpn, iter(())), None)
+                if rx is None or rx > cycle:
+                    error(f"cycle {cycle}: CNP record of QP {rec.qpn} with no CNP at rx_i before it")
+                else:
+                    at = rx
+            events.append((at, 0, "epoch", rec.qpn, rec.ctx))
+
+    # A completion near its QP's CNP could fall on either side of the epoch write
+    ambiguous = 0
+    for cycle, qpn, nbytes in completions:
+        ambiguous += any(-guard <= cycle - c <= guard for c in cnp_cycles[qpn])
+        events.append((cycle, 1, "cpl", qpn, nbytes))
+    if ambiguous:
+        error(f"{ambiguous} completions within {guard} cycles of their QP's CNP")
+    ordered = sorted(events, key=lambda e: (e[0], e[1]))
+
+    counter = ByteCounter()
+    expected = defaultdict(list)
+    for cycle, _, kind, qpn, data in ordered:
+        if kind == "epoch":
+            counter.epoch_write(qpn, data.epoch, data.created, data.tc)
+        else:
+            _, event = counter.completion(qpn, data, phases)
+            if event:
+                expected[qpn].append(event[1])
+    seen = defaultdict(list)
+    for cycle, rec in records:
+        if rec.op.inc_byte and not rec.cfg:
+            seen[rec.qpn].append(rec.ctx.epoch)
+    wrong = [q for q in set(expected) | set(seen) if expected[q] != seen[q]]
+    for qpn in sorted(wrong)[:10]:
+        error(f"QP {qpn}: byte events in epochs {seen[qpn]}, model has {expected[qpn]}")
+    total = sum(len(v) for v in expected.values())
+    print(f"MEASURED: byte events {sum(len(v) for v in seen.values())} applied, "
+          f"{total} expected from {len(completions)} completions, {len(wrong)} QPs differ")
+    return total
+
+
+def main():
+    wd = sys.argv[1] if len(sys.argv) > 1 else "."
+    trace_path = os.path.join(wd, "rp_trace.txt")
+    setup_path = os.path.join(wd, "rp_setup.txt")
+    for path in (trace_path, setup_path):
+        if not os.path.exists(path):
+            print(f"TEST FAILED: {path} is missing")
+            return 1
+    phases, commits, loads, options, expects = read_setup(setup_path)
+    if "done" not in expects:
+        error("the test did not reach its end")
+    cnps, completions = read_stimulus(os.path.join(wd, "rp_stim.txt"))
+    records = []
+    with open(trace_path) as f:
+        for line in f:
+            rec = parse_trace_line(line, skip=1)
+            if rec is not None:
+                records.append((int(line.split()[0]), rec))
+
+    checker, lateness, early, last_phase = replay(records, phases, commits, options, loads)
+    events = [(c, r) for c, r in records if not r.cfg]
+    ops = Counter(str(r.op) for _, r in events)
+    print(f"{len(records)} records ({len(events)} events: "
+          + ", ".join(f"{k} {v}" for k, v in sorted(ops.items())) + f"), "
+          f"{len(commits)} commits, last parameter phase {last_phase}")
+
+    minimum = options.get("min_records", [1])[0]
+    if len(events) < minimum:
+        error(f"{len(events)} event records, the test needs at least {minimum}")
+
+    # Every CNP that reached rx_i for a QP in DCQCN mode is applied once
+    applied = sum(1 for _, r in events if r.op.cnp)
+    if "cnp_records" in expects and applied != expects["cnp_records"]:
+        error(f"{applied} CNP records, expected {expects['cnp_records']} "
+              f"({len(cnps)} CNPs driven at rx_i)")
+    if "cnp_records" in expects:
+        print(f"MEASURED: CNP records {applied} of {expects['cnp_records']} expected, "
+              f"{len(cnps)} CNPs at rx_i")
+
+    if lateness:
+        late = [t for _, t in lateness]
+        histogram = Counter(min(t, 10) for t in late)
+        print(f"MEASURED: timer lateness over {len(late)} timer events: max {max(late)} us, "
+              f"mean {sum(late) / len(late):.2f} us, by us "
+              + " ".join(f"{k}{'+' if k == 10 else ''}:{v}" for k, v in sorted(histogram.items())))
+    print(f"MEASURED: {early} timer events found no passed deadline")
+
+    if "accuracy" in options:
+        compared = sum(1 for _, r in events if r.op)
+        if compared < options["accuracy"][0]:
+            error(f"Rc compared after {compared} events, the test needs {options['accuracy'][0]}")
+        print(f"MEASURED: Rc against float64 over {compared:,} events at the top level: "
+              f"worst error {checker.worst_excess:.3f} of the bound (0.1% + 1 LSB), "
+              f"{checker.accuracy_fails} outside, worst {checker.worst_lsb:.2f} LSB")
+        if checker.accuracy_fails:
+            error(f"{checker.accuracy_fails} events with Rc outside 0.1% + 1 LSB of float64")
+
+    if "load" in options:
+        num_qp, spacing_us, start, end = options["load"]
+        window = [c for c, _ in events if start <= c < end]
+        occupancy = len(window) / (end - start)
+        formula = 2 * num_qp / spacing_us * NS_PER_CYCLE / 1000
+        per_us = Counter(int((c - start) // (1000 / NS_PER_CYCLE)) for c in window)
+        peak = max(per_us.values()) / (1000 / NS_PER_CYCLE) if per_us else 0.0
+        print(f"MEASURED: event-pipeline occupancy {occupancy:.4f} events per cycle over "
+              f"{end - start} cycles (formula 2 x {num_qp} / {spacing_us} us = {formula:.4f}), "
+              f"busiest microsecond {peak:.3f}")
+        if abs(occupancy - formula) > 0.02 * formula:
+            error(f"occupancy {occupancy:.4f} is not within 2% of the formula's {formula:.4f}")
+
+    if "spacing" in options:
+        last = {}
+        gaps = Counter()
+        pairs = Counter()
+        for cycle, rec in events:
+            kind = "cnp" if rec.op.cnp else "byte" if rec.op.inc_byte else "timer"
+            if rec.qpn in last:
+                gap = cycle - last[rec.qpn][0]
+                gaps[min(gap, 6)] += 1
+                if gap == 3:
+                    pairs[f"{last[rec.qpn][1]}>{kind}"] += 1
+            last[rec.qpn] = (cycle, kind)
+        print("MEASURED: cycles between events of one QP: "
+              + " ".join(f"{k}{'+' if k == 6 else ''}:{v}" for k, v in sorted(gaps.items())))
+        print("MEASURED: kinds of same-QP events three cycles apart: "
+              + " ".join(f"{k}:{v}" for k, v in sorted(pairs.items())))
+        # A byte event right after a CNP carries the old epoch and leaves no record
+        missing = [p for p in ("byte>cnp", "timer>byte", "byte>timer", "cnp>timer", "timer>cnp")
+                   if not pairs[p]]
+        if missing:
+            error(f"no same-QP events back to back for {', '.join(missing)}")
+        if any(k < 3 for k in gaps):
+            error("events of one QP applied less than three cycles apart")
+        if gaps[3] < options["spacing"][0]:
+            error(f"only {gaps[3]} back-to-back events of one QP at three cycles")
+
+    if loads:
+        checked = check_timebase(records, loads)
+        print(f"MEASURED: now_us of {checked} records follows the loaded timebase")
+        if checked == 0:
+            error("no record after the timebase load")
+
+    if "bytes" in options:
+        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0])
+        if "byte_events" in expects and expects["byte_events"] != total:
+            error(f"BYTE_EVENTS counted {expects['byte_events']}, model has {total}")
+        if total == 0:
+            error("no byte event expected, the test checks nothing")
+
+    print(f"{checker.records} records replayed, {errors} errors")
+    if errors:
+        print(f"TEST FAILED: {errors} errors")
+        return 1
+    print("trace replay passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,16 @@
+// Top-level testbench classes
+`timescale 1ns / 1ps
+package vg_tb_pkg;
+  import vg_pkg::*;
+
+  `include "vg_tb_state.svh"
+  `include "vg_axil_driver.svh"
+  `include "vg_reg_model.svh"
+  `include "vg_transport.svh"
+  `include "vg_port_models.svh"
+  `include "vg_env.svh"
+  `include "vg_top_tests.svh"
+  `include "vg_red_switch.svh"
+  `include "vg_tx_tests.svh"
+  `include "vg_rp_tests.svh"
+endpackage

@@ -1,0 +1,249 @@
+// Transport: per-QP send queues, backlog reports, grant sink and completions
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned qpn;
+  int unsigned tc;
+  int unsigned len;
+} vg_grant_rec_t;
+
+class vg_transport;
+  vg_tb_state st;
+  virtual vg_tb_if vif;
+
+  // Packet lengths waiting in each QP's send queue
+  int unsigned sendq[int][$];
+
+  // Reports waiting for bl_ready, oldest first
+  vg_pkg::vg_backlog_t reports[$];
+  bit report_presented;
+
+  // QPs with a non-zero report accepted since the last reset
+  bit reported[int];
+
+  // Grant back-pressure: random, a repeating pattern, or held off
+  int unsigned ready_pct = 100;
+  bit ready_pattern[$];
+  int unsigned pattern_index;
+  bit hold;
+
+  // Completions
+  bit cpl_enable = 1'b1;
+  int unsigned cpl_delay_min = 2;
+  int unsigned cpl_delay_max = 40;
+  vg_pkg::vg_compl_t cpl_q[$];
+  longint unsigned cpl_due[$];
+  bit cpl_presented;
+
+  // Grant log for the checkers
+  vg_grant_rec_t grant_log[$];
+  int grant_fd;
+
+  // Counts the statistics tests compare against
+  longint unsigned grants[8];
+  longint unsigned grant_bytes[8];
+  longint unsigned cpl_count[8];
+  longint unsigned cpl_bytes[8];
+  longint unsigned cpl_not_created;
+  longint unsigned bl_not_created;
+  longint unsigned bl_bad_class;
+  longint unsigned dropped_grants;
+  longint unsigned adjusted;
+  int unsigned deepest_reports;
+
+  // Protocol state
+  bit gnt_waiting;
+  vg_pkg::vg_grant_t gnt_last;
+  logic [vg_pkg::NUM_TC-1:0] pause_seen[2];
+
+  function new(vg_tb_state st);
+    this.st = st;
+    vif = st.vif;
+  endfunction
+
+  function void open_log(string path);
+    grant_fd = $fopen(path, "w");
+    if (grant_fd == 0) st.error($sformatf("cannot open %s", path));
+    else $fdisplay(grant_fd, "# cycle qpn tc len");
+  endfunction
+
+  function void close_log();
+    if (grant_fd != 0) $fclose(grant_fd);
+    grant_fd = 0;
+  endfunction
+
+  function void clear_counts();
+    for (int c = 0; c < 8; c++) begin
+      grants[c] = 0;
+      grant_bytes[c] = 0;
+      cpl_count[c] = 0;
+      cpl_bytes[c] = 0;
+    end
+    cpl_not_created = 0;
+    bl_not_created = 0;
+    bl_bad_class = 0;
+    dropped_grants = 0;
+  endfunction
+
+  // Everything in flight is lost at a reset
+  function void flush();
+    sendq.delete();
+    reports.delete();
+    reported.delete();
+    cpl_q.delete();
+    cpl_due.delete();
+    report_presented = 1'b0;
+    cpl_presented = 1'b0;
+    gnt_waiting = 1'b0;
+    vif.bl_valid  <= 1'b0;
+    vif.cpl_valid <= 1'b0;
+  endfunction
+
+  function void report(int unsigned qpn, int unsigned tc, int unsigned len, int adj = 0);
+    vg_pkg::vg_backlog_t r;
+    r.qpn = 13'(qpn);
+    r.tc  = 3'(tc);
+    r.len = 14'(len);
+    r.adj = 15'(adj);
+    reports.push_back(r);
+    if (reports.size() > deepest_reports) deepest_reports = reports.size();
+  endfunction
+
+  function void add_packet(int unsigned qpn, int unsigned len);
+    bit was_empty = !sendq.exists(qpn) || sendq[qpn].size() == 0;
+    sendq[qpn].push_back(len);
+    if (was_empty) report(qpn, st.qp_tc.exists(qpn) ? st.qp_tc[qpn] : 0, len);
+  endfunction
+
+  function void inject_completion(int unsigned qpn, int unsigned bytes);
+    vg_pkg::vg_compl_t c;
+    c.qpn   = 13'(qpn);
+    c.bytes = 16'(bytes);
+    cpl_q.push_back(c);
+    cpl_due.push_back(cpl_due.size() != 0 && cpl_due[$] > vif.cycle ? cpl_due[$] : vif.cycle);
+  endfunction
+
+  function int unsigned backlog(int unsigned qpn);
+    return sendq.exists(qpn) ? sendq[qpn].size() : 0;
+  endfunction
+
+  function int unsigned pending();
+    int unsigned n = reports.size() + cpl_q.size();
+    foreach (sendq[q]) n += sendq[q].size();
+    return n;
+  endfunction
+
+  function void take_grant(vg_pkg::vg_grant_t g);
+    int unsigned   qpn = g.qpn;
+    int unsigned   sent;
+    vg_grant_rec_t rec;
+    rec.cycle = vif.cycle;
+    rec.qpn = qpn;
+    rec.tc = g.tc;
+    rec.len = g.len;
+    grant_log.push_back(rec);
+    if (grant_fd != 0) $fdisplay(grant_fd, "%0d %0d %0d %0d", rec.cycle, qpn, g.tc, g.len);
+    grants[g.tc]++;
+    grant_bytes[g.tc] += g.len;
+    st.progress();
+
+    if (!st.is_created(qpn) && !st.is_destroying(qpn))
+      st.error_kind("grant not created", $sformatf("grant for QP %0d, which is not created", qpn));
+    else if (st.qp_tc.exists(qpn) && st.qp_tc[qpn] != g.tc)
+      st.error_kind("grant class", $sformatf(
+                    "grant for QP %0d in class %0d, its class is %0d", qpn, g.tc, st.qp_tc[qpn]));
+    if (!reported.exists(qpn))
+      st.error_kind("grant unreported", $sformatf(
+                    "grant for QP %0d, which has had no backlog report since reset", qpn));
+    if (g.len == 0) st.error_kind("grant length", $sformatf("grant for QP %0d with length 0", qpn));
+    if (pause_seen[0][g.tc] && pause_seen[1][g.tc] && vif.pfc_pause[g.tc])
+      st.error_kind("grant paused", $sformatf("grant accepted in paused class %0d", g.tc));
+
+    // Late grant for an emptied queue: dropped, the block charged it anyway
+    if (backlog(qpn) == 0) begin
+      dropped_grants++;
+      return;
+    end
+
+    sent = sendq[qpn].pop_front();
+    if (sent != g.len) adjusted++;
+    report(qpn, g.tc, backlog(qpn) ? sendq[qpn][0] : 0, int'(sent) - int'(g.len));
+    begin
+      vg_pkg::vg_compl_t c;
+      longint unsigned   due = vif.cycle + $urandom_range(cpl_delay_max, cpl_delay_min);
+      if (cpl_due.size() != 0 && cpl_due[$] > due) due = cpl_due[$];
+      c.qpn   = 13'(qpn);
+      c.bytes = 16'(sent);
+      cpl_q.push_back(c);
+      cpl_due.push_back(due);
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+
+      // Backlog report accepted
+      if (vif.bl_valid && vif.bl_ready) begin
+        vg_pkg::vg_backlog_t r = reports.pop_front();
+        if (r !== vif.bl) st.error_kind("report changed", "backlog report changed while presented");
+        if (!st.is_created(r.qpn)) bl_not_created++;
+        else if (st.qp_tc[r.qpn] != r.tc) bl_bad_class++;
+        else if (r.len != 0) reported[r.qpn] = 1'b1;
+        report_presented = 1'b0;
+        st.progress();
+      end
+
+      // Grant accepted, held or withdrawn
+      if (vif.gnt_valid && vif.gnt_ready) take_grant(vif.gnt);
+      if (gnt_waiting && vif.rst_n) begin
+        if (!vif.gnt_valid) begin
+          if (!pause_seen[0][gnt_last.tc] && !pause_seen[1][gnt_last.tc] && !st.is_destroying(
+                  gnt_last.qpn
+              ))
+            st.error_kind("grant withdrawn", $sformatf(
+                          "grant for QP %0d withdrawn with its class not paused", gnt_last.qpn));
+        end else if (vif.gnt !== gnt_last) begin
+          if (!pause_seen[0][gnt_last.tc] && !pause_seen[1][gnt_last.tc] && !st.is_destroying(
+                  gnt_last.qpn
+              ))
+            st.error_kind("grant changed", "grant payload changed while presented");
+        end
+      end
+      gnt_waiting = vif.gnt_valid && !vif.gnt_ready;
+      gnt_last = vif.gnt;
+      pause_seen[1] = pause_seen[0];
+      pause_seen[0] = vif.pfc_pause;
+
+      // Completion accepted
+      if (vif.cpl_valid && vif.cpl_ready) begin
+        vg_pkg::vg_compl_t c = cpl_q.pop_front();
+        void'(cpl_due.pop_front());
+        if (st.is_created(c.qpn)) begin
+          cpl_count[st.qp_tc[c.qpn]]++;
+          cpl_bytes[st.qp_tc[c.qpn]] += c.bytes;
+        end else cpl_not_created++;
+        cpl_presented = 1'b0;
+        st.progress();
+      end
+
+      // Drive the next cycle
+      if (!report_presented && reports.size() != 0) begin
+        vif.bl <= reports[0];
+        vif.bl_valid <= 1'b1;
+        report_presented = 1'b1;
+      end else if (!report_presented) vif.bl_valid <= 1'b0;
+
+      if (cpl_enable && !cpl_presented && cpl_q.size() != 0 && cpl_due[0] <= vif.cycle) begin
+        vif.cpl <= cpl_q[0];
+        vif.cpl_valid <= 1'b1;
+        cpl_presented = 1'b1;
+      end else if (!cpl_presented) vif.cpl_valid <= 1'b0;
+
+      if (ready_pattern.size() != 0) begin
+        vif.gnt_ready <= !hold && ready_pattern[pattern_index%ready_pattern.size()];
+        pattern_index++;
+      end else vif.gnt_ready <= !hold && ($urandom_range(99, 0) < ready_pct);
+    end
+  endtask
+endclass

@@ -1,0 +1,1447 @@
+// Pacer against an independent departure model, with a simple arbiter and transport
+module tb_pacer;
+  timeunit 1ns; timeprecision 100ps;
+
+  import vg_pkg::*;
+
+`ifdef VG_TB_PROOF
+  localparam vg_cfg_t CFG = VG_CFG_PROOF;
+`else
+  localparam vg_cfg_t CFG = VG_CFG_FULL;
+`endif
+  localparam int NUM_QP = int'(CFG.num_qp);
+  localparam int MAX_REPORTS = 30;
+  localparam int LEN_HISTORY = 8;
+
+  // Latencies the specification leaves open. IVL_WINDOW is the 32-cycle CNP budget less the
+  // event pipeline (10 cycles) and the reciprocal (8), so a new interval must be in use by then.
+  localparam int IVL_WINDOW = 14;
+  localparam int LEN_WINDOW = 16;
+  localparam int CREATE_SETTLE = 4;
+
+  // A QP counts as surely eligible this long after its slot has passed
+  localparam longint SURE_NS = 96;
+
+  // Wire lengths of 64-byte and 4 KB payloads
+  localparam int LEN_SMALL = 162;
+  localparam int LEN_LARGE = 4194;
+
+  // Rates in LSB of 31.25 kb/s
+  localparam int RATE_1G = 32_000;
+  localparam int RATE_400G = 12_800_000;
+
+  typedef logic [63:0] stamp_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  vg_class_param_t [NUM_TC-1:0] prm;
+  logic [TS_W-1:0] now_ns;
+  logic [TS_FRAC_W-1:0] now_frac;
+  logic bl_valid = 1'b0;
+  logic bl_ready;
+  vg_backlog_t bl = '0;
+  logic ivl_valid = 1'b0;
+  vg_ivl_upd_t ivl_upd = '0;
+  logic [NUM_TC-1:0] head_valid;
+  vg_head_t [NUM_TC-1:0] head;
+  logic take;
+  logic [TC_W-1:0] take_tc;
+  logic qp_done;
+  logic [QPN_W-1:0] qp_done_qpn;
+  logic drop_bad_qpn;
+  logic drop_not_created;
+  logic drop_bad_class;
+
+  vg_pacer #(
+      .CFG      (CFG),
+      .backlog_t(vg_backlog_t),
+      .ivl_upd_t(vg_ivl_upd_t),
+      .head_t   (vg_head_t)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .prm_i             (prm),
+      .now_ns_i          (now_ns),
+      .now_frac_i        (now_frac),
+      .bl_valid_i        (bl_valid),
+      .bl_ready_o        (bl_ready),
+      .bl_i              (bl),
+      .ivl_valid_i       (ivl_valid),
+      .ivl_i             (ivl_upd),
+      .head_valid_o      (head_valid),
+      .head_o            (head),
+      .take_i            (take),
+      .take_tc_i         (take_tc),
+      .qp_done_o         (qp_done),
+      .qp_done_qpn_o     (qp_done_qpn),
+      .drop_bad_qpn_o    (drop_bad_qpn),
+      .drop_not_created_o(drop_not_created),
+      .drop_bad_class_o  (drop_bad_class)
+  );
+
+  // Timebase, 3.003 ns per cycle
+  logic [TS_W+TS_FRAC_W-1:0] timebase = '0;
+  assign now_ns   = timebase[TS_W+TS_FRAC_W-1:TS_FRAC_W];
+  assign now_frac = timebase[TS_FRAC_W-1:0];
+
+  // Arbiter: a held selection, taken when the transport is ready
+  logic arb_ready = 1'b0;
+  logic arb_sel_valid = 1'b0;
+  logic [TC_W-1:0] arb_sel = '0;
+  assign take = rst_n && arb_ready && arb_sel_valid && head_valid[arb_sel];
+  assign take_tc = arb_sel;
+
+  // Knobs set by each phase
+  string phase;
+  string wd;
+  int take_pct = 100;
+  int report_gap_pct = 0;
+  int adj_noise = 0;
+  bit refill = 1'b0;
+  bit fixed_len = 1'b0;
+  int refill_len[NUM_QP];
+  bit late_on = 1'b0;
+  bit lost_on = 1'b0;
+  longint lost_ns = 20_000;
+  bit head_rule_on = 1'b0;
+  bit dump_takes = 1'b0;
+  bit measure_on = 1'b0;
+  int measure_class = -1;
+  vg_mode_e class_mode[NUM_TC];
+  int allowance[NUM_TC];
+  longint cycle_limit = 400_000;
+
+  // Cycle count and errors
+  int cycle = 0;
+  int errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Model state per QP
+  bit created[NUM_QP];
+  bit destroying[NUM_QP];
+  bit create_waiting[NUM_QP];
+  int done_cycle[NUM_QP];
+  int create_cycle[NUM_QP];
+  logic [TC_W-1:0] qp_tc[NUM_QP];
+  logic [GEN_W-1:0] qp_gen[NUM_QP];
+  vg_ivl_t ivl_new[NUM_QP];
+  vg_ivl_t ivl_low[NUM_QP];
+  vg_ivl_t ivl_high[NUM_QP];
+  int ivl_cycle[NUM_QP];
+  int qp_rate[NUM_QP];
+  int len_force[NUM_QP];
+  int len_cycle[NUM_QP];
+  int len_hist[NUM_QP][LEN_HISTORY];
+  int len_end[NUM_QP][LEN_HISTORY];
+  int len_ptr[NUM_QP];
+  bit d_set[NUM_QP];
+  stamp_t d_low[NUM_QP];
+  stamp_t d_ref[NUM_QP];
+  stamp_t d_up[NUM_QP];
+  stamp_t neg_floor[NUM_QP];
+  stamp_t pos_pending[NUM_QP];
+  stamp_t pos_due[NUM_QP];
+  int pos_cycle[NUM_QP];
+  int neg_cycle[NUM_QP];
+  int neg_takes[NUM_QP];
+  int last_take_cycle[NUM_QP];
+  int qp_takes[NUM_QP];
+  bit steady[NUM_QP];
+  bit lost_flag[NUM_QP];
+  int class_qps[NUM_TC][$];
+
+  // Model state per class
+  vg_ivl_t static_new[NUM_TC];
+  vg_ivl_t static_low[NUM_TC];
+  vg_ivl_t static_high[NUM_TC];
+  int static_cycle[NUM_TC];
+  int static_rate[NUM_TC];
+
+  // Transport
+  int pkts[NUM_QP][$];
+  int adj_acc[NUM_QP];
+  int rep_pending[NUM_QP];
+  vg_backlog_t rep_q[$];
+  vg_ivl_upd_t ivl_q[$];
+  logic [GEN_W-1:0] next_gen[NUM_QP];
+
+  // Counters and measurements
+  int exp_bad_qpn = 0, exp_not_created = 0, exp_bad_class = 0, maybe_drop = 0;
+  int seen_bad_qpn = 0, seen_not_created = 0, seen_bad_class = 0;
+  int takes_total = 0, empty_grants = 0, reports_applied = 0;
+  longint late_max = 0;
+  int late_qp = -1;
+  int late_count = 0;
+  int destroy_outstanding = -1;
+  int destroy_sent_cycle = 0;
+  int destroy_latency_max = 0;
+  int destroys_done = 0;
+  int creates_done = 0;
+  int destroy_state[5];
+  int measure_cycles = 0, measure_takes = 0;
+  int ready_low_cycles = 0;
+  int ready_idle_low = 0;
+  int last_accept = 0;
+  int reset_release = 0;
+  int last_qp_op = -100;
+  int head_rule_checks = 0;
+  int takes_fd = 0;
+  int trace_qp = -1;
+  int recreates_pending = 0;
+
+  // Head history for stability
+  bit prev_valid[NUM_TC];
+  int prev_q[NUM_TC];
+  bit prev_took[NUM_TC];
+  int offer_start[NUM_TC];
+  int last_take_q[NUM_TC];
+  int last_take_at[NUM_TC];
+  stamp_t last_take_now[NUM_TC];
+
+  // Departure arithmetic in ns with a 16-bit fraction
+
+  function automatic stamp_t now_stamp();
+    return {now_ns, now_frac[TS_FRAC_W-1-:DEP_FRAC_W]};
+  endfunction
+
+  function automatic longint diff(input stamp_t a, input stamp_t b);
+    return longint'(a - b);
+  endfunction
+
+  function automatic stamp_t later(input stamp_t a, input stamp_t b);
+    return diff(a, b) >= 0 ? a : b;
+  endfunction
+
+  function automatic stamp_t ns_stamp(input longint ns);
+    return stamp_t'(ns) << DEP_FRAC_W;
+  endfunction
+
+  function automatic stamp_t slot_end(input stamp_t d);
+    return ((d >> (DEP_FRAC_W + 4)) + 1) << (DEP_FRAC_W + 4);
+  endfunction
+
+  function automatic real to_ns(input longint v);
+    return real'(v) / 65536.0;
+  endfunction
+
+  // Interval of a rate by the rule of the specification, computed here with a divide
+  function automatic vg_ivl_t rate_ivl(input int unsigned rate);
+    longint unsigned r, m, num, mant;
+    int lz, p, e;
+    vg_ivl_t v;
+    r  = (rate == 0) ? 1 : rate;
+    lz = 0;
+    while (((r << lz) & 64'h80_0000) == 0) lz++;
+    m = r << lz;
+    p = (m > 16_384_000) ? 22 : 21;
+    num = 64'd256_000 << p;
+    mant = (2 * num + m) / (2 * m);
+    e = 40 + lz - p;
+    if (mant == 65536) begin
+      mant = 32768;
+      e++;
+    end
+    v.mant = 16'(mant);
+    v.exp  = 6'(e);
+    return v;
+  endfunction
+
+  function automatic longint unsigned ivl_value(input vg_ivl_t v);
+    return 64'(v.mant) << v.exp;
+  endfunction
+
+  function automatic stamp_t gap(input longint bytes, input vg_ivl_t v);
+    longint unsigned product;
+    product = 64'(bytes) * 64'(v.mant);
+    return (v.exp >= 24) ? product << (v.exp - 24) : product >> (24 - v.exp);
+  endfunction
+
+  // Interval in use for q; inside the window after an update any recent value is allowed
+  function automatic vg_ivl_t ivl_pick(input int q, input bit smaller);
+    int c;
+    c = int'(qp_tc[q]);
+    if (class_mode[c] == MODE_STATIC) begin
+      if (cycle - static_cycle[c] >= IVL_WINDOW) return static_new[c];
+      return smaller ? static_low[c] : static_high[c];
+    end
+    if (cycle - ivl_cycle[q] >= IVL_WINDOW) return ivl_new[q];
+    return smaller ? ivl_low[q] : ivl_high[q];
+  endfunction
+
+  // Candidates after an update: the new value and every value in use inside the window
+  function automatic void ivl_update(input vg_ivl_t value, inout vg_ivl_t current,
+                                     inout vg_ivl_t low, inout vg_ivl_t high, inout int since,
+                                     input bit first);
+    if (first) begin
+      low  = value;
+      high = value;
+    end else if (cycle - since >= IVL_WINDOW) begin
+      low  = current;
+      high = current;
+    end
+    if (ivl_value(value) < ivl_value(low)) low = value;
+    if (ivl_value(value) > ivl_value(high)) high = value;
+    current = value;
+    since   = cycle;
+  endfunction
+
+  // Head length in force, or in force shortly before the offer began, because an offer is held
+  function automatic bit len_ok(input int q, input int len, input int since);
+    if (len == len_force[q]) return 1'b1;
+    for (int k = 0; k < LEN_HISTORY; k++)
+    if (len_hist[q][k] == len && len_end[q][k] >= since - LEN_WINDOW && len_end[q][k] > 0)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void set_len(input int q, input int len);
+    if (len == len_force[q]) return;
+    len_hist[q][len_ptr[q]] = len_force[q];
+    len_end[q][len_ptr[q]] = cycle;
+    len_ptr[q] = (len_ptr[q] + 1) % LEN_HISTORY;
+    len_force[q] = len;
+    len_cycle[q] = cycle;
+  endfunction
+
+  function automatic bit offered(input int q);
+    for (int c = 0; c < NUM_TC; c++) if (head_valid[c] && int'(head[c].qpn) == q) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void class_remove(input int q, input int c);
+    for (int k = 0; k < class_qps[c].size(); k++)
+    if (class_qps[c][k] == q) begin
+      class_qps[c].delete(k);
+      return;
+    end
+  endfunction
+
+  // A late charge reaches the head register a few cycles after its report, and may then be left
+  // out of one more departure. pos_pending holds the part that the next take may leave out,
+  // pos_due the part that the next take must include.
+  function automatic void fold_due(input int q);
+    d_low[q] += pos_due[q];
+    pos_due[q] = '0;
+  endfunction
+
+  function automatic void raise_to(input int q, input stamp_t floor);
+    stamp_t raised;
+    if (diff(floor, d_low[q]) <= 0) return;
+    raised = d_low[q] + pos_pending[q];
+    d_low[q] = floor;
+    pos_pending[q] = (diff(raised, floor) > 0) ? raised - floor : '0;
+  endfunction
+
+  // Transport side
+
+  function automatic void push_report(input int q, input int tc, input int len, input int adj);
+    vg_backlog_t r;
+    if (adj > 16_383) adj = 16_383;
+    if (adj < -16_383) adj = -16_383;
+    r.qpn = QPN_W'(q);
+    r.tc  = TC_W'(tc);
+    r.len = LEN_W'(len);
+    r.adj = ADJ_W'(adj);
+    rep_q.push_back(r);
+    if (q < NUM_QP) rep_pending[q]++;
+  endfunction
+
+  function automatic int noise();
+    if (adj_noise == 0 || $urandom_range(1, 0) == 0) return 0;
+    return int'($urandom_range(2 * adj_noise, 0)) - adj_noise;
+  endfunction
+
+  function automatic void arrive(input int q, input int len);
+    if (fixed_len) len = refill_len[q];
+    if (q == trace_qp)
+      $display("trace %0d: arrival len %0d, queue %0d", cycle, len, pkts[q].size());
+    pkts[q].push_back(len);
+    if (pkts[q].size() == 1) begin
+      push_report(q, qp_tc[q], len, adj_acc[q] + noise());
+      adj_acc[q] = 0;
+    end
+  endfunction
+
+  function automatic void transport_grant(input int q, input int len);
+    int sent;
+    if (pkts[q].size() == 0) begin
+      empty_grants++;
+      if (rep_pending[q] == 0 && len_force[q] != 0) push_report(q, qp_tc[q], 0, 0);
+      return;
+    end
+    sent = pkts[q].pop_front();
+    adj_acc[q] += sent - len;
+    if (refill && pkts[q].size() < 3) pkts[q].push_back(refill_len[q]);
+    push_report(q, qp_tc[q], pkts[q].size() ? pkts[q][0] : 0, adj_acc[q] + noise());
+    adj_acc[q] = 0;
+  endfunction
+
+  // Model updates at the clock edge
+
+  function automatic void apply_ivl(input vg_ivl_upd_t u);
+    int q;
+    q = int'(u.qpn);
+    case (u.op)
+      RU_STATIC:
+      ivl_update(u.ivl, static_new[u.tc], static_low[u.tc], static_high[u.tc], static_cycle[u.tc],
+                 static_cycle[u.tc] == -1_000_000);
+      RU_CREATE: begin
+        if (created[q]) fail($sformatf("testbench created QP %0d twice", q));
+        created[q] = 1'b1;
+        create_waiting[q] = 1'b1;
+        destroying[q] = 1'b0;
+        qp_tc[q] = u.tc;
+        qp_gen[q] = u.gen;
+        ivl_new[q] = u.ivl;
+        ivl_low[q] = u.ivl;
+        ivl_high[q] = u.ivl;
+        ivl_cycle[q] = cycle - IVL_WINDOW;
+        len_force[q] = 0;
+        len_cycle[q] = cycle;
+        for (int k = 0; k < LEN_HISTORY; k++) len_end[q][k] = 0;
+        d_set[q] = 1'b0;
+        neg_floor[q] = '0;
+        neg_cycle[q] = cycle;
+        neg_takes[q] = 0;
+        pos_pending[q] = '0;
+        pos_due[q] = '0;
+        pos_cycle[q] = cycle;
+        create_cycle[q] = cycle;
+        last_take_cycle[q] = cycle;
+        class_qps[u.tc].push_back(q);
+      end
+      RU_RATE: begin
+        if (q == trace_qp)
+          $display(
+              "trace %0d: rate update gen %0d, mant %0d exp %0d",
+              cycle,
+              u.gen,
+              u.ivl.mant,
+              u.ivl.exp
+          );
+        if (created[q] && !destroying[q] && u.gen == qp_gen[q]) begin
+          ivl_update(u.ivl, ivl_new[q], ivl_low[q], ivl_high[q], ivl_cycle[q], 1'b0);
+          if (class_mode[qp_tc[q]] == MODE_DCQCN) steady[q] = 1'b0;
+        end
+      end
+      RU_DESTROY: begin
+        if (!created[q] || destroying[q]) fail($sformatf("testbench destroy of QP %0d", q));
+        destroying[q] = 1'b1;
+        create_waiting[q] = 1'b0;
+        destroy_sent_cycle = cycle;
+        if (trace_qp >= 0) $display("trace %0d: destroy QP %0d", cycle, q);
+        if (offered(q)) destroy_state[0]++;
+        else if (len_force[q] == 0) destroy_state[3]++;
+        else if (cycle - last_take_cycle[q] < 4) destroy_state[4]++;
+        else if (d_set[q] && diff(now_stamp(), slot_end(d_low[q]) + ns_stamp(SURE_NS)) > 0)
+          destroy_state[1]++;
+        else if (d_set[q] && diff(d_low[q], now_stamp()) > 0) destroy_state[2]++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void apply_report(input vg_backlog_t r);
+    int q, len, adj, old;
+    stamp_t now, floor, up_floor;
+    vg_ivl_t v;
+    q   = int'(r.qpn);
+    len = int'(r.len);
+    adj = int'(r.adj);
+    now = now_stamp();
+    if (q < NUM_QP && rep_pending[q] > 0) rep_pending[q]--;
+    if (trace_qp >= 0 && q < NUM_QP && (destroying[q] || !created[q]))
+      $display(
+          "trace %0d: report for QP %0d (created %0d, destroying %0d) len %0d",
+          cycle,
+          q,
+          created[q],
+          destroying[q],
+          len
+      );
+    if (q >= NUM_QP) begin
+      exp_bad_qpn++;
+      return;
+    end
+    if (!created[q]) begin
+      exp_not_created++;
+      return;
+    end
+    // Until the destroy completes the report may still set the length of the offered head
+    if (destroying[q]) maybe_drop++;
+    if (r.tc != qp_tc[q]) begin
+      exp_bad_class++;
+      return;
+    end
+    reports_applied++;
+    if (q == trace_qp)
+      $display(
+          "trace %0d: report len %0d adj %0d, len in force %0d, d %.3f now %.3f",
+          cycle,
+          len,
+          adj,
+          len_force[q],
+          to_ns(
+              longint'(d_low[q])
+          ),
+          to_ns(
+              longint'(now)
+          )
+      );
+    old = len_force[q];
+    set_len(q, len);
+    if (len == 0 && measure_on) steady[q] = 1'b0;
+
+    // A QP that becomes backlogged departs no earlier than now - allowance
+    if (old == 0 && len != 0) begin
+      floor = now - ns_stamp(allowance[qp_tc[q]]) - neg_floor[q];
+      up_floor = now + ns_stamp(3 * LEN_WINDOW) - ns_stamp(allowance[qp_tc[q]]);
+      if (!d_set[q] || diff(up_floor, d_up[q]) > 0) d_up[q] = up_floor;
+      if (!d_set[q]) begin
+        d_low[q] = floor;
+        pos_pending[q] = '0;
+        pos_due[q] = '0;
+      end else begin
+        fold_due(q);
+        raise_to(q, floor);
+      end
+      d_set[q] = 1'b1;
+      d_ref[q] = now;
+    end
+
+    // An early charge may be applied after a later max, so it lowers the floor of every max
+    // until it has surely been folded in
+    if (adj != 0 && d_set[q]) begin
+      if (adj > 0) begin
+        pos_pending[q] += gap(adj, ivl_pick(q, 1'b1));
+        d_up[q] += gap(adj, ivl_pick(q, 1'b0));
+        pos_cycle[q] = cycle;
+      end else begin
+        v = ivl_pick(q, 1'b0);
+        d_low[q] -= gap(-adj, v) + 1;
+        neg_floor[q] += gap(-adj, v) + 1;
+        neg_cycle[q] = cycle;
+        neg_takes[q] = 0;
+        d_ref[q] = now;
+      end
+      steady[q] = 1'b0;
+    end
+  endfunction
+
+  // qp_done_o ends a destroy, and may also end a create
+  function automatic void apply_done(input int q);
+    if (q < NUM_QP && create_waiting[q]) begin
+      create_waiting[q] = 1'b0;
+      creates_done++;
+      return;
+    end
+    if (q >= NUM_QP || !destroying[q]) begin
+      fail($sformatf("QP %0d done, with no create or destroy of it under way", q));
+      return;
+    end
+    if (cycle - destroy_sent_cycle > destroy_latency_max)
+      destroy_latency_max = cycle - destroy_sent_cycle;
+    destroying[q] = 1'b0;
+    created[q] = 1'b0;
+    done_cycle[q] = cycle;
+    set_len(q, 0);
+    d_set[q] = 1'b0;
+    pkts[q].delete();
+    adj_acc[q] = 0;
+    class_remove(q, int'(qp_tc[q]));
+    next_gen[q] = qp_gen[q] + 1'b1;
+    destroy_outstanding = -1;
+    destroys_done++;
+    for (int k = rep_q.size() - 1; k >= 0; k--)
+    if (int'(rep_q[k].qpn) == q) begin
+      rep_q.delete(k);
+      rep_pending[q]--;
+    end
+  endfunction
+
+  // Another QP of the class due well before `at` and backlogged since, not taken after `since`
+  function automatic int other_eligible(input int c, input int q, input int since,
+                                        input stamp_t at);
+    for (int k = 0; k < class_qps[c].size(); k++) begin
+      int r;
+      r = class_qps[c][k];
+      if (r == q || !created[r] || destroying[r] || !d_set[r]) continue;
+      if (len_force[r] == 0 || len_cycle[r] > since - 64 || create_cycle[r] > since - 64) continue;
+      if (last_take_cycle[r] >= since - 64) continue;
+      if (class_mode[c] == MODE_UNLIMITED) return r;
+      if (diff(at, slot_end(d_low[r] + pos_pending[r] + pos_due[r]) + ns_stamp(SURE_NS)) >= 0)
+        return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic void apply_take(input int c);
+    int q, len, other;
+    stamp_t now, base, floor;
+    longint early, late;
+    q   = int'(head[c].qpn);
+    len = int'(head[c].len);
+    now = now_stamp();
+    takes_total++;
+    if (q >= NUM_QP) begin
+      fail($sformatf("class %0d head QPN %0d out of range taken", c, q));
+      return;
+    end
+    if (!created[q]) begin
+      fail($sformatf(
+           "QP %0d taken after its destroy completed (cycle %0d) or before create", q, done_cycle[q]
+           ));
+      return;
+    end
+    if (int'(qp_tc[q]) != c)
+      fail($sformatf("QP %0d of class %0d taken in class %0d", q, qp_tc[q], c));
+    if (len == 0) fail($sformatf("QP %0d taken with length 0", q));
+    else if (!len_ok(q, len, offer_start[c]))
+      fail($sformatf("QP %0d taken with length %0d, head length in force %0d", q, len, len_force[q]
+           ));
+    if (!d_set[q]) fail($sformatf("QP %0d taken with no report since its create", q));
+
+    if (q == trace_qp)
+      $display(
+          "trace %0d: take class %0d len %0d, len in force %0d, d %.3f now %.3f",
+          cycle,
+          c,
+          len,
+          len_force[q],
+          to_ns(
+              longint'(d_low[q])
+          ),
+          to_ns(
+              longint'(now)
+          )
+      );
+
+    // Never early, against the model's earliest departure
+    if (class_mode[c] != MODE_UNLIMITED && d_set[q]) begin
+      fold_due(q);
+      early = diff(d_low[q], now);
+      if (early > 0)
+        fail($sformatf(
+             "QP %0d taken %.3f ns before its departure (now %.3f, d %.3f)",
+             q,
+             to_ns(
+                 early
+             ),
+             to_ns(
+                 longint'(now)
+             ),
+             to_ns(
+                 longint'(d_low[q])
+             )
+             ));
+      else if (late_on) begin
+        late = diff(now, later(d_up[q], d_ref[q]));
+        late_count++;
+        if (late > late_max) begin
+          late_max = late;
+          late_qp  = q;
+        end
+      end
+      floor = now - ns_stamp(allowance[c]);
+      if (diff(floor, d_up[q]) > 0) d_up[q] = floor;
+      d_up[q] += gap(len, ivl_pick(q, 1'b0));
+      floor -= neg_floor[q];
+      raise_to(q, floor);
+      d_low[q] += gap(len, ivl_pick(q, 1'b1));
+      if (cycle - pos_cycle[q] >= LEN_WINDOW) begin
+        pos_due[q] = pos_pending[q];
+        pos_pending[q] = '0;
+      end
+      d_ref[q] = now;
+      if (cycle - neg_cycle[q] >= LEN_WINDOW && ++neg_takes[q] >= 2) neg_floor[q] = '0;
+    end
+
+    // Head register rule: another QP waiting since the last take of the class goes first
+    if (head_rule_on && last_take_q[c] >= 0) begin
+      other = other_eligible(c, last_take_q[c], last_take_at[c], last_take_now[c]);
+      if (other >= 0) begin
+        head_rule_checks++;
+        if (q == last_take_q[c])
+          fail($sformatf("QP %0d of class %0d taken again while QP %0d was eligible", q, c, other));
+      end
+    end
+    last_take_q[c] = q;
+    last_take_at[c] = cycle;
+    last_take_now[c] = now;
+
+    last_take_cycle[q] = cycle;
+    qp_takes[q]++;
+    if (dump_takes && takes_fd != 0) $fdisplay(takes_fd, "%0d %0d %0d", cycle, q, len);
+    transport_grant(q, len);
+  endfunction
+
+  // Every offered head belongs to a live, backlogged QP of its class, and holds until taken
+  function automatic void check_heads();
+    int q, pq;
+    bit fresh;
+    int seen  [int];
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (prev_valid[c] && !prev_took[c] && (!head_valid[c] || int'(head[c].qpn) != prev_q[c])) begin
+        pq = prev_q[c];
+        if (pq < NUM_QP && created[pq] && !destroying[pq] && len_force[pq] != 0)
+          fail($sformatf("class %0d head QP %0d withdrawn without a take", c, pq));
+      end
+      if (!head_valid[c]) continue;
+      q = int'(head[c].qpn);
+      fresh = !prev_valid[c] || prev_took[c] || prev_q[c] != q;
+      if (fresh) offer_start[c] = cycle;
+      if (q >= NUM_QP) begin
+        fail($sformatf("class %0d offers QPN %0d", c, q));
+        continue;
+      end
+      if (seen.exists(q)) fail($sformatf("QP %0d offered in classes %0d and %0d", q, seen[q], c));
+      seen[q] = c;
+      if (!created[q]) begin
+        if (done_cycle[q] < cycle)
+          fail($sformatf(
+               "QP %0d offered while not created (last destroy done in cycle %0d)", q, done_cycle[q]
+               ));
+        continue;
+      end
+      if (int'(qp_tc[q]) != c)
+        fail($sformatf("QP %0d of class %0d offered in class %0d", q, qp_tc[q], c));
+      if (head[c].len == 0) fail($sformatf("QP %0d offered with length 0", q));
+      if (fresh && !d_set[q]) fail($sformatf("QP %0d offered with no report since its create", q));
+      if (fresh && len_force[q] == 0 && cycle - len_cycle[q] > LEN_WINDOW)
+        fail($sformatf(
+             "QP %0d offered %0d cycles after its length 0 report", q, cycle - len_cycle[q]));
+    end
+  endfunction
+
+  // Every backlogged QP keeps being taken when the arbiter takes every head
+  function automatic void check_lost();
+    stamp_t now;
+    now = now_stamp();
+    for (int q = 0; q < NUM_QP; q++) begin
+      if (!created[q] || destroying[q] || !d_set[q] || len_force[q] == 0 || lost_flag[q]) continue;
+      if (cycle - len_cycle[q] < 1000 || cycle - create_cycle[q] < 1000) continue;
+      if (class_mode[qp_tc[q]] == MODE_UNLIMITED) begin
+        if (longint'(cycle - last_take_cycle[q]) * 3 > lost_ns) begin
+          fail($sformatf("unlimited QP %0d not taken for %0d cycles", q, cycle - last_take_cycle[q]
+               ));
+          lost_flag[q] = 1'b1;
+        end
+      end else if (diff(now, later(d_up[q], d_ref[q]) + ns_stamp(lost_ns)) > 0) begin
+        fail($sformatf(
+             "QP %0d due %.1f ns ago and not taken", q, to_ns(diff(now, later(d_up[q], d_ref[q])))
+             ));
+        lost_flag[q] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic bit roll(input int pct);
+    return int'($urandom_range(99, 0)) < pct;
+  endfunction
+
+  // Arbiter choice for the next cycle from this cycle's heads
+  task automatic arbitrate();
+    int choices  [$];
+    int fallback;
+    if (arb_sel_valid && head_valid[arb_sel] && !take) begin
+      arb_ready <= roll(take_pct);
+      return;
+    end
+    if (measure_class >= 0) begin
+      arb_sel_valid <= 1'b1;
+      arb_sel <= TC_W'(measure_class);
+      arb_ready <= roll(take_pct);
+      return;
+    end
+    fallback = -1;
+    for (int c = 0; c < NUM_TC; c++)
+      if (head_valid[c]) begin
+        if (take && c == int'(take_tc)) fallback = c;
+        else choices.push_back(c);
+      end
+    if (choices.size() != 0) begin
+      arb_sel_valid <= 1'b1;
+      arb_sel <= TC_W'(choices[$urandom_range(choices.size()-1, 0)]);
+    end else if (fallback >= 0) begin
+      arb_sel_valid <= 1'b1;
+      arb_sel <= TC_W'(fallback);
+    end else arb_sel_valid <= 1'b0;
+    arb_ready <= roll(take_pct);
+  endtask
+
+  // Clock edge: monitor, model and drivers
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (cycle > cycle_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d in phase %s", cycle, phase);
+      $finish;
+    end
+
+    if (rst_n) begin
+      if (ivl_valid) apply_ivl(ivl_upd);
+      if (ivl_valid && ivl_upd.op inside {RU_CREATE, RU_DESTROY}) last_qp_op = cycle;
+      if (bl_valid && bl_ready) apply_report(bl);
+      if (!bl_ready) begin
+        ready_low_cycles++;
+
+        // The report path can only be full shortly after it took reports. Creates and
+        // destroys share its table port, so a dip next to one is let through.
+        if (cycle - last_accept > 16 && cycle - last_qp_op > 4 && cycle - reset_release > 1) begin
+          if (ready_idle_low == 0)
+            fail($sformatf("bl_ready_o low with no report taken since cycle %0d", last_accept));
+          ready_idle_low++;
+        end
+      end
+      if (bl_valid && bl_ready) last_accept = cycle;
+      seen_bad_qpn += int'(drop_bad_qpn);
+      seen_not_created += int'(drop_not_created);
+      seen_bad_class += int'(drop_bad_class);
+      if (qp_done) apply_done(int'(qp_done_qpn));
+      check_heads();
+      if (take) apply_take(int'(take_tc));
+      if (measure_on) begin
+        measure_cycles++;
+        if (take) measure_takes++;
+      end
+      if (lost_on && cycle % 256 == 0) check_lost();
+      for (int c = 0; c < NUM_TC; c++) begin
+        prev_valid[c] = head_valid[c];
+        prev_q[c] = int'(head[c].qpn);
+        prev_took[c] = take && int'(take_tc) == c;
+      end
+    end
+
+    // Drivers
+    timebase <= timebase + (TS_W + TS_FRAC_W)'(TB_INC_333MHZ);
+    if (ivl_q.size() != 0 && rst_n) begin
+      ivl_valid <= 1'b1;
+      ivl_upd   <= ivl_q.pop_front();
+    end else ivl_valid <= 1'b0;
+    if (!bl_valid || bl_ready) begin
+      if (rep_q.size() != 0 && rst_n && !roll(report_gap_pct)) begin
+        bl_valid <= 1'b1;
+        bl <= rep_q.pop_front();
+      end else bl_valid <= 1'b0;
+    end
+    if (rst_n) arbitrate();
+    else begin
+      arb_ready <= 1'b0;
+      arb_sel_valid <= 1'b0;
+    end
+  end
+
+  // Scenario helpers, run at the falling edge
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send_ivl(input vg_ru_op_e op, input int q, input int tc, input int rate);
+    vg_ivl_upd_t u;
+    u.op  = op;
+    u.qpn = QPN_W'(q);
+    u.tc  = TC_W'(tc);
+    u.gen = (op == RU_STATIC) ? '0 : (op == RU_CREATE) ? next_gen[q] : qp_gen[q];
+    u.ivl = rate_ivl(rate);
+    ivl_q.push_back(u);
+  endtask
+
+  task automatic send_static(input int tc, input int rate);
+    static_rate[tc] = rate;
+    send_ivl(RU_STATIC, 0, tc, rate);
+  endtask
+
+  task automatic send_rate(input int q, input int rate);
+    qp_rate[q] = rate;
+    send_ivl(RU_RATE, q, qp_tc[q], rate);
+  endtask
+
+  task automatic create_many(input int first, input int count, input int tc_spread, input int rate);
+    for (int q = first; q < first + count; q++) begin
+      qp_rate[q] = rate;
+      send_ivl(RU_CREATE, q, (tc_spread > 1) ? q % tc_spread : 0, rate);
+    end
+    while (ivl_q.size() != 0) @(negedge clk);
+    wait_cycles(CREATE_SETTLE + 2);
+  endtask
+
+  // A create ends at qp_done_o where the pacer reports it, and after 64 cycles otherwise
+  task automatic create_one(input int q, input int tc, input int rate);
+    int start;
+    qp_rate[q] = rate;
+    if (fixed_len) refill_len[q] = random_len();
+    send_ivl(RU_CREATE, q, tc, rate);
+    while (ivl_q.size() != 0 || !created[q]) @(negedge clk);
+    start = cycle;
+    wait_cycles(CREATE_SETTLE);
+    while (create_waiting[q] && cycle - start < 64) @(negedge clk);
+  endtask
+
+  function automatic int random_rate(input int low, input int high);
+    real lo, hi;
+    lo = $ln(real'(low));
+    hi = $ln(real'(high));
+    return int'($exp(lo + (hi - lo) * real'($urandom_range(1_000_000, 0)) / 1.0e6));
+  endfunction
+
+  function automatic int random_len();
+    case ($urandom_range(
+        3, 0
+    ))
+      0: return LEN_SMALL;
+      1: return LEN_LARGE;
+      2: return int'($urandom_range(LEN_LARGE, 64));
+      default: return int'($urandom_range(1500, 100));
+    endcase
+  endfunction
+
+  task automatic set_modes(input vg_mode_e m0, input vg_mode_e m1, input vg_mode_e m2,
+                           input vg_mode_e m3, input int allow);
+    for (int c = 0; c < NUM_TC; c++) begin
+      class_mode[c] = (c == 0) ? m0 : (c == 1) ? m1 : (c == 2) ? m2 : (c == 3) ? m3 : MODE_DCQCN;
+      allowance[c] = allow;
+      prm[c] = CLASS_PARAM_RESET;
+      prm[c].mode = class_mode[c];
+      prm[c].allowance_ns = 16'(allow);
+    end
+  endtask
+
+  // Timebase loads, allowed while no QP exists. A far value is reached in forward steps of
+  // 2^46 ns unless +direct_load asks for one load, which may move the time backward.
+  task automatic load_timebase(input logic [TS_W-1:0] value);
+    logic [TS_W-1:0] step;
+    step = now_ns;
+    while (!$test$plusargs(
+        "direct_load"
+    ) && TS_W'(value - step) >= (TS_W'(1) << 46)) begin
+      step = step + (TS_W'(1) << 46);
+      timebase <= {step, 24'd0};
+      wait_cycles(200);
+    end
+    timebase <= {value, 24'd0};
+    wait_cycles(200);
+  endtask
+
+  // Stop new work and let the arbiter take every head until every queue is empty
+  task automatic drain(input int limit);
+    int left, start;
+    refill = 1'b0;
+    take_pct = 100;
+    measure_on = 1'b0;
+    lost_on = 1'b0;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      left = 0;
+      for (int q = 0; q < NUM_QP; q++)
+      if (created[q] && !destroying[q] && (pkts[q].size() != 0 || len_force[q] != 0 ||
+                                             rep_pending[q] != 0))
+        left++;
+      if (rep_q.size() != 0 || ivl_q.size() != 0 || destroy_outstanding >= 0 ||
+          recreates_pending != 0)
+        left++;
+    end while (left != 0 && cycle - start < limit);
+    if (destroy_outstanding >= 0)
+      fail($sformatf("the destroy of QP %0d never completed", destroy_outstanding));
+    if (rep_q.size() != 0) fail($sformatf("%0d backlog reports never accepted", rep_q.size()));
+    if (left != 0) begin
+      for (int q = 0; q < NUM_QP && left > 0; q++)
+      if (created[q] && (pkts[q].size() != 0 || len_force[q] != 0)) begin
+        fail($sformatf(
+             "QP %0d left with %0d packets and head length %0d after the drain",
+             q,
+             pkts[q].size(),
+             len_force[q]
+             ));
+        left--;
+        if (errors > MAX_REPORTS) break;
+      end
+    end
+    wait_cycles(LEN_WINDOW + 8);
+  endtask
+
+  // Phases
+
+  // Mixed modes, random take patterns, rate changes, mismatched lengths
+  task automatic phase_random(input int cycles);
+    int nq;
+    nq = (NUM_QP < 16) ? NUM_QP : 16;
+    set_modes(MODE_DCQCN, MODE_STATIC, MODE_DCQCN, MODE_UNLIMITED, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, random_rate(RATE_1G, RATE_400G));
+    for (int q = 0; q < nq; q++)
+      create_one(q, int'($urandom_range(3, 0)), random_rate(RATE_1G, RATE_400G));
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      if (n % 4000 == 0) begin
+        case ($urandom_range(
+            3, 0
+        ))
+          0: take_pct = 100;
+          1: take_pct = 70;
+          2: take_pct = 30;
+          default: take_pct = 5;
+        endcase
+        report_gap_pct = int'($urandom_range(2, 0)) * 30;
+      end
+      if (roll(3)) begin
+        int q;
+        q = int'($urandom_range(nq - 1, 0));
+        if (pkts[q].size() < 4) arrive(q, random_len());
+      end
+      if (roll(1) && $urandom_range(3, 0) == 0) begin
+        int q;
+        q = int'($urandom_range(nq - 1, 0));
+        send_rate(q, random_rate(RATE_1G, RATE_400G));
+      end
+      // Reports the pacer must drop
+      if (roll(1) && $urandom_range(9, 0) == 0) begin
+        int q;
+        q = int'($urandom_range(nq - 1, 0));
+        if (NUM_QP < 8192 && $urandom_range(1, 0) == 0)
+          push_report(int'($urandom_range(8191, NUM_QP)), 0, 100, 0);
+        else if (rep_pending[q] == 0) push_report(q, int'(qp_tc[q]) ^ 4, 100, 0);
+      end
+    end
+    drain(200_000);
+  endtask
+
+  // Destroys in every state among creates, reports and rate updates
+  task automatic phase_unlink(input int cycles);
+    int nq;
+    nq = (NUM_QP < 32) ? NUM_QP : 32;
+    set_modes(MODE_DCQCN, MODE_STATIC, MODE_UNLIMITED, MODE_DCQCN, 256);
+    fixed_len = !$test$plusargs("mixed_len");
+    for (int k = 0; k < NUM_TC; k++) send_static(k, 320_000);
+    for (int q = 0; q < nq; q++)
+      create_one(q, int'($urandom_range(3, 0)), random_rate(RATE_1G, 3_200_000));
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      if (n % 3000 == 0) begin
+        case ($urandom_range(
+            3, 0
+        ))
+          0: take_pct = 100;
+          1: take_pct = 60;
+          2: take_pct = 20;
+          default: take_pct = 0;
+        endcase
+      end
+      if (roll(6)) begin
+        int q;
+        q = int'($urandom_range(nq - 1, 0));
+        if (created[q] && !destroying[q] && pkts[q].size() < 6) arrive(q, random_len());
+      end
+      if (roll(1) && $urandom_range(3, 0) == 0) begin
+        int q;
+        q = int'($urandom_range(nq - 1, 0));
+        if (created[q] && !destroying[q]) send_rate(q, random_rate(RATE_1G, 3_200_000));
+      end
+
+      // Pick a victim: an offered QP, a backlogged one or any
+      // Commands go one at a time, as through the command register
+      if (destroy_outstanding < 0 && recreates_pending == 0 && roll(1)) begin
+        int victim, pick;
+        victim = -1;
+        pick   = int'($urandom_range(2, 0));
+        for (int k = 0; k < 4 * nq && victim < 0; k++) begin
+          int q;
+          q = int'($urandom_range(nq - 1, 0));
+          if (!created[q] || destroying[q]) continue;
+          if (pick == 0 && !offered(q) && k < 3 * nq) continue;
+          if (pick == 1 && (offered(q) || len_force[q] == 0) && k < 3 * nq) continue;
+          victim = q;
+        end
+        if (victim >= 0) begin
+          destroy_outstanding = victim;
+          if (roll(30)) send_rate(victim, RATE_400G);
+          send_ivl(RU_DESTROY, victim, qp_tc[victim], qp_rate[victim]);
+          if (roll(50)) push_report(victim, qp_tc[victim], 200, 0);
+          recreates_pending++;
+          fork
+            begin
+              automatic int target = victim;
+              recreate(target);
+              recreates_pending--;
+            end
+          join_none
+        end
+      end
+    end
+    drain(300_000);
+  endtask
+
+  task automatic recreate(input int q);
+    while (destroy_outstanding == q) @(negedge clk);
+    if (roll(30)) push_report(q, 0, 300, 0);
+    wait_cycles(int'($urandom_range(20, 0)));
+    while (rep_pending[q] != 0) @(negedge clk);
+    create_one(q, int'($urandom_range(3, 0)), random_rate(RATE_1G, 3_200_000));
+    arrive(q, random_len());
+  endtask
+
+  // Steady QPs at mixed rates and lengths, every head taken, lateness and window rates
+  task automatic phase_rates(input int cycles);
+    int nq, c, rate, len;
+    real budget, demand;
+    nq = (NUM_QP < 48) ? NUM_QP : 48;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_STATIC, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, (k == 2) ? 800_000 : RATE_400G);
+
+    // Keep the sum of grant rates near half a grant per cycle
+    budget = 0.5 * 333.0e6;
+    for (int q = 0; q < nq; q++) begin
+      c = (q == 0) ? 0 : int'($urandom_range(3, 0));
+      len = (q == 0) ? LEN_LARGE : random_len();
+      rate = (q == 0) ? RATE_400G : (c == 2) ? 800_000 : random_rate(RATE_1G, RATE_400G);
+      demand = real'(rate) * 31_250.0 / (8.0 * len);
+      while (demand > budget / 4 && c != 2 && rate > 2 * RATE_1G) begin
+        rate   = rate / 2;
+        demand = demand / 2;
+      end
+      if (demand > budget) continue;
+      budget -= demand;
+      refill_len[q] = len;
+      create_one(q, c, rate);
+      steady[q] = 1'b1;
+    end
+    refill = 1'b1;
+    late_on = 1'b1;
+    lost_on = 1'b1;
+    lost_ns = 2_000;
+    dump_takes = 1'b1;
+    take_pct = 100;
+    measure_on = 1'b1;
+    for (int q = 0; q < nq; q++)
+      if (created[q]) begin
+        arrive(q, refill_len[q]);
+        arrive(q, refill_len[q]);
+        arrive(q, refill_len[q]);
+      end
+    wait_cycles(cycles);
+    dump_takes = 1'b0;
+    late_on = 1'b0;
+    drain(200_000);
+  endtask
+
+  // One QP at 400 Gb/s with 162-byte packets, granted on consecutive cycles while due
+  task automatic phase_line_rate(input int cycles);
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    refill_len[0] = LEN_SMALL;
+    create_one(0, 0, RATE_400G);
+    steady[0] = 1'b1;
+    refill = 1'b1;
+    late_on = 1'b1;
+    lost_on = 1'b1;
+    lost_ns = 2_000;
+    dump_takes = 1'b1;
+    measure_class = 0;
+    arrive(0, LEN_SMALL);
+    arrive(0, LEN_SMALL);
+    arrive(0, LEN_SMALL);
+    wait_cycles(2_000);
+    measure_on = 1'b1;
+    wait_cycles(cycles);
+    measure_on = 1'b0;
+    $display(
+        "MEASURED: pacer one QP at 400 Gb/s, 162 B: %0d takes in %0d cycles = %.4f per cycle (ideal %.4f)",
+        measure_takes, measure_cycles, real'(measure_takes) / real'(measure_cycles),
+        3.003003 / (162.0 * 0.02));
+    dump_takes = 1'b0;
+    late_on = 1'b0;
+    drain(20_000);
+  endtask
+
+  // Head register rule: random takes so that several QPs of a class are eligible together
+  task automatic phase_head_rule(input int cycles);
+    int nq;
+    nq = (NUM_QP < 8) ? NUM_QP : 8;
+    set_modes(MODE_DCQCN, MODE_UNLIMITED, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    // One line-rate QP per class is often the only one due, so it is taken twice in a row
+    for (int q = 0; q < nq; q++) begin
+      refill_len[q] = (q < 2) ? LEN_SMALL : random_len();
+      create_one(q, q % 2, (q < 2) ? RATE_400G : random_rate(RATE_1G, RATE_1G * 20));
+    end
+    refill = 1'b1;
+    head_rule_on = 1'b1;
+    for (int q = 0; q < nq; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+    // Stalls let several QPs of a class fall due together
+    for (int n = 0; n < cycles; n += 2000) begin
+      take_pct = 0;
+      wait_cycles(int'($urandom_range(400, 50)));
+      take_pct = int'($urandom_range(100, 20));
+      wait_cycles(1000);
+      take_pct = 100;
+      wait_cycles(500);
+    end
+    $display(
+        "MEASURED: pacer %0d QPs, head register rule checked on %0d takes with another QP waiting",
+        NUM_QP, head_rule_checks);
+    if (head_rule_checks == 0) fail("no take found another QP of its class waiting");
+    head_rule_on = 1'b0;
+    drain(50_000);
+  endtask
+
+  // Static and unlimited classes beside DCQCN; rate updates of static QPs are not used
+  task automatic phase_modes(input int cycles);
+    int unlimited_takes;
+    set_modes(MODE_STATIC, MODE_UNLIMITED, MODE_DCQCN, MODE_STATIC, 256);
+    for (int k = 0; k < NUM_TC; k++)
+      send_static(k, (k == 0) ? 160_000 : (k == 3) ? 1_600_000 : RATE_400G);
+    refill_len[0] = LEN_SMALL;
+    refill_len[1] = LEN_LARGE;
+    refill_len[2] = LEN_SMALL;
+    refill_len[3] = 1000;
+    create_one(0, 0, RATE_400G);
+    create_one(1, 3, RATE_400G);
+    create_one(2, 1, 3200);
+    create_one(3, 2, 640_000);
+    for (int q = 0; q < 4; q++) steady[q] = (q != 2);
+    refill = 1'b1;
+    late_on = 1'b1;
+    lost_on = 1'b1;
+    lost_ns = 2_000;
+    dump_takes = 1'b1;
+    for (int q = 0; q < 4; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+    for (int n = 0; n < cycles; n += 500) begin
+      wait_cycles(500);
+      send_rate(0, random_rate(RATE_1G, RATE_400G));
+    end
+    unlimited_takes = qp_takes[2];
+    $display("MEASURED: pacer unlimited QP taken %0d times in %0d cycles beside three paced QPs",
+             unlimited_takes, cycles);
+    if (unlimited_takes < cycles / 2) fail("the unlimited QP was not offered at once");
+    dump_takes = 1'b0;
+    late_on = 1'b0;
+    drain(50_000);
+  endtask
+
+  // Backlog reports with adj, every head taken
+  task automatic phase_adj(input int cycles);
+    set_modes(MODE_DCQCN, MODE_STATIC, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, 160_000);
+    refill_len[0] = 1000;
+    refill_len[1] = LEN_SMALL;
+    refill_len[2] = 600;
+    create_one(0, 0, 320_000);
+    create_one(1, 0, 800_000);
+    create_one(2, 1, RATE_400G);
+    refill = 1'b1;
+    adj_noise = 2000;
+    late_on = 1'b1;
+    lost_on = 1'b1;
+    lost_ns = 2_000;
+    for (int q = 0; q < 3; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+    wait_cycles(cycles);
+    late_on   = 1'b0;
+    adj_noise = 0;
+    drain(50_000);
+  endtask
+
+  // Many QPs in one class or spread over classes, every head taken
+  task automatic phase_throughput(input int classes, input int rate, input int len,
+                                  input int warmup, input int cycles);
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    for (int q = 0; q < NUM_QP; q++) refill_len[q] = len;
+    create_many(0, NUM_QP, classes, rate);
+    refill   = 1'b1;
+    lost_on  = 1'b1;
+    lost_ns  = 400_000;
+    take_pct = 100;
+    if (classes == 1) measure_class = 0;
+    for (int q = 0; q < NUM_QP; q++) begin
+      arrive(q, len);
+      arrive(q, len);
+    end
+    wait_cycles(warmup);
+    measure_on = 1'b1;
+    wait_cycles(cycles);
+    measure_on = 1'b0;
+    $display(
+        "MEASURED: pacer %0d QPs over %0d class(es), %0d B: %0d heads taken in %0d cycles = %.4f per cycle",
+        NUM_QP, classes, len, measure_takes, measure_cycles,
+        real'(measure_takes) / real'(measure_cycles));
+    if (measure_takes != measure_cycles)
+      fail($sformatf(
+           "%0d cycles without a head taken under full backlog", measure_cycles - measure_takes));
+    measure_class = -1;
+    drain(400_000);
+  endtask
+
+  initial begin
+    int seed, cycles;
+    longint start_ns;
+    int sweep_wait;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("phase=%s", phase)) phase = "random";
+    if (!$value$plusargs("wd=%s", wd)) wd = ".";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 100_000;
+    if (!$value$plusargs("trace_qp=%d", trace_qp)) trace_qp = -1;
+    void'($urandom(seed));
+
+    for (int q = 0; q < NUM_QP; q++) begin
+      created[q] = 1'b0;
+      destroying[q] = 1'b0;
+      create_waiting[q] = 1'b0;
+      done_cycle[q] = -1_000_000;
+      create_cycle[q] = 0;
+      next_gen[q] = GEN_W'($urandom_range(15, 0));
+      qp_gen[q] = next_gen[q];
+      len_force[q] = 0;
+      len_cycle[q] = 0;
+      len_ptr[q] = 0;
+      for (int k = 0; k < LEN_HISTORY; k++) len_end[q][k] = 0;
+      d_set[q] = 1'b0;
+      adj_acc[q] = 0;
+      rep_pending[q] = 0;
+      qp_takes[q] = 0;
+      steady[q] = 1'b0;
+      lost_flag[q] = 1'b0;
+      refill_len[q] = LEN_SMALL;
+      last_take_cycle[q] = 0;
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      static_cycle[c] = -1_000_000;
+      prev_valid[c] = 1'b0;
+      prev_took[c] = 1'b0;
+      offer_start[c] = 0;
+      last_take_q[c] = -1;
+    end
+    for (int k = 0; k < 5; k++) destroy_state[k] = 0;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+
+    takes_fd = $fopen({wd, "/pacer_takes.txt"}, "w");
+    if (takes_fd == 0) begin
+      $display("TEST FAILED: cannot write %s/pacer_takes.txt", wd);
+      $finish;
+    end
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    reset_release = cycle;
+
+    // Reports in the sweep are dropped as not created
+    push_report(1, 0, 100, 0);
+    push_report(2, 3, 200, 0);
+
+    // The pacer sweeps its tables after reset like the context store. The system lets a create
+    // through as soon as that sweep has passed the QP, which +sweep_wait=24 imitates.
+    if (!$value$plusargs("sweep_wait=%d", sweep_wait)) sweep_wait = NUM_QP + 32;
+    wait_cycles(sweep_wait);
+    if ($value$plusargs("start_ns=%d", start_ns)) load_timebase(48'(start_ns));
+
+    case (phase)
+      "random": begin
+        cycle_limit = cycles + 400_000;
+        phase_random(cycles);
+      end
+      "unlink": begin
+        cycle_limit = cycles + 400_000;
+        phase_unlink(cycles);
+        $display(
+            "MEASURED: pacer %0d QPs, %0d destroys: offered %0d, eligible %0d, waiting %0d, empty %0d, just taken %0d; destroy latency up to %0d cycles",
+            NUM_QP, destroys_done, destroy_state[0], destroy_state[1], destroy_state[2],
+            destroy_state[3], destroy_state[4], destroy_latency_max);
+        for (int k = 0; k < 4; k++)
+        if (destroy_state[k] == 0) fail($sformatf("no destroy hit state %0d", k));
+      end
+      "rates": begin
+        cycle_limit = cycles + 300_000;
+        phase_rates(cycles);
+      end
+      "line_rate": begin
+        cycle_limit = cycles + 100_000;
+        phase_line_rate(cycles);
+      end
+      "head_rule": begin
+        cycle_limit = cycles + 100_000;
+        phase_head_rule(cycles);
+      end
+      "modes": begin
+        cycle_limit = cycles + 100_000;
+        phase_modes(cycles);
+      end
+      "adj": begin
+        cycle_limit = cycles + 100_000;
+        phase_adj(cycles);
+      end
+      "throughput_class": begin
+        cycle_limit = cycles + 600_000;
+        phase_throughput(1, 1875, LEN_SMALL, 40_000, cycles);
+      end
+      "throughput_spread": begin
+        cycle_limit = cycles + 600_000;
+        phase_throughput(NUM_TC, RATE_400G, LEN_LARGE, 20_000, cycles);
+      end
+      default: fail($sformatf("unknown phase %s", phase));
+    endcase
+
+    // Closing checks
+    if (late_count != 0) begin
+      $display(
+          "MEASURED: pacer %s, %0d QPs, worst lateness %.1f ns over %0d takes (QP %0d), bound %0d ns",
+          phase, NUM_QP, to_ns(late_max), late_count, late_qp, allowance[0]);
+      if (late_max > ns_stamp(allowance[0]))
+        fail($sformatf(
+             "a take was %.1f ns after its departure, above the allowance of %0d ns",
+             to_ns(
+                 late_max
+             ),
+             allowance[0]
+             ));
+    end
+    if (ready_idle_low != 0)
+      fail($sformatf(
+           "bl_ready_o low in %0d cycles with no report taken for 16 cycles", ready_idle_low));
+    if (seen_bad_qpn != exp_bad_qpn)
+      fail($sformatf("%0d bad-QPN drops, expected %0d", seen_bad_qpn, exp_bad_qpn));
+    if (seen_bad_class != exp_bad_class)
+      fail($sformatf("%0d bad-class drops, expected %0d", seen_bad_class, exp_bad_class));
+    if (seen_not_created < exp_not_created || seen_not_created > exp_not_created + maybe_drop)
+      fail($sformatf(
+           "%0d not-created drops, expected %0d to %0d",
+           seen_not_created,
+           exp_not_created,
+           exp_not_created + maybe_drop
+           ));
+    if (takes_total == 0) fail("nothing was taken");
+    for (int q = 0; q < NUM_QP; q++)
+    if (created[q] && steady[q])
+      $fdisplay(
+          takes_fd,
+          "# %0d %0d %0d",
+          q,
+          class_mode[qp_tc[q]] == MODE_STATIC ? static_rate[qp_tc[q]] : qp_rate[q],
+          qp_takes[q]
+      );
+    $fclose(takes_fd);
+    $display(
+        "pacer %s: %0d takes, %0d reports applied, %0d grants to empty QPs, report port busy %0d cycles, %0d creates and %0d destroys done",
+        phase, takes_total, reports_applied, empty_grants, ready_low_cycles, creates_done,
+        destroys_done);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
