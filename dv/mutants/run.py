@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""Applies each mutant of table.tsv to a copy of the tree and runs its test there.
+
+These are deliberate test bugs: every row is a one-line fault planted in a copy, never in the
+product. A mutant is killed when its test fails, including by the testbench's cycle watchdog.
+A build error or a wall-clock time-out is not a kill.
+"""
+import argparse
+import concurrent.futures as cf
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+from units import CI_UNITS, unit_of  # noqa: E402
+
+
+def load():
+    with open(os.path.join(ROOT, "dv", "mutants", "table.tsv")) as f:
+        return list(csv.DictReader((line for line in f if not line.startswith("#")),
+                                   delimiter="\t"))
+
+
+def run_one(row, build, sim):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "tools", "Makefile"):
+        src = os.path.join(ROOT, item)
+        dst = os.path.join(work, item)
+        if os.path.isdir(src):
+            shutil.copytree(src, dst, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(src, dst)
+
+    path = os.path.join(work, row["file"])
+    with open(path) as f:
+        lines = f.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        # The line may have moved since the draw; take the nearest line with the same text
+        hits = [i for i, text in enumerate(lines) if row["old"] in text]
+        if not hits:
+            return row, "line gone"
+        index = min(hits, key=lambda i: abs(i - index))
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as f:
+        f.writelines(lines)
+
+    tests = row["test"].split()
+    res = subprocess.run([sys.executable, "dv/run_tests.py", "--sim", sim, "-j", "2",
+                          "--build", os.path.join(work, "build")] + tests,
+                         cwd=work, capture_output=True, text=True, timeout=1800)
+    out = res.stdout + res.stderr
+    with open(os.path.join(work, "result.log"), "w") as f:
+        f.write(out)
+    if "build failed" in out or "simulation exit 2" in out:
+        return row, "does not build"
+    if "time-out" in out:
+        return row, "wall-clock time-out (no kill)"
+    if f"{len(tests)} passed, 0 failed" in out:
+        return row, "SURVIVED"
+    if ", 0 failed" not in out and " failed" in out:
+        return row, "killed"
+    return row, "no result"
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("ids", nargs="*")
+    ap.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    ap.add_argument("--sim", default="poppy")
+    ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    args = ap.parse_args()
+
+    rows = load()
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    else:
+        # Only units whose own tests pass take part
+        rows = [r for r in rows if unit_of(os.path.basename(r["file"])) in CI_UNITS]
+    if not rows:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+    killed = survived = other = 0
+    with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
+        for row, verdict in pool.map(lambda r: run_one(r, args.build, args.sim), rows):
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:9s} "
+                  f"{row['test']:28s} {verdict}", flush=True)
+            if verdict == "killed":
+                killed += 1
+            elif verdict == "SURVIVED":
+                survived += 1
+            else:
+                other += 1
+    print(f"mutants: {killed} killed, {survived} survived, {other} without a verdict")
+    return 0 if survived == 0 and other == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
