@@ -148,8 +148,12 @@ next report for that QP. The block moves the QP's next departure by ``adj`` time
 per-byte interval. A transport that always reports before the next grant can leave ``adj``
 at zero.
 
-``bl_ready_o`` is high except while the pacer's report path is full; the transport must hold
-the report until it is accepted. A report for a QPN at or above ``num_qp``, for a QP that is
+``bl_ready_o`` is high except while the pacer's report path is full and in the cycle in which
+the pacer applies a create or destroy; the transport must hold the report until it is
+accepted. A new head length applies to every grant presented from four cycles after the
+report is accepted. A grant already presented keeps the length it shows until it is taken
+and is charged that length. A correction moves the QP's departure when the pacer's schedule
+pipeline applies it, about eight cycles after the report is accepted. A report for a QPN at or above ``num_qp``, for a QP that is
 not created, or whose ``tc`` differs from the QP's class is dropped and counted (`Port drop
 counters`_).
 
@@ -463,7 +467,13 @@ and ``allowance`` is the class ``allowance_ns``. The max keeps slot rounding and
 delay from accumulating as lost rate, and stops a QP that was paused or held back from
 bursting above its rate afterwards by more than ``allowance`` worth of bytes. A QP that
 becomes backlogged gets ``d' = max(d, now - allowance)``. A new interval from a rate change
-applies from the next departure computed for the QP.
+applies from the next departure computed for the QP, and reaches a QP held in a head
+register within two cycles of leaving the reciprocal unit.
+
+When the arbiter takes the head of a class in every cycle and the QPs due in that class need
+no more than one grant per cycle, a QP is offered no later than ``allowance_ns`` after its
+departure. A QP already placed in the calendar keeps its departure when its class changes
+mode; in a class switched to unlimited it is released at that departure.
 
 Window rate
 -----------
@@ -594,7 +604,8 @@ The timebase counts nanoseconds in 48 bits with a 24-bit fraction. Each cycle it
 microseconds since the last timebase load (the loaded value divided by 1,000) and does not
 wrap when the nanoseconds wrap at 2^48. After a load it keeps its old value until the new
 value is ready, and it is exact within 80 cycles of the load. The timebase is loaded by the
-timebase-load command, which is refused while any QP exists. It wraps modulo 2^48 ns; every
+timebase-load command, which is refused while any QP exists and otherwise takes any value,
+forward or backward. It wraps modulo 2^48 ns; every
 stored timestamp compares modulo its own width.
 
 
@@ -936,13 +947,17 @@ A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD
    * - 1
      - create
      - creates QP ``CMD_QPN`` in class ``CMD[10:8]`` (see `Create, destroy and class
-       modes`_); waits while the context sweep has not yet passed the QP
+       modes`_); waits while the context sweep has not yet passed the QP, and completes
+       once the pacer holds the QP, so every port sees it created from the cycle
+       ``CMD_BUSY`` falls
      - ``BAD_QPN``, ``EXISTS``
    * - 2
      - destroy
      - destroys the QP; completes only after the pacer has removed it from every list,
        prefetch FIFO and head register and withdrawn any presented grant. No grant for the
-       QP is presented from the cycle ``CMD_BUSY`` falls.
+       QP is presented from the cycle ``CMD_BUSY`` falls. While the pacer removes the QP its
+       calendar walk and list pops stop, and heads already loaded keep being granted; a
+       destroy takes about 25 cycles plus the time to finish the slot being walked.
      - ``BAD_QPN``, ``MISSING``
    * - 3
      - context read
