@@ -6,8 +6,7 @@ The architecture was reviewed before design work by reading it against the requi
 working concrete cases through it and recomputing its budgets. A second reading of the plan
 later added rows 11 to 14. Each row below is a fault that the plan had, with the case that
 shows it, how bad it is, what the design does about it, and the test or run that covers it.
-A row whose last column says "no test yet" is fixed in the design but not yet shown by a
-test.
+The tests named in the last column are in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +26,7 @@ test.
      - Every list that must deliver one entry per cycle is split into four sub-lists,
        appended and walked in rotation, and each class head register is fed by a prefetch
        FIFO.
-     - no test yet
+     - ``top_tx_throughput_one_64``, ``top_tx_throughput_spread_64``, ``pacer_throughput_class`` (one grant per cycle); ``twheel_load`` (walk keeps up at reset defaults)
    * - 2
      - A calendar of 1,024 slots of 16 ns spans 16.4 us, less than the 26.5 us fair-share gap
        of 8,192 QPs at 64 B, so every QP recirculates once per packet and the schedule
@@ -36,7 +35,7 @@ test.
      - Two-level calendar: a fine level of 2,048 slots (32.8 us) and a coarse level with its
        own link tables. A packet enters the fine level once and cascades bypass the schedule
        pipeline.
-     - no test yet
+     - ``top_tx_throughput_one_4k``, ``top_tx_throughput_spread_4k``, ``pacer_throughput_spread``
    * - 3
      - With separate K and T events, 8,192 QPs with a CNP every 56 us need 439 M events/s,
        132% of the event pipeline, and timers fall behind without bound.
@@ -44,7 +43,7 @@ test.
      - One wheel node per QP at the nearer deadline; one timer event applies every passed
        deadline. The worst case at reset defaults is 88% of capacity, and the specification
        gives the load formula.
-     - no test yet
+     - ``top_rp_load`` (occupancy 0.879 events per cycle against the formula's 0.879)
    * - 4
      - At congestion onset CNPs take every issue slot, the timer FIFO fills, the wheel stalls,
        its arm FIFO fills and the event pipeline stalls on an arm: a deadlock, after which
@@ -53,7 +52,7 @@ test.
      - Units that take the event pipeline's side effects accept them ahead of their own
        work. The wheel walk pauses on a full output, and byte accounting back-pressures
        completions instead.
-     - no test yet
+     - ``top_rp_storm``, ``evpipe_storm``
    * - 5
      - A QP paused for 1 ms keeps its old departure time and bursts on release, about 11 Gb/s
        in the next window at Rc = 1 Gb/s. Two line-rate QPs of one class under grant
@@ -61,7 +60,7 @@ test.
      - high
      - Next departure = max(stored, now - allowance) + gap at every point it is computed, and
        a head register keeps its QP only while no other QP of its class is eligible.
-     - no test yet
+     - ``top_tx_pause_release``, ``top_tx_fair_backpressure``
    * - 6
      - A slot holds A, q, B, C. q is destroyed with its link left in place, re-created and
        activated, which rewrites q's next pointer, so B and C are lost or another list is
@@ -69,14 +68,14 @@ test.
      - high
      - Doubly linked lists. Destroy unlinks the QP in one operation and flushes the prefetch
        FIFOs, head registers and any presented grant before it completes.
-     - no test yet
+     - ``top_tx_destroy``, ``pacer_unlink``, ``pacer_proof_unlink``
    * - 7
      - K = T = 4,000 us, a commit sets 55 us, and the next CNP asks for an earlier deadline.
        An in-place update can only move a deadline later, so about 70 decays and increases
        are missed.
      - medium
      - An arm with an earlier deadline unlinks and relinks the node.
-     - no test yet
+     - ``top_rp_param_change``
    * - 8
      - A CNP request waits 300 cycles behind the rate cap while the last-CNP time holds its
        enqueue time, so two requests for one QP leave N - 292 cycles apart. Stamping in whole
@@ -85,7 +84,7 @@ test.
      - A pending bit set at enqueue suppresses further CNPs, and the last-CNP time is written
        in nanoseconds when the request is accepted at the port. Requests are limited to one
        per two cycles so one table write port carries both.
-     - no test yet
+     - ``top_tx_np_window``
    * - 9
      - CNPs for distinct QPs arrive every cycle. A commit drain adds 8 entries to the CNP
        event FIFO that never drain, and a second commit or a same-QP pair overflows it.
@@ -93,14 +92,14 @@ test.
      - A commit starts only when the FIFO has room for a whole drain. The specification
        states the per-QP CNP spacing the rx port assumes (16 cycles) and counts CNPs beyond
        it as input errors.
-     - no test yet
+     - ``top_rp_cnp_commit``, ``evpipe_storm``
    * - 10
      - Line-rate completions at 64 B use 0.93 operations per cycle of the byte-counter table,
        and a count restart on every CNP adds 0.49 more.
      - medium
      - The byte epoch has its own table written by the event pipeline. A completion restarts
        the count when the epochs differ, and stale byte events are dropped by epoch.
-     - no test yet
+     - ``top_rp_bytes`` (no completion back-pressure, byte events as the model)
    * - 11
      - The schedule table records which list holds a QP, but moves from a fine slot to an
        eligible list and coarse-to-fine cascades do not pass through its pipeline. A QP that
@@ -109,7 +108,7 @@ test.
      - high
      - Each QP's current list and sub-list are kept in their own table, banked by QPN so
        that every move can write it. Destroy reads it only after pending moves finish.
-     - no test yet
+     - ``pacer_unlink``, ``pacer_proof_unlink``, ``top_tx_destroy``
    * - 12
      - A QP at 200 Gb/s alternates 162-byte and 4,194-byte packets. A new head length takes
        effect a few cycles after the grant that exposes it, so grants charge the stale
@@ -118,7 +117,7 @@ test.
      - The backlog report carries a signed adjustment, the difference between the bytes
        sent and the bytes charged for an earlier grant, and the pacer moves the QP's
        departure by that many bytes at its interval.
-     - no test yet
+     - ``top_tx_adj_mix``, which fails (window rate 0.68% high, a known issue)
    * - 13
      - One class holds a QP at 300 Gb/s and 81 QPs at 1 Gb/s. A slow QP becomes eligible
        every 16 ns and displaces the fast one from the head register, which needs at least
@@ -126,7 +125,7 @@ test.
      - high
      - Each class keeps a small ring in flops for displaced QPs that are due again within the
        loop time, with their departure and gap, taken in turn with the eligible list.
-     - no test yet
+     - ``top_tx_fast_slow``, which fails (the fast QP reaches 267 Gb/s, a known issue)
    * - 14
      - At K = T = 55 us and a CNP every 56 us on 8,192 QPs, a lazily re-armed node surfaces
        twice per period, so the wheel needs two arms and two surfacings per QP per 56 us,
@@ -135,4 +134,4 @@ test.
      - high
      - The wheel is split into four banks by low QPN bits, each with its own node tables,
        slot lists, arm FIFO and walk, and the budget counts surfacings and relinks.
-     - no test yet
+     - ``top_rp_load``, ``twheel_load`` (worst lateness 0.68 us)
