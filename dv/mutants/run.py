@@ -57,13 +57,22 @@ def run_one(row, build, sim):
     out = res.stdout + res.stderr
     with open(os.path.join(work, "result.log"), "w") as f:
         f.write(out)
-    if "build failed" in out or "simulation exit 2" in out:
-        return row, "does not build"
+    logs = ""
+    for test in tests:
+        path = os.path.join(work, "build", "tests", test, "run.log")
+        if os.path.exists(path):
+            with open(path, errors="replace") as f:
+                logs += f.read()
     if "time-out" in out:
         return row, "wall-clock time-out (no kill)"
     if f"{len(tests)} passed, 0 failed" in out:
         return row, "SURVIVED"
     if ", 0 failed" not in out and " failed" in out:
+        # A kill needs the simulation to have run; a compile error is no kill
+        ran = any(word in logs for word in ("TEST FAILED", "ERROR", "Assertion", "watchdog",
+                                            "TEST PASSED", "MEASURED", "%Error", "$fatal"))
+        if "build failed" in out or not ran:
+            return row, "does not build"
         return row, "killed"
     return row, "no result"
 
