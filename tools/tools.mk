@@ -15,4 +15,40 @@ VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -O2 --x-assign unique --
 VERILATOR_COV = --coverage-line --coverage-user
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_CHECK = $(GATESYN) lint --rules chip --no-latches
+ELAB_CHECK = $(GATESYN) lint --rules chip --no-latches --ours rtl/macro/fakeregfile_128x64.sv
+
+# Synthesis at the ASAP7 slow corner, each unit and the whole top, results in build/synth.
+# Hold is timed at the fast corner by the router's timer on each netlist.
+LAYPNR ?= laypnr
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_DIR ?= build/synth
+SYNTH_FILELIST ?= rtl/vg_top_asap7.f
+SYNTH_SDC ?= syn/vg_top.sdc
+SYNTH_UNITS ?= vg_csr vg_ctx vg_evpipe vg_rpalu vg_recip vg_twheel vg_txacct vg_np vg_pacer \
+  vg_txarb vg_stats
+SYNTH_TOPS ?= $(SYNTH_UNITS) vg_top
+SYNTH_THREADS ?= 4
+SYNTH_INPUTS = $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(SYNTH_FILELIST) $(SYNTH_SDC) \
+  syn/hold_check.tcl tools/synth.tcl tools/tools.mk
+SYNTH_SUMMARIES = $(SYNTH_TOPS:%=$(SYNTH_DIR)/%/summary.txt)
+SYNTH_ENV = TMPDIR=/tmp PLATFORM_DIR=$(SYNTH_PLATFORM) SYNTH_THREADS=$(SYNTH_THREADS)
+
+# A top that fails to synthesize still gets a summary, with the first error, so the table
+# shows it and make does not retry it until a source changes. The summary takes the time at
+# which the run started, so a source edited during the run makes the next call run it again.
+$(SYNTH_DIR)/%/summary.txt: $(SYNTH_INPUTS)
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/netlist.v $(@D)/hold_summary.txt
+	@touch $(@D)/start.stamp
+	@echo "synth $*"
+	@$(SYNTH_ENV) $(GATESYN) tools/synth.tcl $* $(@D) $(SYNTH_FILELIST) $(SYNTH_SDC) \
+	  > $(@D)/synth.log 2>&1 || \
+	  { echo "status failed"; grep -m1 '^ERROR' $(@D)/synth.log | sed 's/^/error /'; } > $@
+	@if grep -q 'FLOW-042' $(@D)/synth.log; then echo "clock_missed yes" >> $@; fi
+	@if [ -f $(@D)/netlist.v ]; then \
+	  $(SYNTH_ENV) SYNTH_OUT=$(@D) SYNTH_TOP=$* SYNTH_SDC=$(SYNTH_SDC) \
+	    $(LAYPNR) -exit syn/hold_check.tcl > $(@D)/hold.log 2>&1 || \
+	    echo "hold_status failed" > $(@D)/hold_summary.txt; \
+	fi
+	@touch -r $(@D)/start.stamp $@
