@@ -2,10 +2,11 @@
 include tools/tools.mk
 
 PYTHON ?= /usr/bin/python3
-BUILDS := rtl/vg_top.f rtl/vg_top_asap7.f
+BUILDS := rtl/vg_top.f rtl/vg_top_asap7_sim.f
+ELAB_BUILDS := rtl/vg_top.f rtl/vg_top_asap7.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -not -path '*/build/*')
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean
 
 all: lint test elab
 
@@ -30,9 +31,18 @@ test:
 
 elab:
 	@mkdir -p build/elab
-	@for f in $(BUILDS); do echo "elab $$f"; \
+	@for f in $(ELAB_BUILDS); do echo "elab $$f"; \
 	  $(ELAB_CHECK) --top vg_top -f $$f > build/elab/$$(basename $$f .f).log 2>&1 || \
 	  { cat build/elab/$$(basename $$f .f).log; exit 1; }; done
 
+# One-line faults planted in copies of the tree, each run against the tests in its table row
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
 clean:
 	rm -rf build
+
+# Synthesis and timing of every unit and the full top, outside CI; results in build/synth
+.PHONY: synth
+synth: $(SYNTH_SUMMARIES)
+	@$(PYTHON) syn/synth_table.py $(SYNTH_DIR) $(SYNTH_TOPS)
