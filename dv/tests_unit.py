@@ -52,7 +52,6 @@ TESTS = [
          plusargs=["+phase=unlink", "+start_ns=281474976510656", "+cycles=200000"],
          **PACER_PROOF),
     Test("pacer_proof_load_back", seed=6,
-         known_issue="calendar assertion after a timebase load that moves the time backward",
          plusargs=["+phase=unlink", "+start_ns=281474976510656", "+direct_load",
                    "+cycles=200000"], **PACER_PROOF),
     Test("pacer_proof_adj", seed=7, plusargs=["+phase=adj", "+cycles=200000"], **PACER_PROOF),
@@ -70,7 +69,9 @@ TESTS = [
     Test("pacer_throughput_spread", seed=14,
          plusargs=["+phase=throughput_spread", "+cycles=40000"], **PACER),
     Test("pacer_create_early", seed=15,
-         known_issue="a create that reaches the pacer during its reset sweep trips an assertion",
          plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
          **PACER),
+    # The formal properties as concurrent checkers, bound under random stimulus
+    Test("formal_sva", "unit", top="tb_fv_sva", filelist="dv/formal/sim/fv_sva.f", seed=1,
+         plusargs=["+cycles=50000"]),
 ]

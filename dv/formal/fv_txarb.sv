@@ -1,0 +1,148 @@
+// Formal harness for the transmit arbiter at the proof size
+module fv_txarb
+  import vg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_TC-1:0] pfc_i,
+    input logic [NUM_TC-1:0] head_valid_i,
+    input vg_head_t [NUM_TC-1:0] head_i,
+    input logic cnp_valid_i,
+    input vg_cnpreq_t cnp_i,
+    input logic cnp_ready_i,
+    input logic gnt_ready_i
+);
+
+  logic take;
+  logic [TC_W-1:0] take_tc;
+  logic cnp_ready_o;
+  logic cnp_valid_o;
+  vg_cnpreq_t cnp_o;
+  logic gnt_valid_o;
+  vg_grant_t gnt_o;
+  vg_stat_inc_t stat_grants;
+  vg_stat_inc_t stat_grant_bytes;
+
+  // Fixed weights of 1 to 3 keep the deficit arithmetic constant-folded
+  vg_class_param_t [NUM_TC-1:0] prm;
+  vg_glob_param_t glob;
+
+  for (genvar c = 0; c < NUM_TC; c++) begin : g_param
+    always_comb begin
+      prm[c] = CLASS_PARAM_RESET;
+      prm[c].weight = 8'(1 + c % 3);
+    end
+  end
+
+  assign glob = GLOB_PARAM_RESET;
+
+  vg_txarb #(
+      .CFG       (VG_CFG_PROOF),
+      .head_t    (vg_head_t),
+      .cnpreq_t  (vg_cnpreq_t),
+      .grant_t   (vg_grant_t),
+      .stat_inc_t(vg_stat_inc_t)
+  ) dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .prm_i             (prm),
+      .glob_i            (glob),
+      .pfc_i             (pfc_i),
+      .head_valid_i      (head_valid_i),
+      .head_i            (head_i),
+      .take_o            (take),
+      .take_tc_o         (take_tc),
+      .cnp_valid_i       (cnp_valid_i),
+      .cnp_ready_o       (cnp_ready_o),
+      .cnp_i             (cnp_i),
+      .cnp_valid_o       (cnp_valid_o),
+      .cnp_ready_i       (cnp_ready_i),
+      .cnp_o             (cnp_o),
+      .gnt_valid_o       (gnt_valid_o),
+      .gnt_ready_i       (gnt_ready_i),
+      .gnt_o             (gnt_o),
+      .stat_grants_o     (stat_grants),
+      .stat_grant_bytes_o(stat_grant_bytes)
+  );
+
+  // Reset in the first cycle only
+  logic started = 1'b0;
+  logic [1:0] up_cycles;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  always_comb assume (rst_ni == started);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_cycles <= '0;
+    end else if (up_cycles != 2'd3) begin
+      up_cycles <= up_cycles + 2'd1;
+    end
+  end
+
+  // The notification point holds a request until it is taken
+  always_ff @(posedge clk_i) begin
+    if (started && $past(rst_ni) && $past(cnp_valid_i && !cnp_ready_o)) begin
+      assume (cnp_valid_i && cnp_i == $past(cnp_i));
+    end
+  end
+
+  // Port history
+  logic [NUM_TC-1:0] pause_q;
+  logic [NUM_TC-1:0] pause_qq;
+  logic builder_ready_q;
+  logic grant_wait_q;
+  logic [TC_W-1:0] grant_tc_q;
+  logic [NUM_TC-1:0] head_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    pause_q <= pfc_i;
+    pause_qq <= pause_q;
+    builder_ready_q <= cnp_ready_i;
+    grant_wait_q <= gnt_valid_o && !gnt_ready_i;
+    grant_tc_q <= gnt_o.tc;
+    head_valid_q <= head_valid_i;
+  end
+
+  logic cnp_due;
+  logic grant_due;
+  logic held_due;
+
+  assign cnp_due = cnp_valid_i && !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
+  assign held_due = grant_wait_q && head_valid_i[grant_tc_q] && !pause_q[grant_tc_q];
+  assign grant_due = !cnp_valid_o && (head_valid_i != '0) && (head_valid_i == head_valid_q) &&
+                     ((head_valid_i & (pause_q | pause_qq)) == '0);
+
+  // Checks
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && up_cycles != '0) begin
+      no_grant_paused : assert (!gnt_valid_o || !pause_q[gnt_o.tc]);
+      grant_is_head :
+      assert (!gnt_valid_o || (head_valid_i[gnt_o.tc] &&
+                                               gnt_o.qpn == head_i[gnt_o.tc].qpn &&
+                                               gnt_o.len == head_i[gnt_o.tc].len));
+      one_offer : assert (!(cnp_valid_o && gnt_valid_o));
+      cnp_allowed : assert (!cnp_valid_o || (cnp_due && cnp_o == cnp_i));
+      cnp_first : assert (!cnp_due || cnp_valid_o);
+      cnp_handshake : assert ((cnp_valid_i && cnp_ready_o) == (cnp_valid_o && cnp_ready_i));
+      take_is_transfer : assert (take == (gnt_valid_o && gnt_ready_i));
+      take_class : assert (!take || take_tc == gnt_o.tc);
+      grant_held : assert (!held_due || cnp_valid_o || (gnt_valid_o && gnt_o.tc == grant_tc_q));
+    end
+    if (rst_ni && up_cycles == 2'd3) begin
+      no_idle_cycle : assert (!grant_due || gnt_valid_o);
+    end
+  end
+
+  // Reachability
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover_grant_taken : cover (take && gnt_o.tc == 3'd5);
+      cover_cnp_sent : cover (cnp_valid_o && cnp_ready_i);
+      cover_withdrawn : cover (grant_wait_q && !gnt_valid_o && !cnp_valid_o);
+      cover_back_to_back : cover (take && grant_wait_q == 1'b0 && $past(take));
+    end
+  end
+
+endmodule

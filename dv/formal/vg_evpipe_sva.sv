@@ -1,0 +1,240 @@
+// Event pipeline flow rules as concurrent assertions, bound into vg_evpipe. The expected
+// outcome of each event is known only under the stimulus rules of the formal harness (every
+// class active, no destroy or context write, byte events sent with a settled epoch), which
+// this checker asserts as well.
+module vg_evpipe_sva
+  import vg_pkg::*;
+#(
+    parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
+    parameter int unsigned LATENCY = 12
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rx_valid_i,
+    input vg_rxmeta_t rx_i,
+    input logic cfg_valid_i,
+    input logic cfg_ready_o,
+    input vg_cfg_ev_t cfg_i,
+    input logic cfg_rsp_valid_o,
+    input vg_cfg_rsp_t cfg_rsp_o,
+    input logic timer_valid_i,
+    input logic timer_ready_o,
+    input vg_timer_ev_t timer_i,
+    input logic byte_valid_i,
+    input logic byte_ready_o,
+    input vg_byte_ev_t byte_i,
+    input vg_stat_inc_t stat_cnp_ignored_o,
+    input vg_stat_inc_t stat_byte_o,
+    input logic drop_bad_qpn_o,
+    input logic drop_not_created_o,
+    input logic drop_overflow_o,
+    input logic trace_valid_o,
+    input vg_trace_t trace_o
+);
+
+  localparam int unsigned NQ = CFG.num_qp;
+
+  typedef struct {
+    logic [QPN_W-1:0] qpn;
+    longint unsigned  cycle;
+  } expect_t;
+
+  typedef struct {
+    vg_cfg_op_e op;
+    vg_status_e status;
+    logic [QPN_W-1:0] qpn;
+    longint unsigned cycle;
+  } response_t;
+
+  // Per-input expected records and per-QP state
+  expect_t cnp_expect[$];
+  expect_t cfg_expect[$];
+  expect_t byte_expect[$];
+  expect_t timer_expect[$];
+  response_t rsp_expect[$];
+  logic [NQ-1:0] create_sent;
+  logic [NQ-1:0] live;
+  int cnp_open[NQ];
+  int byte_open[NQ];
+  logic [NQ-1:0][EPOCH_W-1:0] epoch_seen;
+  longint unsigned last_cnp[NQ];
+  longint unsigned cycle;
+  int byte_count_open;
+  int bad_qpn_open;
+  int not_created_open;
+
+  // Checker outcomes, sampled by the assertions below
+  logic record_matched;
+  logic response_matched;
+  logic stimulus_ok;
+  logic nothing_late;
+  logic counts_ok;
+
+  logic cnp_in;
+  logic cfg_in;
+  logic timer_in;
+  logic byte_in;
+
+  assign cnp_in   = rx_valid_i && rx_i.cnp;
+  assign cfg_in   = cfg_valid_i && cfg_ready_o;
+  assign timer_in = timer_valid_i && timer_ready_o;
+  assign byte_in  = byte_valid_i && byte_ready_o;
+
+  function automatic logic late(input longint unsigned since, input longint unsigned now);
+    return now - since > longint'(LATENCY);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnp_expect.delete();
+      cfg_expect.delete();
+      byte_expect.delete();
+      timer_expect.delete();
+      rsp_expect.delete();
+      create_sent <= '0;
+      live <= '0;
+      epoch_seen <= '0;
+      for (int q = 0; q < NQ; q++) begin
+        cnp_open[q]  <= 0;
+        byte_open[q] <= 0;
+        last_cnp[q]  <= 0;
+      end
+      cycle <= 64'd1000;
+      byte_count_open <= 0;
+      bad_qpn_open <= 0;
+      not_created_open <= 0;
+      record_matched <= 1'b1;
+      response_matched <= 1'b1;
+      stimulus_ok <= 1'b1;
+      nothing_late <= 1'b1;
+      counts_ok <= 1'b1;
+    end else begin
+      automatic logic stim = 1'b1;
+      automatic logic match = 1'b1;
+      automatic logic rsp_ok = 1'b1;
+      cycle <= cycle + 1;
+
+      // Inputs
+      if (cnp_in) begin
+        if (rx_i.qpn >= QPN_W'(NQ)) begin
+          bad_qpn_open <= bad_qpn_open + 1;
+        end else begin
+          stim &= live[rx_i.qpn] || !create_sent[rx_i.qpn];
+          stim &= byte_open[rx_i.qpn] == 0 && cycle - last_cnp[rx_i.qpn] >= 16;
+          last_cnp[rx_i.qpn] <= cycle;
+          if (live[rx_i.qpn]) begin
+            cnp_expect.push_back('{rx_i.qpn, cycle});
+            cnp_open[rx_i.qpn] <= cnp_open[rx_i.qpn] + 1;
+          end else begin
+            not_created_open <= not_created_open + 1;
+          end
+        end
+      end
+      if (cfg_in) begin
+        automatic logic ok;
+        stim &= cfg_i.qpn < QPN_W'(NQ) && (cfg_i.op == CFG_CREATE || cfg_i.op == CFG_CTX_READ);
+        ok = (cfg_i.op == CFG_CREATE) ? !create_sent[cfg_i.qpn] : create_sent[cfg_i.qpn];
+        if (ok) cfg_expect.push_back('{cfg_i.qpn, cycle});
+        rsp_expect.push_back('{cfg_i.op,
+                             ok ? ST_OK : (cfg_i.op == CFG_CREATE ? ST_EXISTS : ST_MISSING),
+                             cfg_i.qpn, cycle});
+        if (cfg_i.op == CFG_CREATE) create_sent[cfg_i.qpn] <= 1'b1;
+      end
+      if (timer_in) begin
+        stim &= timer_i.qpn < QPN_W'(NQ);
+        stim &= live[timer_i.qpn] || !create_sent[timer_i.qpn];
+        if (live[timer_i.qpn] && timer_i.gen == '0) timer_expect.push_back('{timer_i.qpn, cycle});
+      end
+      if (byte_in) begin
+        stim &= byte_i.qpn < QPN_W'(NQ);
+        stim &= live[byte_i.qpn] || !create_sent[byte_i.qpn];
+        stim &= !live[byte_i.qpn] || (cnp_open[byte_i.qpn] == 0 &&
+                                      byte_i.epoch <= epoch_seen[byte_i.qpn]);
+        if (live[byte_i.qpn] && byte_i.epoch == epoch_seen[byte_i.qpn]) begin
+          byte_expect.push_back('{byte_i.qpn, cycle});
+          byte_open[byte_i.qpn] <= byte_open[byte_i.qpn] + 1;
+        end
+      end
+
+      // Trace records, matched against the head of their input's queue
+      if (trace_valid_o) begin
+        if (trace_o.cfg) begin
+          match = cfg_expect.size() != 0 && cfg_expect[0].qpn == trace_o.qpn;
+          if (cfg_expect.size() != 0) void'(cfg_expect.pop_front());
+        end else if (trace_o.op.cnp) begin
+          match = cnp_expect.size() != 0 && cnp_expect[0].qpn == trace_o.qpn;
+          if (cnp_expect.size() != 0) void'(cnp_expect.pop_front());
+          if (trace_o.qpn < QPN_W'(NQ)) cnp_open[trace_o.qpn] <= cnp_open[trace_o.qpn] - 1;
+        end else if (trace_o.op.inc_byte) begin
+          match = byte_expect.size() != 0 && byte_expect[0].qpn == trace_o.qpn;
+          if (byte_expect.size() != 0) void'(byte_expect.pop_front());
+          if (trace_o.qpn < QPN_W'(NQ)) byte_open[trace_o.qpn] <= byte_open[trace_o.qpn] - 1;
+        end else begin
+          match = timer_expect.size() != 0 && timer_expect[0].qpn == trace_o.qpn;
+          if (timer_expect.size() != 0) void'(timer_expect.pop_front());
+        end
+        if (trace_o.qpn < QPN_W'(NQ)) epoch_seen[trace_o.qpn] <= trace_o.ctx.epoch;
+      end
+
+      // Config responses, in order
+      if (cfg_rsp_valid_o) begin
+        rsp_ok = rsp_expect.size() != 0 && rsp_expect[0].op == cfg_rsp_o.op &&
+                 rsp_expect[0].status == cfg_rsp_o.status && rsp_expect[0].qpn == cfg_rsp_o.qpn;
+        if (rsp_expect.size() != 0) void'(rsp_expect.pop_front());
+        if (cfg_rsp_o.op == CFG_CREATE && cfg_rsp_o.status == ST_OK &&
+            cfg_rsp_o.qpn < QPN_W'(NQ)) begin
+          live[cfg_rsp_o.qpn] <= 1'b1;
+        end
+      end
+
+      // Counted outcomes
+      byte_count_open <= byte_count_open + int'(byte_in) - int'(stat_byte_o.valid);
+      bad_qpn_open <= bad_qpn_open + int'(cnp_in && rx_i.qpn >= QPN_W'(NQ)) - int'(drop_bad_qpn_o);
+      not_created_open <= not_created_open + int'(cnp_in && rx_i.qpn < QPN_W'(NQ) &&
+                                                  !live[rx_i.qpn]) - int'(drop_not_created_o);
+      counts_ok <= !(stat_byte_o.valid && byte_count_open == 0) &&
+                   !(drop_bad_qpn_o && bad_qpn_open == 0) &&
+                   !(drop_not_created_o && not_created_open == 0) &&
+                   !drop_overflow_o && !stat_cnp_ignored_o.valid;
+
+      stimulus_ok <= stim;
+      record_matched <= match;
+      response_matched <= rsp_ok;
+      nothing_late <= !(cnp_expect.size() != 0 && late(
+          cnp_expect[0].cycle, cycle
+      )) && !(cfg_expect.size() != 0 && late(
+          cfg_expect[0].cycle, cycle
+      )) && !(byte_expect.size() != 0 && late(
+          byte_expect[0].cycle, cycle
+      )) && !(timer_expect.size() != 0 && late(
+          timer_expect[0].cycle, cycle
+      )) && !(rsp_expect.size() != 0 && late(
+          rsp_expect[0].cycle, cycle
+      ));
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni); stimulus_in_scope :
+  assert property (stimulus_ok)
+  else $error("vg_evpipe_sva: stimulus outside the checker's rules");
+
+  record_expected :
+  assert property (stimulus_ok |-> record_matched)
+  else $error("vg_evpipe_sva: trace record out of order, duplicated or unexpected");
+
+  response_expected :
+  assert property (stimulus_ok |-> response_matched)
+  else $error("vg_evpipe_sva: config response out of order or with a wrong status");
+
+  nothing_lost :
+  assert property (stimulus_ok |-> nothing_late)
+  else $error("vg_evpipe_sva: event not applied within %0d cycles", LATENCY);
+
+  counts_expected :
+  assert property (stimulus_ok |-> counts_ok)
+  else $error("vg_evpipe_sva: unexpected drop, overflow, ignore or byte count");
+
+endmodule
