@@ -51,15 +51,18 @@ module vg_pacer
   // 256,000 / 12,800,000 ns per byte, the reset static rate of 400 Gb/s
   localparam vg_ivl_t IVL_400G = '{mant: 16'd41943, exp: 6'd19};
 
-  // Reset sweep of the per-QP tables
+  // Reset sweep of the per-QP tables. It stops for a cycle whenever the report path or the
+  // schedule pipeline writes its table, because QPs it has passed can be in use already.
   logic sweep;
   logic [QI-1:0] sweep_qpn;
+  logic report_table_wr;
+  logic sched_table_wr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep <= 1'b1;
       sweep_qpn <= '0;
-    end else if (sweep) begin
+    end else if (sweep && !report_table_wr && !sched_table_wr) begin
       sweep_qpn <= sweep_qpn + QI'(1);
       if (32'(sweep_qpn) == CFG.num_qp - 1) begin
         sweep <= 1'b0;
@@ -105,6 +108,7 @@ module vg_pacer
   ivl_upd_t ivl_q;
   vg_ivl_t [NUM_TC-1:0] class_ivl;
   logic ivl_write;
+  logic ctl_arrive;
   logic ctl_valid;
   logic ctl_create;
   logic destroy_req;
@@ -133,9 +137,45 @@ module vg_pacer
 
   assign ivl_write = ivl_valid_q && (ivl_q.op == RU_RATE || ivl_q.op == RU_CREATE) &&
                      (32'(ivl_q.qpn) < CFG.num_qp);
-  assign ctl_valid = ivl_valid_q && (ivl_q.op == RU_CREATE || ivl_q.op == RU_DESTROY) &&
-                     (32'(ivl_q.qpn) < CFG.num_qp);
-  assign ctl_create = (ivl_q.op == RU_CREATE);
+  assign ctl_arrive = ivl_valid_q && (ivl_q.op == RU_CREATE || ivl_q.op == RU_DESTROY) &&
+                      (32'(ivl_q.qpn) < CFG.num_qp);
+
+  // Creates and destroys for QPs the reset sweep has not reached wait here, and later ones
+  // queue behind them. The interval of a waiting create is written at once.
+  localparam int unsigned HOLD_DEPTH = 4;
+
+  vg_qp_ctl_t ctl_in;
+  vg_qp_ctl_t ctl_held;
+  vg_qp_ctl_t ctl;
+  logic held;
+  logic ctl_free;
+  logic hold_push;
+  logic hold_ready;
+  logic [$clog2(HOLD_DEPTH+1)-1:0] unused_hold_count;
+
+  assign ctl_in = '{create: (ivl_q.op == RU_CREATE), qpn: ivl_q.qpn, tc: ivl_q.tc};
+  assign ctl = held ? ctl_held : ctl_in;
+  assign ctl_free = !sweep || (ctl.qpn[QI-1:0] < sweep_qpn);
+  assign ctl_valid = (held || ctl_arrive) && ctl_free;
+  assign hold_push = ctl_arrive && (held || !ctl_free);
+
+  vg_fifo #(
+      .T    (vg_qp_ctl_t),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(hold_push),
+      .push_ready_o(hold_ready),
+      .push_data_i (ctl_in),
+      .pop_valid_o (held),
+      .pop_ready_i (ctl_free),
+      .pop_data_o  (ctl_held),
+      .count_o     (unused_hold_count)
+  );
+
+  assign ctl_create  = ctl.create;
   assign destroy_req = ctl_valid && !ctl_create;
 
   // The frozen destroy makes generations unnecessary here
@@ -152,6 +192,10 @@ module vg_pacer
   vg_pc_rep_t rep;
   logic len_snoop;
   vg_pc_snoop_t len_upd;
+  logic [1:0] len_flight_valid;
+  vg_pc_snoop_t [1:0] len_flight;
+  logic create_issued;
+  logic [QPN_W-1:0] create_issued_qpn;
 
   vg_pacer_report #(
       .CFG      (CFG),
@@ -166,8 +210,11 @@ module vg_pacer
       .bl_i              (bl_i),
       .ctl_valid_i       (ctl_valid),
       .ctl_create_i      (ctl_create),
-      .ctl_qpn_i         (ivl_q.qpn),
-      .ctl_cls_i         (ivl_q.tc),
+      .ctl_qpn_i         (ctl.qpn),
+      .ctl_cls_i         (ctl.tc),
+      .create_issued_o   (create_issued),
+      .create_qpn_o      (create_issued_qpn),
+      .table_wr_o        (report_table_wr),
       .hlen_wr_en_o      (hlen_wr_en),
       .hlen_wr_qpn_o     (hlen_wr_qpn),
       .hlen_wr_data_o    (hlen_wr_data),
@@ -176,6 +223,8 @@ module vg_pacer
       .rep_o             (rep),
       .snoop_valid_o     (len_snoop),
       .snoop_o           (len_upd),
+      .flight_valid_o    (len_flight_valid),
+      .flight_o          (len_flight),
       .drop_bad_qpn_o    (drop_bad_qpn_o),
       .drop_not_created_o(drop_not_created_o),
       .drop_bad_class_o  (drop_bad_class_o)
@@ -210,6 +259,7 @@ module vg_pacer
       .class_ivl_i       (class_ivl),
       .sweep_i           (sweep),
       .sweep_qpn_i       (sweep_qpn),
+      .table_wr_o        (sched_table_wr),
       .ivl_wr_en_i       (ivl_write),
       .ivl_wr_qpn_i      (ivl_q.qpn[QI-1:0]),
       .ivl_wr_data_i     (ivl_q.ivl),
@@ -218,8 +268,8 @@ module vg_pacer
       .hlen_wr_data_i    (hlen_wr_data),
       .ctl_valid_i       (ctl_valid),
       .ctl_create_i      (ctl_create),
-      .ctl_qpn_i         (ivl_q.qpn),
-      .ctl_cls_i         (ivl_q.tc),
+      .ctl_qpn_i         (ctl.qpn),
+      .ctl_cls_i         (ctl.tc),
       .ret_valid_i       (ret_valid),
       .ret_ready_o       (ret_ready),
       .ret_i             (ret),
@@ -396,6 +446,8 @@ module vg_pacer
       .take_tc_i     (take_tc_i),
       .len_snoop_i   (len_snoop),
       .len_upd_i     (len_upd),
+      .flight_valid_i(len_flight_valid),
+      .flight_i      (len_flight),
       .adj_snoop_i   (adj_snoop),
       .adj_qpn_i     (adj_snoop_qpn),
       .adj_amount_i  (adj_snoop_amount),
@@ -422,7 +474,7 @@ module vg_pacer
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .req_valid_i     (destroy_req),
-      .req_qpn_i       (ivl_q.qpn),
+      .req_qpn_i       (ctl.qpn),
       .fine_app_i      (fine_loc),
       .fine_app_qpn_i  (fine_loc_qpn),
       .coarse_app_i    (coarse_loc),
@@ -448,8 +500,9 @@ module vg_pacer
       .done_qpn_o      (destroy_done_qpn)
   );
 
-  // Create and destroy completion. A create is done one cycle after it enters the report
-  // path and the schedule queue: both take it ahead of any report accepted later.
+  // Create and destroy completion. A create is done one cycle after it leaves the report
+  // path's input queue, by which time the schedule queue holds it too, so every report
+  // accepted later finds the QP.
   logic create_done_q;
   logic [QPN_W-1:0] create_done_qpn_q;
 
@@ -457,13 +510,13 @@ module vg_pacer
     if (!rst_ni) begin
       create_done_q <= 1'b0;
     end else begin
-      create_done_q <= ctl_valid && ctl_create;
+      create_done_q <= create_issued;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctl_valid && ctl_create) begin
-      create_done_qpn_q <= ivl_q.qpn;
+    if (create_issued) begin
+      create_done_qpn_q <= create_issued_qpn;
     end
   end
 
@@ -472,6 +525,12 @@ module vg_pacer
 
   // Checks
 `ifndef SYNTHESIS
+  property p_hold_room;
+    @(posedge clk_i) disable iff (!rst_ni) hold_push |-> hold_ready;
+  endproperty
+  assert property (p_hold_room)
+  else $error("vg_pacer: create and destroy hold queue overflow");
+
   property p_done_single;
     @(posedge clk_i) disable iff (!rst_ni) !(destroy_done && create_done_q);
   endproperty

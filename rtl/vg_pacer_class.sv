@@ -37,6 +37,8 @@ module vg_pacer_class
     // Updates, already filtered to this class
     input logic                      len_snoop_i,
     input vg_pc_snoop_t              len_upd_i,
+    input logic         [       1:0] flight_valid_i,
+    input vg_pc_snoop_t [       1:0] flight_i,
     input logic                      adj_snoop_i,
     input logic         [ QPN_W-1:0] adj_qpn_i,
     input logic signed  [PEND_W-1:0] adj_amount_i,
@@ -91,9 +93,14 @@ module vg_pacer_class
                                     input logic [QPN_W-1:0] ivl_qpn, input vg_ivl_t ivl);
     queued_t result;
     result = item;
+
+    // The transport reports after every grant, mostly with an unchanged length, and the
+    // precomputed gap must survive those reports
     if (len_hit && item.entry.qpn == len_qpn) begin
       result.entry.len = len;
-      result.gap_valid = 1'b0;
+      if (item.entry.len != len) begin
+        result.gap_valid = 1'b0;
+      end
     end
     if (adj_hit && item.entry.qpn == adj_qpn) begin
       result.entry.dep  = item.entry.dep + widen(adj_amount);
@@ -101,7 +108,9 @@ module vg_pacer_class
     end
     if (ivl_hit && item.entry.qpn == ivl_qpn) begin
       result.entry.ivl = ivl;
-      result.gap_valid = 1'b0;
+      if (item.entry.ivl != ivl) begin
+        result.gap_valid = 1'b0;
+      end
     end
     return result;
   endfunction
@@ -174,8 +183,25 @@ module vg_pacer_class
   assign gap_ok = (gap_len == head.len) && (gap_ivl == head_ivl);
   assign gap_small = (gap < RING_GAP);
 
-  assign due = head_full && !add_pending && (head.len != '0) &&
-               !(len_pending && len_next == '0) &&
+  // A report that changes the head's length holds back a new presentation until the length
+  // is applied, so the loop does not grant several packets at a stale length. A presented
+  // head is not withdrawn.
+  logic len_change;
+
+  always_comb begin
+    len_change = len_pending && (len_next != head.len);
+    if (len_snoop_i && len_upd_i.qpn == head.qpn && len_upd_i.len != head.len) begin
+      len_change = 1'b1;
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      if (flight_valid_i[stage] && flight_i[stage].qpn == head.qpn &&
+          flight_i[stage].len != head.len) begin
+        len_change = 1'b1;
+      end
+    end
+  end
+
+  assign due = head_full && !add_pending && (head.len != '0) && !len_change &&
                ((mode_i == MODE_UNLIMITED) || slot_passed(
       head.dep[DEP_W-1:SLOT_LSB], now_slot_i
   ));
@@ -231,6 +257,13 @@ module vg_pacer_class
   assign must_leave = empty_now;
   assign adj_hit = adj_snoop_i && head_full && (head.qpn == adj_qpn_i);
 
+  // A taken QP stays when nothing could be loaded in its place this cycle, because leaving
+  // would only cost an empty cycle. A slow QP makes way for a waiting ring entry, which is
+  // loaded at once instead of after the head falls idle.
+  logic stay_ok;
+
+  assign stay_ok = !must_leave && !adj_hit && (gap_ok || !len_pending);
+
   always_comb begin
     keep = 1'b0;
     to_ring = 1'b0;
@@ -239,7 +272,7 @@ module vg_pacer_class
     if (head_killed) begin
       load = 1'b0;
     end else if (take_i) begin
-      if (!other && !must_leave && !adj_hit && (gap_ok || !len_pending)) begin
+      if (stay_ok && (!candidate || (!other && gap_small))) begin
         keep = 1'b1;
       end else if (gap_ok && gap_small && ring_room && !must_leave &&
                    (near_schedule || !walk_lagging_i)) begin
@@ -278,7 +311,7 @@ module vg_pacer_class
     if (len_pending) begin
       ring_new.entry.len = len_next;
     end
-    ring_new.gap_valid = !len_pending;
+    ring_new.gap_valid = !len_pending || (len_next == head.len);
     ring_new.gap = gap;
     ring_new.ahead = waiting_ahead;
   end
@@ -507,7 +540,7 @@ module vg_pacer_class
   // The head unit has already filtered updates by class
   logic unused_bits;
 
-  assign unused_bits = ^{len_upd_i.cls, load_patched.ahead};
+  assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls, load_patched.ahead};
 
   // Checks
 `ifndef SYNTHESIS

@@ -146,11 +146,13 @@ module vg_pacer_coarse
   logic ul_is_tail;
 
   assign casc_index = casc_next[CI-1:0];
-  assign casc_lead  = claim_coarse + CW'(1) - casc_next;
+  assign casc_lead = claim_coarse + CW'(1) - casc_next;
   assign casc_start = !freeze_i && !ul_busy && !chase_busy && !casc_lead[CW-1] && !coarse_empty;
 
-  // With nothing queued the pointer jumps, so a timebase load costs no walk over empty slots
-  assign casc_skip  = coarse_empty && !chase_busy && !ul_busy && !casc_lead[CW-1];
+  // With nothing queued the pointer jumps to the claim pointer, in either direction, so a
+  // timebase load costs no walk over empty slots. In steady state it sits at claim + 2.
+  assign casc_skip  = coarse_empty && !chase_busy && !ul_busy &&
+                      (casc_next != claim_coarse + CW'(2));
 
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin

@@ -166,21 +166,36 @@ module vg_pacer_fine
       .wr_data_i(prev_wr_data)
   );
 
-  // Slot words are cleared after reset, one per cycle, before the walk starts
-  logic sweep;
-  logic [FI-1:0] sweep_slot;
+  // Slot words written since reset. A word that was never written reads as empty, so the
+  // ring needs no sweep and takes inserts from the first cycle.
+  logic [SLOTS-1:0] word_written;
+  logic [2:1] word_a_fresh;
+  logic [2:1] word_b_fresh;
+  word_t word_a_data;
+  word_t word_b_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep <= 1'b1;
-      sweep_slot <= '0;
-    end else if (sweep) begin
-      sweep_slot <= sweep_slot + FI'(1);
-      if (sweep_slot == FI'(SLOTS - 1)) begin
-        sweep <= 1'b0;
+      word_written <= '0;
+      word_a_fresh <= '0;
+      word_b_fresh <= '0;
+    end else begin
+      if (word_wr_en) begin
+        word_written[word_wr_addr] <= 1'b1;
       end
+      if (word_a_rd_en) begin
+        word_a_fresh[1] <= word_written[word_a_rd_addr];
+      end
+      if (word_b_rd_en) begin
+        word_b_fresh[1] <= word_written[word_b_rd_addr];
+      end
+      word_a_fresh[2] <= word_a_fresh[1];
+      word_b_fresh[2] <= word_b_fresh[1];
     end
   end
+
+  assign word_a_data = word_a_fresh[2] ? word_a_rd_data : '0;
+  assign word_b_data = word_b_fresh[2] ? word_b_rd_data : '0;
 
   // Claim pointer
   logic [SLOT_W-1:0] claim_slot;
@@ -216,7 +231,7 @@ module vg_pacer_fine
   app_t app_s1;
   app_t app_s2;
 
-  assign in_room = !sweep && !unlink_busy && !unlink_valid_i && (divert_count <= OUT_CNT_W'(OUT_DEPTH - 3));
+  assign in_room = !unlink_busy && !unlink_valid_i && (divert_count <= OUT_CNT_W'(OUT_DEPTH - 3));
   assign casc_ready_o = in_room;
   assign ins_ready_o = in_room && !casc_valid_i;
   assign in_valid = (casc_valid_i || ins_valid_i) && in_room;
@@ -282,7 +297,7 @@ module vg_pacer_fine
   assign app_tag   = app_s2.item.slot[SLOT_W-1:FI];
 
   always_comb begin
-    app_word = word_a_rd_data;
+    app_word = word_a_data;
     for (int age = 2; age >= 1; age--) begin
       if (ww_valid[age] && ww_addr[age] == app_index) begin
         app_word = ww_data[age];
@@ -355,11 +370,10 @@ module vg_pacer_fine
   assign claim_ahead = claim_slot - now_slot_i;
   assign words_pending = 3'(fetch_count) + 3'(claim_q) + 3'(word_rd_valid[1]) +
                          3'(word_rd_valid[2]);
-  assign claim = !sweep && !freeze_i && claim_ahead[SLOT_W-1] &&
-                 (words_pending < 3'(WORDS_AHEAD)) && !snap;
+  assign claim = !freeze_i && claim_ahead[SLOT_W-1] && (words_pending < 3'(WORDS_AHEAD)) && !snap;
 
   // Nothing is queued anywhere, so the pointer can follow a timebase load
-  assign snap = !sweep && fine_empty && coarse_empty_i && (words_pending == '0) && !chase_busy &&
+  assign snap = fine_empty && coarse_empty_i && (words_pending == '0) && !chase_busy &&
                 !app_s0.valid && !app_s1.valid && !app_s2.valid &&
                 (claim_slot != now_slot_i) && !freeze_i;
 
@@ -389,7 +403,7 @@ module vg_pacer_fine
 
   assign word_b_rd_en = claim_q;
   assign word_b_rd_addr = claim_index;
-  assign fetch_in = '{tag: word_rd_tag[2], word: word_b_rd_data};
+  assign fetch_in = '{tag: word_rd_tag[2], word: word_b_data};
 
   vg_fifo #(
       .T    (fetched_t),
@@ -613,7 +627,7 @@ module vg_pacer_fine
       ul_next <= next_rd_data;
     end
     if (ul_state == UL_WAIT && ul_wait == 2'd1) begin
-      ul_word <= word_a_rd_data;
+      ul_word <= word_a_data;
     end
   end
 
@@ -638,9 +652,9 @@ module vg_pacer_fine
   // Port sharing: the unlink runs only while the appends and the walk are stopped
   assign word_a_rd_en = unlink_busy ? (ul_state == UL_WORD) : app_s0.valid;
   assign word_a_rd_addr = unlink_busy ? prev_rd_data.slot : app_s0.item.slot[FI-1:0];
-  assign word_wr_en = sweep || ul_word_wr || app_write;
-  assign word_wr_addr = sweep ? sweep_slot : ul_word_wr ? ul_prev.slot : app_index;
-  assign word_wr_data = sweep ? '0 : ul_word_wr ? ul_word_new : app_new;
+  assign word_wr_en = ul_word_wr || app_write;
+  assign word_wr_addr = ul_word_wr ? ul_prev.slot : app_index;
+  assign word_wr_data = ul_word_wr ? ul_word_new : app_new;
 
   assign next_rd_en = (ul_state == UL_IDLE && unlink_valid_i) || chase_rd_en;
   assign next_rd_addr = (ul_state == UL_IDLE && unlink_valid_i) ? unlink_qpn_i[QI-1:0] :

@@ -2,7 +2,8 @@
 // entry (created, class, length), the entry is rewritten, and the result goes three ways:
 // an activation or correction to the schedule pipeline, a length update to the queued
 // entries of the head unit, and the drop counters. Creates and destroys from the
-// reciprocal unit share the same read-modify-write pipeline ahead of reports.
+// reciprocal unit share the same read-modify-write pipeline, in arrival order with reports,
+// through a short queue that keeps the report port open while a create takes the pipeline.
 module vg_pacer_report
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -24,13 +25,16 @@ module vg_pacer_report
     output logic     bl_ready_o,
     input  backlog_t bl_i,
 
-    // Create and destroy
-    input logic             ctl_valid_i,
-    input logic             ctl_create_i,
-    input logic [QPN_W-1:0] ctl_qpn_i,
-    input logic [ TC_W-1:0] ctl_cls_i,
+    // Create and destroy, always accepted
+    input  logic             ctl_valid_i,
+    input  logic             ctl_create_i,
+    input  logic [QPN_W-1:0] ctl_qpn_i,
+    input  logic [ TC_W-1:0] ctl_cls_i,
+    output logic             create_issued_o,
+    output logic [QPN_W-1:0] create_qpn_o,
 
     // Head-length writes, shared by every copy of the table
+    output logic              table_wr_o,
     output logic              hlen_wr_en_o,
     output logic [    QI-1:0] hlen_wr_qpn_o,
     output logic [HLEN_W-1:0] hlen_wr_data_o,
@@ -40,9 +44,11 @@ module vg_pacer_report
     input  logic       rep_ready_i,
     output vg_pc_rep_t rep_o,
 
-    // Updates for queued entries
-    output logic         snoop_valid_o,
-    output vg_pc_snoop_t snoop_o,
+    // Updates for queued entries, and the reports still ahead of them
+    output logic               snoop_valid_o,
+    output vg_pc_snoop_t       snoop_o,
+    output logic         [1:0] flight_valid_o,
+    output vg_pc_snoop_t [1:0] flight_o,
 
     output logic drop_bad_qpn_o,
     output logic drop_not_created_o,
@@ -67,6 +73,9 @@ module vg_pacer_report
 
   localparam int unsigned REP_DEPTH = 8;
   localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1);
+  localparam int unsigned IN_DEPTH = 8;
+  localparam int unsigned IN_PTR_W = $clog2(IN_DEPTH);
+  localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
 
   logic take_report;
   logic in_range;
@@ -91,27 +100,101 @@ module vg_pacer_report
   logic [REP_CNT_W-1:0] rep_count;
   logic rep_push_ready;
 
-  // Input select
-  assign bl_ready_o = !ctl_valid_i && (rep_count <= REP_CNT_W'(REP_DEPTH - 3));
+  // Input queue. Creates, destroys and reports leave it in arrival order, one per cycle, a
+  // create or destroy first when both arrive together. An empty queue is passed straight
+  // through. The report port closes at three entries, which leaves room for creates and
+  // destroys while reports wait for the activation FIFO.
+  op_t ctl_op;
+  op_t bl_op;
+  op_t [IN_DEPTH-1:0] in_mem;
+  logic [IN_PTR_W-1:0] in_rd;
+  logic [IN_PTR_W-1:0] in_wr;
+  logic [IN_CNT_W-1:0] in_count;
+  logic rep_room;
+  op_t cand;
+  logic cand_valid;
+  logic issue;
+  logic issue_ctl_in;
+  logic issue_bl_in;
+  logic push_ctl;
+  logic push_bl;
+  logic [IN_CNT_W-1:0] push_count;
+
+  assign rep_room = (rep_count <= REP_CNT_W'(REP_DEPTH - 3));
+  assign bl_ready_o = (in_count <= IN_CNT_W'(2));
   assign take_report = bl_valid_i && bl_ready_o;
-  assign in_range = (32'(bl_i.qpn) < CFG.num_qp);
+
+  always_comb begin
+    ctl_op = '0;
+    ctl_op.valid = 1'b1;
+    ctl_op.ctl = 1'b1;
+    ctl_op.create = ctl_create_i;
+    ctl_op.qpn = ctl_qpn_i;
+    ctl_op.cls = ctl_cls_i;
+    bl_op = '0;
+    bl_op.valid = 1'b1;
+    bl_op.qpn = bl_i.qpn;
+    bl_op.cls = bl_i.tc;
+    bl_op.len = bl_i.len;
+    bl_op.adj = bl_i.adj;
+  end
+
+  always_comb begin
+    if (in_count != '0) begin
+      cand = in_mem[in_rd];
+    end else if (ctl_valid_i) begin
+      cand = ctl_op;
+    end else begin
+      cand = bl_op;
+    end
+  end
+
+  assign cand_valid = (in_count != '0) || ctl_valid_i || take_report;
+  assign issue = cand_valid && (cand.ctl || rep_room);
+  assign issue_ctl_in = issue && (in_count == '0) && ctl_valid_i;
+  assign issue_bl_in = issue && (in_count == '0) && !ctl_valid_i;
+  assign push_ctl = ctl_valid_i && !issue_ctl_in;
+  assign push_bl = take_report && !issue_bl_in;
+  assign push_count = IN_CNT_W'(push_ctl) + IN_CNT_W'(push_bl);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_rd <= '0;
+      in_wr <= '0;
+      in_count <= '0;
+    end else begin
+      in_rd <= in_rd + IN_PTR_W'(issue && (in_count != '0));
+      in_wr <= in_wr + IN_PTR_W'(push_count);
+      in_count <= in_count + push_count - IN_CNT_W'(issue && (in_count != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_ctl) begin
+      in_mem[in_wr] <= ctl_op;
+    end
+    if (push_bl) begin
+      in_mem[in_wr+IN_PTR_W'(push_ctl)] <= bl_op;
+    end
+  end
+
+  // Issue. A report for a QP the reset sweep has not reached yet is dropped as not created.
+  logic issue_report;
+  logic unswept;
+
+  assign issue_report = issue && !cand.ctl;
+  assign in_range = (32'(cand.qpn) < CFG.num_qp);
+  assign unswept = sweep_i && (cand.qpn[QI-1:0] >= sweep_qpn_i);
 
   always_comb begin
     op_s0 = '0;
-    if (ctl_valid_i) begin
-      op_s0.valid  = 1'b1;
-      op_s0.ctl    = 1'b1;
-      op_s0.create = ctl_create_i;
-      op_s0.qpn    = ctl_qpn_i;
-      op_s0.cls    = ctl_cls_i;
-    end else if (take_report && in_range && !sweep_i) begin
-      op_s0.valid = 1'b1;
-      op_s0.qpn   = bl_i.qpn;
-      op_s0.cls   = bl_i.tc;
-      op_s0.len   = bl_i.len;
-      op_s0.adj   = bl_i.adj;
+    if (issue && (cand.ctl || (in_range && !unswept))) begin
+      op_s0 = cand;
     end
   end
+
+  assign create_issued_o = issue && cand.ctl && cand.create;
+  assign create_qpn_o = cand.qpn;
 
   vg_ram_1r1w #(
       .DEPTH    (CFG.num_qp),
@@ -177,9 +260,11 @@ module vg_pacer_report
   assign wr_qpn = op_s2.qpn[QI-1:0];
   assign wr_data = next_entry;
 
+  // The reset sweep gives way to every other write
+  assign table_wr_o = wr_en;
   assign hlen_wr_en_o = sweep_i || wr_en;
-  assign hlen_wr_qpn_o = sweep_i ? sweep_qpn_i : wr_qpn;
-  assign hlen_wr_data_o = sweep_i ? '0 : wr_data;
+  assign hlen_wr_qpn_o = wr_en ? wr_qpn : sweep_qpn_i;
+  assign hlen_wr_data_o = wr_en ? wr_data : '0;
 
   // Activations and corrections
   always_comb begin
@@ -208,6 +293,13 @@ module vg_pacer_report
       .count_o     (rep_count)
   );
 
+  // Reports between issue and the length update, so a head does not grant at a length that
+  // is about to change
+  assign flight_valid_o[0] = op_s1.valid && !op_s1.ctl;
+  assign flight_o[0] = '{qpn: op_s1.qpn, cls: op_s1.cls, len: op_s1.len};
+  assign flight_valid_o[1] = op_s2.valid && !op_s2.ctl;
+  assign flight_o[1] = '{qpn: op_s2.qpn, cls: op_s2.cls, len: op_s2.len};
+
   // Updates for entries already past the table read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,8 +322,8 @@ module vg_pacer_report
       drop_not_created_o <= 1'b0;
       drop_bad_class_o <= 1'b0;
     end else begin
-      drop_bad_qpn_o <= take_report && !in_range;
-      drop_not_created_o <= (take_report && in_range && sweep_i) ||
+      drop_bad_qpn_o <= issue_report && !in_range;
+      drop_not_created_o <= (issue_report && in_range && unswept) ||
                             (op_s2.valid && !op_s2.ctl && !cur.created);
       drop_bad_class_o <= op_s2.valid && !op_s2.ctl && cur.created && (cur.cls != op_s2.cls);
     end
@@ -245,11 +337,17 @@ module vg_pacer_report
   assert property (p_rep_room)
   else $error("vg_pacer_report: activation FIFO overflow");
 
-  property p_no_ctl_in_sweep;
-    @(posedge clk_i) disable iff (!rst_ni) sweep_i |-> !ctl_valid_i;
+  property p_ctl_swept;
+    @(posedge clk_i) disable iff (!rst_ni) ctl_valid_i && sweep_i |-> ctl_qpn_i[QI-1:0] < sweep_qpn_i;
   endproperty
-  assert property (p_no_ctl_in_sweep)
-  else $error("vg_pacer_report: create or destroy during the reset sweep");
+  assert property (p_ctl_swept)
+  else $error("vg_pacer_report: create or destroy ahead of the reset sweep");
+
+  property p_in_room;
+    @(posedge clk_i) disable iff (!rst_ni) 32'(in_count) + 32'(push_count) <= IN_DEPTH + 32'(issue && (in_count != '0));
+  endproperty
+  assert property (p_in_room)
+  else $error("vg_pacer_report: input queue overflow");
 
   property p_bl_stable;
     @(posedge clk_i) disable iff (!rst_ni) bl_valid_i && !bl_ready_o |=> bl_valid_i && $stable(

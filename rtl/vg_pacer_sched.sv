@@ -20,8 +20,9 @@ module vg_pacer_sched
     input vg_ivl_t [NUM_TC-1:0] class_ivl_i,
 
     // Reset sweep
-    input logic          sweep_i,
-    input logic [QI-1:0] sweep_qpn_i,
+    input  logic          sweep_i,
+    input  logic [QI-1:0] sweep_qpn_i,
+    output logic          table_wr_o,
 
     // Table copies written by other owners
     input logic                 ivl_wr_en_i,
@@ -146,7 +147,7 @@ module vg_pacer_sched
   op_t op_s2;
   op_t op_s3;
 
-  assign room = !freeze_i && !sweep_i && (ins_count <= INS_CNT_W'(INS_DEPTH - 4));
+  assign room = !freeze_i && (ins_count <= INS_CNT_W'(INS_DEPTH - 4));
 
   // Activations get every fourth issue slot while they wait, so grants cannot starve them
   assign rep_turn = (share_count == '0);
@@ -208,9 +209,12 @@ module vg_pacer_sched
       .rd_addr_i(op_s0.qpn[QI-1:0]),
       .rd_data_o(rd_sched),
       .wr_en_i  (sweep_i || wr_en),
-      .wr_addr_i(sweep_i ? sweep_qpn_i : wr_qpn),
-      .wr_data_i(sweep_i ? '0 : wr_data)
+      .wr_addr_i(wr_en ? wr_qpn : sweep_qpn_i),
+      .wr_data_i(wr_en ? wr_data : '0)
   );
+
+  // The reset sweep gives way to this write and repeats its entry a cycle later
+  assign table_wr_o = wr_en;
 
   vg_ram_1r1w #(
       .DEPTH    (CFG.num_qp),

@@ -20,11 +20,13 @@ Structure
    * - module
      - job
    * - ``vg_pacer``
-     - wiring, reset sweep of the per-QP tables, ``now - allowance`` per class, static
-       intervals, routing of ``ivl_i`` (rate, create, destroy, static)
+     - wiring, reset sweep of the per-QP tables, hold of creates and destroys the sweep has
+       not reached, ``now - allowance`` per class, static intervals, routing of ``ivl_i``
+       (rate, create, destroy, static)
    * - ``vg_pacer_report``
-     - backlog reports: head-length read-modify-write, drops, activations and corrections
-       toward the schedule pipeline, length updates toward queued entries
+     - input queue of reports, creates and destroys, head-length read-modify-write, drops,
+       activations and corrections toward the schedule pipeline, length updates toward
+       queued entries
    * - ``vg_pacer_sched``
      - schedule pipeline, sole owner of the schedule table
    * - ``vg_pacer_fine``
@@ -154,7 +156,29 @@ one cycle later.
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
 ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
-the next QP is loaded in the same cycle.
+the next QP is loaded in the same cycle. Two refinements keep the head from falling idle for
+a cycle:
+
+* If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
+  the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
+  only leave the head empty for a cycle and then load the same QP from the ring.
+* A QP with a gap of 32 ns or more does not stay for a ring entry whose turn has not come.
+  It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
+  QP would not be due in the next cycle anyway.
+
+The registered selection of the arbiter turns every idle cycle of a head into a lost cycle of
+the class. In the case of one 300 Gb/s QP among 81 QPs at 1 Gb/s with 162-byte packets, the
+slow QPs fall due together once per 1.3 us and the fast one must catch up within the
+allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate lost for
+good.
+
+A length update that changes the head's length holds back a new presentation from the
+cycle after the report leaves the input queue until the head has the new length (about four
+cycles). The transport reports after every grant, and without the hold a QP granted on
+consecutive cycles would be charged the stale length for several packets, with the
+difference arriving later through ``adj``. A presented head is not withdrawn, so the grant
+in the report's own cycle can still carry the old length. Reports that repeat the current
+length, which is the usual case, neither hold the head nor mark the queued gaps stale.
 
 The ring (four entries per class) gives a fast QP a short way back. A ring entry records how
 many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
@@ -214,6 +238,12 @@ the old entry). A table read by two pipelines is kept in copies that are written
      - A inserts, B walk
      - A 1 read and both 1 write per fine insert, B 1 read per slot (every 16 ns)
      - destroy unlink: A 1 read, 1 write
+   * - slot word written
+     - 1 per slot, in flops
+     - fine inserts and unlinks
+     - read with either slot-word copy
+     - with the slot word
+     - with the slot word
    * - fine next, fine prev
      - 16 and 26
      - fine inserts
@@ -251,8 +281,9 @@ Pipelines
    * - path
      - stages
    * - report
-     - 0 accept and read, 2 check and write the head-length copies, 3 length update to
-       queued entries, activation or correction queued
+     - 0 issue from the input queue (or straight from the port) and read, 2 check and write
+       the head-length copies, 3 length update to queued entries, activation or correction
+       queued
    * - schedule
      - 0 issue and read, 2 multiply the correction, 3 forward the last three writes, compute,
        write, queue the insert, 4 correction sent to queued entries
@@ -299,6 +330,9 @@ Hazards
      - held as pending and applied at the take, because ``head_o`` must not change while
        presented. The take still charges the old length. A length of zero is never presented
        again and sends the QP back as idle.
+   * - a length change on its way through the report path while the head re-grants its QP
+     - the head compares its QP with the reports in report stages 1 and 2 and in the length
+       update, and presents nothing new until the changed length is in place
    * - departures near zero after reset, or across the 2^48 ns wrap
      - every time comparison (slot passed, floor, walk and cascade pointers) is a difference
        taken modulo its width
@@ -315,7 +349,7 @@ Hazards
      - every mover writes the location table. The sequencer stops the walk, the cascade, the
        pops and the schedule pipeline's returns, waits until all of them are idle, reads the
        location and unlinks the QP from that list, flushes it from the head unit, then lets
-       the returns drain before it pulses ``destroy_done_o``
+       the returns drain before it pulses ``qp_done_o``
    * - destroy of a presented grant
      - the flush drops ``head_valid_o`` in the cycle after it. A take in the flush cycle is a
        grant and is counted.
@@ -333,12 +367,25 @@ Hazards
      - the floor ``now - allowance`` at every take limits its catch-up burst, and the head
        keeps a QP only while nothing else of the class waits (design review, finding 5)
    * - a timebase load
-     - the walk and cascade pointers jump to ``now`` while nothing is queued. The timebase can
-       only be loaded while no QP exists.
+     - the walk and cascade pointers jump to ``now`` while nothing is queued, forward or
+       backward. The cascade pointer otherwise sits at the claim pointer's coarse slot plus
+       two, and any other value with an empty coarse level is taken as a load. The timebase
+       can only be loaded while no QP exists.
    * - slot words after reset
-     - swept to empty in ``cal_fine_slots`` cycles, and the walk and inserts wait for the
-       sweep. The schedule and head-length tables are swept in ``num_qp`` cycles, during
-       which every report is dropped as not created.
+     - a flop per slot records whether its word was written since reset, and a word never
+       written reads as empty, so the calendar works from the first cycle
+   * - the schedule and head-length tables after reset
+     - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
+       and repeats its entry in the next cycle. A report for a QP the sweep has not reached
+       is dropped as not created. A create or destroy for such a QP waits in a four-entry
+       hold queue in ``vg_pacer``, and later ones wait behind it, so none is lost or
+       reordered. Its interval is written at once.
+   * - creates and destroys share the report path's table port with reports
+     - they pass through an eight-entry input queue in arrival order with the reports. A
+       create or destroy goes first when both arrive in one cycle, and the report waits in the
+       queue, so ``bl_ready_o`` does not fall for it. ``bl_ready_o`` is low while three or
+       more entries wait, which happens only while reports wait for room in the activation
+       FIFO. A create is complete one cycle after it leaves the queue.
 
 Configuration limits
 ====================
