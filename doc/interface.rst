@@ -153,7 +153,10 @@ the pacer applies a create or destroy; the transport must hold the report until 
 accepted. A new head length applies to every grant presented from four cycles after the
 report is accepted. A grant already presented keeps the length it shows until it is taken
 and is charged that length. A correction moves the QP's departure when the pacer's schedule
-pipeline applies it, about eight cycles after the report is accepted. A report for a QPN at or above ``num_qp``, for a QP that is
+pipeline applies it, about eight cycles after the report is accepted. The pacer's schedule pipeline
+takes one operation per cycle. While QPs returning from their class head registers and
+activations or corrections both wait, it gives activations and corrections one issue slot in
+four and the returning QPs the other three. A report for a QPN at or above ``num_qp``, for a QP that is
 not created, or whose ``tc`` differs from the QP's class is dropped and counted (`Port drop
 counters`_).
 

@@ -128,10 +128,6 @@ Tests listed here fail and are marked as known issues in the test lists, so they
 
 | issue | reason or status |
 |---|---|
-| `top_tx_fast_slow` | a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s reaches about 262 Gb/s, against 0.5% |
-| `top_tx_adj_mix` | a QP alternating 162 and 4,194-byte packets at 200 Gb/s, with the transport reporting heads one cycle after each grant, runs 0.67% fast in its worst window |
-| `pacer_create_early` | a create accepted before the pacer's own reset sweep ends trips an assertion in the pacer |
-| `pacer_proof_load_back` | a timebase load that moves time backward by more than half the 2^48 ns range trips a calendar assertion |
 | setup timing | the arbiter's deficit round robin (-211.4 ps) and the pacer's head loop (-47.3 ps) miss 3.0 ns in synthesis of the full top |
 | byte epoch | the epoch is 4 bits, so a QP whose epoch advances 16 times with no completion in between continues its old byte count |
 | timer starvation | timer events rank last at issue, so higher-priority events for one QP (byte events every three cycles) delay its timers without bound; a stream of arms into one wheel bank starves that bank's walk |
@@ -141,4 +137,4 @@ Tests listed here fail and are marked as known issues in the test lists, so they
 | formal | the unbounded proofs of the event pipeline, notification point and wheel are undecided, and the bounded event-pipeline proof (depth 16) matches no CNP, byte or timer record; `make formal` runs outside CI |
 | coverage | line and branch coverage is not yet measured or in CI |
 | layout | `make pnr` (layout, equivalence of routed netlists, gate-level start from X) is not yet written or run |
-| mutants | the pacer's 10 rows of the mutant table are not yet in CI, because the pacer's own tests do not all pass |
+| mutants | the pacer's 11 rows: 8 killed, 3 survive every pacer and transmit test (M02, an inverted reset of the schedule pipeline's activation share counter; M08, of the fine calendar's walk preference; M27, a flush that leaves a correction pending in an empty head). At most two may be waived, so the pacer's share joins CI once M02 has a test that catches it |
