@@ -117,7 +117,7 @@ The tests named in the last column are in ``make test``.
      - The backlog report carries a signed adjustment, the difference between the bytes
        sent and the bytes charged for an earlier grant, and the pacer moves the QP's
        departure by that many bytes at its interval.
-     - ``top_tx_adj_mix``, which fails (window rate 0.68% high, a known issue)
+     - ``top_tx_adj_mix`` (worst window 0.16%), ``pacer_proof_adj``
    * - 13
      - One class holds a QP at 300 Gb/s and 81 QPs at 1 Gb/s. A slow QP becomes eligible
        every 16 ns and displaces the fast one from the head register, which needs at least
@@ -125,7 +125,7 @@ The tests named in the last column are in ``make test``.
      - high
      - Each class keeps a small ring in flops for displaced QPs that are due again within the
        loop time, with their departure and gap, taken in turn with the eligible list.
-     - ``top_tx_fast_slow``, which fails (the fast QP reaches 267 Gb/s, a known issue)
+     - ``top_tx_fast_slow`` (fast QP within 0.09%), ``pacer_head_rule``
    * - 14
      - At K = T = 55 us and a CNP every 56 us on 8,192 QPs, a lazily re-armed node surfaces
        twice per period, so the wheel needs two arms and two surfacings per QP per 56 us,

@@ -100,6 +100,9 @@ target named. The targets are the requirements' figures.
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_*` |
 | window rate error, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.047% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0067% | 0.5% | `make test`: `top_tx_window_alone` |
+| window rate error after a class is paused for 1 ms and released | worst 0.24% | 0.5% | `make test`: `top_tx_pause_release` |
+| window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.089% | 0.5% | `make test`: `top_tx_fast_slow` |
+| window rate error, 162 and 4,194-byte packets alternating at 200 Gb/s with late head reports | 0.16% | 0.5% | `make test`: `top_tx_adj_mix` |
 | CNP at rx to the new rate at the pacer | 20 cycles | 32 cycles | `make test`: `top_tx_cnp_effect` |
 | CE-marked packet to CNP request | 7 cycles | 64 cycles | `make test`: `top_tx_np_latency` |
 | CNP requests for one QP closer than N | none in 1,596 | none | `make test`: `top_tx_np_window` |
@@ -123,8 +126,8 @@ table and the failing paths are in `doc/synthesis.rst`.
 
 ## Known issues
 
-Tests listed here fail and are marked as known issues in the test lists, so they run in
-`make test` without failing it.
+Every test in `make test` passes; no test is marked as a known issue. The list below holds
+the targets not yet met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
