@@ -148,9 +148,10 @@ next report for that QP. The block moves the QP's next departure by ``adj`` time
 per-byte interval. A transport that always reports before the next grant can leave ``adj``
 at zero.
 
-``bl_ready_o`` is high except while the pacer's report path is full and in the cycle in which
-the pacer applies a create or destroy; the transport must hold the report until it is
-accepted. A new head length applies to every grant presented from four cycles after the
+``bl_ready_o`` is high except while the pacer's report path is full; the transport must hold
+the report until it is accepted. Reports, creates and destroys wait in one queue in arrival
+order, and ``bl_ready_o`` is low while three or more entries wait, which happens only while
+reports wait behind earlier activations. A new head length applies to every grant presented from four cycles after the
 report is accepted. A grant already presented keeps the length it shows until it is taken
 and is charged that length. A correction moves the QP's departure when the pacer's schedule
 pipeline applies it, about eight cycles after the report is accepted. The pacer's schedule pipeline
@@ -1062,6 +1063,8 @@ high and the AXI port accepts accesses. Reset clears every register to its reset
 the statistics, every FIFO and queue, and marks every QP not created. The per-QP tables
 are then swept at one entry per cycle; ``STATUS.INIT_DONE`` rises when the sweep ends
 (about ``num_qp`` cycles). Side effects of the event pipeline that reach a table still being
-swept wait for its sweep, so events issued in the sweep can be applied late. A create for a QP the sweep has not reached waits. Backlog
-reports, completions and receive metadata in the sweep see every QP as not created and are
-counted as such. The block has a single clock domain, so there is no partial reset.
+swept wait for its sweep, so events issued in the sweep can be applied late. A create for a QP the sweep has not reached waits. Completions
+and receive metadata in the sweep see every QP as not created and are counted as such. A
+backlog report in the sweep is dropped and counted as not created if the pacer's sweep has
+not reached its QP; a QP whose create has completed takes reports normally while the sweep
+continues. The block has a single clock domain, so there is no partial reset.
