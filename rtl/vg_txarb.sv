@@ -43,11 +43,12 @@ module vg_txarb
 
   // Deficits stay within -16,383 and 255 x 4,096, so 22 signed bits hold them
   localparam int unsigned DEFICIT_W = 22;
+  localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned QUANTUM_SHIFT = 12;
   localparam int unsigned MAX_ROUNDS = 4;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
-  typedef logic [2:0] rounds_t;
+  typedef logic [MAX_ROUNDS-1:1] round_flags_t;
 
   // Registered inputs
   logic [NUM_TC-1:0] pause_q;
@@ -57,6 +58,7 @@ module vg_txarb
   // Selection and deficits
   logic sel_valid_q;
   logic [TC_W-1:0] sel_q;
+  logic [NUM_TC-1:0] sel_onehot_q;
   deficit_t [NUM_TC-1:0] deficit_q;
 
   // CNP pass-through
@@ -74,8 +76,16 @@ module vg_txarb
   logic  take;
   head_t sel_head;
 
-  assign sel_head = head_i[sel_q];
-  assign grant_valid = sel_valid_q && head_valid_i[sel_q] && !pause_q[sel_q] && !cnp_go;
+  // The selection is also held one-hot, because it steers well over a hundred bits of
+  // multiplexers at the start of the decision.
+  always_comb begin
+    sel_head = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      sel_head |= sel_onehot_q[c] ? head_i[c] : '0;
+    end
+  end
+
+  assign grant_valid = sel_valid_q && (sel_onehot_q & head_valid_i & ~pause_q) != '0 && !cnp_go;
   assign take = grant_valid && gnt_ready_i;
 
   assign gnt_valid_o = grant_valid;
@@ -85,117 +95,278 @@ module vg_txarb
   assign take_o = take;
   assign take_tc_o = sel_q;
 
-  // Quantum multiples
-  deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] quantum;
+  // Weights, registered
+  // The active weights come a long way from the register block and only change at a commit,
+  // so we take them one cycle late and keep the triple ready. A new weight applies from the
+  // second cycle after the switch.
+  logic [NUM_TC-1:0][WEIGHT_W-1:0] weight_q;
+  logic [NUM_TC-1:0][WEIGHT_W+1:0] triple_weight_q;
 
-  always_comb begin
-    for (int c = 0; c < NUM_TC; c++) begin
-      for (int k = 0; k <= MAX_ROUNDS; k++) begin
-        quantum[c][k] = (DEFICIT_W'(prm_i[c].weight) * DEFICIT_W'(k)) << QUANTUM_SHIFT;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_TC; c++) begin
+        weight_q[c] <= CLASS_PARAM_RESET.weight;
+        triple_weight_q[c] <= (WEIGHT_W + 2)'(3 * CLASS_PARAM_RESET.weight);
+      end
+    end else begin
+      for (int c = 0; c < NUM_TC; c++) begin
+        weight_q[c] <= prm_i[c].weight;
+        triple_weight_q[c] <= (WEIGHT_W + 2)'(prm_i[c].weight) * (WEIGHT_W + 2)'(3);
       end
     end
   end
 
-  // Deficit plus k visits, without and with the selected grant charged
+  // Deficit plus k visits
+  // The sums are kept whole, or synthesis shares them by moving the adders behind the
+  // selection multiplexers, which puts a carry chain at the end of the decision.
   logic [NUM_TC-1:0] eligible;
-  deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit_idle;
-  deficit_t [MAX_ROUNDS:0] credit_taken;
+  (* keep *) deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit;
+  round_flags_t [NUM_TC-1:0] positive;
 
   assign eligible = head_valid_i & ~pause_q;
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      for (int k = 0; k <= MAX_ROUNDS; k++) begin
-        credit_idle[c][k] = deficit_q[c] + quantum[c][k];
+      credit[c][0] = deficit_q[c];
+      credit[c][1] = deficit_q[c] + deficit_t'({weight_q[c], QUANTUM_SHIFT'(0)});
+      credit[c][2] = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 1)'(0)});
+      credit[c][3] = deficit_q[c] + deficit_t'({triple_weight_q[c], QUANTUM_SHIFT'(0)});
+      credit[c][4] = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 2)'(0)});
+      for (int k = 1; k < MAX_ROUNDS; k++) begin
+        positive[c][k] = credit[c][k] > 0;
       end
     end
+  end
+
+  // Selected class after a take
+  // The packet length arrives late, so it is only compared against the finished sums, and
+  // the subtraction runs beside the decision. The compare gives the sign of the wrapped
+  // 22-bit difference, so a credit just above -2^21 that wraps counts as positive.
+  (* keep *) deficit_t [MAX_ROUNDS:0] taken_credit;
+  deficit_t [MAX_ROUNDS:0] sel_credit;
+  logic [MAX_ROUNDS-1:0] taken_positive;
+  logic high_bits;
+  logic low_above;
+  logic low_below;
+
+  always_comb begin
+    sel_credit = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      sel_credit |= sel_onehot_q[c] ? credit[c] : '0;
+    end
     for (int k = 0; k <= MAX_ROUNDS; k++) begin
-      credit_taken[k] = deficit_q[sel_q] + quantum[sel_q][k] - DEFICIT_W'(sel_head.len);
+      taken_credit[k] = sel_credit[k] - deficit_t'(sel_head.len);
+    end
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      high_bits = |sel_credit[k][DEFICIT_W-2:LEN_W];
+      low_above = sel_credit[k][LEN_W-1:0] > sel_head.len;
+      low_below = sel_credit[k][LEN_W-1:0] < sel_head.len;
+      if (sel_credit[k][DEFICIT_W-1]) begin
+        taken_positive[k] = !high_bits && low_below;
+      end else begin
+        taken_positive[k] = high_bits || low_above;
+      end
     end
   end
 
   typedef struct packed {
     logic sel_valid;
     logic [TC_W-1:0] sel;
+    logic [NUM_TC-1:0] sel_onehot;
     deficit_t [NUM_TC-1:0] deficit;
   } arb_state_t;
+
+  // Fewest rounds over the ready classes, one-hot, with the top bit also set when none is ready
+  function automatic logic [MAX_ROUNDS:1] fewest_rounds(input logic [NUM_TC-1:0] ready,
+                                                        input round_flags_t [NUM_TC-1:0] reach);
+    logic [MAX_ROUNDS:1] fewest;
+    logic reached;
+    logic found;
+
+    found = 1'b0;
+    for (int k = 1; k < MAX_ROUNDS; k++) begin
+      reached = 1'b0;
+      for (int c = 0; c < NUM_TC; c++) begin
+        reached = reached || (ready[c] && reach[c][k]);
+      end
+      fewest[k] = reached && !found;
+      found = found || reached;
+    end
+    fewest[MAX_ROUNDS] = !found;
+    return fewest;
+  endfunction
 
   // One decision. A class that has run out is visited again after every other class, and a
   // class whose deficit needs several visits to turn positive gets them all in this cycle,
   // so a round of negative deficits never leaves a cycle without a grant.
   function automatic arb_state_t decide(
-      input logic sel_valid, input logic [TC_W-1:0] sel, input logic [NUM_TC-1:0] has_head,
-      input logic [NUM_TC-1:0] ready, input deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit);
+      input logic keep, input logic [TC_W-1:0] sel, input logic [NUM_TC-1:0] sel_onehot,
+      input logic [NUM_TC-1:0] has_head, input logic [NUM_TC-1:0] ready,
+      input round_flags_t [NUM_TC-1:0] reach, input deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] value,
+      input logic [MAX_ROUNDS:1] fewest);
     arb_state_t next;
-    rounds_t [NUM_TC-1:0] rounds;
-    rounds_t fewest;
-    logic found;
-    logic [TC_W-1:0] cls;
+    logic [NUM_TC-1:0] candidate;
+    logic [NUM_TC-1:0][TC_W-1:0] position;
+    logic [NUM_TC-1:0] earlier;
+    logic [NUM_TC-1:0] visited;
+    logic [NUM_TC-1:0] pick;
+    deficit_t full;
+    deficit_t short;
 
-    next.sel_valid = 1'b0;
+    next.sel_valid = keep;
     next.sel = sel;
+    next.sel_onehot = sel_onehot;
     for (int c = 0; c < NUM_TC; c++) begin
-      next.deficit[c] = has_head[c] ? credit[c][0] : '0;
+      next.deficit[c] = has_head[c] ? value[c][0] : '0;
     end
 
-    if (sel_valid && ready[sel] && credit[sel][0] > 0) begin
-      next.sel_valid = 1'b1;
-    end else begin
-      fewest = rounds_t'(MAX_ROUNDS);
+    // First candidate after the selected class
+    // Visiting order is fixed by the registered selection alone, so each class gets its own
+    // mask of the classes visited before it. A class is reached when no candidate lies
+    // before it, which keeps the candidates two gates from the deficit multiplexers.
+    for (int c = 0; c < NUM_TC; c++) begin
+      candidate[c] = ready[c] && ((fewest[MAX_ROUNDS-1:1] & reach[c]) != '0 || fewest[MAX_ROUNDS]);
+      position[c]  = TC_W'(c) - sel - TC_W'(1);
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      for (int j = 0; j < NUM_TC; j++) begin
+        earlier[j] = position[j] < position[c];
+      end
+      visited[c] = (candidate & earlier) == '0;
+      pick[c] = candidate[c] && visited[c];
+    end
+
+    if (!keep) begin
+      next.sel_valid = ready != '0;
+      if (ready != '0) begin
+        next.sel_onehot = pick;
+      end
       for (int c = 0; c < NUM_TC; c++) begin
-        rounds[c] = rounds_t'(MAX_ROUNDS);
-        for (int k = MAX_ROUNDS - 1; k >= 1; k--) begin
-          if (credit[c][k] > 0) begin
-            rounds[c] = rounds_t'(k);
-          end
-        end
-        if (ready[c] && rounds[c] < fewest) begin
-          fewest = rounds[c];
+        if (pick[c]) begin
+          next.sel = TC_W'(c);
         end
       end
-
-      found = 1'b0;
-      for (int i = 1; i <= NUM_TC; i++) begin
-        cls = sel + TC_W'(i);
-        if (ready[cls]) begin
-          if (!found && rounds[cls] == fewest) begin
-            found = 1'b1;
-            next.sel_valid = 1'b1;
-            next.sel = cls;
-            next.deficit[cls] = credit[cls][fewest];
-          end else if (!found) begin
-            next.deficit[cls] = credit[cls][fewest];
-          end else begin
-            next.deficit[cls] = credit[cls][fewest-1];
-          end
+      for (int c = 0; c < NUM_TC; c++) begin
+        full  = '0;
+        short = '0;
+        for (int k = 1; k <= MAX_ROUNDS; k++) begin
+          full |= fewest[k] ? value[c][k] : '0;
+          short |= fewest[k] ? value[c][k-1] : '0;
+        end
+        if (ready[c]) begin
+          next.deficit[c] = visited[c] ? full : short;
         end
       end
     end
     return next;
   endfunction
 
-  // The transport's ready only picks between two finished decisions
-  arb_state_t hold_state;
+  // Decision without a take
+  logic [NUM_TC-1:0] above_zero;
+  logic keep_idle;
+  logic [MAX_ROUNDS:1] idle_fewest;
   arb_state_t idle_state;
-  arb_state_t taken_state;
-  arb_state_t next_state;
-  deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit_after_take;
 
   always_comb begin
-    credit_after_take = credit_idle;
-    credit_after_take[sel_q] = credit_taken;
+    for (int c = 0; c < NUM_TC; c++) begin
+      above_zero[c] = deficit_q[c] > 0;
+    end
   end
+
+  assign keep_idle = sel_valid_q && (sel_onehot_q & eligible & above_zero) != '0;
+  assign idle_fewest = fewest_rounds(eligible, positive);
+  assign idle_state = decide(
+      keep_idle, sel_q, sel_onehot_q, head_valid_i, eligible, positive, credit, idle_fewest
+  );
+
+  // Decision after a take
+  // We decide among the other classes first, without the length. The selected class comes
+  // last in the visiting order, so after its take it wins only by needing fewer rounds than
+  // every other class, and then every other ready class is credited its rounds. The length
+  // compares then pick between these two outcomes.
+  logic [NUM_TC-1:0] other_ready;
+  logic [MAX_ROUNDS:1] other_fewest;
+  arb_state_t other_state;
+  arb_state_t own_state;
+  arb_state_t taken_state;
+  logic [MAX_ROUNDS:0] own_rounds;
+  logic own_wins;
+  logic found;
+  deficit_t taken_short;
+  deficit_t taken_full;
+
+  assign other_ready  = eligible & ~sel_onehot_q;
+
+  assign other_fewest = fewest_rounds(other_ready, positive);
+
+  always_comb begin
+    other_state = decide(1'b0, sel_q, sel_onehot_q, head_valid_i, other_ready, positive, credit,
+                         other_fewest);
+    taken_short = '0;
+    for (int k = 1; k <= MAX_ROUNDS; k++) begin
+      taken_short |= other_fewest[k] ? taken_credit[k-1] : '0;
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (sel_onehot_q[c]) begin
+        other_state.deficit[c] = taken_short;
+      end
+    end
+  end
+
+  always_comb begin
+    found = 1'b0;
+    for (int k = 0; k < MAX_ROUNDS; k++) begin
+      own_rounds[k] = taken_positive[k] && !found;
+      found = found || taken_positive[k];
+    end
+    own_rounds[MAX_ROUNDS] = !found;
+
+    own_wins = other_ready == '0 || taken_positive[0];
+    for (int k = 1; k < MAX_ROUNDS; k++) begin
+      for (int j = k + 1; j <= MAX_ROUNDS; j++) begin
+        if (taken_positive[k] && other_fewest[j]) begin
+          own_wins = 1'b1;
+        end
+      end
+    end
+
+    taken_full = '0;
+    for (int k = 0; k <= MAX_ROUNDS; k++) begin
+      taken_full |= own_rounds[k] ? taken_credit[k] : '0;
+    end
+
+    own_state.sel_valid = 1'b1;
+    own_state.sel = sel_q;
+    own_state.sel_onehot = sel_onehot_q;
+    for (int c = 0; c < NUM_TC; c++) begin
+      own_state.deficit[c] = '0;
+      for (int k = 0; k <= MAX_ROUNDS; k++) begin
+        own_state.deficit[c] |= own_rounds[k] ? credit[c][k] : '0;
+      end
+      if (sel_onehot_q[c]) begin
+        own_state.deficit[c] = taken_full;
+      end else if (!other_ready[c]) begin
+        own_state.deficit[c] = head_valid_i[c] ? credit[c][0] : '0;
+      end
+    end
+  end
+
+  assign taken_state = own_wins ? own_state : other_state;
+
+  // Held grant
+  arb_state_t hold_state;
 
   always_comb begin
     hold_state.sel_valid = sel_valid_q;
     hold_state.sel = sel_q;
+    hold_state.sel_onehot = sel_onehot_q;
     for (int c = 0; c < NUM_TC; c++) begin
       hold_state.deficit[c] = head_valid_i[c] ? deficit_q[c] : '0;
     end
   end
 
-  assign idle_state  = decide(sel_valid_q, sel_q, head_valid_i, eligible, credit_idle);
-  assign taken_state = decide(sel_valid_q, sel_q, head_valid_i, eligible, credit_after_take);
+  // The transport's ready only picks between finished decisions
+  arb_state_t next_state;
 
   always_comb begin
     if (!grant_valid) begin
@@ -211,10 +382,12 @@ module vg_txarb
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
       sel_q <= TC_W'(NUM_TC - 1);
+      sel_onehot_q <= NUM_TC'(1) << (NUM_TC - 1);
       deficit_q <= '0;
     end else begin
       sel_valid_q <= next_state.sel_valid;
       sel_q <= next_state.sel;
+      sel_onehot_q <= next_state.sel_onehot;
       deficit_q <= next_state.deficit;
     end
   end
@@ -299,8 +472,14 @@ module vg_txarb
   assert property (p_deficit_bound)
   else $error("vg_txarb: deficit out of range");
 
+  property p_onehot_match;
+    @(posedge clk_i) disable iff (!rst_ni) sel_onehot_q == NUM_TC'(1) << sel_q;
+  endproperty
+  assert property (p_onehot_match)
+  else $error("vg_txarb: one-hot selection differs from the selected class");
+
   property p_weight_set;
-    @(posedge clk_i) disable iff (!rst_ni) prm_i[sel_q].weight != '0;
+    @(posedge clk_i) disable iff (!rst_ni) weight_q[sel_q] != '0;
   endproperty
   assert property (p_weight_set)
   else $error("vg_txarb: class weight of zero");

@@ -18,8 +18,12 @@ Registered state
      - meaning
    * - ``sel_valid_q``, ``sel_q``
      - selected class
+   * - ``sel_onehot_q``
+     - the same class one-hot, which steers the multiplexers at the start of the decision
    * - ``deficit_q[c]``
      - byte deficit of class *c*, 22 bits signed
+   * - ``weight_q[c]``, ``triple_weight_q[c]``
+     - ``weight`` of class *c* and three times it, one cycle late
    * - ``pause_q``
      - ``pfc_i`` one cycle late
    * - ``builder_ready_q``
@@ -59,9 +63,48 @@ Example: weights 1 and 2, both classes backlogged with 4,194-byte packets. Class
 16,383-byte packets at weight 1 is granted every cycle, because the one-cycle multi-round
 credit never leaves an empty cycle.
 
-The decision is computed for both outcomes of ``gnt_ready_i`` and picked at the end, so the
-transport's ready only drives a final multiplexer. No combinational path runs from
-``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or ``cnp_valid_o``.
+How the decision is built
+=========================
+
+The decision has to fit in one cycle together with the pacer's head logic in front of it,
+so we keep everything that depends only on registers away from the late inputs
+(``head_valid_i``, the head lengths and ``gnt_ready_i``).
+
+The weights are registered, because they come from the register block and only change at a
+commit. A new weight is used from the second cycle after the switch. Every cycle each class
+gets its deficit plus 1 to 4 visits (``credit``), and a flag per visit count that says
+whether the sum is positive. Since a visit adds a multiple of 4,096, each of these adds is
+only 10 bits wide. The first class in the visiting order is found with a mask per class
+that depends only on ``sel_q``. A class takes the full rounds when no candidate lies before
+it, so the candidates are two gates away from the deficit multiplexers.
+
+Three decisions are built side by side and ``gnt_ready_i`` picks one at the end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - decision
+   * - no grant presented
+     - keep or search over every eligible class, using ``credit``
+   * - grant presented and taken
+     - see below
+   * - grant presented and not taken
+     - hold, and clear the deficits of classes without a head
+
+After a take, only the selected class's numbers depend on the head length. That class comes
+last in the visiting order, so it is selected again only if it needs fewer rounds than
+every other eligible class (or keeps a positive deficit, or is alone). We therefore search
+over the other classes without the length, and the length only chooses between that result
+and "the old class wins after *r* rounds". For example, with the old class needing 2 rounds
+after its packet and the best other class needing 2 as well, the other class wins, because
+it comes first. The lengths are compared against the finished sums (``credit`` of the
+selected class) rather than subtracting first, and the subtraction for the new deficit runs
+beside the decision. The sums are marked ``keep`` to stop synthesis from moving the adders
+behind the selection multiplexers, which it otherwise does to share them.
+
+No combinational path runs from ``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or
+``cnp_valid_o``.
 
 Statistics
 ==========
@@ -72,6 +115,32 @@ the granted class.
 Timing
 ======
 
-Synthesis at the ASAP7 slow corner met 3.0 ns at about 10,000 cells. The deficit adders
-(four multiples of the quantum per class and the charged selected class) are most of the
-area.
+Synthesis at the ASAP7 slow corner, against 3.0 ns, gave these slacks (ps). Before the
+changes above, the quantum multiply, the deficit adds, the length subtraction and the search
+all ran in series from the register block's weights, and the arbiter failed inside the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - version
+     - cells
+     - area (um2)
+     - setup, unit alone
+     - reg-to-reg, unit alone
+     - in top
+   * - weights and length in series
+     - 10,293
+     - 1,215
+     - 32.3
+     - 229.9
+     - -211.4
+   * - current
+     - 3,603
+     - 509
+     - 130.2
+     - 686.3
+     - 269.3
+
+In the top the worst arbiter path now starts at the pacer's report snoop and ends in
+``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
+setup column is the port budget and not a failing path.
