@@ -261,7 +261,8 @@ unaccepted in the previous cycle.
   a head keeps its deficit.
 
 A CNP request can therefore be withdrawn without a transfer when the packet builder was not
-ready in the previous cycle, and while it waits it is presented at most every other cycle.
+ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed
+by a commit is used from the second clock edge after the active set switches.
 
 
 Reaction point

@@ -122,7 +122,7 @@ table and the failing paths are in `doc/synthesis.rst`.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | full-size top (8,192 QPs): cells, register-file macros | 767,856 cells, 1,064 macros | reported | `make synth` |
-| full-size top: worst setup slack at the slow corner | -211.4 ps (arbiter deficit path), -47.3 ps (pacer head loop) | 0 ps | `make synth` |
+| full-size top: worst setup slack at the slow corner | -518 ps (timing wheel bank list head), pacer -260 ps, arbiter +269 ps | 0 ps | `make synth` |
 
 ## Known issues
 
@@ -131,7 +131,8 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | the arbiter's deficit round robin (-211.4 ps) and the pacer's head loop (-47.3 ps) miss 3.0 ns in synthesis of the full top |
+| setup timing | in synthesis of the full top at the slow corner the timing wheel bank's list update misses 3.0 ns by up to 518 ps and the pacer by 47 to 260 ps, moving from run to run; the arbiter, which missed by 211 ps, now has 269 ps of slack |
+| arbiter deficit | a class that is selected while paused keeps a positive deficit and is credited again on release; at weight 255 three such pauses can overflow its 22-bit deficit and starve it (the arbiter's own bound assertion fires under random pause traffic) |
 | byte epoch | the epoch is 4 bits, so a QP whose epoch advances 16 times with no completion in between continues its old byte count |
 | timer starvation | timer events rank last at issue, so higher-priority events for one QP (byte events every three cycles) delay its timers without bound; a stream of arms into one wheel bank starves that bank's walk |
 | notification scrub | the scrub uses only cycles without a CE mark; marks in more than about 90% of cycles for a whole second could let a last-CNP time alias |
