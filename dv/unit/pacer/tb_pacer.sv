@@ -19,6 +19,10 @@ module tb_pacer;
   localparam int LEN_WINDOW = 16;
   localparam int CREATE_SETTLE = 4;
 
+  // No latency is given for the first offer of an activated QP, so this bound is loose. It still
+  // catches an activation that returning QPs starve.
+  localparam int SHARE_OFFER_CYCLES = 256;
+
   // A QP counts as surely eligible this long after its slot has passed
   localparam longint SURE_NS = 96;
 
@@ -101,6 +105,9 @@ module tb_pacer;
   int report_gap_pct = 0;
   int adj_noise = 0;
   bit refill = 1'b0;
+  int refill_limit = NUM_QP;
+  bit quiet_grants = 1'b0;
+  int priority_class = -1;
   bit fixed_len = 1'b0;
   int refill_len[NUM_QP];
   bit late_on = 1'b0;
@@ -176,6 +183,9 @@ module tb_pacer;
   int exp_bad_qpn = 0, exp_not_created = 0, exp_bad_class = 0, maybe_drop = 0;
   int seen_bad_qpn = 0, seen_not_created = 0, seen_bad_class = 0;
   int takes_total = 0, empty_grants = 0, reports_applied = 0;
+  int class_takes[NUM_TC];
+  int activations = 0, corrections = 0;
+  int activate_cycle[NUM_QP];
   longint late_max = 0;
   int late_qp = -1;
   int late_count = 0;
@@ -378,7 +388,12 @@ module tb_pacer;
     end
     sent = pkts[q].pop_front();
     adj_acc[q] += sent - len;
-    if (refill && pkts[q].size() < 3) pkts[q].push_back(refill_len[q]);
+    if (refill && q < refill_limit && pkts[q].size() < 3) pkts[q].push_back(refill_len[q]);
+
+    // A transport may skip the report when the next head has the length in force
+    if (quiet_grants && pkts[q].size() != 0 && pkts[q][0] == len_force[q] && adj_acc[q] == 0 &&
+        rep_pending[q] == 0)
+      return;
     push_report(q, qp_tc[q], pkts[q].size() ? pkts[q][0] : 0, adj_acc[q] + noise());
     adj_acc[q] = 0;
   endfunction
@@ -501,6 +516,8 @@ module tb_pacer;
 
     // A QP that becomes backlogged departs no earlier than now - allowance
     if (old == 0 && len != 0) begin
+      activations++;
+      activate_cycle[q] = cycle;
       floor = now - ns_stamp(allowance[qp_tc[q]]) - neg_floor[q];
       up_floor = now + ns_stamp(3 * LEN_WINDOW) - ns_stamp(allowance[qp_tc[q]]);
       if (!d_set[q] || diff(up_floor, d_up[q]) > 0) d_up[q] = up_floor;
@@ -518,6 +535,7 @@ module tb_pacer;
 
     // An early charge may be applied after a later max, so it lowers the floor of every max
     // until it has surely been folded in
+    if (adj != 0) corrections++;
     if (adj != 0 && d_set[q]) begin
       if (adj > 0) begin
         pos_pending[q] += gap(adj, ivl_pick(q, 1'b1));
@@ -590,6 +608,7 @@ module tb_pacer;
     len = int'(head[c].len);
     now = now_stamp();
     takes_total++;
+    class_takes[c]++;
     if (q >= NUM_QP) begin
       fail($sformatf("class %0d head QPN %0d out of range taken", c, q));
       return;
@@ -757,6 +776,9 @@ module tb_pacer;
     if (measure_class >= 0) begin
       arb_sel_valid <= 1'b1;
       arb_sel <= TC_W'(measure_class);
+      if (priority_class >= 0 && head_valid[priority_class] &&
+          !(take && int'(take_tc) == priority_class))
+        arb_sel <= TC_W'(priority_class);
       arb_ready <= roll(take_pct);
       return;
     end
@@ -1286,6 +1308,147 @@ module tb_pacer;
     drain(400_000);
   endtask
 
+  // Returning QPs of class 0 against a stream of activations in class 1. Every class 0 take
+  // goes back through the schedule pipeline, because its gap is above 32 ns and others wait.
+  task automatic phase_share(input int cycles);
+    int cycling, pool, next, tries, q, target;
+    int base_takes, base_cycles, start_takes[NUM_TC], start_activations, start_corrections;
+    int start_cycle, offers, worst_offer, return_takes, activated, corrected;
+    bit turn;
+    int sign  [];
+    int bound;
+    cycling = 64;
+    pool = (NUM_QP - cycling < 4096) ? NUM_QP - cycling : 4096;
+    if (pool < 1024) begin
+      fail($sformatf("the share phase needs more than %0d QPs", NUM_QP));
+      return;
+    end
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+
+    // 20 Gb/s with 162 B packets gives a gap of 64.8 ns, about three grants per cycle in all
+    for (q = 0; q < cycling; q++) begin
+      refill_len[q] = LEN_SMALL;
+      qp_rate[q] = 640_000;
+      send_ivl(RU_CREATE, q, 0, 640_000);
+    end
+    for (q = cycling; q < cycling + pool; q++) begin
+      qp_rate[q] = RATE_400G;
+      send_ivl(RU_CREATE, q, 1, RATE_400G);
+    end
+    while (ivl_q.size() != 0) @(negedge clk);
+    wait_cycles(CREATE_SETTLE + 2);
+
+    // Class 0 cycling
+    refill = 1'b1;
+    refill_limit = cycling;
+    quiet_grants = 1'b1;
+    take_pct = 100;
+    measure_class = 0;
+    priority_class = 1;
+    for (q = 0; q < cycling; q++) begin
+      arrive(q, LEN_SMALL);
+      arrive(q, LEN_SMALL);
+      arrive(q, LEN_SMALL);
+    end
+    wait_cycles(2_000);
+
+    // Baseline without activations
+    base_takes  = class_takes[0];
+    base_cycles = 4_000;
+    wait_cycles(base_cycles);
+    base_takes = class_takes[0] - base_takes;
+
+    // Activation stream
+    for (int c = 0; c < NUM_TC; c++) start_takes[c] = class_takes[c];
+    start_activations = activations;
+    start_corrections = corrections;
+    start_cycle = cycle;
+    sign = new[cycling];
+    next = 0;
+    target = 0;
+    turn = 1'b0;
+    offers = 0;
+    worst_offer = 0;
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+
+      // Activations of empty class 1 QPs take turns with one-byte corrections of class 0 QPs.
+      // The corrections bring no takes or empty reports after them, so the report port stays full.
+      tries = 0;
+      while (rep_q.size() < 2 && tries < pool) begin
+        turn = !turn;
+        if (turn) begin
+          sign[target] = (sign[target] > 0) ? -1 : 1;
+          push_report(target, 0, LEN_SMALL, sign[target]);
+          target = (target + 1) % cycling;
+          continue;
+        end
+        q = cycling + next;
+        next = (next + 1) % pool;
+        tries++;
+        if (len_force[q] == 0 && pkts[q].size() == 0 && rep_pending[q] == 0) arrive(q, LEN_SMALL);
+      end
+
+      // First offer of each activated QP
+      if (head_valid[1] && int'(head[1].qpn) < NUM_QP && activate_cycle[head[1].qpn] >= 0) begin
+        q = int'(head[1].qpn);
+        if (cycle - activate_cycle[q] > worst_offer) worst_offer = cycle - activate_cycle[q];
+        activate_cycle[q] = -1;
+        offers++;
+      end
+    end
+    return_takes = class_takes[0] - start_takes[0];
+    activated = activations - start_activations;
+    corrected = corrections - start_corrections;
+
+    // Activations still waiting for their first offer
+    for (q = cycling; q < cycling + pool; q++)
+      if (activate_cycle[q] >= 0 && activate_cycle[q] >= start_cycle &&
+        cycle - activate_cycle[q] > worst_offer)
+        worst_offer = cycle - activate_cycle[q];
+
+    // Returns get three slots in four while activations wait, and each activation sends at most
+    // one class 1 QP back. The arbiter also spends cycles on class 1, so take the lower of the
+    // two limits and allow 20% for cycles in which no return waits.
+    bound = 3 * cycles / 4 - activated;
+    if (cycles - (class_takes[1] - start_takes[1]) < bound)
+      bound = cycles - (class_takes[1] - start_takes[1]);
+    bound = bound * 4 / 5;
+    $display("MEASURED: pacer share, class 0 alone: %0d takes in %0d cycles = %.4f per cycle",
+             base_takes, base_cycles, real'(base_takes) / real'(base_cycles));
+    $display(
+        "MEASURED: pacer share, class 0 beside activations: %0d takes in %0d cycles = %.4f per cycle, bound %0d",
+        return_takes, cycles, real'(return_takes) / real'(cycles), bound);
+    $display(
+        "MEASURED: pacer share, %0d activations and %0d corrections = %.4f per cycle, %0d class 1 takes",
+        activated, corrected, real'(activated + corrected) / real'(cycles),
+        class_takes[1] - start_takes[1]);
+    $display("MEASURED: pacer share, %0d activated QPs offered, worst %0d cycles after the report",
+             offers, worst_offer);
+    if (return_takes < bound)
+      fail($sformatf(
+           "returning QPs taken %0d times, below the share bound of %0d", return_takes, bound));
+    if (activated + corrected < cycles / 5)
+      fail($sformatf(
+           "%0d activations and corrections in %0d cycles, below one slot in four",
+           activated + corrected,
+           cycles
+           ));
+    if (worst_offer > SHARE_OFFER_CYCLES)
+      fail($sformatf(
+           "an activated QP waited %0d cycles for its offer, above %0d",
+           worst_offer,
+           SHARE_OFFER_CYCLES
+           ));
+
+    priority_class = -1;
+    measure_class  = -1;
+    quiet_grants   = 1'b0;
+    refill_limit   = NUM_QP;
+    drain(100_000);
+  endtask
+
   initial begin
     int seed, cycles;
     longint start_ns;
@@ -1317,8 +1480,10 @@ module tb_pacer;
       lost_flag[q] = 1'b0;
       refill_len[q] = LEN_SMALL;
       last_take_cycle[q] = 0;
+      activate_cycle[q] = -1;
     end
     for (int c = 0; c < NUM_TC; c++) begin
+      class_takes[c] = 0;
       static_cycle[c] = -1_000_000;
       prev_valid[c] = 1'b0;
       prev_took[c] = 1'b0;
@@ -1392,6 +1557,10 @@ module tb_pacer;
       "throughput_spread": begin
         cycle_limit = cycles + 600_000;
         phase_throughput(NUM_TC, RATE_400G, LEN_LARGE, 20_000, cycles);
+      end
+      "share": begin
+        cycle_limit = cycles + 200_000;
+        phase_share(cycles);
       end
       default: fail($sformatf("unknown phase %s", phase));
     endcase
