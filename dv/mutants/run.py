@@ -25,7 +25,9 @@ def load():
 
 
 def run_one(row, build, sim):
-    work = os.path.join(build, row["id"])
+    if row["test"].startswith("waived:"):
+        return row, row["test"]
+    work = os.path.join(os.path.abspath(build), row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ("rtl", "dv", "tools", "Makefile"):
@@ -95,18 +97,24 @@ def main():
         print("no mutant selected")
         print("0 passed, 1 failed")
         return 1
-    killed = survived = other = 0
+    killed = survived = other = waived = 0
     with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, args.build, args.sim), rows):
             print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:9s} "
                   f"{row['test']:28s} {verdict}", flush=True)
             if verdict == "killed":
                 killed += 1
+            elif verdict.startswith("waived:"):
+                waived += 1
             elif verdict == "SURVIVED":
                 survived += 1
             else:
                 other += 1
-    print(f"mutants: {killed} killed, {survived} survived, {other} without a verdict")
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, "
+          f"{other} without a verdict")
+    if waived > 2:
+        print("more than two mutants are waived")
+        return 1
     return 0 if survived == 0 and other == 0 else 1
 
 

@@ -21,7 +21,7 @@ UNIT_TEST = {
 
 # Units whose own tests pass; only their mutants run in CI
 CI_UNITS = ["csr", "stats", "ctx", "evpipe", "rpalu", "recip", "twheel", "txacct", "np",
-            "txarb"]
+            "txarb", "pacer"]
 
 
 def unit_of(filename):
