@@ -141,4 +141,4 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 | formal | the unbounded proofs of the event pipeline, notification point and wheel are undecided, and the bounded event-pipeline proof (depth 16) matches no CNP, byte or timer record; `make formal` runs outside CI |
 | coverage | line and branch coverage is not yet measured or in CI |
 | layout | `make pnr` (layout, equivalence of routed netlists, gate-level start from X) is not yet written or run |
-| mutants | the pacer's 11 rows: 8 killed, 3 survive every pacer and transmit test (M02, an inverted reset of the schedule pipeline's activation share counter; M08, of the fine calendar's walk preference; M27, a flush that leaves a correction pending in an empty head). At most two may be waived, so the pacer's share joins CI once M02 has a test that catches it |
+| mutants | two of the 30 rows are waived, both in the pacer: M08 (walk preference of the fine calendar, which no test yet exercises with a continuously ready diverted source) and M27 (a correction left pending in an empty head, argued unobservable but not proved) |
