@@ -105,28 +105,6 @@ module vg_twheel_bank
     return !diff[DL_W-1];
   endfunction
 
-  // Slot group (level and slot) for a deadline, seen from the walk position
-  function automatic group_t place(input logic [DL_W-1:0] deadline, input logic [DL_W-1:0] cur,
-                                   input logic [DL_W-1:0] now);
-    logic [DL_W-1:0] delta;
-    logic [BLOCK_W-1:0] blocks;
-    logic [SLOT_W-1:0] level1_slot;
-    delta  = deadline - cur;
-    blocks = deadline[DL_W-1:SLOT_W] - cur[DL_W-1:SLOT_W];
-    if (passed(deadline, now)) begin
-      return {1'b0, cur[SLOT_W-1:0]};
-    end else if (delta < DL_W'(SLOTS)) begin
-      return {1'b0, deadline[SLOT_W-1:0]};
-    end else begin
-      // Never the level-1 slot of the current block, which has already cascaded
-      if (blocks >= BLOCK_W'(SLOTS)) begin
-        blocks = BLOCK_W'(SLOTS - 1);
-      end
-      level1_slot = cur[2*SLOT_W-1:SLOT_W] + blocks[SLOT_W-1:0];
-      return {1'b1, level1_slot};
-    end
-  endfunction
-
   function automatic list_t list_of(input group_t group, input logic [SUB_W-1:0] sub);
     return LIST_W'((32'(group) << SUB_SHIFT) | 32'(sub));
   endfunction
@@ -238,7 +216,6 @@ module vg_twheel_bank
   op_t s2_q;
   node_wr_t node_wr1_q;
   node_wr_t node_wr2_q;
-  node_wr_t node_wr3_q;
   ptr_wr_t next_wr1_q;
   ptr_wr_t next_wr2_q;
   ptr_wr_t next_wr3_q;
@@ -288,6 +265,15 @@ module vg_twheel_bank
     pop_list = list_of(cur_group, pop_sub);
   end
 
+  // Heads of the current slot's sub-lists, read before the rotation picks one
+  idx_t cur_head[SUBS];
+
+  always_comb begin
+    for (int s = 0; s < SUBS; s++) begin
+      cur_head[s] = list_head_q[list_of(cur_group, SUB_W'(s))];
+    end
+  end
+
   op_t op0;
 
   always_comb begin
@@ -308,7 +294,7 @@ module vg_twheel_bank
         arm_pop = 1'b1;
       end else if (pop_any && event_room && passed(cur_q, now_i)) begin
         op0.kind = OP_POP;
-        op0.node = list_head_q[pop_list];
+        op0.node = cur_head[pop_sub];
         op0.list = pop_list;
       end
     end
@@ -371,18 +357,38 @@ module vg_twheel_bank
       .wr_data_i(prev_wr1_q.data)
   );
 
-  // Forward the three writes that the table read missed
+  // Forward the three writes that the table read missed. A node write always goes to the node of
+  // its op, so the two older writes are picked a cycle ahead and only the newest is muxed late.
+  logic  node_new_hit_q;
+  logic  node_old_hit_q;
+  node_t node_old_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_new_hit_q <= 1'b0;
+      node_old_hit_q <= 1'b0;
+      node_old_q <= '0;
+    end else begin
+      node_new_hit_q <= (s2_q.node == s1_q.node);
+      if (node_wr1_q.en && node_wr1_q.addr == s1_q.node) begin
+        node_old_hit_q <= 1'b1;
+        node_old_q <= node_wr1_q.data;
+      end else begin
+        node_old_hit_q <= node_wr2_q.en && (node_wr2_q.addr == s1_q.node);
+        node_old_q <= node_wr2_q.data;
+      end
+    end
+  end
+
   node_t node_cur;
   idx_t  next_cur;
   idx_t  prev_cur;
 
   always_comb begin
-    if (node_wr1_q.en && node_wr1_q.addr == s2_q.node) begin
+    if (node_wr1_q.en && node_new_hit_q) begin
       node_cur = node_wr1_q.data;
-    end else if (node_wr2_q.en && node_wr2_q.addr == s2_q.node) begin
-      node_cur = node_wr2_q.data;
-    end else if (node_wr3_q.en && node_wr3_q.addr == s2_q.node) begin
-      node_cur = node_wr3_q.data;
+    end else if (node_old_hit_q) begin
+      node_cur = node_old_q;
     end else begin
       node_cur = node_rd;
     end
@@ -429,6 +435,11 @@ module vg_twheel_bank
     relink_push = 1'b0;
     pop_live = 1'b0;
 
+    // The list comes from the op kind, not from the head test, so one head read serves both
+    if (s2_q.kind == OP_POP) begin
+      unlink_list = s2_q.list;
+    end
+
     unique case (s2_q.kind)
       OP_POP: begin
         // A pop whose head moved under it since issue does nothing and is tried again
@@ -436,7 +447,6 @@ module vg_twheel_bank
         if (pop_live) begin
           node_we = 1'b1;
           unlink = 1'b1;
-          unlink_list = s2_q.list;
           node_new.linked = 1'b0;
           if (passed(node_cur.deadline, now_i)) begin
             event_push = 1'b1;
@@ -485,7 +495,41 @@ module vg_twheel_bank
     endcase
   end
 
-  assign link_group = place(link_dl, cur_q, now_i);
+  // Placement. Every candidate slot is indexed by flops or by deadline bits, and the deadline
+  // arithmetic only picks one, to keep it off the select of the wide muxes below.
+  localparam int unsigned PICK_NOW = 0;
+  localparam int unsigned PICK_NEAR = 1;
+  localparam int unsigned PICK_FAR = 2;
+  localparam int unsigned PICK_LAST = 3;
+  localparam int unsigned NUM_PICKS = 4;
+
+  logic [DL_W-1:0] link_delta;
+  logic [BLOCK_W-1:0] link_blocks;
+  group_t pick_group[NUM_PICKS];
+  logic [1:0] pick;
+
+  always_comb begin
+    link_delta = link_dl - cur_q;
+    link_blocks = link_dl[DL_W-1:SLOT_W] - cur_q[DL_W-1:SLOT_W];
+
+    pick_group[PICK_NOW] = {1'b0, cur_q[SLOT_W-1:0]};
+    pick_group[PICK_NEAR] = {1'b0, link_dl[SLOT_W-1:0]};
+    pick_group[PICK_FAR] = {1'b1, link_dl[2*SLOT_W-1:SLOT_W]};
+    // Never the level-1 slot of the current block, which has already cascaded
+    pick_group[PICK_LAST] = {1'b1, cur_q[2*SLOT_W-1:SLOT_W] - SLOT_W'(1)};
+
+    if (passed(link_dl, now_i)) begin
+      pick = 2'(PICK_NOW);
+    end else if (link_delta < DL_W'(SLOTS)) begin
+      pick = 2'(PICK_NEAR);
+    end else if (link_blocks < BLOCK_W'(SLOTS)) begin
+      pick = 2'(PICK_FAR);
+    end else begin
+      pick = 2'(PICK_LAST);
+    end
+  end
+
+  assign link_group = pick_group[pick];
   assign relink_push_node = s2_q.node;
 
   always_comb begin
@@ -512,19 +556,64 @@ module vg_twheel_bank
   assign unlink_set_head = unlink && unlink_head && !unlink_tail;
   assign unlink_set_tail = unlink && unlink_tail && !unlink_head;
 
-  assign link_list = list_of(link_group, append_sub_q[link_group]);
+  // Each slot's append tail and valid come straight from flops, so the placement only picks a slot
+  idx_t append_tail[2*SLOTS];
+  logic [2*SLOTS-1:0] append_valid;
 
   always_comb begin
-    link_empty = !list_valid_q[link_list];
-    link_tail  = list_tail_q[link_list];
-    if (unlink && unlink_list == link_list) begin
-      if (unlink_clear) begin
-        link_empty = 1'b1;
+    for (int g = 0; g < 2 * SLOTS; g++) begin
+      append_tail[g]  = list_tail_q[list_of(group_t'(g), append_sub_q[g])];
+      append_valid[g] = list_valid_q[list_of(group_t'(g), append_sub_q[g])];
+    end
+  end
+
+  assign link_list = list_of(link_group, append_sub_q[link_group]);
+
+  // Write decode per slot and sub-list. Each candidate slot is decoded on its own and the pick
+  // comes last, for the same reason as the tail mux.
+  logic [  2*SLOTS-1:0] link_slot;
+  logic [NUM_LISTS-1:0] link_at;
+
+  always_comb begin
+    link_at = '0;
+    for (int g = 0; g < 2 * SLOTS; g++) begin
+      link_slot[g] = 1'b0;
+      for (int c = 0; c < NUM_PICKS; c++) begin
+        link_slot[g] = link_slot[g] || ((pick == 2'(c)) && (pick_group[c] == group_t'(g)));
       end
-      if (unlink_set_tail) begin
-        link_tail = prev_cur;
+      link_slot[g] = link_slot[g] && link;
+      for (int sub = 0; sub < SUBS; sub++) begin
+        link_at[list_of(group_t'(g), SUB_W'(sub))] = link_slot[g] &&
+            (append_sub_q[g] == SUB_W'(sub));
       end
     end
+  end
+
+  // Only a pop unlinks and links in one op, and it takes the head, so the tail it links behind is
+  // never the one it unlinks. Whether it empties the list is found from its own list, a flop, to
+  // keep the unlink of an arm off this path.
+  logic pop_tail;
+
+  assign pop_tail = (list_tail_q[s2_q.list] == s2_q.node);
+
+  idx_t pick_tail[NUM_PICKS];
+  logic [NUM_PICKS-1:0] pick_valid;
+  list_t pick_list[NUM_PICKS];
+  logic [NUM_PICKS-1:0] pick_empty;
+
+  always_comb begin
+    for (int c = 0; c < NUM_PICKS; c++) begin
+      pick_tail[c] = append_tail[pick_group[c]];
+      pick_valid[c] = append_valid[pick_group[c]];
+      pick_list[c] = list_of(pick_group[c], append_sub_q[pick_group[c]]);
+      pick_empty[c] = !pick_valid[c] ||
+                      ((s2_q.kind == OP_POP) && pop_tail && (pick_list[c] == s2_q.list));
+    end
+  end
+
+  always_comb begin
+    link_empty = pick_empty[pick];
+    link_tail  = pick_tail[pick];
   end
 
   always_comb begin
@@ -547,11 +636,13 @@ module vg_twheel_bank
     if (unlink_set_tail) begin
       list_tail_q[unlink_list] <= prev_cur;
     end
-    if (link && link_empty) begin
-      list_head_q[link_list] <= s2_q.node;
-    end
-    if (link) begin
-      list_tail_q[link_list] <= s2_q.node;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      if (link_at[l] && link_empty) begin
+        list_head_q[l] <= s2_q.node;
+      end
+      if (link_at[l]) begin
+        list_tail_q[l] <= s2_q.node;
+      end
     end
   end
 
@@ -577,7 +668,6 @@ module vg_twheel_bank
       s2_q <= '0;
       node_wr1_q <= '0;
       node_wr2_q <= '0;
-      node_wr3_q <= '0;
       next_wr1_q <= '0;
       next_wr2_q <= '0;
       next_wr3_q <= '0;
@@ -588,10 +678,15 @@ module vg_twheel_bank
       if (unlink_clear) begin
         list_valid_q[unlink_list] <= 1'b0;
       end
-      if (link) begin
-        list_valid_q[link_list] <= 1'b1;
-        append_sub_q[link_group] <= (32'(append_sub_q[link_group]) == SUBS - 1) ? '0 :
-                                    append_sub_q[link_group] + SUB_W'(1);
+      for (int l = 0; l < NUM_LISTS; l++) begin
+        if (link_at[l]) begin
+          list_valid_q[l] <= 1'b1;
+        end
+      end
+      for (int g = 0; g < 2 * SLOTS; g++) begin
+        if (link_slot[g]) begin
+          append_sub_q[g] <= (32'(append_sub_q[g]) == SUBS - 1) ? '0 : append_sub_q[g] + SUB_W'(1);
+        end
       end
 
       if (op0.kind == OP_POP) begin
@@ -627,7 +722,6 @@ module vg_twheel_bank
       }
       : node_new;
       node_wr2_q <= node_wr1_q;
-      node_wr3_q <= node_wr2_q;
       next_wr1_q <= next_wr;
       next_wr2_q <= next_wr1_q;
       next_wr3_q <= next_wr2_q;
@@ -687,6 +781,13 @@ module vg_twheel_bank
   endproperty
   assert property (p_link_is_free)
   else $error("vg_twheel_bank: link of a node that is already linked");
+
+  property p_link_unlink_is_pop;
+    @(posedge clk_i) disable iff (!rst_ni)
+      link && unlink |-> pop_live && unlink_head && (unlink_list == s2_q.list);
+  endproperty
+  assert property (p_link_unlink_is_pop)
+  else $error("vg_twheel_bank: unlink and link in one op other than a pop");
 
   property p_one_pointer_write;
     @(posedge clk_i) disable iff (!rst_ni)

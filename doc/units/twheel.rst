@@ -132,6 +132,19 @@ reads the node, next and prev tables at its node. Stage 2 gets the table data, f
 last three writes over it, makes every decision, updates the list flops and pushes to the
 event or relink FIFO. Stage 3 writes the tables.
 
+Stage 2 is the long one, so some of its work is arranged to keep the deadline arithmetic and
+the wide flop muxes out of series:
+
+* A node write always goes to the node of its own operation, so stage 1 already compares the
+  node with the two older writes and registers the one that matches. Stage 2 only muxes the
+  newest write, the registered match and the table data.
+* The placement reads the append tail and valid of four candidate slots in parallel: level 0
+  at ``cur mod 64``, level 0 at ``d mod 64``, level 1 at ``(d / 64) mod 64`` and level 1 at
+  ``(cur / 64 - 1) mod 64``. The last is what the limit on *b* gives, and without the limit
+  the level-1 slot is just ``(d / 64) mod 64``. The deadline tests only pick one of the four.
+* Stage 0 reads the heads of all four sub-lists of the current slot and then picks one by the
+  rotation.
+
 .. list-table:: Pipeline
    :header-rows: 1
 
@@ -143,7 +156,7 @@ event or relink FIFO. Stage 3 writes the tables.
      - choose the operation, pop its FIFO, read node, next and prev
    * - 1
      - read
-     - table read in flight
+     - table read in flight, match the node against the two older node writes
    * - 2
      - decide
      - forward, test the deadline, place, unlink and link in the list flops, push the event
@@ -265,10 +278,14 @@ Hazards
      - resolution
    * - an operation reads a node, next or prev entry written by one of the three operations
        ahead of it
-     - stage 2 forwards from the three last writes, newest first
+     - stage 2 forwards from the three last writes, newest first (the node table's two
+       older writes are matched in stage 1)
    * - a pop reads a list head that an older operation changes in the meantime
      - stage 2 compares the head again, and a pop whose head moved does nothing; the walk
        tries the list again
+   * - a pop takes the only node of a list and links it back into the same list
+     - the link treats the list as empty. Only a pop unlinks and links in one operation, and it
+       takes the head, so the tail it links behind is never the node it unlinks.
    * - two pops of one sub-list
      - a sub-list with a pop in stages 1 or 2 is not chosen
    * - an arm with an earlier deadline or a disarm arrives while the node is linked
