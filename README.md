@@ -122,7 +122,7 @@ table and the failing paths are in `doc/synthesis.rst`.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | full-size top (8,192 QPs): cells, register-file macros | 767,856 cells, 1,064 macros | reported | `make synth` |
-| full-size top: worst setup slack at the slow corner | -518 ps (timing wheel bank list head), pacer -260 ps, arbiter +269 ps | 0 ps | `make synth` |
+| full-size top: worst setup slack at the slow corner | -132.8 ps in the pacer, -36.4 ps in the reaction datapath; wheel +55 ps, arbiter +269 ps | 0 ps | `make synth` |
 
 ## Known issues
 
@@ -131,7 +131,7 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | in synthesis of the full top at the slow corner the timing wheel bank's list update misses 3.0 ns by up to 518 ps and the pacer by 47 to 260 ps, moving from run to run; the arbiter, which missed by 211 ps, now has 269 ps of slack |
+| setup timing | in synthesis of the full top at the slow corner (before layout) the pacer misses 3.0 ns by 47 to 260 ps from run to run (best -47.3 ps, last -132.8 ps; the head loop's 64-bit compare and add, and a class-mode port into the head's gap register) and the reaction datapath by up to 36 ps; figures move by up to 200 ps between runs. The arbiter (was -211 ps) and the wheel bank (was up to -518 ps) were fixed |
 | arbiter deficit | a class that is selected while paused keeps a positive deficit and is credited again on release; at weight 255 three such pauses can overflow its 22-bit deficit and starve it (the arbiter's own bound assertion fires under random pause traffic) |
 | byte epoch | the epoch is 4 bits, so a QP whose epoch advances 16 times with no completion in between continues its old byte count |
 | timer starvation | timer events rank last at issue, so higher-priority events for one QP (byte events every three cycles) delay its timers without bound; a stream of arms into one wheel bank starves that bank's walk |
