@@ -85,8 +85,12 @@ layout.
 Results
 =======
 
-The last run of the build list gave the figures below (slacks in ps, area in um2). The pacer
-was still being edited during that run.
+The first full run of the build list gave the figures below (slacks in ps, area in um2). The
+pacer was still being edited during that run. Since then the arbiter's deficit path and the
+wheel bank's list update were reworked; later runs of the arbiter and the full top measured
+the arbiter at +269.3 ps and the wheel at +55.0 ps inside the top, with the top's worst
+paths in the pacer (-132.8 ps) and the reaction datapath (-36.4 ps). Rerun ``make synth``
+for current figures.
 
 .. list-table::
    :header-rows: 1

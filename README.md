@@ -114,6 +114,7 @@ target named. The targets are the requirements' figures.
 | Jain's index and queue depth, four senders through a RED switch model | 0.99994, mean 153 B, max 3,366 B | reported | `make test`: `top_tx_red` |
 | reciprocal worst relative error over all 2^24 rates | 1.53e-5 (2^-16.0) | 2^-15 (specification) | `make test`: `recip_sweep` |
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
+| mutants of the 30-row table | 28 killed, 2 waived | at most 2 waived | `make mutants` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
