@@ -143,3 +143,4 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 | coverage | line and branch coverage is not yet measured or in CI |
 | layout | `make pnr` (layout, equivalence of routed netlists, gate-level start from X) is not yet written or run |
 | mutants | two of the 30 rows are waived, both in the pacer: M08 (walk preference of the fine calendar, which no test yet exercises with a continuously ready diverted source) and M27 (a correction left pending in an empty head, argued unobservable but not proved) |
+| pacer list code | the coarse, fine and eligible list modules of the pacer repeat their linked-list handling instead of sharing one module |
