@@ -12,9 +12,9 @@ build:
 	  --top-module $(TOP) -f $(FILELIST) -o V$(TOP) > $(OUT)/build.log 2>&1 || \
 	  (tail -40 $(OUT)/build.log; exit 1)
 
-# Compiles and runs one test in one step (the team's simulator): make -f tools/sim.mk run-poppy
+# Compiles and runs one test in one step (the team's simulator): make -f tools/sim.mk run-onestep
 # TOP=tb FILELIST=list SEED=n ARGS="+plusargs"
-.PHONY: run-poppy
-run-poppy:
+.PHONY: run-onestep
+run-onestep:
 	$(POPPY) sim -f $(FILELIST) $(addprefix +define+,$(DEFINES)) --top $(TOP) --seed $(SEED) \
 	  $(if $(RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(RANDOM_INIT)) $(ARGS)

@@ -52,3 +52,6 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_INPUTS)
 	    echo "hold_status failed" > $(@D)/hold_summary.txt; \
 	fi
 	@touch -r $(@D)/start.stamp $@
+
+# Tools the build and CI need on the path
+REQUIRED_TOOLS = verilator slang verible-verilog-format gatesyn poppy make g++
