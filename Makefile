@@ -6,7 +6,7 @@ BUILDS := rtl/vg_top.f rtl/vg_top_asap7_sim.f
 ELAB_BUILDS := rtl/vg_top.f rtl/vg_top_asap7.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -not -path '*/build/*')
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants check-tools clean
 
 all: lint test elab
 
@@ -43,6 +43,11 @@ formal:
 # One-line faults planted in copies of the tree, each run against the tests in its table row
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+# Every tool that the build and CI use must be on the path
+check-tools:
+	@for tool in $(REQUIRED_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 clean:
 	rm -rf build

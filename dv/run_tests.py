@@ -50,7 +50,7 @@ def flatten_filelist(path, out):
                 out.append(os.path.join(ROOT, word))
 
 
-def poppy_args(t, wd, args):
+def onestep_args(t, wd, args):
     """Command that compiles and runs a test in the team's simulator."""
     flist = os.path.join(wd, "files.f")
     words = []
@@ -58,7 +58,7 @@ def poppy_args(t, wd, args):
     with open(flist, "w") as dst:
         dst.write("\n".join(words) + "\n")
     return ["make", "-s", "--no-print-directory", "-f", os.path.join(ROOT, "tools", "sim.mk"),
-            "run-poppy", f"TOP={t.top}", f"FILELIST={flist}",
+            "run-onestep", f"TOP={t.top}", f"FILELIST={flist}",
             f"DEFINES={' '.join(t.defines)}", f"SEED={t.seed}",
             f"RANDOM_INIT={t.dut() if t.random_init else ''}", "ARGS=" + " ".join(args)]
 
@@ -77,8 +77,8 @@ def run_test(t, binaries, build_root, seed_offset, sim="verilator"):
             plus = [a.format(**env_subst) for a in t.plusargs]
             plus.append(f"+seed={t.seed + seed_offset}")
             plus.append(f"+wd={wd}")
-            if sim == "poppy":
-                args = poppy_args(t, wd, plus)
+            if sim == "onestep":
+                args = onestep_args(t, wd, plus)
             else:
                 ok, msg = binaries[t.build_key()]
                 if not ok:
@@ -109,8 +109,9 @@ def main():
     ap.add_argument("-j", type=int, default=os.cpu_count())
     ap.add_argument("--build", default=os.path.join(ROOT, "build"))
     ap.add_argument("--cov", action="store_true")
-    ap.add_argument("--sim", default=os.environ.get("SIM", "poppy"),
-                    help="poppy (the team's simulator, default) or verilator (also for coverage)")
+    ap.add_argument("--sim", default=os.environ.get("SIM", "onestep"),
+                    help="onestep (the team's simulator, compile and run in one step, default) "
+                         "or verilator (also for coverage)")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--check", action="append", default=[],
                     help="NAME=RC of a check run before the tests, counted with them")
@@ -132,7 +133,7 @@ def main():
         t.cov = args.cov
     keys = {}
     for t in tests:
-        if t.top and args.sim != "poppy":
+        if t.top and args.sim != "onestep":
             keys.setdefault(t.build_key(), t)
     binaries = {}
     with cf.ThreadPoolExecutor(max_workers=max(1, min(args.j, 4))) as pool:

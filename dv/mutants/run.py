@@ -83,7 +83,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("ids", nargs="*")
     ap.add_argument("-j", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    ap.add_argument("--sim", default="poppy")
+    ap.add_argument("--sim", default="onestep")
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     args = ap.parse_args()
 
