@@ -69,11 +69,11 @@ module vg_csr_axil
   logic      [           1:0] r_resp_q;
   logic                       ar_take;
 
-  // Readies are held low by the synchronized reset itself, so the port accepts a transfer in
-  // the first cycle after reset ends rather than one cycle later.
-  assign s_axil_awready_o = rst_ni && !aw_full_q && !b_valid_q;
-  assign s_axil_wready_o = rst_ni && !w_full_q && !b_valid_q;
-  assign s_axil_arready_o = rst_ni && (rd_state_q == RD_IDLE);
+  // The top gates every port handshake with the synchronized reset, so the readies here come
+  // straight from state and rise in the first cycle after reset ends
+  assign s_axil_awready_o = !aw_full_q && !b_valid_q;
+  assign s_axil_wready_o = !w_full_q && !b_valid_q;
+  assign s_axil_arready_o = (rd_state_q == RD_IDLE);
 
   assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
   assign w_take = s_axil_wvalid_i && s_axil_wready_o;
