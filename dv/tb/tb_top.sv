@@ -124,7 +124,9 @@ module tb_top;
   always @(negedge vif.rst_n) begin
     #50ps;
     if (env != null && env.st.check_reset_outputs && vif.rst_n === 1'b0) begin
-      string names = high_outputs(1'b0);
+      // A static variable's initializer runs once at time zero, so the outputs are read here
+      string names;
+      names = high_outputs(1'b0);
       if (names != "") env.st.error_kind("output after reset", {"high after rst_ni fell:", names});
     end
   end
