@@ -13,6 +13,7 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module vg_top tools/verila
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --error-limit 50 -j $(JOBS)
 VERILATOR_COV = --coverage-line --coverage-user
+VERILATOR_COVERAGE ?= verilator_coverage
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CHECK = $(GATESYN) lint --rules chip --no-latches --ours rtl/macro/fakeregfile_128x64.sv
@@ -54,4 +55,4 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_INPUTS)
 	@touch -r $(@D)/start.stamp $@
 
 # Tools the build and CI need on the path
-REQUIRED_TOOLS = verilator slang verible-verilog-format gatesyn poppy make g++
+REQUIRED_TOOLS = verilator verilator_coverage slang verible-verilog-format gatesyn poppy make g++
