@@ -6,7 +6,7 @@ BUILDS := rtl/vg_top.f rtl/vg_top_asap7_sim.f
 ELAB_BUILDS := rtl/vg_top.f rtl/vg_top_asap7.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -not -path '*/build/*')
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants check-tools clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants coverage check-tools clean
 
 all: lint test elab
 
@@ -34,6 +34,15 @@ elab:
 	@for f in $(ELAB_BUILDS); do echo "elab $$f"; \
 	  $(ELAB_CHECK) --top vg_top -f $$f > build/elab/$$(basename $$f .f).log 2>&1 || \
 	  { cat build/elab/$$(basename $$f .f).log; exit 1; }; done
+
+# Line and branch coverage of rtl/ and the cover points of dv/cover over the whole suite, in
+# the simulator that counts them; fails below 90% or on a file, test or cover point with no data
+COVERAGE_DIR ?= build/coverage
+coverage:
+	@$(PYTHON) dv/run_tests.py --sim verilator --cov --build $(COVERAGE_DIR) -j $(JOBS); \
+	  tests_rc=$$?; \
+	  $(PYTHON) dv/coverage.py --build $(COVERAGE_DIR) --tool "$(VERILATOR_COVERAGE)" || exit 1; \
+	  exit $$tests_rc
 
 # Bounded proofs at the proof size, outside CI; each proof states its depth
 .PHONY: formal

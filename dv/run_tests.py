@@ -12,10 +12,17 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 import tests as test_list  # noqa: E402
 
+COVER_FILES = "dv/cover/cover.f"
 FAIL_PAT = re.compile(r"(%Error|%Fatal|TEST FAILED|Assertion failed|\bERROR\b)")
 
 
 def build(key, top, filelist, defines, cov, out):
+    if cov:
+        # The cover points bind into whichever units the build has
+        os.makedirs(out, exist_ok=True)
+        with open(os.path.join(out, "files.f"), "w") as dst:
+            dst.write(f"-f {filelist}\n-f {COVER_FILES}\n")
+        filelist = os.path.join(out, "files.f")
     cmd = ["make", "-s", "-f", "tools/sim.mk", f"TOP={top}", f"FILELIST={filelist}",
            f"OUT={out}", f"DEFINES={' '.join(defines)}", f"COV={1 if cov else 0}"]
     res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -85,6 +92,8 @@ def run_test(t, binaries, build_root, seed_offset, sim="verilator"):
                     log.write(msg)
                     return t, False, "build failed", time.time() - start
                 exe = os.path.join(build_root, "sim", t.build_key(), f"V{t.top}")
+                if t.cov and os.path.exists(os.path.join(wd, "coverage.dat")):
+                    os.remove(os.path.join(wd, "coverage.dat"))
                 args = [exe] + plus
                 if t.random_init:
                     args.append("+verilator+rand+reset+2")
@@ -129,6 +138,10 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    if args.cov and args.sim == "onestep":
+        print("coverage needs --sim verilator")
+        print("0 passed, 1 failed")
+        return 1
     for t in tests:
         t.cov = args.cov
     keys = {}
