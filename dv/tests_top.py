@@ -27,6 +27,10 @@ TESTS = [
     Test("top_reset_traffic_2", plusargs=["+test=reset_traffic", "+check_reset"], seed=28,
          **TB),
 
+    # Cover points that no other test reaches
+    Test("top_cov_modes", plusargs=["+test=cov_modes"], seed=91, **TB),
+    Test("top_cov_cnp_cap", plusargs=["+test=cov_cnp_cap"], seed=92, **TB),
+
     # Transmit path: notification point, pacing accuracy, throughput, destroy and RED
     Test("model_selftest_tx", "unit", pre=["{PY} {ROOT}/dv/model/selftest_tx.py"]),
     Test("top_tx_np_latency", plusargs=["+test=tx_np_latency"], post=[TX_CHECK], seed=31, **TB),

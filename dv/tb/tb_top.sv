@@ -75,6 +75,7 @@ module tb_top;
   vg_top_tests tests;
   vg_tx_tests tx_tests;
   vg_rp_tests rp_tests;
+  vg_cov_tests cov_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
 
@@ -165,6 +166,10 @@ module tb_top;
     if (!handled) begin
       rp_tests = new(env);
       rp_tests.run(name, handled);
+    end
+    if (!handled) begin
+      cov_tests = new(env);
+      cov_tests.run_cov(name, handled);
     end
     if (!handled) tests.run(name);
     finish();
