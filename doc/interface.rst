@@ -259,10 +259,42 @@ unaccepted in the previous cycle.
   credited that many rounds and classes after it one round fewer.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
   a head keeps its deficit.
+* A visit credits a class only while its deficit is zero or negative. A class that is still
+  positive when it is visited (it was paused while selected) is served from what it has
+  left, and counts as reaching a positive deficit in the first round. No deficit can
+  therefore exceed one credit, 255 x 4,096 at most.
 
 A CNP request can therefore be withdrawn without a transfer when the packet builder was not
 ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed
 by a commit is used from the second clock edge after the active set switches.
+
+Service bound
+-------------
+
+Take a class *c* that has an eligible head in every cycle of an interval and whose
+``pfc_pause_i`` bit is low from the cycle before the interval to its end, while no weight
+changes. Count only the cycles of the interval in which ``gnt_ready_i`` is high and no CNP
+request is presented. Then *c* never goes more than ``W_c`` counted cycles without a grant:
+
+.. code-block:: none
+
+   W_c = r_c x S_c
+   S_c = sum of (ceil(q_j / l_j) + 1) over every class j other than c that shows a head
+         in the interval
+
+   q_j = weight_j x 4,096
+   l_j = the shortest len among the heads of class j in the interval
+   r_c = ceil(L_c / q_c), with L_c the longest len among the heads of class c
+
+After a grant of *c*, every other class is visited at most ``r_c`` times before *c* is served
+again. A visit gives class *j* at most ``ceil(q_j / l_j)`` grants, and each visit can lose
+one cycle in which the selected class was paused or lost its head. ``r_c`` is 1 for a weight
+of 4 or more, because one credit then covers the longest packet.
+
+For example, with eight backlogged classes of weight 1 and 162-byte packets, ``r_c`` = 1 and
+each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189 cycles. If the other seven
+have weight 255, ``W_c`` = 7 x (6,448 + 1) = 45,143 cycles (about 136 us). A class of weight
+1 with 16,383-byte packets has ``r_c`` = 4.
 
 
 Reaction point
