@@ -550,11 +550,29 @@ Each QP counts the bytes of its completions. When the count reaches the class ``
 a byte event carrying the QP's current byte epoch is sent to the event pipeline and the
 count keeps the remainder (count - B). One completion gives at most one byte event, so a
 remainder still at or above B gives its event at the QP's next completion. The kept count
-saturates at 2^26 - 1. The epoch is 4 bits, so a QP whose epoch advances 16 times with no
-completion in between keeps its old count. The epoch advances on every CNP and on create; a
-completion that finds a different epoch from the one its count was kept under first restarts
-the count at zero. A byte event that waits while a CNP advances the epoch is discarded as
-stale by the event pipeline, so bytes counted before a CNP never count after it.
+saturates at 2^26 - 1.
+
+Every applied CNP and every create restarts the count. The first completion of the QP after
+the restart starts from zero, however many CNPs were applied since the count was last kept,
+so a QP that gets 100 CNPs and no completion starts its next completion from zero exactly as
+after one CNP. The restart reaches the byte counter when the event pipeline writes the CNP
+back. A completion accepted at ``cpl_i`` 10 or more cycles after the CNP is at ``rx_i`` is
+counted after the restart, and one accepted earlier before it, when the CNP is applied
+without waiting behind other events. A byte event still waiting when a CNP is applied to its
+QP is discarded as stale by the event pipeline, so bytes counted before a CNP never count
+after it.
+
+For example, with B = 4,194,304 and 4,096-byte completions, a QP sends its first byte event
+at its 1,024th completion after a create. If a CNP is applied after the 1,000th, the count
+restarts and the next event comes at the 1,024th completion after the CNP, whether one CNP or
+a hundred were applied in between.
+
+The byte event carries the 4-bit epoch of the context, which the event pipeline compares with
+its own to discard a stale event. A byte event that waits in the byte counter's queue and the
+event pipeline's input while a multiple of 16 CNPs are applied to its QP is therefore not
+recognized as stale. Because CNPs of one QP are at least 16 cycles apart, that needs a wait
+of 256 cycles or more, which happens only while higher-priority events keep the byte input
+from issue.
 
 
 Event pipeline
