@@ -51,6 +51,10 @@ change what is seen at the ports are listed here.
      - 64
      - 4
      - CNP requests that can wait for the packet builder
+   * - ``scrub_period``
+     - 4,096
+     - 16
+     - cycles between visits of the notification point's scrub (`Last-CNP time`_)
    * - ``ram_macro``
      - 0 (simulation), 1 (ASAP7 build)
      - 0
@@ -513,8 +517,9 @@ For a CE-marked data packet for QP *q* with packet class *c* (see `Receive metad
    DCQCN mode, the packet is counted as ``CE_IGNORED`` and nothing else happens.
 3. If a CNP request for *q* is pending (queued and not yet accepted at the port), nothing
    happens.
-4. If *q* has a last-CNP time *t* and ``(now - t) mod 2^30`` is below the class ``n_ns``,
-   nothing happens.
+4. If *q* has a last-CNP time *t* and ``now - t`` is below the class ``n_ns``, nothing
+   happens. ``now - t`` is the whole time since *t* and does not wrap (see `Last-CNP
+   time`_).
 5. Otherwise a CNP request for *q* is queued and marked pending. If the CNP queue is full,
    the request is dropped, counted as ``CNP_DROPPED`` of class *c*, the ``CNP_QUEUE_FULL``
    error is set, and the last-CNP time is not changed.
@@ -529,9 +534,7 @@ and does not change while it is presented.
 A destroy drops the QP's queued requests when they reach the head of the queue; they hold a
 queue entry until then. A request already presented is still sent and counted in
 ``CNP_SENT`` but writes no last-CNP time. Two CNP requests for
-one QP are therefore never accepted at the port less than N apart. Entries not visited for
-a long time are expired by a background scrub, so that a last-CNP time never aliases after
-the 2^30 ns wrap.
+one QP are therefore never accepted at the port less than N apart.
 
 A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
 ``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap and the bucket is held full.
@@ -541,6 +544,46 @@ when no token is left. Independently the block presents at most one request ever
 Latency: with the CNP queue empty, a rate-cap token available, the CNP class unpaused and the
 packet builder ready, a request is presented within 64 cycles of the marked packet at
 ``rx_i`` (about 8 on the direct path).
+
+Last-CNP time
+-------------
+
+The last-CNP time is kept as the low 30 bits of the timebase's nanoseconds in every
+configuration, so it wraps every 2^30 ns (about 1.07 s). A background scrub visits the QPs in
+turn, one every ``scrub_period`` cycles whatever the CE traffic, and forgets a last-CNP time
+that is more than 2^25 ns old. A time that is 2^26 ns old or more is forgotten at the next
+visit. A QP whose last-CNP time was forgotten is treated as one without a last-CNP time,
+which rule 4 lets through exactly as an old time would, because ``n_ns`` is below 2^24.
+
+Every QP is visited at least once in every ``num_qp`` x (``scrub_period`` + 2
+``np_queue_depth`` + 4) cycles. A visit that would forget a time can be refused the table's
+write port by a mark that queues a request in the same cycle, and it is then repeated in the
+next cycle. The bound is met when CE marks arrive in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - ``scrub_period``
+     - ``np_queue_depth``
+     - longest pass (cycles)
+     - last-CNP time wrap
+   * - full size
+     - 4,096
+     - 64
+     - 34,635,776
+     - 2^30 ns
+   * - proof size
+     - 16
+     - 4
+     - 112
+     - 2^30 ns
+
+A last-CNP time therefore never aliases while 2^26 ns plus one pass stays below 2^30 - 2^24
+ns, which at full size holds for ``TB_INC`` below 28 ns per cycle (3.003 ns at 333 MHz). At
+the proof size a pass is short enough for any ``TB_INC``, so a test can reach the wrap
+with a fast timebase (``TB_INC`` of 255 ns per cycle reaches 2^30 ns in about 4.2 million
+cycles).
 
 
 Byte counter
