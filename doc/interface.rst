@@ -51,6 +51,10 @@ change what is seen at the ports are listed here.
      - 64
      - 4
      - CNP requests that can wait for the packet builder
+   * - ``scrub_period``
+     - 4,096
+     - 16
+     - cycles between visits of the notification point's scrub (`Last-CNP time`_)
    * - ``ram_macro``
      - 0 (simulation), 1 (ASAP7 build)
      - 0
@@ -545,8 +549,9 @@ For a CE-marked data packet for QP *q* with packet class *c* (see `Receive metad
    DCQCN mode, the packet is counted as ``CE_IGNORED`` and nothing else happens.
 3. If a CNP request for *q* is pending (queued and not yet accepted at the port), nothing
    happens.
-4. If *q* has a last-CNP time *t* and ``(now - t) mod 2^30`` is below the class ``n_ns``,
-   nothing happens.
+4. If *q* has a last-CNP time *t* and ``now - t`` is below the class ``n_ns``, nothing
+   happens. ``now - t`` is the whole time since *t* and does not wrap (see `Last-CNP
+   time`_).
 5. Otherwise a CNP request for *q* is queued and marked pending. If the CNP queue is full,
    the request is dropped, counted as ``CNP_DROPPED`` of class *c*, the ``CNP_QUEUE_FULL``
    error is set, and the last-CNP time is not changed.
@@ -561,9 +566,7 @@ and does not change while it is presented.
 A destroy drops the QP's queued requests when they reach the head of the queue; they hold a
 queue entry until then. A request already presented is still sent and counted in
 ``CNP_SENT`` but writes no last-CNP time. Two CNP requests for
-one QP are therefore never accepted at the port less than N apart. Entries not visited for
-a long time are expired by a background scrub, so that a last-CNP time never aliases after
-the 2^30 ns wrap.
+one QP are therefore never accepted at the port less than N apart.
 
 A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
 ``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap and the bucket is held full.
@@ -574,6 +577,46 @@ Latency: with the CNP queue empty, a rate-cap token available, the CNP class unp
 packet builder ready, a request is presented within 64 cycles of the marked packet at
 ``rx_i`` (about 8 on the direct path).
 
+Last-CNP time
+-------------
+
+The last-CNP time is kept as the low 30 bits of the timebase's nanoseconds in every
+configuration, so it wraps every 2^30 ns (about 1.07 s). A background scrub visits the QPs in
+turn, one every ``scrub_period`` cycles whatever the CE traffic, and forgets a last-CNP time
+that is more than 2^25 ns old. A time that is 2^26 ns old or more is forgotten at the next
+visit. A QP whose last-CNP time was forgotten is treated as one without a last-CNP time,
+which rule 4 lets through exactly as an old time would, because ``n_ns`` is below 2^24.
+
+Every QP is visited at least once in every ``num_qp`` x (``scrub_period`` + 2
+``np_queue_depth`` + 4) cycles. A visit that would forget a time can be refused the table's
+write port by a mark that queues a request in the same cycle, and it is then repeated in the
+next cycle. The bound is met when CE marks arrive in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - ``scrub_period``
+     - ``np_queue_depth``
+     - longest pass (cycles)
+     - last-CNP time wrap
+   * - full size
+     - 4,096
+     - 64
+     - 34,635,776
+     - 2^30 ns
+   * - proof size
+     - 16
+     - 4
+     - 112
+     - 2^30 ns
+
+A last-CNP time therefore never aliases while 2^26 ns plus one pass stays below 2^30 - 2^24
+ns, which at full size holds for ``TB_INC`` below 28 ns per cycle (3.003 ns at 333 MHz). At
+the proof size a pass is short enough for any ``TB_INC``, so a test can reach the wrap
+with a fast timebase (``TB_INC`` of 255 ns per cycle reaches 2^30 ns in about 4.2 million
+cycles).
+
 
 Byte counter
 ============
@@ -582,11 +625,29 @@ Each QP counts the bytes of its completions. When the count reaches the class ``
 a byte event carrying the QP's current byte epoch is sent to the event pipeline and the
 count keeps the remainder (count - B). One completion gives at most one byte event, so a
 remainder still at or above B gives its event at the QP's next completion. The kept count
-saturates at 2^26 - 1. The epoch is 4 bits, so a QP whose epoch advances 16 times with no
-completion in between keeps its old count. The epoch advances on every CNP and on create; a
-completion that finds a different epoch from the one its count was kept under first restarts
-the count at zero. A byte event that waits while a CNP advances the epoch is discarded as
-stale by the event pipeline, so bytes counted before a CNP never count after it.
+saturates at 2^26 - 1.
+
+Every applied CNP and every create restarts the count. The first completion of the QP after
+the restart starts from zero, however many CNPs were applied since the count was last kept,
+so a QP that gets 100 CNPs and no completion starts its next completion from zero exactly as
+after one CNP. The restart reaches the byte counter when the event pipeline writes the CNP
+back. A completion accepted at ``cpl_i`` 10 or more cycles after the CNP is at ``rx_i`` is
+counted after the restart, and one accepted earlier before it, when the CNP is applied
+without waiting behind other events. A byte event still waiting when a CNP is applied to its
+QP is discarded as stale by the event pipeline, so bytes counted before a CNP never count
+after it.
+
+For example, with B = 4,194,304 and 4,096-byte completions, a QP sends its first byte event
+at its 1,024th completion after a create. If a CNP is applied after the 1,000th, the count
+restarts and the next event comes at the 1,024th completion after the CNP, whether one CNP or
+a hundred were applied in between.
+
+The byte event carries the 4-bit epoch of the context, which the event pipeline compares with
+its own to discard a stale event. A byte event that waits in the byte counter's queue and the
+event pipeline's input while a multiple of 16 CNPs are applied to its QP is therefore not
+recognized as stale. Because CNPs of one QP are at least 16 cycles apart, that needs a wait
+of 256 cycles or more, which happens only while higher-priority events keep the byte input
+from issue.
 
 
 Event pipeline
