@@ -199,9 +199,12 @@ One record per received packet, at most one per cycle, never back-pressured.
 The event pipeline takes one CNP per cycle for distinct QPs. It assumes that CNPs for one QP
 arrive at least 16 cycles apart. CNPs that arrive while the CNP event FIFO
 (``cnp_fifo_depth`` entries) is full are dropped, counted as ``RX_CNP_OVERFLOW`` and set the
-``CNP_OVERFLOW`` error. At the stated spacing the FIFO never overflows, including with
-repeated commits; closer same-QP CNPs can overflow it, because each waits out the event
-spacing of `Event spacing`_ while arrivals continue.
+``CNP_OVERFLOW`` error. At the stated spacing the FIFO never overflows while no timer event
+is due, including with repeated commits. Closer same-QP CNPs can overflow it, because each
+waits out the event spacing of `Event spacing`_ while arrivals continue. Due timer events
+and the walk of the timing wheel also take cycles from CNPs when the load is above capacity,
+as `Timer lateness`_ describes, so a long run of CNPs in every cycle can then overflow it
+too.
 
 CNP requests
 ------------
@@ -564,7 +567,8 @@ The event pipeline applies CNP, config, byte and timer events to the contexts, o
 for distinct QPs, in the priority CNP, config, byte, timer. A lower-priority event can be
 issued ahead of a higher-priority event that waits on a same-QP hazard, but the events of
 one QP are applied in the order they were issued into their inputs, and CNPs of one QP in
-their arrival order.
+their arrival order. The one exception to the priority is a timer event that has waited
+too long, which goes first (see `Timer lateness`_).
 
 Event spacing
 -------------
@@ -572,8 +576,9 @@ Event spacing
 Two events of the same QP, of any kinds, are applied exactly three cycles apart when the
 second is ready and neither a commit drain nor a full side-effect queue holds issue back.
 Events of different QPs issue in consecutive cycles. When the heads of several inputs belong
-to one QP they are issued in the priority order CNP, config, byte, timer. The rx port's
-assumption of 16 cycles between CNPs of one QP leaves a wide margin.
+to one QP they are issued in the priority order CNP, config, byte, timer, unless the timer
+event is urgent as defined in `Timer lateness`_, in which case it is issued first. The rx
+port's assumption of 16 cycles between CNPs of one QP leaves a wide margin.
 
 Latency
 -------
@@ -592,12 +597,43 @@ defaults (K = T = 55 us, S = 56 us, 8,192 QPs) that is 293 M/s, 88% of 333 M/s. 
 K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. Beyond capacity
 timer events are applied late, never lost; lateness is reported by the load test.
 
+Timer lateness
+--------------
+
+A timer event is never applied before its deadline. A QP armed again while its event waits
+gets a second event later, and the first then finds no passed deadline.
+
 With the event pipeline taking timer events and no bank of the timing wheel busier than one
 operation per cycle in any microsecond, a timer event reaches the event pipeline at most
-4 us after ``now_us`` reaches its deadline, and never before. Timer events rank last at
-issue, so a stream of higher-priority events for the same QP (for example byte events every
-three cycles) delays its timer events for as long as it lasts. A QP armed again while its
-event waits gets a second event later; the first then finds no passed deadline.
+4 us after ``now_us`` reaches its deadline.
+
+Above that load two rules keep timer events moving:
+
+* At issue, a timer event at the head of the timer input becomes urgent once it has waited
+  8 cycles in which issue was open (no commit drain and room in every side-effect queue).
+  An urgent timer event is issued ahead of every other input, and while it waits no other
+  event of its QP is issued, so it goes at the first open cycle after its QP's event
+  spacing.
+* In the timing wheel, the walk of a bank that has a node to surface and room for its event
+  gets at least one operation in every 4 cycles, ahead of arms.
+
+Whatever the traffic at the ports, and not counting cycles in which a commit drain holds
+issue, a timer event is therefore applied at most
+
+   L_max = 4 us + (48 x num_qp + 12 x num_qp / wheel_banks) cycles
+
+after ``now_us`` reaches its deadline. At full size (8,192 QPs, four banks) that is
+417,792 cycles plus 4 us, or 1,259 us at 333 MHz. The bound allows for every node of a bank
+surfacing three times at one operation in four, and for two events per QP ahead at the
+event pipeline, each taking at most 24 cycles there. It is approached only when every QP
+falls due at once while other events fill every issue cycle.
+
+Both rules take cycles from other events only when the load is above capacity. While timer
+events are due, they take at least one issue cycle in every nine, so CNPs arriving in every
+cycle build up in the CNP FIFO. Arms into one wheel bank at one per cycle, while that bank
+has nodes to surface, are taken at three in four, and the rest back up into the event
+pipeline, which then holds issue until the wheel takes them. In both cases the CNP FIFO can
+overflow if the CNP stream lasts.
 
 
 Timebase
