@@ -390,3 +390,32 @@ arbiter, like a PFC pause, is 3,000 cycles in the unlink tests. Duplicated list 
 unlimited QP are caught only through the head-register rule and the drain, since unlimited
 takes are not timed. The latencies in the table above are the testbench's, not the
 specification's, and a design slower than them fails here.
+
+
+Byte accounting
+===============
+
+``tb_txacct`` in ``dv/unit/txacct/`` drives ``vg_txacct`` alone at full size with B = 1,000
+bytes in every class. Its model follows the specification's byte counter: every epoch write
+restarts the QP's count, an epoch write goes before a completion accepted in the same cycle,
+and a completion that reaches B gives one event with the QP's epoch and keeps the rest. The
+byte events must come out in the model's order with the model's QPN and epoch, and none may
+be left over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``txacct_advances``
+     - One QP at a time keeps 900 bytes, then takes 16, 20, 100 or 32 epoch writes with no
+       completion, then seven completions of 300 bytes. The 4-bit epoch is back at the kept
+       value after 16 and 32 writes.
+   * - ``txacct_random``
+     - 200,000 cycles of completions in nine cycles in ten over six QPs, with runs of up to
+       40 epoch writes to one QP and none of its completions, single epoch writes that meet
+       completions of the same QP, and the byte events taken three cycles in four.
+
+Both tests failed on the design that compared the 4-bit epoch (the 16th and 32nd writes of
+``txacct_advances`` gave an event one completion early), and pass on the restart tag.
+Removing any one of the tag forwarding paths makes ``txacct_random`` fail.

@@ -1,8 +1,9 @@
 // Per-QP byte counters, one completion per cycle, with a byte event each time a count reaches B.
 // A completion reads its count and the QP's epoch entry together, restarts the count when the
-// epoch has moved since the count was kept, and writes the new count back three cycles later,
-// forwarding to younger completions of the same QP. Epoch writes go straight to the epoch table
-// and never touch the count table, so they take no completion slot.
+// QP's restart tag differs from the tag the count was kept under, and writes the new count back
+// three cycles later, forwarding to younger completions of the same QP. Epoch writes never touch
+// the count table, so they take no completion slot. Each one reads a copy of the count's tag and
+// sets the QP's tag to its complement, so the count restarts after any number of epoch writes.
 module vg_txacct
   import vg_pkg::*;
 #(
@@ -48,8 +49,8 @@ module vg_txacct
   localparam logic [BCNT_W-1:0] COUNT_MAX = '1;
 
   typedef struct packed {
-    logic [BCNT_W-1:0]  count;
-    logic [EPOCH_W-1:0] epoch;
+    logic [BCNT_W-1:0] count;
+    logic tag;
   } count_entry_t;
 
   typedef struct packed {
@@ -73,6 +74,17 @@ module vg_txacct
     logic [ADDR_W-1:0] addr;
     count_entry_t data;
   } count_wr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ADDR_W-1:0] addr;
+  } tag_op_t;
+
+  typedef struct packed {
+    logic en;
+    logic [ADDR_W-1:0] addr;
+    logic tag;
+  } tag_wr_t;
 
   // Reset sweep
   logic [SWEEP_W-1:0] sweep_ptr_q;
@@ -167,6 +179,12 @@ module vg_txacct
   logic epoch_wr_en;
   logic [ADDR_W-1:0] epoch_wr_addr;
   epoch_entry_t epoch_wr_data;
+  logic kept_tag_rd;
+  logic tag_rd;
+  logic tag_wr_en;
+  logic [ADDR_W-1:0] tag_wr_addr;
+  logic tag_wr_data;
+  tag_wr_t tag_wr1_q;
 
   assign count_rd_en = op0.valid && !op0.bad_qpn;
 
@@ -178,6 +196,9 @@ module vg_txacct
       epoch_wr_en   = 1'b1;
       epoch_wr_addr = ADDR_W'(sweep_ptr_q);
       epoch_wr_data = '0;
+      tag_wr_en     = 1'b1;
+      tag_wr_addr   = ADDR_W'(sweep_ptr_q);
+      tag_wr_data   = 1'b0;
     end else begin
       count_wr_en   = wr1_q.en;
       count_wr_addr = wr1_q.addr;
@@ -185,6 +206,9 @@ module vg_txacct
       epoch_wr_en   = epoch_take;
       epoch_wr_addr = ADDR_W'(epoch_i.qpn);
       epoch_wr_data = '{created: epoch_i.created, tc: epoch_i.tc, epoch: epoch_i.epoch};
+      tag_wr_en     = tag_wr1_q.en;
+      tag_wr_addr   = tag_wr1_q.addr;
+      tag_wr_data   = tag_wr1_q.tag;
     end
   end
 
@@ -216,6 +240,80 @@ module vg_txacct
       .wr_data_i(epoch_wr_data)
   );
 
+  // Copy of the count's tag for the epoch writes, written with the count
+  vg_ram_1r1w #(
+      .DEPTH    (NUM_QP),
+      .WIDTH    (1),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_kept_tag_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (epoch_take),
+      .rd_addr_i(ADDR_W'(epoch_i.qpn)),
+      .rd_data_o(kept_tag_rd),
+      .wr_en_i  (count_wr_en),
+      .wr_addr_i(count_wr_addr),
+      .wr_data_i(count_wr_data.tag)
+  );
+
+  vg_ram_1r1w #(
+      .DEPTH    (NUM_QP),
+      .WIDTH    (1),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_tag_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (count_rd_en),
+      .rd_addr_i(ADDR_W'(op0.qpn)),
+      .rd_data_o(tag_rd),
+      .wr_en_i  (tag_wr_en),
+      .wr_addr_i(tag_wr_addr),
+      .wr_data_i(tag_wr_data)
+  );
+
+  // Epoch writes: read the kept tag with the same forwarding as a completion two cycles later,
+  // then store its complement as the QP's tag
+  tag_op_t tag1_q;
+  tag_op_t tag2_q;
+  tag_wr_t tag_wr2_q;
+  tag_wr_t tag_wr3_q;
+  logic [ADDR_W-1:0] tag2_addr;
+  logic tag2_kept;
+  logic tag2_new;
+
+  assign tag2_addr = tag2_q.addr;
+
+  always_comb begin
+    if (wr1_q.en && wr1_q.addr == tag2_addr) begin
+      tag2_kept = wr1_q.data.tag;
+    end else if (wr2_q.en && wr2_q.addr == tag2_addr) begin
+      tag2_kept = wr2_q.data.tag;
+    end else if (wr3_q.en && wr3_q.addr == tag2_addr) begin
+      tag2_kept = wr3_q.data.tag;
+    end else begin
+      tag2_kept = kept_tag_rd;
+    end
+  end
+
+  assign tag2_new = !tag2_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag1_q <= '0;
+      tag2_q <= '0;
+      tag_wr1_q <= '0;
+      tag_wr2_q <= '0;
+      tag_wr3_q <= '0;
+    end else begin
+      tag1_q.valid <= epoch_take;
+      tag1_q.addr <= ADDR_W'(epoch_i.qpn);
+      tag2_q <= tag1_q;
+      tag_wr1_q.en <= tag2_q.valid;
+      tag_wr1_q.addr <= tag2_addr;
+      tag_wr1_q.tag <= tag2_new;
+      tag_wr2_q <= tag_wr1_q;
+      tag_wr3_q <= tag_wr2_q;
+    end
+  end
+
   // Count and epoch seen by the completion in the last stage
   logic [ADDR_W-1:0] s2_addr;
   epoch_entry_t s2_epoch;
@@ -225,6 +323,24 @@ module vg_txacct
   assign s2_addr = ADDR_W'(s2_q.qpn);
   assign s2_epoch = s2_q.fwd_valid ? s2_q.fwd : epoch_rd;
   assign s2_created = s2_epoch.created && !s2_q.unswept && !s2_q.bad_qpn;
+
+  // The QP's tag. An epoch write accepted in the same cycle as this completion is decided
+  // beside it and comes first, and the three tag writes before it missed the table read.
+  logic s2_tag;
+
+  always_comb begin
+    if (tag2_q.valid && tag2_addr == s2_addr) begin
+      s2_tag = tag2_new;
+    end else if (tag_wr1_q.en && tag_wr1_q.addr == s2_addr) begin
+      s2_tag = tag_wr1_q.tag;
+    end else if (tag_wr2_q.en && tag_wr2_q.addr == s2_addr) begin
+      s2_tag = tag_wr2_q.tag;
+    end else if (tag_wr3_q.en && tag_wr3_q.addr == s2_addr) begin
+      s2_tag = tag_wr3_q.tag;
+    end else begin
+      s2_tag = tag_rd;
+    end
+  end
 
   // The three writes before this one are not yet visible in the table read two cycles ago
   always_comb begin
@@ -248,7 +364,7 @@ module vg_txacct
   logic [SUM_W-1:0] kept;
   logic [BCNT_W-1:0] new_count;
 
-  assign base = (s2_count.epoch == s2_epoch.epoch) ? s2_count.count : '0;
+  assign base = (s2_count.tag == s2_tag) ? s2_count.count : '0;
   assign b_bytes = prm_i[s2_epoch.tc].b_bytes;
   assign sum = SUM_W'(base) + SUM_W'(s2_q.bytes);
   assign over = sum - SUM_W'(b_bytes);
@@ -283,7 +399,7 @@ module vg_txacct
 
       wr1_q.en <= s2_counts;
       wr1_q.addr <= s2_addr;
-      wr1_q.data <= '{count: new_count, epoch: s2_epoch.epoch};
+      wr1_q.data <= '{count: new_count, tag: s2_tag};
 
       s3_event_q <= s2_counts && crossed;
       s3_event_data_q.qpn <= s2_q.qpn;
@@ -321,6 +437,12 @@ module vg_txacct
   endproperty
   assert property (p_no_write_in_sweep)
   else $error("vg_txacct: count write during the reset sweep");
+
+  property p_no_tag_write_in_sweep;
+    @(posedge clk_i) disable iff (!rst_ni) !sweep_done |-> !tag_wr1_q.en && !tag2_q.valid;
+  endproperty
+  assert property (p_no_tag_write_in_sweep)
+  else $error("vg_txacct: tag write during the reset sweep");
 
   property p_epoch_ready_after_sweep;
     @(posedge clk_i) disable iff (!rst_ni) sweep_done |-> epoch_ready_o;

@@ -10,7 +10,7 @@ takes one completion per cycle, including back-to-back completions of one QP.
 Tables
 ======
 
-Two per-QP tables are kept apart so that each has one writer:
+Four per-QP tables are kept apart so that each has one writer and one reader:
 
 .. list-table::
    :header-rows: 1
@@ -18,20 +18,41 @@ Two per-QP tables are kept apart so that each has one writer:
    * - table
      - bits
      - written by
+     - read by
      - contents
    * - count
-     - 30
-     - the completion pipeline
-     - bytes toward B (26) and the epoch the count was kept under (4)
+     - 27
+     - completions
+     - completions
+     - bytes toward B (26) and the restart tag the count was kept under
+   * - kept tag
+     - 1
+     - completions, with the count
+     - epoch writes
+     - a copy of the count's tag
    * - epoch
      - 8
-     - epoch writes from the event pipeline
+     - epoch writes
+     - completions
      - created, class, current epoch
+   * - tag
+     - 1
+     - epoch writes
+     - completions
+     - the QP's restart tag
 
-The event pipeline writes the epoch entry on create, destroy and every applied CNP, and the
-write goes into the epoch table in the cycle it is accepted. It never touches the count table,
-so an epoch write never takes a completion slot. A count is restarted lazily instead: a
-completion that finds the count's epoch different from the QP's current epoch starts from zero.
+The event pipeline sends an epoch write on create, destroy and every applied CNP. It goes into
+the epoch table in the cycle it is accepted and never touches the count table, so an epoch
+write never takes a completion slot. The count is restarted lazily instead, through the tag. A
+completion keeps its count under the QP's tag, and a completion that finds the tags different
+starts from zero. An epoch write reads the kept tag and writes its complement as the QP's tag,
+so after it the tags differ whatever they were before, and the next completion restarts.
+
+We first compared the 4-bit epoch itself, which came back to the count's epoch after 16 epoch
+writes with no completion between them, so an old count carried on. A tag written blind could
+alias in the same way at any width, which is why the epoch write reads the count side. The
+kept-tag copy gives it a read port of its own, because completions use the count table's read
+port in every cycle.
 
 After reset both tables are swept to zero at one entry per cycle (``num_qp`` cycles). Epoch
 writes wait until the sweep ends (``epoch_ready_o`` is low), and completions during the sweep
@@ -58,6 +79,27 @@ Completion pipeline
    * - 3
      - write the count, push the byte event, pulse the statistics and drop outputs
 
+Epoch writes run three cycles beside the completions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 0
+     - accept; write the epoch table; read the kept tag
+   * - 1
+     - table read in flight
+   * - 2
+     - take the kept tag (the newest of the last three count writes to this QP, else the table)
+       and complement it
+   * - 3
+     - write the tag table
+
+A completion in cycle 2 takes the QP's tag from an epoch write in its own cycle 2 first, then
+from the last three tag writes, else from the table. It and an epoch write accepted in the same
+cycle are therefore decided side by side, the epoch write first.
+
 In cycle 2 we compute ``sum = count + bytes`` and ``over = sum - B`` in parallel. If ``over`` is
 not negative, a byte event with the current epoch is sent and ``over`` is kept, otherwise
 ``sum`` is kept. For example, with B = 4,194,304 and a count of 4,193,000, a 4,096-byte
@@ -74,14 +116,15 @@ reach.
    * - table
      - reads
      - writes
-   * - count
-     - 1
-     - 1 (none if dropped)
-   * - epoch
-     - 1
+   * - count and kept tag
+     - 1 each
+     - 1 each (none if dropped)
+   * - epoch and tag
+     - 1 each
      - 0
 
-Each epoch write is one write of the epoch table and nothing else. At line rate with 64-byte
+Each epoch write is one read of the kept tag and one write each of the epoch and tag
+tables. At line rate with 64-byte
 payloads (0.93 completions per cycle) and a CNP per QP every 50 us on 8,192 QPs (0.49 epoch
 writes per cycle), each table stays within one read and one write per cycle.
 
@@ -119,6 +162,9 @@ Hazards
        sees the new epoch and restarts the count
    * - a byte event waits in the FIFO while a CNP moves the epoch
      - the event pipeline discards it as stale
-   * - 16 epoch writes with no completion in between
-     - the 4-bit epoch is back to the value the count was kept under, so the count is not
-       restarted; bytes from 16 epochs ago count toward the next event
+   * - any number of epoch writes with no completion in between
+     - each one leaves the QP's tag the complement of the kept tag, so the next completion
+       restarts the count
+   * - a byte event waits while a multiple of 16 CNPs are applied to its QP
+     - the 4-bit epoch it carries matches again and the event pipeline applies it (a wait of
+       256 cycles or more, see the specification, section "Byte counter")
