@@ -550,15 +550,16 @@ Last-CNP time
 
 The last-CNP time is kept as the low 30 bits of the timebase's nanoseconds in every
 configuration, so it wraps every 2^30 ns (about 1.07 s). A background scrub visits the QPs in
-turn, one every ``scrub_period`` cycles whatever the CE traffic, and forgets a last-CNP time
-that is more than 2^25 ns old. A time that is 2^26 ns old or more is forgotten at the next
-visit. A QP whose last-CNP time was forgotten is treated as one without a last-CNP time,
-which rule 4 lets through exactly as an old time would, because ``n_ns`` is below 2^24.
+turn, one every ``scrub_period`` cycles whatever the CE traffic. A visit forgets a last-CNP
+time that is 2^26 ns old or more, may forget one that is more than 2^25 ns old, and keeps
+every younger one. A QP whose last-CNP time was forgotten is treated as one without a
+last-CNP time, which rule 4 lets through exactly as an old time would, because ``n_ns`` is
+below 2^24.
 
-Every QP is visited at least once in every ``num_qp`` x (``scrub_period`` + 2
+Every QP is visited at least once in every ``num_qp`` x (``scrub_period`` + 3
 ``np_queue_depth`` + 4) cycles. A visit that would forget a time can be refused the table's
 write port by a mark that queues a request in the same cycle, and it is then repeated in the
-next cycle. The bound is met when CE marks arrive in every cycle.
+next cycle. The bound holds when CE marks arrive in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -571,12 +572,12 @@ next cycle. The bound is met when CE marks arrive in every cycle.
    * - full size
      - 4,096
      - 64
-     - 34,635,776
+     - 35,160,064
      - 2^30 ns
    * - proof size
      - 16
      - 4
-     - 112
+     - 128
      - 2^30 ns
 
 A last-CNP time therefore never aliases while 2^26 ns plus one pass stays below 2^30 - 2^24
