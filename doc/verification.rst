@@ -85,8 +85,6 @@ is a question to settle in the specification, and the tests change with the answ
   reached zero) or T (Rc reached the maximum). The top-level replay therefore compares a
   disarmed deadline only in config records, and prints how many event records differ.
 * A paused class is passed over by the round robin and keeps its deficit.
-* A last-CNP time is compared with the full time since the stamp, which is what the
-  background scrub guarantees across the 2^30 ns wrap.
 * Pacer departures are exact fractions. The hardware keeps 16 fraction bits, so checks
   on departures allow for that rounding.
 

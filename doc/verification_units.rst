@@ -419,3 +419,27 @@ be left over.
 Both tests failed on the design that compared the 4-bit epoch (the 16th and 32nd writes of
 ``txacct_advances`` gave an event one completion early), and pass on the restart tag.
 Removing any one of the tag forwarding paths makes ``txacct_random`` fail.
+
+
+Notification point
+==================
+
+``tb_np`` in ``dv/unit/np/`` drives ``vg_np`` alone at the proof size (4 QPs, a scrub visit
+every 16 cycles) with a timebase of 255 ns per cycle, N = 50 us and the packet builder always
+ready. Every accepted request is checked against the N rule in the testbench's whole time,
+which does not wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``np_proof_wrap``
+     - All four QPs created. One QP, the victim, gets a request, then CE marks for the other
+       three come in every cycle. A victim mark inside N must send nothing. After 2^30 ns
+       plus N/4, where the stamp's low bits fall inside the old window, a victim mark must
+       send a request within 64 cycles. About 4.2 million cycles.
+
+``np_proof_wrap`` failed on the scrub that used only cycles without a mark, because the
+victim's stamp was never visited and its mark after the wrap found it in its window. It
+passes with the scrub lane.

@@ -35,6 +35,8 @@ TESTS = [
          plusargs=["+phase=advances"]),
     Test("txacct_random", "unit", top="tb_txacct", filelist="dv/unit/txacct/txacct.f", seed=1,
          plusargs=["+phase=random"]),
+    Test("np_proof_wrap", "unit", top="tb_np", filelist="dv/unit/np/np.f", seed=1,
+         defines=["VG_TB_PROOF"]),
     Test("twheel_timebase", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
          plusargs=["+phase=timebase"]),
     Test("twheel_random", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,

@@ -2,7 +2,8 @@
 // it arrives and either queues a CNP request, which writes the pending state, or does nothing.
 // Requests leave the queue through one presented register under the rate cap, and the send
 // time is written when the packet builder accepts one, through a few stamp slots that use the
-// table's write port whenever the mark pipeline leaves it free.
+// table's write port whenever the mark pipeline leaves it free. A scrub lane beside the marks
+// reads a copy of each entry's state and stamp top bits and forgets stamps that grow old.
 module vg_np
   import vg_pkg::*;
 #(
@@ -53,6 +54,8 @@ module vg_np
   localparam int unsigned ACCEPT_HIST = 4;
   localparam int unsigned TOKEN_W = 8;
   localparam int unsigned TICK_W = 16;
+  localparam int unsigned SCRUB_TS_W = NP_TS_W - NWIN_W;
+  localparam int unsigned SCRUB_RETRY_MAX = 3 * QUEUE_DEPTH + 4;
 
   // Table entry
   typedef enum logic [1:0] {
@@ -73,10 +76,9 @@ module vg_np
     entry_t data;
   } table_wr_t;
 
-  // Mark or scrub visit in the read pipeline
+  // Mark in the read pipeline
   typedef struct packed {
     logic valid;
-    logic scrub;
     logic swept;
     logic [ADDR_W-1:0] addr;
     logic [TC_W-1:0] tc;
@@ -123,40 +125,11 @@ module vg_np
       bad_qpn_q <= 1'b0;
     end else begin
       mark_q.valid <= ce_mark && in_range;
-      mark_q.scrub <= 1'b0;
       mark_q.swept <= 1'b0;
       mark_q.addr <= ADDR_W'(rx_i.qpn);
       mark_q.tc <= rx_i.tc;
       mark_q.now <= now_ns_i[NP_TS_W-1:0];
       bad_qpn_q <= ce_mark && !in_range;
-    end
-  end
-
-  // Scrub takes read slots that no mark needs
-  logic scrub_due_q;
-  logic [SCRUB_W-1:0] scrub_timer_q;
-  logic [ADDR_W-1:0] scrub_ptr_q;
-  logic scrub_go;
-
-  assign scrub_go = scrub_due_q && sweep_done_q && !mark_q.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_due_q   <= 1'b0;
-      scrub_timer_q <= '0;
-      scrub_ptr_q   <= '0;
-    end else begin
-      if (scrub_go) begin
-        scrub_due_q <= 1'b0;
-        scrub_ptr_q <= (scrub_ptr_q == ADDR_W'(NUM_QP - 1)) ? '0 : scrub_ptr_q + ADDR_W'(1);
-      end else if (scrub_timer_q == SCRUB_W'(CFG.scrub_period - 1)) begin
-        scrub_due_q <= 1'b1;
-      end
-      if (scrub_go) begin
-        scrub_timer_q <= '0;
-      end else if (!scrub_due_q) begin
-        scrub_timer_q <= scrub_timer_q + SCRUB_W'(1);
-      end
     end
   end
 
@@ -169,13 +142,6 @@ module vg_np
 
   always_comb begin
     issue = mark_q;
-    if (!mark_q.valid) begin
-      issue.valid = scrub_go;
-      issue.scrub = 1'b1;
-      issue.addr = scrub_ptr_q;
-      issue.tc = '0;
-      issue.now = '0;
-    end
     issue.swept = sweep_done_q;
   end
 
@@ -236,8 +202,8 @@ module vg_np
     end
   end
 
-  // Marks measure age from their arrival, scrub visits from the present
-  assign age_now = (select_q.scrub ? now_ns_i[NP_TS_W-1:0] : select_q.now) - merged.stamp;
+  // Marks measure age from their arrival
+  assign age_now = select_q.now - merged.stamp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,7 +236,6 @@ module vg_np
   np_state_e state;
   logic created;
   logic in_window;
-  logic expired;
   logic mark;
   logic mark_counted;
   logic mark_ignored;
@@ -287,19 +252,141 @@ module vg_np
   assign in_window = (decide_q.age[NP_TS_W-1:NWIN_W] == '0) &&
       (decide_q.age[NWIN_W-1:0] < decide_q.n_ns);
 
-  // Expire from 2^25 ns, not 2^24, because a scrub measures age a few cycles after the marks
-  // still in flight and must not clear a stamp that one of them still finds in its window
-  assign expired = (decide_q.age[NP_TS_W-1:NWIN_W+1] != '0);
-
-  assign mark = decide_q.visit.valid && !decide_q.visit.scrub;
+  assign mark = decide_q.visit.valid;
   assign mark_counted = mark && created;
   assign mark_ignored = mark_counted && !decide_q.np_on;
   assign want_cnp = mark_counted && decide_q.np_on && !accepted_since_arrival &&
       ((state == NP_IDLE) || (state == NP_STAMPED && !in_window));
   assign enqueue = want_cnp && queue_room;
   assign queue_drop = want_cnp && !queue_room;
-  assign expire = decide_q.visit.valid && decide_q.visit.scrub && (state == NP_STAMPED) && expired;
   assign decide_we = enqueue || expire;
+
+  // Scrub lane. It reads a copy of each entry's state and stamp top bits through a read port
+  // of its own, so marks in every cycle cannot hold it off, and takes the decision's slot on
+  // the write port when no mark queues in the same cycle. While a visit is due the lane issues
+  // a read in every cycle, because a refused visit must find a cycle without an enqueue and
+  // enqueues cannot come in every cycle for long.
+  typedef struct packed {
+    logic [1:0] state;
+    logic [SCRUB_TS_W-1:0] stamp_top;
+  } copy_t;
+
+  typedef struct packed {
+    logic valid;
+    logic pass;
+    logic [ADDR_W-1:0] addr;
+  } scrub_visit_t;
+
+  typedef struct packed {
+    logic valid;
+    logic pass;
+    logic [ADDR_W-1:0] addr;
+    np_state_e state;
+    logic old;
+  } scrub_decide_t;
+
+  logic scrub_active_q;
+  logic scrub_pass_q;
+  logic [SCRUB_W-1:0] scrub_timer_q;
+  logic [ADDR_W-1:0] scrub_ptr_q;
+  scrub_visit_t scrub_read_q;
+  scrub_visit_t scrub_select_q;
+  scrub_decide_t scrub_decide_q;
+  copy_t copy_rd;
+  copy_t copy_wr;
+  copy_t scrub_merged;
+  logic [SCRUB_TS_W-1:0] scrub_age_top;
+  np_state_e scrub_state;
+  logic scrub_want;
+  logic scrub_done;
+
+  assign copy_wr = '{state: wr_q.data.state, stamp_top: wr_q.data.stamp[NP_TS_W-1:NWIN_W]};
+
+  vg_ram_1r1w #(
+      .DEPTH    (NUM_QP),
+      .WIDTH    ($bits(copy_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_copy (
+      .clk_i    (clk_i),
+      .rd_en_i  (scrub_active_q),
+      .rd_addr_i(scrub_ptr_q),
+      .rd_data_o(copy_rd),
+      .wr_en_i  (wr_q.valid),
+      .wr_addr_i(wr_q.addr),
+      .wr_data_i(copy_wr)
+  );
+
+  // Same forwarding as the marks
+  always_comb begin
+    scrub_merged = copy_rd;
+    if (wr_prev2_q.valid && wr_prev2_q.addr == scrub_select_q.addr) begin
+      scrub_merged = '{
+          state: wr_prev2_q.data.state,
+          stamp_top: wr_prev2_q.data.stamp[NP_TS_W-1:NWIN_W]
+      };
+    end
+    if (wr_prev_q.valid && wr_prev_q.addr == scrub_select_q.addr) begin
+      scrub_merged = '{
+          state: wr_prev_q.data.state,
+          stamp_top: wr_prev_q.data.stamp[NP_TS_W-1:NWIN_W]
+      };
+    end
+    if (wr_q.valid && wr_q.addr == scrub_select_q.addr) begin
+      scrub_merged = copy_wr;
+    end
+    for (int i = 0; i < STAMP_SLOTS; i++) begin
+      if (slot_valid_q[i] && slot_addr_q[i] == scrub_select_q.addr) begin
+        scrub_merged = '{state: NP_STAMPED, stamp_top: slot_stamp_q[i][NP_TS_W-1:NWIN_W]};
+      end
+    end
+  end
+
+  // Ages are compared in units of 2^24 ns. A difference of three or more means more than
+  // 2^25 ns, which no n_ns and no mark still in flight can care about, and every stamp of
+  // 2^26 ns or more shows at least three.
+  assign scrub_age_top = now_ns_i[NP_TS_W-1:NWIN_W] - scrub_merged.stamp_top;
+
+  assign scrub_state = (wr_q.valid && wr_q.addr == scrub_decide_q.addr) ? wr_q.data.state :
+      scrub_decide_q.state;
+  assign scrub_want = scrub_decide_q.valid && (scrub_state == NP_STAMPED) && scrub_decide_q.old;
+  assign expire = scrub_want && !enqueue;
+  assign scrub_done = scrub_decide_q.valid && (scrub_decide_q.pass == scrub_pass_q) &&
+      !(scrub_want && enqueue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_active_q <= 1'b0;
+      scrub_pass_q   <= 1'b0;
+      scrub_timer_q  <= '0;
+      scrub_ptr_q    <= '0;
+      scrub_read_q   <= '0;
+      scrub_select_q <= '0;
+      scrub_decide_q <= '0;
+    end else begin
+      if (scrub_done) begin
+        scrub_active_q <= 1'b0;
+        scrub_pass_q   <= !scrub_pass_q;
+        scrub_timer_q  <= '0;
+        scrub_ptr_q    <= (scrub_ptr_q == ADDR_W'(NUM_QP - 1)) ? '0 : scrub_ptr_q + ADDR_W'(1);
+      end else if (!scrub_active_q && sweep_done_q) begin
+        if (scrub_timer_q == SCRUB_W'(CFG.scrub_period - 1)) begin
+          scrub_active_q <= 1'b1;
+        end else begin
+          scrub_timer_q <= scrub_timer_q + SCRUB_W'(1);
+        end
+      end
+
+      scrub_read_q.valid <= scrub_active_q && !scrub_done;
+      scrub_read_q.pass <= scrub_pass_q;
+      scrub_read_q.addr <= scrub_ptr_q;
+      scrub_select_q <= scrub_read_q;
+      scrub_decide_q.valid <= scrub_select_q.valid;
+      scrub_decide_q.pass <= scrub_select_q.pass;
+      scrub_decide_q.addr <= scrub_select_q.addr;
+      scrub_decide_q.state <= np_state_e'(scrub_merged.state);
+      scrub_decide_q.old <= (scrub_age_top >= SCRUB_TS_W'(3));
+    end
+  end
 
   // Create and destroy wait in one register for a free write slot
   logic ctl_valid_q;
@@ -349,10 +436,14 @@ module vg_np
       wr_next.valid = 1'b1;
       wr_next.addr  = sweep_ptr_q;
       wr_next.data  = '{state: NP_FREE, stamp: '0};
-    end else if (decide_we) begin
+    end else if (enqueue) begin
       wr_next.valid = 1'b1;
       wr_next.addr  = decide_q.visit.addr;
-      wr_next.data  = '{state: enqueue ? NP_PENDING : NP_IDLE, stamp: '0};
+      wr_next.data  = '{state: NP_PENDING, stamp: '0};
+    end else if (expire) begin
+      wr_next.valid = 1'b1;
+      wr_next.addr  = scrub_decide_q.addr;
+      wr_next.data  = '{state: NP_IDLE, stamp: '0};
     end else if (ctl_valid_q) begin
       wr_next.valid = 1'b1;
       wr_next.addr  = ctl_addr_q;
@@ -650,6 +741,14 @@ module vg_np
   endproperty
   assert property (p_ctl_progress)
   else $error("vg_np: create or destroy starved of the write port");
+
+  property p_scrub_progress;
+    @(posedge clk_i) disable iff (!rst_ni) $rose(
+        scrub_active_q
+    ) |-> ##[1:SCRUB_RETRY_MAX] scrub_done;
+  endproperty
+  assert property (p_scrub_progress)
+  else $error("vg_np: scrub visit refused for too long");
 
   property p_known;
     @(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -46,8 +46,7 @@ Cycle 0 is the cycle the packet is on ``rx_i``.
      - CE filter and range check, ``now_ns[29:0]`` captured
    * - 1
      - read
-     - table read issued (a scrub visit uses this slot when no mark does);
-       ``RX_CE_BAD_QPN`` is counted
+     - table read issued; ``RX_CE_BAD_QPN`` is counted
    * - 2
      - read wait
      -
@@ -87,9 +86,9 @@ next cycle. The priority is fixed:
      - ``NP_FREE``
      - never blocked, runs alone
    * - 2
-     - decision (mark that queues, scrub that expires)
+     - decision (mark that queues, then scrub that expires)
      - ``NP_PENDING`` or ``NP_IDLE``
-     - never blocked
+     - a scrub write waits for a cycle without a queueing mark
    * - 3
      - create or destroy
      - ``NP_IDLE`` or ``NP_FREE``
@@ -127,13 +126,36 @@ overwrite the new pending state afterwards.
 Scrub
 =====
 
-A scrub visit reads one entry every ``scrub_period`` cycles, in a cycle with no mark read,
-and rewrites a ``NP_STAMPED`` entry older than 2^25 ns as ``NP_IDLE``. The largest ``n_ns``
-is just under 2^24 ns, so the rewrite never changes a decision. The threshold is 2^25 rather
-than 2^24 because the scrub measures age a few cycles later than the marks still in flight.
-At full size a pass takes 8,192 x 4,096 cycles, about 0.1 s, against 2^30 - 2^25 ns (about
-1.04 s) before a stamp could alias. Scrub visits need free read cycles, so CE marks on more
-than about nine cycles in ten for a full second would let an entry alias.
+The scrub keeps a last-CNP time from aliasing after the 2^30 ns wrap of the stamp. It runs
+in a lane of its own beside the marks, with the same four stages, and reads a copy of every
+entry that holds only the state and the top six stamp bits (``stamp[29:24]``). The copy
+(``u_copy``, 8 bits per QP) is written with every table write, so it has the table's
+contents, and its read port belongs to the scrub. Marks in every cycle therefore cannot hold
+the scrub off, which they could when a scrub visit had to find a cycle with no mark read.
+
+A visit is due every ``scrub_period`` cycles. The lane forwards the last three writes and the
+stamp slots onto the copy exactly as the marks do, and compares the stamp's top bits with
+``now_ns[29:24]``. A difference of three or more means the stamp is more than 2^25 ns old,
+and every stamp of 2^26 ns or more shows at least three. Such a ``NP_STAMPED`` entry is
+rewritten as ``NP_IDLE`` in the decision's write slot. The largest ``n_ns`` is just under
+2^24 ns, and a mark still in flight measures age only a few cycles earlier than the scrub, so
+the rewrite never changes a decision.
+
+A mark that queues a request in the same cycle keeps the write slot, because its pending
+state must be written at once for the marks behind it. The scrub then issues its read again
+in every cycle until one visit of the same entry finds the slot free. A pass bit on each
+visit tells which one completes the entry, and the extra visits of an entry that is already
+done make the same decision again. A queueing mark in every cycle needs a free queue entry in
+every cycle, and the queue drains at most one request every two cycles, so a run of refused
+visits ends within about two queue depths. An assertion checks that a due visit completes
+within 3 ``np_queue_depth`` + 4 cycles.
+
+At full size a pass takes at most 8,192 x (4,096 + 196) cycles, about 0.106 s at 333 MHz,
+against 2^30 - 2^26 - 2^24 ns (about 0.99 s) before a stamp could alias. At the proof size
+(4 QPs, a visit every 16 cycles) a pass is 128 cycles at most, short enough for any
+timebase increment. ``np_proof_wrap`` runs the proof size with a timebase of 255 ns per cycle
+and marks in every cycle across the wrap, and the victim's mark after the wrap must send a
+request. That test failed on the earlier scrub, which only used cycles without a mark.
 
 Create, destroy and the queue
 =============================

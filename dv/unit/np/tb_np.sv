@@ -1,0 +1,186 @@
+// Notification point under CE marks in every cycle, across the wrap of the last-CNP time
+module tb_np;
+  import vg_pkg::*;
+
+`ifdef VG_TB_PROOF
+  localparam vg_cfg_t CFG = VG_CFG_PROOF;
+`else
+  localparam vg_cfg_t CFG = VG_CFG_FULL;
+`endif
+  localparam int unsigned NUM_QP = CFG.num_qp;
+  localparam int unsigned N_NS = 50_000;
+  localparam longint unsigned STAMP_WRAP = 64'd1 << NP_TS_W;
+  localparam int unsigned NS_PER_CYCLE = 255;
+  localparam int unsigned LATENCY_MAX = 64;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned VICTIM = 0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  vg_class_param_t [NUM_TC-1:0] prm;
+  vg_glob_param_t glob;
+  logic [TS_W-1:0] now_ns;
+  logic rx_valid;
+  vg_rxmeta_t rx;
+  logic qpctl_valid;
+  logic qpctl_ready;
+  vg_qp_ctl_t qpctl;
+  logic cnp_valid;
+  logic cnp_ready;
+  vg_cnpreq_t cnp;
+  vg_stat_inc_t stat_ce_marked;
+  vg_stat_inc_t stat_ce_ignored;
+  vg_stat_inc_t stat_cnp_sent;
+  vg_stat_inc_t stat_cnp_dropped;
+  logic drop_bad_qpn;
+  logic drop_not_created;
+  logic err_queue_full;
+
+  vg_np #(
+      .CFG       (CFG),
+      .rxmeta_t  (vg_rxmeta_t),
+      .qp_ctl_t  (vg_qp_ctl_t),
+      .cnpreq_t  (vg_cnpreq_t),
+      .stat_inc_t(vg_stat_inc_t)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .prm_i             (prm),
+      .glob_i            (glob),
+      .now_ns_i          (now_ns),
+      .rx_valid_i        (rx_valid),
+      .rx_i              (rx),
+      .qpctl_valid_i     (qpctl_valid),
+      .qpctl_ready_o     (qpctl_ready),
+      .qpctl_i           (qpctl),
+      .cnp_valid_o       (cnp_valid),
+      .cnp_ready_i       (cnp_ready),
+      .cnp_o             (cnp),
+      .stat_ce_marked_o  (stat_ce_marked),
+      .stat_ce_ignored_o (stat_ce_ignored),
+      .stat_cnp_sent_o   (stat_cnp_sent),
+      .stat_cnp_dropped_o(stat_cnp_dropped),
+      .drop_bad_qpn_o    (drop_bad_qpn),
+      .drop_not_created_o(drop_not_created),
+      .err_queue_full_o  (err_queue_full)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  int accepts = 0;
+  longint unsigned full_ns = 0;
+  longint unsigned last_accept_ns[NUM_QP];
+  bit accepted_once[NUM_QP];
+  int victim_accepts = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR: cycle %0d: %s", cycle, msg);
+  endtask
+
+  // The timebase runs fast, and the testbench keeps the whole time beside the port's bits
+  always @(posedge clk) begin
+    cycle   <= cycle + 1;
+    full_ns <= full_ns + NS_PER_CYCLE;
+    now_ns  <= TS_W'(full_ns + NS_PER_CYCLE);
+  end
+
+  // N rule on every accepted request, in whole time
+  always @(posedge clk) begin
+    if (rst_n && cnp_valid && cnp_ready) begin
+      accepts++;
+      if (cnp.qpn == VICTIM) victim_accepts++;
+      if (accepted_once[cnp.qpn] && full_ns - last_accept_ns[cnp.qpn] < N_NS) begin
+        fail($sformatf(
+             "QP %0d accepted %0d ns after its last request",
+             cnp.qpn,
+             full_ns - last_accept_ns[cnp.qpn]
+             ));
+      end
+      accepted_once[cnp.qpn]  = 1'b1;
+      last_accept_ns[cnp.qpn] = full_ns;
+    end
+  end
+
+  task automatic mark(input int qpn);
+    rx_valid <= 1'b1;
+    rx <= '{qpn: QPN_W'(qpn), tc: '0, ce: 1'b1, cnp: 1'b0};
+  endtask
+
+  // Marks for every QP but the victim in every cycle until the whole time reaches the target
+  task automatic busy_until(input longint unsigned target_ns);
+    int qpn;
+    qpn = 0;
+    while (full_ns < target_ns) begin
+      qpn = (qpn % (NUM_QP - 1)) + 1;
+      mark(qpn);
+      @(negedge clk);
+    end
+  endtask
+
+  // Marks the victim once among the others and returns whether it got a request
+  task automatic probe_victim(output bit sent);
+    int victim_before;
+    victim_before = victim_accepts;
+    mark(VICTIM);
+    @(negedge clk);
+    for (int i = 0; i < LATENCY_MAX; i++) begin
+      mark((i % (NUM_QP - 1)) + 1);
+      @(negedge clk);
+    end
+    sent = (victim_accepts != victim_before);
+  endtask
+
+  initial begin
+    bit sent;
+    longint unsigned stamp_ns;
+    for (int c = 0; c < NUM_TC; c++) begin
+      prm[c] = CLASS_PARAM_RESET;
+      prm[c].n_ns = NWIN_W'(N_NS);
+    end
+    glob = GLOB_PARAM_RESET;
+    now_ns = '0;
+    rx_valid = 1'b0;
+    rx = '0;
+    qpctl_valid = 1'b0;
+    qpctl = '0;
+    cnp_ready = 1'b1;
+
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    for (int q = 0; q < NUM_QP; q++) begin
+      qpctl_valid <= 1'b1;
+      qpctl <= '{create: 1'b1, qpn: QPN_W'(q), tc: '0};
+      do @(negedge clk); while (!qpctl_ready);
+      @(negedge clk);
+    end
+    qpctl_valid <= 1'b0;
+    repeat (20) @(negedge clk);
+
+    // The victim's first request sets its last-CNP time
+    probe_victim(sent);
+    if (!sent) fail("first mark of the victim sent no request");
+    stamp_ns = last_accept_ns[VICTIM];
+
+    // Inside N nothing may be sent
+    busy_until(stamp_ns + N_NS / 2);
+    probe_victim(sent);
+    if (sent) fail("the victim got a request inside N");
+
+    // Marks of the other QPs in every cycle across the wrap, then the victim at a time whose
+    // low bits fall inside its old window
+    busy_until(stamp_ns + STAMP_WRAP + N_NS / 4);
+    probe_victim(sent);
+    if (!sent) fail("the victim's mark after the stamp wrap sent no request");
+
+    rx_valid <= 1'b0;
+    repeat (20) @(negedge clk);
+    $display("np wrap: %0d cycles, %0d requests, victim %0d", cycle, accepts, victim_accepts);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
