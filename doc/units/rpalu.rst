@@ -113,30 +113,39 @@ Pipeline
      - increase path
      - other
    * - 1
-     - four partial products of R x ``alpha`` (16 x 16, 16 x 9, 16 x 16, 16 x 9)
-     - stage counters, ``hi`` and ``lo``, choice of fast, additive or hyper, ``lo`` - F,
-       ``max_rate`` x 2^8 + R + 1
-     - new alpha, counters and ``inc_flag``, CNP target
+     - 14 partial products of R x ``~alpha`` (16 x 4 each)
+     - timer and byte cases of the stage counters, each with ``hi``, ``lo``, the choice of
+       fast, additive or hyper, and ``lo`` - F; ``max_rate`` x 2^8 + R + 1
+     - alpha shifted by ``g_shift``, 1.0 shifted, the bits shifted out; counters,
+       ``inc_flag`` and CNP target
    * - 2
-     - sum of the partial products and 2^24, cut = sum >> 25
-     - (``lo`` - F) x ``r_hai`` (8 x 24), step select, R for a target capped at
-       ``max_rate``
-     -
+     - sum of the partial products, R and 2^24 - 1, giving the cut R
+     - two partial products of (``lo`` - F) x ``r_hai`` (4 x 24 each), R for a target
+       capped at ``max_rate``, and every operand of the stage 3 sums except the step
+     - raised and decayed alpha, capped at 1.0
    * - 3
-     - R - cut, floor at ``min_rate``
-     - new target, average with R, clamps
+     - floor at ``min_rate``
+     - new target, average with R, clamps, each one add of the step onto an operand from
+       stage 2
      - ``rate_changed``
 
-The rounding half (2^24) of the cut is one more term of the cycle 2 sum, so it needs no adder of
-its own.
+The cut rate comes straight out of the stage 2 sum. ``R - ((R x alpha + 2^24) >> 25)`` is
+equal to ``(R x (2^25 - alpha) + 2^24 - 1) >> 25`` for every R and alpha, and ``2^25 - alpha``
+is ``~alpha + 1`` in 25 bits, so we multiply R by the inverted alpha and add R and the
+rounding term into the same sum. No subtract follows the product, and the half rounds the cut
+up as before.
 
-In cycle 3 the increase needs T + step, a comparison with ``max_rate``, the average
-``(T' + R + 1) >> 1`` and two clamps, which in a row would be four adders deep. We therefore
-compute the capped case (T' = ``max_rate`` x 2^8) a cycle early, and test the uncapped sum against
-the doubled bounds (for example ``T + step + R + 1 < 2 min_rate x 2^8``) with adders of their own
-that run beside the main sum. Each stage is then at most one multiply or two adders deep, and
-``RPALU_LAT`` stays at 3. Synthesis at the slow corner meets 3.0 ns for the unit on its own, and
-the estimate of a speed build shows about 1.35 ns of slack.
+The operation flags come late from the event pipeline, where the rate-timer decision for a
+same-QP event three cycles behind depends on the previous result. Stage 1 therefore works
+out both a timer and a byte increase from the old counters and lets the flags pick one, and
+alpha is chosen in stage 2 from flags that are already registered. Every product is split so
+that no stage holds more than a short multiply, and ``rate_changed`` compares each candidate
+rate with the old ``rc`` beside the selects instead of after them.
+
+``make synth SYNTH_TOPS=vg_rpalu`` at the ASAP7 slow corner gives the unit on its own +198 ps
+of setup slack with 900 ps of the period given to the far side of every port, +393 ps
+between registers, and +308 ps by the estimate after layout. The worst path is the
+``max_rate`` x 2^8 + R + 1 add of stage 1, from the ``rc_frac`` port.
 
 Fractions
 =========
