@@ -108,7 +108,9 @@ multiplexers, so the same-QP recurrence runs at ``RPALU_LAT`` cycles per event.
 One field is decided late. After a rate increase by a timer event, T stays armed only while
 the integer part ``rc`` of the new Rc is below the class ``max_rate``, and ``rc`` is known in
 cycle 7. When a timer event of the same QP follows at *d* = 3, this compare feeds its decision on
-whether T has passed, which makes it the deepest logic into the datapath input. At the proof
+whether T has passed, which makes it the deepest logic into the datapath input. ``vg_rpalu``
+therefore uses the operation flags in its first stage only to pick between a timer and a byte
+increase worked out from the old counters. At the proof
 size, synthesis of the pipeline together with ``vg_rpalu`` meets the 3.0 ns clock before layout,
 and the estimate of a speed build shows about 1.1 ns of slack.
 
