@@ -439,7 +439,16 @@ which does not wrap.
        three come in every cycle. A victim mark inside N must send nothing. After 2^30 ns
        plus N/4, where the stamp's low bits fall inside the old window, a victim mark must
        send a request within 64 cycles. About 4.2 million cycles.
+   * - ``np_proof_random``
+     - 8 million cycles at 2^16 ns per cycle with N = 2^23 ns, so a stamp is old enough for
+       the scrub after 512 cycles. One QP is marked in a quarter of the cycles and the others
+       in bursts of 2 to 40 marks about every 500 cycles. The packet builder is ready in six
+       cycles in ten and stalls for about 100 cycles at a time, so requests wait in the queue
+       while scrub visits meet queueing marks. Only the N rule and the assertions check here,
+       and the test fails if the scrub forgot no time (it forgets about 6,500 and is refused
+       the write port about 70 times).
 
 ``np_proof_wrap`` failed on the scrub that used only cycles without a mark, because the
 victim's stamp was never visited and its mark after the wrap found it in its window. It
-passes with the scrub lane.
+passes with the scrub lane. Removing any one of the scrub lane's four forwarding paths makes
+``np_proof_random`` fail on the N rule; at 2 million cycles one of them still passed.

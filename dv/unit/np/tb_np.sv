@@ -9,8 +9,10 @@ module tb_np;
 `endif
   localparam int unsigned NUM_QP = CFG.num_qp;
   localparam int unsigned N_NS = 50_000;
+  localparam int unsigned N_NS_RANDOM = 1 << 23;
   localparam longint unsigned STAMP_WRAP = 64'd1 << NP_TS_W;
   localparam int unsigned NS_PER_CYCLE = 255;
+  localparam int unsigned NS_PER_CYCLE_RANDOM = 1 << 16;
   localparam int unsigned LATENCY_MAX = 64;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned VICTIM = 0;
@@ -74,6 +76,13 @@ module tb_np;
   longint unsigned last_accept_ns[NUM_QP];
   bit accepted_once[NUM_QP];
   int victim_accepts = 0;
+  int rare_accepts = 0;
+  int expiries = 0;
+  int refusals = 0;
+  int unsigned ns_per_cycle = NS_PER_CYCLE;
+  int unsigned n_ns = N_NS;
+  int random_cycles;
+  string phase;
 
   task automatic fail(input string msg);
     errors++;
@@ -83,8 +92,10 @@ module tb_np;
   // The timebase runs fast, and the testbench keeps the whole time beside the port's bits
   always @(posedge clk) begin
     cycle   <= cycle + 1;
-    full_ns <= full_ns + NS_PER_CYCLE;
-    now_ns  <= TS_W'(full_ns + NS_PER_CYCLE);
+    full_ns <= full_ns + ns_per_cycle;
+    now_ns  <= TS_W'(full_ns + ns_per_cycle);
+    if (rst_n && u_dut.expire) expiries++;
+    if (rst_n && u_dut.scrub_want && u_dut.enqueue) refusals++;
   end
 
   // N rule on every accepted request, in whole time
@@ -92,7 +103,8 @@ module tb_np;
     if (rst_n && cnp_valid && cnp_ready) begin
       accepts++;
       if (cnp.qpn == VICTIM) victim_accepts++;
-      if (accepted_once[cnp.qpn] && full_ns - last_accept_ns[cnp.qpn] < N_NS) begin
+      if (cnp.qpn == NUM_QP - 1) rare_accepts++;
+      if (accepted_once[cnp.qpn] && full_ns - last_accept_ns[cnp.qpn] < n_ns) begin
         fail($sformatf(
              "QP %0d accepted %0d ns after its last request",
              cnp.qpn,
@@ -133,12 +145,52 @@ module tb_np;
     sent = (victim_accepts != victim_before);
   endtask
 
+  // With 2^16 ns per cycle a stamp is 2^25 ns old after 512 cycles, so QPs marked every few
+  // hundred to few thousand cycles keep meeting the scrub. They are marked in bursts, so a mark
+  // that queues beside a scrub visit is followed by marks that would find a wrong state. A
+  // packet builder that is often not ready fills the queue, and queueing marks meet scrub
+  // writes. Stalls of the packet builder keep requests queued for a while, so that a pending
+  // state lost to a scrub write would let a second request in.
+  task automatic run_random(input int cycles);
+    int burst_qpn;
+    int burst_left;
+    bit stalled;
+    burst_qpn = 0;
+    burst_left = 0;
+    stalled = 1'b0;
+    for (int c = 0; c < cycles; c++) begin
+      int pick;
+      pick = $urandom_range(3999);
+      if (burst_left == 0 && pick < 8) begin
+        burst_qpn  = $urandom_range(NUM_QP - 1, 1);
+        burst_left = $urandom_range(40, 2);
+      end
+      if (burst_left != 0 && pick < 3000) begin
+        mark(burst_qpn);
+        burst_left--;
+      end else if (pick < 1000) mark(0);
+      else if (pick < 1040) mark(1);
+      else if (pick < 3800) mark(0);
+      else rx_valid <= 1'b0;
+      if ($urandom_range(99) == 0) stalled = !stalled;
+      cnp_ready <= !stalled && ($urandom_range(9) < 6);
+      @(negedge clk);
+    end
+    rx_valid  <= 1'b0;
+    cnp_ready <= 1'b1;
+  endtask
+
   initial begin
     bit sent;
     longint unsigned stamp_ns;
+    if (!$value$plusargs("phase=%s", phase)) phase = "wrap";
+    if (phase == "random") begin
+      ns_per_cycle = NS_PER_CYCLE_RANDOM;
+      n_ns = N_NS_RANDOM;
+    end
     for (int c = 0; c < NUM_TC; c++) begin
       prm[c] = CLASS_PARAM_RESET;
-      prm[c].n_ns = NWIN_W'(N_NS);
+      prm[c].n_ns = NWIN_W'(n_ns);
     end
     glob = GLOB_PARAM_RESET;
     now_ns = '0;
@@ -158,6 +210,21 @@ module tb_np;
     end
     qpctl_valid <= 1'b0;
     repeat (20) @(negedge clk);
+
+    if (phase == "random") begin
+      if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 2_000_000;
+      run_random(random_cycles);
+      repeat (200) @(negedge clk);
+      $display("np random: %0d cycles, %0d requests, rarely marked QP %0d", cycle, accepts,
+               rare_accepts);
+      $display("MEASURED: scrub forgot %0d last-CNP times, %0d visits refused the write port",
+               expiries, refusals);
+      if (rare_accepts == 0) fail("the rarely marked QP got no request");
+      if (expiries == 0) fail("the scrub forgot no last-CNP time");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     // The victim's first request sets its last-CNP time
     probe_victim(sent);
