@@ -390,3 +390,65 @@ arbiter, like a PFC pause, is 3,000 cycles in the unlink tests. Duplicated list 
 unlimited QP are caught only through the head-register rule and the drain, since unlimited
 takes are not timed. The latencies in the table above are the testbench's, not the
 specification's, and a design slower than them fails here.
+
+
+Byte accounting
+===============
+
+``tb_txacct`` in ``dv/unit/txacct/`` drives ``vg_txacct`` alone at full size with B = 1,000
+bytes in every class. Its model follows the specification's byte counter: every epoch write
+restarts the QP's count, an epoch write goes before a completion accepted in the same cycle,
+and a completion that reaches B gives one event with the QP's epoch and keeps the rest. The
+byte events must come out in the model's order with the model's QPN and epoch, and none may
+be left over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``txacct_advances``
+     - One QP at a time keeps 900 bytes, then takes 16, 20, 100 or 32 epoch writes with no
+       completion, then seven completions of 300 bytes. The 4-bit epoch is back at the kept
+       value after 16 and 32 writes.
+   * - ``txacct_random``
+     - 200,000 cycles of completions in nine cycles in ten over six QPs, with runs of up to
+       40 epoch writes to one QP and none of its completions, single epoch writes that meet
+       completions of the same QP, and the byte events taken three cycles in four.
+
+Both tests failed on the design that compared the 4-bit epoch (the 16th and 32nd writes of
+``txacct_advances`` gave an event one completion early), and pass on the restart tag.
+Removing any one of the tag forwarding paths makes ``txacct_random`` fail.
+
+
+Notification point
+==================
+
+``tb_np`` in ``dv/unit/np/`` drives ``vg_np`` alone at the proof size (4 QPs, a scrub visit
+every 16 cycles) with a timebase of 255 ns per cycle, N = 50 us and the packet builder always
+ready. Every accepted request is checked against the N rule in the testbench's whole time,
+which does not wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``np_proof_wrap``
+     - All four QPs created. One QP, the victim, gets a request, then CE marks for the other
+       three come in every cycle. A victim mark inside N must send nothing. After 2^30 ns
+       plus N/4, where the stamp's low bits fall inside the old window, a victim mark must
+       send a request within 64 cycles. About 4.2 million cycles.
+   * - ``np_proof_random``
+     - 8 million cycles at 2^16 ns per cycle with N = 2^23 ns, so a stamp is old enough for
+       the scrub after 512 cycles. One QP is marked in a quarter of the cycles and the others
+       in bursts of 2 to 40 marks about every 500 cycles. The packet builder is ready in six
+       cycles in ten and stalls for about 100 cycles at a time, so requests wait in the queue
+       while scrub visits meet queueing marks. Only the N rule and the assertions check here,
+       and the test fails if the scrub forgot no time (it forgets about 6,500 and is refused
+       the write port about 70 times).
+
+``np_proof_wrap`` failed on the scrub that used only cycles without a mark, because the
+victim's stamp was never visited and its mark after the wrap found it in its window. It
+passes with the scrub lane. Removing any one of the scrub lane's four forwarding paths makes
+``np_proof_random`` fail on the N rule; at 2 million cycles one of them still passed.
