@@ -1879,6 +1879,82 @@ module tb_evpipe;
     if (seen_overflow == 0) fail("same-QP CNPs every cycle never overflowed the CNP FIFO");
   endtask
 
+  // Timer events behind a stream of higher-priority events: first one QP that always has a
+  // byte event waiting, then CNPs in every cycle for distinct QPs
+  localparam int TIMER_WAIT_LIMIT = 24 + 4 + READ_TO_WRITE;
+  int timer_wait_worst[2] = '{-1, -1};
+  int timer_wait_count[2] = '{0, 0};
+
+  task automatic note_timer_waits(input int which, input int pushed[int]);
+    int found[int];
+    int wait_cycles;
+    foreach (rec_log[i]) begin
+      if (rec_log[i].kind == K_TIMER && pushed.exists(
+              int'(rec_log[i].qpn)
+          ) && !found.exists(
+              int'(rec_log[i].qpn)
+          )) begin
+        found[int'(rec_log[i].qpn)] = 1;
+        wait_cycles = int'(rec_log[i].cycle) - pushed[int'(rec_log[i].qpn)];
+        timer_wait_count[which]++;
+        if (wait_cycles > timer_wait_worst[which]) timer_wait_worst[which] = wait_cycles;
+        if (wait_cycles > TIMER_WAIT_LIMIT)
+          fail($sformatf(
+               "timer event of QP %0d applied %0d cycles after it was sent, the limit is %0d",
+               rec_log[i].qpn,
+               wait_cycles,
+               TIMER_WAIT_LIMIT
+               ));
+      end
+    end
+    foreach (pushed[qpn])
+      if (!found.exists(qpn)) fail($sformatf("timer event of QP %0d never applied", qpn));
+  endtask
+
+  task automatic run_timer_starve();
+    vg_class_param_t p;
+    int first;
+    int pushed[int];
+    int victim;
+    p = CLASS_PARAM_RESET;
+    p.k_us = 3;
+    p.t_us = 3;
+    set_class(0, p);
+    first = 1;
+    create_qps(first, 96, 0);
+
+    // One QP with a byte event always waiting, issued every third cycle
+    rec_log.delete();
+    for (int i = 0; i < 3000; i++) begin
+      while (byte_tx.size() < 2) push_byte(first, model[first].epoch);
+      if (i == 30) begin
+        push_timer(first, model[first].gen);
+        pushed[first] = cycle;
+      end
+      step();
+    end
+    settle(30);
+    note_timer_waits(0, pushed);
+
+    // CNPs in every cycle for 64 QPs in turn, and a timer event for another QP now and then
+    if (NUM_QP >= 96) begin
+      pushed.delete();
+      rec_log.delete();
+      for (int i = 0; i < 2000; i++) begin
+        push_cnp(first + i % 64, 0);
+        if (i % 100 == 50) begin
+          victim = first + 64 + (i / 100);
+          push_timer(victim, model[victim].gen);
+          pushed[victim] = cycle;
+        end
+        step();
+      end
+      settle(30);
+      note_timer_waits(1, pushed);
+    end
+    resolve_all("timer starvation");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1959,6 +2035,10 @@ module tb_evpipe;
         cycle_limit = cycle + 100_000;
         run_storm();
       end
+      "timer_starve": begin
+        cycle_limit = cycle + 100_000;
+        run_timer_starve();
+      end
       "random_many": begin
         cycle_limit = cycle + 400_000;
         run_random(1, 16);
@@ -2020,6 +2100,16 @@ module tb_evpipe;
           label,
           same_qp_gap_min,
           seen_overflow
+      );
+    for (int which = 0; which < 2; which++)
+    if (timer_wait_count[which] > 0)
+      $display(
+          "MEASURED: evpipe %s timer event to its record behind %s: worst %0d cycles over %0d events (limit %0d)",
+          label,
+          (which == 0) ? "a same-QP byte stream" : "CNPs in every cycle",
+          timer_wait_worst[which],
+          timer_wait_count[which],
+          TIMER_WAIT_LIMIT
       );
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

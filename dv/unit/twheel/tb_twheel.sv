@@ -569,6 +569,55 @@ module tb_twheel;
     finish_wheel();
   endtask
 
+  // Arms at one per cycle into bank 0 while a few QPs of the same bank fall due. The flooding
+  // QPs are moved later before they fall due, so their nodes surface and are linked again.
+  task automatic run_flood();
+    int flood_qps;
+    int flood_next;
+    int victims[$];
+    int qpn;
+    int start_cycle;
+    int start_arms;
+    int flood_cycles;
+    longint flood_arms;
+    glob.tb_inc <= TB_INC_333MHZ;
+    ns_per_cycle = 3.003003;
+    steps(4);
+    flood_qps = NUM_QP / int'(CFG.wheel_banks) - 16;
+    if (flood_qps > 512) flood_qps = 512;
+    if (flood_qps < 16) begin
+      fail("the flood needs at least 32 QPs in a bank");
+      return;
+    end
+    for (int i = 0; i < 8 && flood_qps + i < NUM_QP / int'(CFG.wheel_banks); i++)
+      victims.push_back((flood_qps + i) * int'(CFG.wheel_banks));
+    flood_next = 0;
+    measure = 1;
+    start_cycle = cycle;
+    start_arms = int'(arms);
+    while (cycle - start_cycle < 200 * 333) begin
+      while (requests.size() < 8) begin
+        qpn = flood_next * int'(CFG.wheel_banks);
+        flood_next = (flood_next + 1) % flood_qps;
+        push_request(qpn, 1'b0, DL_W'(now_us + US_W'(30)));
+      end
+      if ((cycle - start_cycle) % 1000 == 0)
+        foreach (victims[i])
+        if (!armed[victims[i]] && requests_waiting[victims[i]] == 0)
+          push_request(victims[i], 1'b0, DL_W'(now_us + US_W'(3)));
+      step();
+    end
+    measure = 0;
+    flood_cycles = cycle - start_cycle;
+    flood_arms = arms - longint'(start_arms);
+    $display(
+        "MEASURED: twheel %s, arms into one bank: %0d arms in %0d cycles (%.3f per cycle), worst lateness %.2f us over %0d events",
+        label, flood_arms, flood_cycles, real'(flood_arms) / real'(flood_cycles),
+        real'(worst_late_cycles) * ns_per_cycle / 1000.0, late_count);
+    if (late_count == 0) fail("no timer event while arms flooded the bank");
+    finish_wheel();
+  endtask
+
   // Increments and loads, near the wrap and near microsecond edges
   task automatic run_timebase();
     logic [TB_INC_W-1:0] incs[5];
@@ -637,6 +686,11 @@ module tb_twheel;
         cycle_limit = 600_000;
         while (!sweep_done) step();
         run_load();
+      end
+      "flood": begin
+        cycle_limit = 600_000;
+        while (!sweep_done) step();
+        run_flood();
       end
       default: begin
         cycle_limit = 900_000;
