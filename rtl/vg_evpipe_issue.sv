@@ -1,7 +1,8 @@
 // Event pipeline inputs and arbitration. CNPs from the receive metadata, config, byte and
 // timer events wait in their own FIFOs, and one head is issued per cycle in that priority.
 // A head waits while its QP is busy in the pipeline or while a higher-priority head belongs
-// to the same QP, and a lower-priority head of another QP can go past it.
+// to the same QP, and a lower-priority head of another QP can go past it. A timer head that
+// has waited TIMER_URGENT open cycles turns urgent and goes ahead of every other head.
 module vg_evpipe_issue
   import vg_pkg::*;
 #(
@@ -62,6 +63,8 @@ module vg_evpipe_issue
   localparam int unsigned H_CFG = 1;
   localparam int unsigned H_BYTE = 2;
   localparam int unsigned H_TIMER = 3;
+  localparam int unsigned TIMER_URGENT = 8;
+  localparam int unsigned TIMER_WAIT_W = $clog2(TIMER_URGENT + 1);
 
   logic rx_cnp;
   logic rx_in_range;
@@ -182,12 +185,29 @@ module vg_evpipe_issue
     stat_cnp_rx_o.amount = BYTES_W'(1);
   end
 
-  assign drop_bad_qpn_o = bad_qpn_q;
+  assign drop_bad_qpn_o  = bad_qpn_q;
   assign drop_overflow_o = overflow_q;
 
-  // Head selection
+  // Timer head age, in cycles that issue was open
+  logic [TIMER_WAIT_W-1:0] timer_wait_q;
+  logic timer_urgent;
+
+  assign timer_urgent = timer_head_valid && (timer_wait_q == TIMER_WAIT_W'(TIMER_URGENT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_wait_q <= '0;
+    end else if (!timer_head_valid || head_take[H_TIMER]) begin
+      timer_wait_q <= '0;
+    end else if (open_i && !timer_urgent) begin
+      timer_wait_q <= timer_wait_q + TIMER_WAIT_W'(1);
+    end
+  end
+
+  // Head selection. An urgent timer head is not held back by the other heads of its QP, and
+  // holds them back instead, so the QP's next issue is the timer event.
   assign head_valid = {timer_head_valid, byte_head_valid, cfg_head_valid, cnp_head_valid};
-  assign head_qpn = {timer_head.qpn, byte_head.qpn, cfg_head.qpn, cnp_head};
+  assign head_qpn   = {timer_head.qpn, byte_head.qpn, cfg_head.qpn, cnp_head};
 
   always_comb begin
     for (int h = 0; h < HEADS; h++) begin
@@ -197,8 +217,19 @@ module vg_evpipe_issue
           head_ok[h] = 1'b0;
         end
       end
-      for (int j = 0; j < h; j++) begin
-        if (head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
+      if (h == H_TIMER) begin
+        for (int j = 0; j < h; j++) begin
+          if (!timer_urgent && head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
+            head_ok[h] = 1'b0;
+          end
+        end
+      end else begin
+        for (int j = 0; j < h; j++) begin
+          if (head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
+            head_ok[h] = 1'b0;
+          end
+        end
+        if (timer_urgent && (head_qpn[H_TIMER] == head_qpn[h])) begin
           head_ok[h] = 1'b0;
         end
       end
@@ -212,6 +243,10 @@ module vg_evpipe_issue
         head_take    = '0;
         head_take[h] = open_i;
       end
+    end
+    if (timer_urgent && head_ok[H_TIMER]) begin
+      head_take = '0;
+      head_take[H_TIMER] = open_i;
     end
   end
 
@@ -278,6 +313,32 @@ module vg_evpipe_issue
   endproperty
   assert property (p_byte_qpn)
   else $error("vg_evpipe_issue: byte event QPN out of range");
+
+  // An urgent timer head waits only for its QP to leave the pipeline
+  logic [TIMER_WAIT_W-1:0] urgent_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_wait_q <= '0;
+    end else if (!timer_urgent || head_take[H_TIMER]) begin
+      urgent_wait_q <= '0;
+    end else if (open_i && urgent_wait_q != '1) begin
+      urgent_wait_q <= urgent_wait_q + TIMER_WAIT_W'(1);
+    end
+  end
+
+  property p_urgent_timer_first;
+    @(posedge clk_i) disable iff (!rst_ni)
+      timer_urgent && head_ok[H_TIMER] && open_i |-> head_take[H_TIMER];
+  endproperty
+  assert property (p_urgent_timer_first)
+  else $error("vg_evpipe_issue: urgent timer head passed over");
+
+  property p_urgent_timer_wait;
+    @(posedge clk_i) disable iff (!rst_ni) urgent_wait_q <= TIMER_WAIT_W'(BUSY_N);
+  endproperty
+  assert property (p_urgent_timer_wait)
+  else $error("vg_evpipe_issue: urgent timer head waited longer than its QP's spacing");
 
   property p_timer_qpn;
     @(posedge clk_i) disable iff (!rst_ni)

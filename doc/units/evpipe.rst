@@ -21,7 +21,7 @@ The contexts live in ``vg_ctx``, one ``vg_ram_1r1w`` of ``num_qp`` entries of
    * - ``vg_evpipe``
      - issue history, pipeline registers, forwarding, write-back, trace and counts
    * - ``vg_evpipe_issue``
-     - the four input FIFOs and the arbiter
+     - the four input FIFOs, the arbiter and the timer age
    * - ``vg_evpipe_rules``
      - the event rules outside the rate datapath (timers, epoch, generation, state)
    * - ``vg_evpipe_side``
@@ -118,7 +118,28 @@ Issue rules
 The heads are taken in the order CNP, config, byte, timer. A head is held back when its QP
 was issued in the last ``RPALU_LAT - 1`` cycles, or when a higher-priority head belongs to
 the same QP. Heads of other QPs can still go past it, so distinct QPs issue one per cycle.
-Nothing is issued while ``drain_req_i`` is high or while a side-effect queue lacks room.
+Nothing is issued while ``drain_req_i`` is high or while a side-effect queue lacks room. We
+call a cycle in which neither holds issue back an open cycle.
+
+Ranking timers last is right for the normal load, but on its own it lets other events keep a
+timer event waiting for as long as they come. A QP with a byte event always waiting is the
+simple case: the byte head goes every third cycle, and in the two cycles between, the QP is
+busy, so its timer head never gets a turn. Behind it the whole timer input stops. We therefore
+count the open cycles that the timer head has waited. After ``TIMER_URGENT`` (8) of them the
+head is urgent, and two things change. It goes ahead of every other head, and every other head
+of its QP is held back, so the QP's next issue is the timer event. An urgent head therefore
+waits at most ``RPALU_LAT - 1`` more open cycles, for its QP to leave the read stages, which
+is asserted. The count restarts at zero for each new head.
+
+Counting only open cycles keeps the priority order intact for heads that were all waiting
+through a commit drain. Eight cycles is long enough that the priority is unchanged in every
+case of the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of
+a timer event) and short enough that, when other events fill every cycle, timer events still
+get one issue in every nine open cycles.
+
+For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
+from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
+cycle 18, holds back the byte head that would go in cycle 19, and issues in cycle 19.
 
 
 Event spacing
@@ -126,7 +147,7 @@ Event spacing
 
 Every pair of events of one QP is issued exactly ``RPALU_LAT`` (3) cycles apart when the
 second one is ready and no drain or queue stall holds it back. The spacing does not depend
-on the kinds, so the table is uniform.
+on the kinds, so the table is uniform, and an urgent timer head keeps it too.
 
 .. list-table::
    :header-rows: 1
