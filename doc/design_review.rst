@@ -25,7 +25,7 @@ The tests named in the last column are in ``make test``.
      - high
      - Every list that must deliver one entry per cycle is split into four sub-lists,
        appended and walked in rotation, and each class head register is fed by a prefetch
-       FIFO.
+       FIFO. The timing wheel, whose four banks walk at once, has two sub-lists per slot.
      - ``top_tx_throughput_one_64``, ``top_tx_throughput_spread_64``, ``pacer_throughput_class`` (one grant per cycle); ``twheel_load`` (walk keeps up at reset defaults)
    * - 2
      - A calendar of 1,024 slots of 16 ns spans 16.4 us, less than the 26.5 us fair-share gap
@@ -134,4 +134,4 @@ The tests named in the last column are in ``make test``.
      - high
      - The wheel is split into four banks by low QPN bits, each with its own node tables,
        slot lists, arm FIFO and walk, and the budget counts surfacings and relinks.
-     - ``top_rp_load``, ``twheel_load`` (worst lateness 0.68 us)
+     - ``top_rp_load``, ``twheel_load`` (worst lateness 0.74 us)

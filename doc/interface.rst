@@ -39,6 +39,10 @@ change what is seen at the ports are listed here.
      - 64
      - 8
      - slots of 1 us in each of the two timer-wheel levels
+   * - ``wheel_banks``
+     - 4
+     - 1
+     - timer-wheel banks, selected by the low QPN bits; enters the bound of `Timer lateness`_
    * - ``cal_fine_slots``
      - 2,048
      - 8

@@ -92,6 +92,12 @@ fails it too.
    * - ``evpipe_proof_random``, ``evpipe_proof_storm``
      - The same at the proof size (4 QPs, CNP FIFO of 8, side queues of 4), with CNPs at
        QPNs out of range.
+   * - ``evpipe_timer_starve``
+     - A timer event for a QP that always has a byte event waiting (issued every third cycle)
+       for 3,000 cycles, then 20 timer events of other QPs while CNPs for 64 QPs come in
+       every cycle for 2,000 cycles. Each timer event's record must follow within 35 cycles
+       of the testbench queueing it: the specification's 24 cycles at issue, 4 to reach the
+       head of the timer input and 7 from issue to the record.
 
 Results
 -------
@@ -133,6 +139,14 @@ Seeds are those of the test list.
      - none
      - 0 cycles idle, 90 cycles with random back-pressure
      - ``evpipe_order``, ``evpipe_random_few``
+   * - timer event at the input to its record, behind a same-QP byte stream
+     - 35 cycles
+     - 19 cycles
+     - ``evpipe_timer_starve``
+   * - the same, behind CNPs in every cycle
+     - 35 cycles
+     - 18 cycles over 20 events
+     - ``evpipe_timer_starve``
 
 Gaps
 ----
@@ -191,6 +205,14 @@ There a cascade can exceed a bank's microsecond, so it checks only that nothing 
        400 us are measured with ``timer_ready_i`` high and 200 us with it high 9 cycles in 10.
    * - ``twheel_proof_random``
      - ``twheel_random`` at the proof size (4 QPs, 8 slots, one bank).
+   * - ``twheel_flood``
+     - Arms into bank 0 at one per cycle for 200 us, over 512 QPs that are each moved to
+       ``now_us`` + 30 us before they fall due, so their nodes surface and are linked again,
+       while eight other QPs of the bank are armed 3 us ahead every 1,000 cycles. In the
+       second 100 us half of the moves go to 5 to 24 us ahead, which moves many deadlines
+       earlier and makes relinks. Lateness is checked against the walk share's bound,
+       4 us + (12 x 2,048 + 2 x 8,192) cycles, because the bank is above one operation per
+       cycle.
 
 .. list-table::
    :header-rows: 1
@@ -201,34 +223,39 @@ There a cascade can exceed a bank's microsecond, so it checks only that nothing 
      - test
    * - timer lateness at the timer load, ``timer_ready_i`` high
      - at most 4 us
-     - worst 0.68 us, mean 0.35 us over 58,512 events
+     - worst 0.74 us, mean 0.40 us over 58,538 events
      - ``twheel_load``
    * - the same, ``timer_ready_i`` high 9 cycles in 10
      - none
-     - worst 0.73 us, mean 0.38 us
+     - worst 0.78 us, mean 0.42 us
      - ``twheel_load``
+   * - timer lateness with arms into one bank at one per cycle
+     - 127 us (walk share)
+     - worst 3.44 us over 369 events, 0.857 arms taken per cycle
+     - ``twheel_flood``
    * - ``now_us`` exact after a load
      - within 80 cycles
      - 65 cycles
      - ``twheel_timebase``
    * - longest ``arm_ready_o`` low after the sweep
      - 8 cycles
-     - 0 cycles (2 at the proof size)
-     - ``twheel_load``, ``twheel_random``
+     - 1 cycle at the load, 0 random (2 at the proof size), 5 in the flood
+     - ``twheel_load``, ``twheel_random``, ``twheel_flood``
    * - arms taken while ``timer_o`` is held 4,000 cycles
      - arms go on
-     - 550
+     - 482
      - ``twheel_random``
    * - worst lateness at 50 ns a cycle after output stalls
      - none
-     - 48.9 us
+     - 43.5 us
      - ``twheel_random``
 
 Gaps
 ----
 
 The wheel is armed again while an event of the same QP waits only in the directed case at
-the start of ``twheel_random``. The lateness bound is checked only at the timer load.
+the start of ``twheel_random``. The 4 us bound is checked only at the timer load, and the walk
+share's bound only in the flood of one bank, where the measured lateness is far below it.
 
 Pacer
 =====

@@ -40,8 +40,7 @@ TESTS = [
     Test("twheel_load", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
          plusargs=["+phase=load"]),
     Test("twheel_flood", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
-         plusargs=["+phase=flood"], known_issue="arms go ahead of the walk, so a bank's walk "
-         "gets no cycle while arms come at one per cycle"),
+         plusargs=["+phase=flood"]),
     Test("twheel_proof_random", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f",
          seed=2, plusargs=["+phase=random"], defines=["VG_TB_PROOF"]),
     Test("pacer_proof_random", seed=1,

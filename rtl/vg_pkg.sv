@@ -51,6 +51,7 @@ package vg_pkg;
     int unsigned num_qp;
     int unsigned wheel_slots;
     int unsigned wheel_banks;
+    int unsigned wheel_sublists;
     int unsigned cal_fine_slots;
     int unsigned cal_coarse_slots;
     int unsigned sublists;
@@ -66,6 +67,7 @@ package vg_pkg;
       num_qp: 8192,
       wheel_slots: 64,
       wheel_banks: 4,
+      wheel_sublists: 2,
       cal_fine_slots: 2048,
       cal_coarse_slots: 64,
       sublists: 4,
@@ -81,6 +83,7 @@ package vg_pkg;
       num_qp: 8192,
       wheel_slots: 64,
       wheel_banks: 4,
+      wheel_sublists: 2,
       cal_fine_slots: 2048,
       cal_coarse_slots: 64,
       sublists: 4,
@@ -96,6 +99,7 @@ package vg_pkg;
       num_qp: 4,
       wheel_slots: 8,
       wheel_banks: 1,
+      wheel_sublists: 1,
       cal_fine_slots: 8,
       cal_coarse_slots: 4,
       sublists: 1,

@@ -2,7 +2,8 @@
 // of both levels, and the walk that surfaces them. Every list change happens in the last stage of
 // one pipeline in issue order, so the head and tail registers need no forwarding. The node, next
 // and prev tables are read two stages earlier and forwarded from the last three writes.
-// Relinks go first, then arms, then the walk, which pops only while its event FIFO has room.
+// Relinks go first, then arms, then the walk, which pops only while its event FIFO has room. A
+// walk that can pop goes first once WALK_SHARE - 1 cycles have passed since its last pop.
 module vg_twheel_bank
   import vg_pkg::*;
 #(
@@ -35,7 +36,7 @@ module vg_twheel_bank
   localparam int unsigned SWEEP_W = $clog2(NUM_NODES + 1);
   localparam int unsigned SLOTS = CFG.wheel_slots;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned SUBS = CFG.sublists;
+  localparam int unsigned SUBS = CFG.wheel_sublists;
   localparam int unsigned SUB_W = (SUBS > 1) ? $clog2(SUBS) : 1;
   localparam int unsigned SUB_SHIFT = (SUBS > 1) ? $clog2(SUBS) : 0;
   localparam int unsigned GROUP_W = SLOT_W + 1;
@@ -48,6 +49,8 @@ module vg_twheel_bank
   localparam int unsigned ARM_CNT_W = $clog2(ARM_DEPTH + 1);
   localparam int unsigned RELINK_CNT_W = $clog2(RELINK_DEPTH + 1);
   localparam int unsigned EVENT_CNT_W = $clog2(EVENT_DEPTH + 1);
+  localparam int unsigned WALK_SHARE = 4;
+  localparam int unsigned WALK_WAIT_W = $clog2(WALK_SHARE);
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [LIST_W-1:0] list_t;
@@ -274,6 +277,14 @@ module vg_twheel_bank
     end
   end
 
+  // Walk share
+  logic walk_ready;
+  logic walk_turn;
+  logic [WALK_WAIT_W-1:0] walk_wait_q;
+
+  assign walk_ready = pop_any && event_room && passed(cur_q, now_i);
+  assign walk_turn  = walk_ready && (walk_wait_q == WALK_WAIT_W'(WALK_SHARE - 1));
+
   op_t op0;
 
   always_comb begin
@@ -281,7 +292,11 @@ module vg_twheel_bank
     relink_pop = 1'b0;
     arm_pop = 1'b0;
     if (init_done) begin
-      if (relink_pop_valid) begin
+      if (walk_turn) begin
+        op0.kind = OP_POP;
+        op0.node = cur_head[pop_sub];
+        op0.list = pop_list;
+      end else if (relink_pop_valid) begin
         op0.kind   = OP_RELINK;
         op0.node   = relink_head;
         relink_pop = 1'b1;
@@ -292,7 +307,7 @@ module vg_twheel_bank
         op0.gen = arm_head.gen;
         op0.deadline = arm_head.deadline;
         arm_pop = 1'b1;
-      end else if (pop_any && event_room && passed(cur_q, now_i)) begin
+      end else if (walk_ready) begin
         op0.kind = OP_POP;
         op0.node = cur_head[pop_sub];
         op0.list = pop_list;
@@ -664,6 +679,7 @@ module vg_twheel_bank
       cur_q <= '0;
       cascade_q <= 1'b1;
       rotate_q <= '0;
+      walk_wait_q <= '0;
       s1_q <= '0;
       s2_q <= '0;
       node_wr1_q <= '0;
@@ -691,6 +707,12 @@ module vg_twheel_bank
 
       if (op0.kind == OP_POP) begin
         rotate_q <= (32'(pop_sub) == SUBS - 1) ? '0 : pop_sub + SUB_W'(1);
+      end
+
+      if (op0.kind == OP_POP) begin
+        walk_wait_q <= '0;
+      end else if (walk_wait_q != WALK_WAIT_W'(WALK_SHARE - 1)) begin
+        walk_wait_q <= walk_wait_q + WALK_WAIT_W'(1);
       end
 
       if (resync_i) begin
@@ -750,6 +772,12 @@ module vg_twheel_bank
   endproperty
   assert property (p_arm_wait_bound)
   else $error("vg_twheel_bank: arm FIFO full for too long");
+
+  property p_walk_share;
+    @(posedge clk_i) disable iff (!rst_ni) walk_turn |-> (op0.kind == OP_POP);
+  endproperty
+  assert property (p_walk_share)
+  else $error("vg_twheel_bank: walk passed over on its turn");
 
   property p_event_room;
     @(posedge clk_i) disable iff (!rst_ni) event_push |-> event_push_ready;

@@ -60,11 +60,11 @@ walk, and works at one operation per cycle.
      - previous node in the list
    * - list heads, tails, valid
      - flops
-     - 512 x 23
-     - 2 levels x 64 slots x 4 sub-lists
+     - 256 x 23
+     - 2 levels x 64 slots x 2 sub-lists
    * - append rotation
      - flops
-     - 128 x 2
+     - 128 x 1
      - next sub-list to append to, per slot
    * - arm, relink, event FIFOs
      - ``vg_fifo``
@@ -75,15 +75,23 @@ Level 0 has 64 slots of 1 us and holds deadlines less than 64 us ahead of the wa
 has 64 slots of 64 us and holds the rest, up to 4,095 us ahead. Deadlines are 13-bit
 microseconds, and a deadline has passed when ``(now_us - deadline) mod 8192 < 4096``.
 
-Every slot list is split into four sub-lists. A link appends to the sub-list given by the
-slot's rotation counter, and the walk pops the sub-lists in turn. A pop cannot know the next
-head until the next pointer comes back from the table two cycles later, so one sub-list can be
-popped only every third cycle, and four of them let the walk pop every cycle.
+Every slot list is split into ``wheel_sublists`` (2) sub-lists. A link appends to the sub-list
+given by the slot's rotation counter, and the walk pops the sub-lists in turn. A pop cannot
+know the next head until the next pointer comes back from the table two cycles later, so one
+sub-list can be popped only every third cycle, and two of them let the walk pop in two cycles
+of three. The four banks walk at once, so together they can surface 2.7 nodes per cycle, far
+more than the one event per cycle that leaves the wheel.
 
 The list heads and tails are flops rather than RAM. An unlink then needs no table read to find
 out whether the node is at an end of its list (we compare with the head and tail), and the
-next and prev entries of list ends are never read, so those tables need no reset sweep. The
-cost is about 12 kbit of flops per bank.
+next and prev entries of list ends are never read, so those tables need no reset sweep. Each
+bank holds two arrays of 256 x 11 bits (2,816 bits each), below the 4,096 bits above which a
+table goes on macros, and about 5.8 kbit of list flops in all.
+
+An earlier version had four sub-lists, for a walk that pops every cycle, and 11.5 kbit of list
+flops per bank (two arrays of 5,632 bits). With two sub-lists the load test below measures a
+worst lateness of 0.74 us instead of 0.65 us, because a burst of due nodes in one slot takes
+half as long again to pop.
 
 Placement
 ---------
@@ -127,8 +135,9 @@ where it surfaces again one microsecond later and sends its event.
 Operations and pipeline
 =======================
 
-Every bank has one pipeline. Stage 0 picks an operation in the order relink, arm, pop, and
-reads the node, next and prev tables at its node. Stage 2 gets the table data, forwards the
+Every bank has one pipeline. Stage 0 picks an operation in the order relink, arm, pop, except
+on the walk's turn (see `Walk share`_), and reads the node, next and prev tables at its
+node. Stage 2 gets the table data, forwards the
 last three writes over it, makes every decision, updates the list flops and pushes to the
 event or relink FIFO. Stage 3 writes the tables.
 
@@ -142,7 +151,7 @@ the wide flop muxes out of series:
   at ``cur mod 64``, level 0 at ``d mod 64``, level 1 at ``(d / 64) mod 64`` and level 1 at
   ``(cur / 64 - 1) mod 64``. The last is what the limit on *b* gives, and without the limit
   the level-1 slot is just ``(d / 64) mod 64``. The deadline tests only pick one of the four.
-* Stage 0 reads the heads of all four sub-lists of the current slot and then picks one by the
+* Stage 0 reads the heads of both sub-lists of the current slot and then picks one by the
   rotation.
 
 .. list-table:: Pipeline
@@ -236,20 +245,61 @@ therefore sees 0.44 reads and at most 0.44 writes per cycle, and the event outpu
 events per cycle.
 
 At that load a slot holds about 37 due nodes and 37 early ones per bank. They are popped at up
-to one per cycle in the cycles the arms leave free, which takes about 100 cycles (0.3 us), so
-the walk stays in the microsecond that ``now_us`` is in. An event is then late only by the walk
-within its microsecond and by the wait at the output, which takes one event per cycle from all
-banks. We state the bound as follows: with ``timer_ready_i`` high and the load of every bank
-within one operation per cycle over each microsecond, an event is presented at ``timer_o`` at
-most 4 us after ``now_us`` reaches its deadline. The load test of this unit (8,192 QPs, CNPs
-every 56 us, arms from a single queue at one per cycle) measured at most 2.6 us and on average
-0.47 us over 1,500 us, and at most 3.4 us with ``timer_ready_i`` high in nine cycles of ten. The large values come in bursts when more than 333 events fall due in
-one microsecond, which the output can only pass at one per cycle.
+to two in three cycles in the cycles the arms leave free, which takes about 150 cycles
+(0.5 us), so the walk stays in the microsecond that ``now_us`` is in. An event is then late
+only by the walk within its microsecond and by the wait at the output, which takes one event
+per cycle from all banks. We state the bound as follows: with ``timer_ready_i`` high and the
+load of every bank within one operation per cycle over each microsecond, an event is
+presented at ``timer_o`` at most 4 us after ``now_us`` reaches its deadline.
+
+.. list-table:: Lateness at the wheel (8,192 QPs, CNPs every 56 us, arms from one queue at up
+   to one per cycle)
+   :header-rows: 1
+
+   * - ``timer_ready_i``
+     - worst
+     - mean
+     - measured by
+   * - always high, 400 us
+     - 0.74 us
+     - 0.40 us
+     - ``twheel_load``
+   * - high in nine cycles of ten, 200 us
+     - 0.78 us
+     - 0.42 us
+     - ``twheel_load``
 
 Beyond that load the walk falls behind and events come late, but never early and never twice:
 a node is checked against ``now_us`` when it surfaces and is unlinked when it sends its event.
-If arms come into one bank at one per cycle for a long time, its walk gets no cycles until they
-stop, because arms go first.
+
+Walk share
+----------
+
+Arms go ahead of the walk, so that the event pipeline's arms are taken at one per cycle. On
+its own that rule starves a walk for as long as arms keep coming into its bank. We therefore
+give the walk a share. ``walk_wait_q`` counts the cycles since the bank's last pop, up to
+``WALK_SHARE - 1`` (3). Once it is there and the walk can pop (a sub-list of the current slot
+is not empty and has no pop in flight, the event FIFO has room for every pop in flight, and
+``cur`` is not ahead of ``now_us``), stage 0 issues the pop ahead of relinks and arms. A walk
+with work therefore gets at least one operation in every four cycles, and arms into one bank
+at one per cycle are taken at three in four while the walk has nodes to surface.
+
+The turn depends on the event FIFO's room like every other pop, so arms still never wait on
+the output, and the event pipeline can always place the arms of the timer events it applies.
+
+Under any arms, with ``timer_ready_i`` taking an event in every cycle in which one is
+presented, an event is presented at most
+
+   4 us + (12 x num_qp / wheel_banks + 2 x num_qp) cycles
+
+after ``now_us`` reaches its deadline (4 us + 40,960 cycles at full size). Before the node's
+pop, its bank pops at most three times each of its nodes (an early surfacing, a cascade and
+one more surfacing from the tail of the current slot), at one in four cycles. Each bank puts
+at most two events per node ahead of it at the output, which takes the banks in turn. The
+flood test of this unit sends arms into bank 0 at one per cycle for 200 us while eight QPs of
+the bank fall due every 3 us and 512 others are moved later before they fall due, so their
+nodes surface and are linked again. It measures a worst lateness of 3.44 us, from a burst of
+512 surfacings in two microseconds, with 0.947 arms taken per cycle (``twheel_flood``).
 
 
 Arm and output flow control
@@ -258,9 +308,11 @@ Arm and output flow control
 ``arm_ready_o`` is the AND of the four banks' arm FIFOs, so it never depends on the arm's QPN.
 It is low during the reset sweep of the node tables (2,048 cycles at full size, fewer than the
 context sweep) and otherwise only while a bank's arm FIFO is full. That needs arms faster than
-the bank takes them, which only happens when relinks (one per arm that moves a deadline
-earlier) take the slots. Arms wait at most for the relinks already queued or in flight, so
-``arm_ready_o`` is never low for more than 8 cycles in a row after the sweep, which is asserted.
+the bank takes them, which happens when relinks (one per arm that moves a deadline earlier)
+or the walk's turns take the slots. Arms wait at most for the relinks already queued or in
+flight and for the turns among them, so ``arm_ready_o`` is never low for more than 8 cycles in
+a row after the sweep, which is asserted. The flood test, with half of its arms moving a
+deadline earlier, measures at most 5.
 
 The walk pops only while its event FIFO has room for every pop in flight, so it pauses when the
 output is full and an event is never dropped. Arms do not depend on the output at all. The top

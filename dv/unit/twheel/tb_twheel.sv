@@ -570,7 +570,8 @@ module tb_twheel;
   endtask
 
   // Arms at one per cycle into bank 0 while a few QPs of the same bank fall due. The flooding
-  // QPs are moved later before they fall due, so their nodes surface and are linked again.
+  // QPs are moved later before they fall due, so their nodes surface and are linked again. In
+  // the second half half of the moves are earlier, which unlinks the node and relinks it.
   task automatic run_flood();
     int flood_qps;
     int flood_next;
@@ -582,6 +583,9 @@ module tb_twheel;
     longint flood_arms;
     glob.tb_inc <= TB_INC_333MHZ;
     ns_per_cycle = 3.003003;
+    // Above one operation per cycle in a bank the specification's bound is the walk share's
+    late_limit_ns = LATE_LIMIT_NS + int'(real'(12 * NUM_QP / int'(CFG.wheel_banks) + 2 * NUM_QP) *
+                                         ns_per_cycle);
     steps(4);
     flood_qps = NUM_QP / int'(CFG.wheel_banks) - 16;
     if (flood_qps > 512) flood_qps = 512;
@@ -599,7 +603,9 @@ module tb_twheel;
       while (requests.size() < 8) begin
         qpn = flood_next * int'(CFG.wheel_banks);
         flood_next = (flood_next + 1) % flood_qps;
-        push_request(qpn, 1'b0, DL_W'(now_us + US_W'(30)));
+        if (cycle - start_cycle < 100 * 333 || chance(50))
+          push_request(qpn, 1'b0, DL_W'(now_us + US_W'(30)));
+        else push_request(qpn, 1'b0, DL_W'(now_us + US_W'(5 + below(20))));
       end
       if ((cycle - start_cycle) % 1000 == 0)
         foreach (victims[i])
@@ -611,9 +617,10 @@ module tb_twheel;
     flood_cycles = cycle - start_cycle;
     flood_arms = arms - longint'(start_arms);
     $display(
-        "MEASURED: twheel %s, arms into one bank: %0d arms in %0d cycles (%.3f per cycle), worst lateness %.2f us over %0d events",
+        "MEASURED: twheel %s, arms into one bank: %0d arms in %0d cycles (%.3f per cycle), worst lateness %.2f us over %0d events (limit %.1f us)",
         label, flood_arms, flood_cycles, real'(flood_arms) / real'(flood_cycles),
-        real'(worst_late_cycles) * ns_per_cycle / 1000.0, late_count);
+        real'(worst_late_cycles) * ns_per_cycle / 1000.0, late_count,
+        real'(late_limit_ns) / 1000.0);
     if (late_count == 0) fail("no timer event while arms flooded the bank");
     finish_wheel();
   endtask
