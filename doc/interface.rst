@@ -614,31 +614,38 @@ operation per cycle in any microsecond, a timer event reaches the event pipeline
 Above that load two rules keep timer events moving:
 
 * At issue, a timer event at the head of the timer input becomes urgent once it has waited
-  8 cycles in which issue was open (no commit drain and room in every side-effect queue).
-  An urgent timer event is issued ahead of every other input, and while it waits no other
-  event of its QP is issued, so it goes at the first open cycle after its QP's event
-  spacing.
+  8 cycles outside commit drains, or 1,024 such cycles while the CNP FIFO holds at least
+  half of its ``cnp_fifo_depth`` entries. An urgent timer event is issued ahead of every
+  other input, and while it waits no other event of its QP is issued, so it goes at the
+  first cycle in which issue is open (no commit drain and room in every side-effect queue)
+  after its QP's event spacing.
 * In the timing wheel, the walk of a bank that has a node to surface and room for its event
   gets at least one operation in every 4 cycles, ahead of arms.
 
 Whatever the traffic at the ports, and not counting cycles in which a commit drain holds
 issue, a timer event is therefore applied at most
 
-   L_max = 4 us + (48 x num_qp + 12 x num_qp / wheel_banks) cycles
+   L_max = 4 us + (2,080 x num_qp + 12 x num_qp / wheel_banks) cycles
 
-after ``now_us`` reaches its deadline. At full size (8,192 QPs, four banks) that is
-417,792 cycles plus 4 us, or 1,259 us at 333 MHz. The bound allows for every node of a bank
-surfacing three times at one operation in four, and for two events per QP ahead at the
-event pipeline, each taking at most 24 cycles there. It is approached only when every QP
-falls due at once while other events fill every issue cycle.
+after ``now_us`` reaches its deadline, and at most
+
+   L_low = 4 us + (48 x num_qp + 12 x num_qp / wheel_banks) cycles
+
+if the CNP FIFO stays less than half full meanwhile. At full size (8,192 QPs, four banks)
+L_max is 17,063,936 cycles plus 4 us (51.2 ms at 333 MHz) and L_low is 417,792 cycles plus
+4 us (1,259 us). The bounds allow for every node of a bank surfacing three times at one
+operation in four, and for two events per QP ahead at the event pipeline, each taking at
+most 1,040 cycles there (24 while the CNP FIFO is less than half full). They are approached
+only when every QP falls due at once while other events fill every issue cycle.
 
 Both rules take cycles from other events only when the load is above capacity. While timer
-events are due, they take at least one issue cycle in every nine, so CNPs arriving in every
-cycle build up in the CNP FIFO. Arms into one wheel bank at one per cycle, while that bank
-has nodes to surface, are taken at three in four, and the rest back up into the event
-pipeline, which then holds issue until the wheel takes them. In both cases the CNP FIFO can
-overflow if the CNP stream lasts.
-
+events are due and CNPs arrive in every cycle, a timer event takes one issue cycle in nine
+until the CNP FIFO is half full, and then one in 1,025. A CNP stream of one per cycle
+therefore fills the second half of the FIFO by one entry in 1,025 cycles, and at full size
+it is not dropped for timer events within its first 32,000 cycles. Arms into one wheel bank
+at one per cycle, while that bank has nodes to surface, are taken at three in four, and the
+rest back up into the event pipeline, which then holds issue until the wheel takes them.
+There the CNP FIFO can overflow sooner if the CNP stream lasts.
 
 Timebase
 ========
