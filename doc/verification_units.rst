@@ -97,7 +97,9 @@ fails it too.
        for 3,000 cycles, then 20 timer events of other QPs while CNPs for 64 QPs come in
        every cycle for 2,000 cycles. Each timer event's record must follow within 35 cycles
        of the testbench queueing it: the specification's 24 cycles at issue, 4 to reach the
-       head of the timer input and 7 from issue to the record.
+       head of the timer input and 7 from issue to the record. Last, CNPs in every cycle for
+       8,000 cycles with a timer event always waiting, so the CNP FIFO fills to half: timer
+       records must be at most 1,040 cycles apart and no CNP may be dropped.
 
 Results
 -------
@@ -146,6 +148,10 @@ Seeds are those of the test list.
    * - the same, behind CNPs in every cycle
      - 35 cycles
      - 18 cycles over 20 events
+     - ``evpipe_timer_starve``
+   * - timer records behind CNPs in every cycle for 8,000 cycles, CNP FIFO half full
+     - 1,040 cycles apart, no CNP dropped
+     - 42 records, at most 1,025 cycles apart, no CNP dropped
      - ``evpipe_timer_starve``
 
 Gaps

@@ -211,6 +211,7 @@ module vg_evpipe
       .timer_i        (timer_i),
       .busy_valid_i   (busy_valid),
       .busy_qpn_i     (busy_qpn),
+      .drain_i        (drain_req_i),
       .open_i         (!drain_req_i && side_room),
       .issue_o        (issue),
       .issue_cnp_o    (issue_ev.is_cnp),

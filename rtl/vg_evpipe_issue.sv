@@ -2,7 +2,8 @@
 // timer events wait in their own FIFOs, and one head is issued per cycle in that priority.
 // A head waits while its QP is busy in the pipeline or while a higher-priority head belongs
 // to the same QP, and a lower-priority head of another QP can go past it. A timer head that
-// has waited TIMER_URGENT open cycles turns urgent and goes ahead of every other head.
+// has waited TIMER_URGENT cycles outside a drain, or TIMER_PATIENT while the CNP FIFO is at
+// least half full, turns urgent and goes ahead of every other head.
 module vg_evpipe_issue
   import vg_pkg::*;
 #(
@@ -35,6 +36,7 @@ module vg_evpipe_issue
     // QPs that cannot take a new event yet
     input logic [BUSY_N-1:0]            busy_valid_i,
     input logic [BUSY_N-1:0][QPN_W-1:0] busy_qpn_i,
+    input logic                         drain_i,
     input logic                         open_i,
 
     // Issued event, one of the four kinds
@@ -64,7 +66,8 @@ module vg_evpipe_issue
   localparam int unsigned H_BYTE = 2;
   localparam int unsigned H_TIMER = 3;
   localparam int unsigned TIMER_URGENT = 8;
-  localparam int unsigned TIMER_WAIT_W = $clog2(TIMER_URGENT + 1);
+  localparam int unsigned TIMER_PATIENT = 1024;
+  localparam int unsigned TIMER_WAIT_W = $clog2(TIMER_PATIENT + 1);
 
   logic rx_cnp;
   logic rx_in_range;
@@ -188,18 +191,24 @@ module vg_evpipe_issue
   assign drop_bad_qpn_o  = bad_qpn_q;
   assign drop_overflow_o = overflow_q;
 
-  // Timer head age, in cycles that issue was open
+  // Timer head age, in cycles outside a drain. While CNPs fill the CNP FIFO's upper half a
+  // timer head waits much longer, so that CNPs at one per cycle are not dropped for a timer
+  // share in a burst of a few thousand cycles.
   logic [TIMER_WAIT_W-1:0] timer_wait_q;
+  logic cnp_backlog;
   logic timer_urgent;
 
-  assign timer_urgent = timer_head_valid && (timer_wait_q == TIMER_WAIT_W'(TIMER_URGENT));
+  assign cnp_backlog = (cnp_count >= CNP_CNT_W'(CNP_DEPTH / 2));
+  assign timer_urgent = timer_head_valid &&
+                        ((timer_wait_q == TIMER_WAIT_W'(TIMER_PATIENT)) ||
+                         (!cnp_backlog && (timer_wait_q >= TIMER_WAIT_W'(TIMER_URGENT))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_wait_q <= '0;
     end else if (!timer_head_valid || head_take[H_TIMER]) begin
       timer_wait_q <= '0;
-    end else if (open_i && !timer_urgent) begin
+    end else if (!drain_i && (timer_wait_q != TIMER_WAIT_W'(TIMER_PATIENT))) begin
       timer_wait_q <= timer_wait_q + TIMER_WAIT_W'(1);
     end
   end

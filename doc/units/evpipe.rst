@@ -125,22 +125,34 @@ Ranking timers last is right for the normal load, but on its own it lets other e
 timer event waiting for as long as they come. A QP with a byte event always waiting is the
 simple case: the byte head goes every third cycle, and in the two cycles between, the QP is
 busy, so its timer head never gets a turn. Behind it the whole timer input stops. We therefore
-count the open cycles that the timer head has waited. After ``TIMER_URGENT`` (8) of them the
-head is urgent, and two things change. It goes ahead of every other head, and every other head
-of its QP is held back, so the QP's next issue is the timer event. An urgent head therefore
-waits at most ``RPALU_LAT - 1`` more open cycles, for its QP to leave the read stages, which
-is asserted. The count restarts at zero for each new head.
+count the cycles outside a drain (``drain_i`` low) that the timer head has waited. After
+``TIMER_URGENT`` (8) of them the head is urgent, and two things change. It goes ahead of every
+other head, and every other head of its QP is held back, so the QP's next issue is the timer
+event. An urgent head therefore waits at most ``RPALU_LAT - 1`` more open cycles, for its QP
+to leave the read stages, which is asserted. The count restarts at zero for each new head.
 
-Counting only open cycles keeps the priority order intact for heads that were all waiting
-through a commit drain. Eight cycles is long enough that the priority is unchanged in every
-case of the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of
-a timer event) and short enough that, when other events fill every cycle, timer events still
-get one issue in every nine open cycles.
+While the CNP FIFO holds at least half of its entries, the head turns urgent only after
+``TIMER_PATIENT`` (1,024) cycles. CNPs at one per cycle with a timer event always waiting
+would otherwise lose one issue cycle in nine and overflow the CNP FIFO within a few hundred
+cycles. With the longer wait they fill its second half by one entry in 1,025 cycles, and a
+storm over every QP (``top_rp_storm``, 16,384 CNPs in 16,385 cycles while timers keep falling
+due) drops none.
+
+Drain cycles are not counted, so heads that all waited through a commit drain still go in
+priority order. Eight cycles is long enough that the priority is unchanged in every case of
+the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of a timer
+event).
 
 For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
 from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
 cycle 18, holds back the byte head that would go in cycle 19, and issues in cycle 19.
 
+At issue a timer event waits at most 8 (or 1,024) cycles to turn urgent, 2 for its QP and then
+for the next open cycle. Issue closes only for a side-effect queue without room, and the
+receivers hold their inputs back only briefly after the reset sweeps: the wheel's arms for at
+most 8 cycles in a row and the notification point's QP controls for one cycle after each, so
+that wait is short too. The specification allows 24 cycles (1,040 with the CNP FIFO half full) per timer
+event here.
 
 Event spacing
 =============

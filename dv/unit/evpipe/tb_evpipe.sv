@@ -1882,6 +1882,9 @@ module tb_evpipe;
   // Timer events behind a stream of higher-priority events: first one QP that always has a
   // byte event waiting, then CNPs in every cycle for distinct QPs
   localparam int TIMER_WAIT_LIMIT = 24 + 4 + READ_TO_WRITE;
+  localparam int TIMER_PATIENT_GAP = 1024 + 16;
+  int patient_gap = -1;
+  int patient_timers = 0;
   int timer_wait_worst[2] = '{-1, -1};
   int timer_wait_count[2] = '{0, 0};
 
@@ -1951,6 +1954,40 @@ module tb_evpipe;
       end
       settle(30);
       note_timer_waits(1, pushed);
+
+      // The same for 8,000 cycles with a timer event always waiting. Once the CNP FIFO is half
+      // full, timer events go once in 1,025 cycles, and no CNP may be dropped.
+      rec_log.delete();
+      for (int i = 0; i < 8000; i++) begin
+        push_cnp(first + i % 64, 0);
+        if (timer_tx.size() < 2) begin
+          victim = first + 64 + int'(below(32));
+          push_timer(victim, model[victim].gen);
+        end
+        step();
+      end
+      settle(30);
+      patient_gap = 0;
+      patient_timers = 0;
+      begin
+        int last;
+        last = -1;
+        foreach (rec_log[i]) begin
+          if (rec_log[i].kind != K_TIMER) continue;
+          patient_timers++;
+          if (last >= 0 && int'(rec_log[i].cycle) - last > patient_gap)
+            patient_gap = int'(rec_log[i].cycle) - last;
+          last = int'(rec_log[i].cycle);
+        end
+      end
+      if (patient_gap > TIMER_PATIENT_GAP)
+        fail($sformatf(
+             "timer events %0d cycles apart behind CNPs in every cycle, the limit is %0d",
+             patient_gap,
+             TIMER_PATIENT_GAP
+             ));
+      if (seen_overflow != 0)
+        fail($sformatf("%0d CNPs dropped for timer events in 8,000 cycles", seen_overflow));
     end
     resolve_all("timer starvation");
   endtask
@@ -2110,6 +2147,15 @@ module tb_evpipe;
           timer_wait_worst[which],
           timer_wait_count[which],
           TIMER_WAIT_LIMIT
+      );
+    if (patient_gap >= 0)
+      $display(
+          "MEASURED: evpipe %s timer events behind CNPs in every cycle for 8,000 cycles: %0d applied, at most %0d cycles apart (limit %0d), %0d CNP overflows",
+          label,
+          patient_timers,
+          patient_gap,
+          TIMER_PATIENT_GAP,
+          seen_overflow
       );
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
