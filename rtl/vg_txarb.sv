@@ -41,7 +41,8 @@ module vg_txarb
     output stat_inc_t stat_grant_bytes_o
 );
 
-  // Deficits stay within -16,383 and 255 x 4,096, so 22 signed bits hold them
+  // Deficits stay within -16,383 and 255 x 4,096, so 22 signed bits hold them. A visit only
+  // credits a class that is not positive, which keeps the upper end at one credit.
   localparam int unsigned DEFICIT_W = 22;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned QUANTUM_SHIFT = 12;
@@ -120,20 +121,36 @@ module vg_txarb
   // The sums are kept whole, or synthesis shares them by moving the adders behind the
   // selection multiplexers, which puts a carry chain at the end of the decision.
   logic [NUM_TC-1:0] eligible;
+  logic [NUM_TC-1:0] above_zero;
   (* keep *) deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit;
+  deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] visit_credit;
   round_flags_t [NUM_TC-1:0] positive;
 
   assign eligible = head_valid_i & ~pause_q;
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      credit[c][0] = deficit_q[c];
-      credit[c][1] = deficit_q[c] + deficit_t'({weight_q[c], QUANTUM_SHIFT'(0)});
-      credit[c][2] = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 1)'(0)});
-      credit[c][3] = deficit_q[c] + deficit_t'({triple_weight_q[c], QUANTUM_SHIFT'(0)});
-      credit[c][4] = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 2)'(0)});
+      above_zero[c] = deficit_q[c] > 0;
+      credit[c][0]  = deficit_q[c];
+      credit[c][1]  = deficit_q[c] + deficit_t'({weight_q[c], QUANTUM_SHIFT'(0)});
+      credit[c][2]  = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 1)'(0)});
+      credit[c][3]  = deficit_q[c] + deficit_t'({triple_weight_q[c], QUANTUM_SHIFT'(0)});
+      credit[c][4]  = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 2)'(0)});
       for (int k = 1; k < MAX_ROUNDS; k++) begin
         positive[c][k] = credit[c][k] > 0;
+      end
+    end
+  end
+
+  // Credit of a visit
+  // A class still positive at its visit was paused while selected. It is served from what
+  // it has left, because a fresh credit on top would let repeated pauses overflow it. It
+  // reaches a positive deficit in the first round either way, so only the value changes.
+  always_comb begin
+    visit_credit = credit;
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (above_zero[c]) begin
+        visit_credit[c][1] = deficit_q[c];
       end
     end
   end
@@ -262,21 +279,14 @@ module vg_txarb
   endfunction
 
   // Decision without a take
-  logic [NUM_TC-1:0] above_zero;
   logic keep_idle;
   logic [MAX_ROUNDS:1] idle_fewest;
   arb_state_t idle_state;
 
-  always_comb begin
-    for (int c = 0; c < NUM_TC; c++) begin
-      above_zero[c] = deficit_q[c] > 0;
-    end
-  end
-
   assign keep_idle = sel_valid_q && (sel_onehot_q & eligible & above_zero) != '0;
   assign idle_fewest = fewest_rounds(eligible, positive);
   assign idle_state = decide(
-      keep_idle, sel_q, sel_onehot_q, head_valid_i, eligible, positive, credit, idle_fewest
+      keep_idle, sel_q, sel_onehot_q, head_valid_i, eligible, positive, visit_credit, idle_fewest
   );
 
   // Decision after a take
@@ -300,8 +310,8 @@ module vg_txarb
   assign other_fewest = fewest_rounds(other_ready, positive);
 
   always_comb begin
-    other_state = decide(1'b0, sel_q, sel_onehot_q, head_valid_i, other_ready, positive, credit,
-                         other_fewest);
+    other_state = decide(1'b0, sel_q, sel_onehot_q, head_valid_i, other_ready, positive,
+                         visit_credit, other_fewest);
     taken_short = '0;
     for (int k = 1; k <= MAX_ROUNDS; k++) begin
       taken_short |= other_fewest[k] ? taken_credit[k-1] : '0;
@@ -464,13 +474,15 @@ module vg_txarb
   assert property (p_selected_positive)
   else $error("vg_txarb: grant from a class without deficit");
 
-  property p_deficit_bound;
-    @(posedge clk_i) disable iff (!rst_ni)
-      deficit_q[sel_q] > -deficit_t'(1 << LEN_W) &&
-      deficit_q[sel_q] <= deficit_t'(256 << QUANTUM_SHIFT);
-  endproperty
-  assert property (p_deficit_bound)
-  else $error("vg_txarb: deficit out of range");
+  for (genvar c = 0; c < NUM_TC; c++) begin : g_deficit_check
+    property p_deficit_bound;
+      @(posedge clk_i) disable iff (!rst_ni)
+        deficit_q[c] > -deficit_t'(1 << LEN_W) &&
+        deficit_q[c] <= deficit_t'(255 << QUANTUM_SHIFT);
+    endproperty
+    assert property (p_deficit_bound)
+    else $error("vg_txarb: deficit of class %0d out of range", c);
+  end
 
   property p_onehot_match;
     @(posedge clk_i) disable iff (!rst_ni) sel_onehot_q == NUM_TC'(1) << sel_q;

@@ -51,11 +51,18 @@ At the clock edge the selection and deficits move on:
 The decision keeps the selected class while it still has a head, is not paused and its
 deficit is above zero. Otherwise the classes that have a head and are not paused are looked
 at in round-robin order starting after ``sel_q``, so the old class comes last. Each visit
-adds ``weight`` x 4,096 to a deficit. A class whose deficit is still not positive after one
-visit needs more rounds, and when every class is in that state we do all the rounds in one
-cycle. The first class in order that needs the fewest rounds is selected, classes before it
-get that many visits and classes after it one fewer. Deficits lie between -16,383 and
-255 x 4,096, so four rounds always suffice.
+adds ``weight`` x 4,096 to a deficit that is zero or negative. A class whose deficit is still
+not positive after one visit needs more rounds, and when every class is in that state we do
+all the rounds in one cycle. The first class in order that needs the fewest rounds is
+selected, classes before it get that many visits and classes after it one fewer.
+
+A class can only be positive at a visit if it was paused while selected. It then takes its
+turn with what it has left and gets no new credit, because crediting it again let a class of
+weight 255 overflow its deficit after three such pauses. In the logic this only changes the
+first-round value of a positive class (``visit_credit``); its round flags are the same
+either way. Deficits therefore lie between -16,383 and 255 x 4,096, so four rounds always
+suffice and 22 bits hold them. ``p_deficit_bound`` checks this range for every class in
+every cycle.
 
 Example: weights 1 and 2, both classes backlogged with 4,194-byte packets. Class 0 gets
 4,096, sends one packet and ends at -98. Class 1 gets 8,192, sends two packets and ends at
@@ -134,13 +141,22 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 32.3
      - 229.9
      - -211.4
-   * - current
+   * - multi-round decision, before the visit-credit rule
      - 3,603
      - 509
      - 130.2
      - 686.3
      - 269.3
+   * - current
+     - 3,937
+     - 546
+     - 307.3
+     - 817.3
+     - not run
 
-In the top the worst arbiter path now starts at the pacer's report snoop and ends in
+The current row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"``. Unit figures
+move by up to 200 ps from run to run, so the gain over the row above is mostly noise; the
+visit-credit rule adds one multiplexer level on register-only paths. Before the rule, the
+worst arbiter path in the top started at the pacer's report snoop and ended in
 ``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
 setup column is the port budget and not a failing path.
