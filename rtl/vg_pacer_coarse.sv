@@ -47,10 +47,9 @@ module vg_pacer_coarse
   localparam logic [SUB_W-1:0] SUB_MASK = SUB_W'(SUBS - 1);
 
   typedef struct packed {
-    logic [QPN_W-1:0] prev;
     logic [CI-1:0] slot;
     logic [SUB_W-1:0] sub;
-  } prev_t;
+  } where_t;
 
   logic [SLOTS-1:0][SUBS-1:0] list_valid;
   vg_pc_ins_t [SLOTS-1:0][SUBS-1:0] list_head;
@@ -60,47 +59,6 @@ module vg_pacer_coarse
 
   assign claim_coarse = claim_coarse_i;
 
-  // Tables
-  logic next_rd_en;
-  logic [QI-1:0] next_rd_addr;
-  vg_pc_ins_t next_rd_data;
-  logic next_wr_en;
-  logic [QI-1:0] next_wr_addr;
-  vg_pc_ins_t next_wr_data;
-  prev_t prev_rd_data;
-  logic prev_wr_en;
-  logic [QI-1:0] prev_wr_addr;
-  prev_t prev_wr_data;
-  logic ul_start;
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
-      .WIDTH    ($bits(vg_pc_ins_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_next (
-      .clk_i    (clk_i),
-      .rd_en_i  (next_rd_en),
-      .rd_addr_i(next_rd_addr),
-      .rd_data_o(next_rd_data),
-      .wr_en_i  (next_wr_en),
-      .wr_addr_i(next_wr_addr),
-      .wr_data_i(next_wr_data)
-  );
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
-      .WIDTH    ($bits(prev_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_prev (
-      .clk_i    (clk_i),
-      .rd_en_i  (ul_start),
-      .rd_addr_i(unlink_qpn_i[QI-1:0]),
-      .rd_data_o(prev_rd_data),
-      .wr_en_i  (prev_wr_en),
-      .wr_addr_i(prev_wr_addr),
-      .wr_data_i(prev_wr_data)
-  );
-
   // Append target, clamped to the last slot of the horizon
   logic [CW-1:0] app_coarse;
   logic [CW-1:0] app_ahead;
@@ -108,12 +66,14 @@ module vg_pacer_coarse
   logic [SUB_W-1:0] app_sub;
   logic app_old_valid;
   logic [QPN_W-1:0] app_old_tail;
+  where_t app_where;
 
   assign app_coarse = app_i.slot[SLOT_W-1:SHIFT];
   assign app_ahead = app_coarse - casc_next;
   assign app_index = (app_ahead >= CW'(SLOTS)) ? CI'(casc_next + CW'(SLOTS - 1)) : CI'(app_coarse);
   assign app_old_valid = list_valid[app_index][app_sub&SUB_MASK];
   assign app_old_tail = list_tail[app_index][app_sub&SUB_MASK];
+  assign app_where = '{slot: app_index, sub: app_sub};
 
   assign loc_wr_en_o = app_valid_i;
   assign loc_wr_qpn_o = app_i.qpn[QI-1:0];
@@ -137,13 +97,14 @@ module vg_pacer_coarse
   logic [SUBS-1:0][QPN_W-1:0] load_tail;
   logic coarse_empty;
   logic ul_busy;
-  logic ul_fix_valid;
-  logic [1:0] ul_wait;
-  logic [QPN_W-1:0] ul_qpn;
-  prev_t ul_prev;
+  logic ul_fix;
+  where_t ul_where;
+  logic ul_empty;
+  logic ul_head;
+  logic ul_tail;
   vg_pc_ins_t ul_next;
-  logic ul_is_head;
-  logic ul_is_tail;
+  logic [QPN_W-1:0] ul_prev;
+  vg_pc_ins_t next_rd_data;
 
   assign casc_index = casc_next[CI-1:0];
   assign casc_lead = claim_coarse + CW'(1) - casc_next;
@@ -176,8 +137,8 @@ module vg_pacer_coarse
       if (app_valid_i) begin
         list_valid[app_index][app_sub&SUB_MASK] <= 1'b1;
       end
-      if (ul_fix_valid) begin
-        list_valid[ul_prev.slot][ul_prev.sub&SUB_MASK] <= !(ul_is_head && ul_is_tail);
+      if (ul_fix) begin
+        list_valid[ul_where.slot][ul_where.sub&SUB_MASK] <= !ul_empty;
       end
     end
   end
@@ -189,13 +150,11 @@ module vg_pacer_coarse
         list_head[app_index][app_sub&SUB_MASK] <= app_i;
       end
     end
-    if (ul_fix_valid) begin
-      if (ul_is_head && !ul_is_tail) begin
-        list_head[ul_prev.slot][ul_prev.sub&SUB_MASK] <= ul_next;
-      end
-      if (ul_is_tail && !ul_is_head) begin
-        list_tail[ul_prev.slot][ul_prev.sub&SUB_MASK] <= ul_prev.prev;
-      end
+    if (ul_head) begin
+      list_head[ul_where.slot][ul_where.sub&SUB_MASK] <= ul_next;
+    end
+    if (ul_tail) begin
+      list_tail[ul_where.slot][ul_where.sub&SUB_MASK] <= ul_prev;
     end
   end
 
@@ -256,72 +215,50 @@ module vg_pacer_coarse
       count <= '0;
     end else begin
       count <= count + COUNT_W'(app_valid_i) - COUNT_W'(chase_valid && chase_ready) -
-               COUNT_W'(ul_fix_valid);
+               COUNT_W'(ul_fix);
     end
   end
 
-  // Destroy unlink
+  // Link tables and destroy unlink
+  logic   unused_ends_rd;
+  where_t unused_ends_where;
+  logic   unused_ends_land;
 
-  assign ul_start = unlink_valid_i && !ul_busy;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ul_busy <= 1'b0;
-      ul_wait <= '0;
-      ul_fix_valid <= 1'b0;
-      unlink_done_o <= 1'b0;
-    end else begin
-      ul_fix_valid  <= 1'b0;
-      unlink_done_o <= ul_fix_valid;
-      if (ul_start) begin
-        ul_busy <= 1'b1;
-        ul_wait <= 2'd2;
-      end else if (ul_busy && !ul_fix_valid) begin
-        ul_wait <= ul_wait - 2'd1;
-        if (ul_wait == 2'd0) begin
-          ul_fix_valid <= 1'b1;
-        end
-      end else if (ul_fix_valid) begin
-        ul_busy <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ul_start) begin
-      ul_qpn <= unlink_qpn_i;
-    end
-    if (ul_busy && ul_wait == 2'd0 && !ul_fix_valid) begin
-      ul_prev <= prev_rd_data;
-      ul_next <= next_rd_data;
-    end
-  end
-
-  assign ul_is_head = list_valid[ul_prev.slot][ul_prev.sub&SUB_MASK] &&
-                      (list_head[ul_prev.slot][ul_prev.sub&SUB_MASK].qpn == ul_qpn);
-  assign ul_is_tail = list_valid[ul_prev.slot][ul_prev.sub&SUB_MASK] &&
-                      (list_tail[ul_prev.slot][ul_prev.sub&SUB_MASK] == ul_qpn);
-
-  // Port sharing
-  assign next_rd_en = ul_start || chase_rd_en;
-  assign next_rd_addr = ul_start ? unlink_qpn_i[QI-1:0] : chase_rd_addr;
-
-  always_comb begin
-    next_wr_en   = app_valid_i && app_old_valid;
-    next_wr_addr = app_old_tail[QI-1:0];
-    next_wr_data = app_i;
-    prev_wr_en   = app_valid_i;
-    prev_wr_addr = app_i.qpn[QI-1:0];
-    prev_wr_data = '{prev: app_old_tail, slot: app_index, sub: app_sub};
-    if (ul_fix_valid && !ul_is_head && !ul_is_tail) begin
-      next_wr_en   = 1'b1;
-      next_wr_addr = ul_prev.prev[QI-1:0];
-      next_wr_data = ul_next;
-      prev_wr_en   = 1'b1;
-      prev_wr_addr = ul_next.qpn[QI-1:0];
-      prev_wr_data = '{prev: ul_prev.prev, slot: ul_prev.slot, sub: ul_prev.sub};
-    end
-  end
+  vg_pacer_list #(
+      .item_t   (vg_pc_ins_t),
+      .where_t  (where_t),
+      .NUM_QP   (CFG.num_qp),
+      .RAM_MACRO(CFG.ram_macro != 0),
+      .ENDS_READ(1'b0)
+  ) u_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .app_i          (app_valid_i),
+      .app_item_i     (app_i),
+      .app_where_i    (app_where),
+      .app_old_valid_i(app_old_valid),
+      .app_old_tail_i (app_old_tail),
+      .walk_rd_en_i   (chase_rd_en),
+      .walk_rd_addr_i (chase_rd_addr),
+      .next_rd_data_o (next_rd_data),
+      .unlink_valid_i (unlink_valid_i),
+      .unlink_qpn_i   (unlink_qpn_i),
+      .busy_o         (ul_busy),
+      .ends_rd_o      (unused_ends_rd),
+      .ends_rd_where_o(unused_ends_where),
+      .ends_land_o    (unused_ends_land),
+      .ends_valid_i   (list_valid[ul_where.slot][ul_where.sub&SUB_MASK]),
+      .ends_head_i    (list_head[ul_where.slot][ul_where.sub&SUB_MASK].qpn),
+      .ends_tail_i    (list_tail[ul_where.slot][ul_where.sub&SUB_MASK]),
+      .fix_o          (ul_fix),
+      .fix_where_o    (ul_where),
+      .fix_empty_o    (ul_empty),
+      .fix_head_o     (ul_head),
+      .fix_tail_o     (ul_tail),
+      .fix_next_o     (ul_next),
+      .fix_prev_o     (ul_prev),
+      .done_o         (unlink_done_o)
+  );
 
   assign idle_o = !chase_busy && !casc_valid_o;
 
@@ -345,11 +282,6 @@ module vg_pacer_coarse
   assert property (p_unlink_frozen)
   else $error("vg_pacer_coarse: unlink while the calendar moves");
 
-  property p_unlink_listed;
-    @(posedge clk_i) disable iff (!rst_ni) ul_fix_valid |-> list_valid[ul_prev.slot][ul_prev.sub&SUB_MASK];
-  endproperty
-  assert property (p_unlink_listed)
-  else $error("vg_pacer_coarse: unlinked QP is not in the slot it names");
 `endif
 
 endmodule

@@ -65,10 +65,9 @@ module vg_pacer_elig
 );
 
   typedef struct packed {
-    logic [QPN_W-1:0] prev;
     logic [TC_W-1:0]  cls;
     logic [SUB_W-1:0] sub;
-  } prev_t;
+  } where_t;
 
   typedef struct packed {
     logic created;
@@ -100,51 +99,13 @@ module vg_pacer_elig
   logic [NUM_TC-1:0][SUB_W-1:0] pop_sub;
 
   // Tables
-  logic next_rd_en;
-  logic [QI-1:0] next_rd_addr;
   logic [QPN_W-1:0] next_rd_data;
-  logic next_wr_en;
-  logic [QI-1:0] next_wr_addr;
-  logic [QPN_W-1:0] next_wr_data;
-  prev_t prev_rd_data;
-  logic prev_wr_en;
-  logic [QI-1:0] prev_wr_addr;
-  prev_t prev_wr_data;
   logic pop_issue;
   logic [QPN_W-1:0] pop_qpn;
   logic [DEP_W-1:0] rd_dep;
   logic signed [PEND_W-1:0] rd_pend;
   vg_ivl_t rd_ivl;
   hlen_t rd_hlen;
-  logic ul_start;
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
-      .WIDTH    (QPN_W),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_next (
-      .clk_i    (clk_i),
-      .rd_en_i  (next_rd_en),
-      .rd_addr_i(next_rd_addr),
-      .rd_data_o(next_rd_data),
-      .wr_en_i  (next_wr_en),
-      .wr_addr_i(next_wr_addr),
-      .wr_data_i(next_wr_data)
-  );
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
-      .WIDTH    ($bits(prev_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_prev (
-      .clk_i    (clk_i),
-      .rd_en_i  (ul_start),
-      .rd_addr_i(unlink_qpn_i[QI-1:0]),
-      .rd_data_o(prev_rd_data),
-      .wr_en_i  (prev_wr_en),
-      .wr_addr_i(prev_wr_addr),
-      .wr_data_i(prev_wr_data)
-  );
 
   vg_ram_1r1w #(
       .DEPTH    (CFG.num_qp),
@@ -194,12 +155,14 @@ module vg_pacer_elig
   logic app_fire;
   logic app_old_valid;
   logic [QPN_W-1:0] app_old_tail;
+  where_t app_where;
 
   assign app_ready_o = !ul_busy;
   assign app_fire = app_valid_i && app_ready_o;
   assign app_k = app_sub[app_cls_i];
   assign app_old_valid = list_valid[app_cls_i][app_k];
   assign app_old_tail = list_tail[app_cls_i][app_k];
+  assign app_where = '{cls: app_cls_i, sub: app_k};
 
   assign loc_app_en_o = app_fire;
   assign loc_app_qpn_o = app_qpn_i[QI-1:0];
@@ -272,11 +235,12 @@ module vg_pacer_elig
   logic [TC_W-1:0] ret_cls;
   logic [SUB_W-1:0] ret_sub;
   logic ul_fix;
-  prev_t ul_prev;
+  where_t ul_where;
+  logic ul_empty;
+  logic ul_head;
+  logic ul_tail;
   logic [QPN_W-1:0] ul_next;
-  logic [QPN_W-1:0] ul_qpn;
-  logic ul_is_head;
-  logic ul_is_tail;
+  logic [QPN_W-1:0] ul_prev;
 
   assign ret_valid = pop_stage[2].valid && !pop_stage[2].last;
   assign ret_cls   = pop_stage[2].cls;
@@ -306,8 +270,8 @@ module vg_pacer_elig
         app_sub[app_cls_i] <= (32'(app_k) == SUBS - 1) ? '0 : app_k + SUB_W'(1);
         list_valid[app_cls_i][app_k] <= 1'b1;
       end
-      if (ul_fix && ul_is_head && ul_is_tail) begin
-        list_valid[ul_prev.cls][ul_prev.sub] <= 1'b0;
+      if (ul_empty) begin
+        list_valid[ul_where.cls][ul_where.sub] <= 1'b0;
       end
     end
   end
@@ -328,13 +292,11 @@ module vg_pacer_elig
         list_head[app_cls_i][app_k] <= app_qpn_i;
       end
     end
-    if (ul_fix) begin
-      if (ul_is_head && !ul_is_tail) begin
-        list_head[ul_prev.cls][ul_prev.sub] <= ul_next;
-      end
-      if (ul_is_tail && !ul_is_head) begin
-        list_tail[ul_prev.cls][ul_prev.sub] <= ul_prev.prev;
-      end
+    if (ul_head) begin
+      list_head[ul_where.cls][ul_where.sub] <= ul_next;
+    end
+    if (ul_tail) begin
+      list_tail[ul_where.cls][ul_where.sub] <= ul_prev;
     end
   end
 
@@ -349,7 +311,7 @@ module vg_pacer_elig
         list_count[cls] <= list_count[cls] +
             (QI + 1)'(app_fire && app_cls_i == TC_W'(cls)) -
             (QI + 1)'(pop_issue && pop_cls == TC_W'(cls)) -
-            (QI + 1)'(ul_fix && ul_prev.cls == TC_W'(cls));
+            (QI + 1)'(ul_fix && ul_where.cls == TC_W'(cls));
       end
     end
   end
@@ -445,69 +407,46 @@ module vg_pacer_elig
     pf_push_o[pop_stage[2].cls] = pop_stage[2].valid;
   end
 
-  // Destroy unlink
-  logic [1:0] ul_wait;
+  // Link tables and destroy unlink
+  logic   unused_ends_rd;
+  where_t unused_ends_where;
+  logic   unused_ends_land;
 
-  assign ul_start = unlink_valid_i && !ul_busy;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ul_busy <= 1'b0;
-      ul_wait <= '0;
-      ul_fix <= 1'b0;
-      unlink_done_o <= 1'b0;
-    end else begin
-      ul_fix <= 1'b0;
-      unlink_done_o <= ul_fix;
-      if (ul_start) begin
-        ul_busy <= 1'b1;
-        ul_wait <= 2'd2;
-      end else if (ul_busy && !ul_fix) begin
-        ul_wait <= ul_wait - 2'd1;
-        if (ul_wait == 2'd0) begin
-          ul_fix <= 1'b1;
-        end
-      end else if (ul_fix) begin
-        ul_busy <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ul_start) begin
-      ul_qpn <= unlink_qpn_i;
-    end
-    if (ul_busy && ul_wait == 2'd0 && !ul_fix) begin
-      ul_prev <= prev_rd_data;
-      ul_next <= next_rd_data;
-    end
-  end
-
-  assign ul_is_head = list_valid[ul_prev.cls][ul_prev.sub] &&
-                      (list_head[ul_prev.cls][ul_prev.sub] == ul_qpn);
-  assign ul_is_tail = list_valid[ul_prev.cls][ul_prev.sub] &&
-                      (list_tail[ul_prev.cls][ul_prev.sub] == ul_qpn);
-
-  // Port sharing
-  assign next_rd_en = ul_start || (pop_issue && !pop_last);
-  assign next_rd_addr = ul_start ? unlink_qpn_i[QI-1:0] : pop_qpn[QI-1:0];
-
-  always_comb begin
-    next_wr_en   = app_fire && !app_restart;
-    next_wr_addr = app_old_tail[QI-1:0];
-    next_wr_data = app_qpn_i;
-    prev_wr_en   = app_fire;
-    prev_wr_addr = app_qpn_i[QI-1:0];
-    prev_wr_data = '{prev: app_old_tail, cls: app_cls_i, sub: app_k};
-    if (ul_fix && !ul_is_head && !ul_is_tail) begin
-      next_wr_en   = 1'b1;
-      next_wr_addr = ul_prev.prev[QI-1:0];
-      next_wr_data = ul_next;
-      prev_wr_en   = 1'b1;
-      prev_wr_addr = ul_next[QI-1:0];
-      prev_wr_data = '{prev: ul_prev.prev, cls: ul_prev.cls, sub: ul_prev.sub};
-    end
-  end
+  vg_pacer_list #(
+      .item_t   (logic [QPN_W-1:0]),
+      .where_t  (where_t),
+      .NUM_QP   (CFG.num_qp),
+      .RAM_MACRO(CFG.ram_macro != 0),
+      .ENDS_READ(1'b0)
+  ) u_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .app_i          (app_fire),
+      .app_item_i     (app_qpn_i),
+      .app_where_i    (app_where),
+      .app_old_valid_i(!app_restart),
+      .app_old_tail_i (app_old_tail),
+      .walk_rd_en_i   (pop_issue && !pop_last),
+      .walk_rd_addr_i (pop_qpn[QI-1:0]),
+      .next_rd_data_o (next_rd_data),
+      .unlink_valid_i (unlink_valid_i),
+      .unlink_qpn_i   (unlink_qpn_i),
+      .busy_o         (ul_busy),
+      .ends_rd_o      (unused_ends_rd),
+      .ends_rd_where_o(unused_ends_where),
+      .ends_land_o    (unused_ends_land),
+      .ends_valid_i   (list_valid[ul_where.cls][ul_where.sub]),
+      .ends_head_i    (list_head[ul_where.cls][ul_where.sub]),
+      .ends_tail_i    (list_tail[ul_where.cls][ul_where.sub]),
+      .fix_o          (ul_fix),
+      .fix_where_o    (ul_where),
+      .fix_empty_o    (ul_empty),
+      .fix_head_o     (ul_head),
+      .fix_tail_o     (ul_tail),
+      .fix_next_o     (ul_next),
+      .fix_prev_o     (ul_prev),
+      .done_o         (unlink_done_o)
+  );
 
   logic unused_bits;
 
@@ -523,12 +462,6 @@ module vg_pacer_elig
   endproperty
   assert property (p_unlink_frozen)
   else $error("vg_pacer_elig: unlink while the lists move");
-
-  property p_unlink_listed;
-    @(posedge clk_i) disable iff (!rst_ni) ul_fix |-> list_valid[ul_prev.cls][ul_prev.sub];
-  endproperty
-  assert property (p_unlink_listed)
-  else $error("vg_pacer_elig: unlinked QP is not in the sub-list it names");
 
   property p_push_room;
     @(posedge clk_i) disable iff (!rst_ni) pop_stage[2].valid |-> pf_free_i[pop_stage[2].cls] != '0;

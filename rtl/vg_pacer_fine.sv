@@ -75,10 +75,9 @@ module vg_pacer_fine
   } word_t;
 
   typedef struct packed {
-    logic [QPN_W-1:0] prev;
     logic [FI-1:0] slot;
     logic [SUB_W-1:0] sub;
-  } prev_t;
+  } where_t;
 
   typedef struct packed {
     logic valid;
@@ -96,18 +95,7 @@ module vg_pacer_fine
   logic word_wr_en;
   logic [FI-1:0] word_wr_addr;
   word_t word_wr_data;
-  logic next_rd_en;
-  logic [QI-1:0] next_rd_addr;
   item_t next_rd_data;
-  logic next_wr_en;
-  logic [QI-1:0] next_wr_addr;
-  item_t next_wr_data;
-  logic prev_rd_en;
-  logic [QI-1:0] prev_rd_addr;
-  prev_t prev_rd_data;
-  logic prev_wr_en;
-  logic [QI-1:0] prev_wr_addr;
-  prev_t prev_wr_data;
 
   // Slot words, one copy for appends and one for the walk
   vg_ram_1r1w #(
@@ -136,34 +124,6 @@ module vg_pacer_fine
       .wr_en_i  (word_wr_en),
       .wr_addr_i(word_wr_addr),
       .wr_data_i(word_wr_data)
-  );
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
-      .WIDTH    ($bits(item_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_next (
-      .clk_i    (clk_i),
-      .rd_en_i  (next_rd_en),
-      .rd_addr_i(next_rd_addr),
-      .rd_data_o(next_rd_data),
-      .wr_en_i  (next_wr_en),
-      .wr_addr_i(next_wr_addr),
-      .wr_data_i(next_wr_data)
-  );
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
-      .WIDTH    ($bits(prev_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_prev (
-      .clk_i    (clk_i),
-      .rd_en_i  (prev_rd_en),
-      .rd_addr_i(prev_rd_addr),
-      .rd_data_o(prev_rd_data),
-      .wr_en_i  (prev_wr_en),
-      .wr_addr_i(prev_wr_addr),
-      .wr_data_i(prev_wr_data)
   );
 
   // Slot words written since reset. A word that was never written reads as empty, so the
@@ -556,133 +516,95 @@ module vg_pacer_fine
     end
   end
 
-  // Destroy unlink: read both links, then the slot word, then patch
-  typedef enum logic [2:0] {
-    UL_IDLE,
-    UL_LINKS,
-    UL_WORD,
-    UL_WAIT,
-    UL_FIX
-  } ul_state_e;
-
-  ul_state_e ul_state;
-  logic [1:0] ul_wait;
-  logic [QPN_W-1:0] ul_qpn;
-  prev_t ul_prev;
-  item_t ul_next;
-  word_t ul_word;
+  // Link tables and destroy unlink. The unlink reads both links, then the slot word the
+  // prev link names, then patches.
+  logic ul_ends_rd;
+  where_t ul_ends_where;
+  logic ul_ends_land;
   logic ul_fix;
+  where_t ul_where;
+  logic ul_empty;
+  logic ul_head;
+  logic ul_tail;
+  item_t ul_next;
+  logic [QPN_W-1:0] ul_prev;
+  word_t ul_word;
+  sub_t ul_old;
   logic ul_word_wr;
   word_t ul_word_new;
-  sub_t ul_old;
-  logic ul_is_head;
-  logic ul_is_tail;
+  item_t app_item;
+  where_t app_where;
 
-  assign unlink_busy = (ul_state != UL_IDLE);
+  assign app_item  = '{qpn: app_s2.item.qpn, cls: app_s2.item.cls};
+  assign app_where = '{slot: app_index, sub: app_sub};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ul_state <= UL_IDLE;
-      ul_wait <= '0;
-      unlink_done_o <= 1'b0;
-    end else begin
-      unlink_done_o <= 1'b0;
-      case (ul_state)
-        UL_IDLE: begin
-          if (unlink_valid_i) begin
-            ul_state <= UL_LINKS;
-            ul_wait  <= 2'd2;
-          end
-        end
-        UL_LINKS: begin
-          ul_wait <= ul_wait - 2'd1;
-          if (ul_wait == 2'd1) begin
-            ul_state <= UL_WORD;
-          end
-        end
-        UL_WORD: begin
-          ul_state <= UL_WAIT;
-          ul_wait  <= 2'd2;
-        end
-        UL_WAIT: begin
-          ul_wait <= ul_wait - 2'd1;
-          if (ul_wait == 2'd1) begin
-            ul_state <= UL_FIX;
-          end
-        end
-        default: begin
-          ul_state <= UL_IDLE;
-          unlink_done_o <= 1'b1;
-        end
-      endcase
-    end
-  end
+  vg_pacer_list #(
+      .item_t   (item_t),
+      .where_t  (where_t),
+      .NUM_QP   (CFG.num_qp),
+      .RAM_MACRO(CFG.ram_macro != 0),
+      .ENDS_READ(1'b1)
+  ) u_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .app_i          (app_write),
+      .app_item_i     (app_item),
+      .app_where_i    (app_where),
+      .app_old_valid_i(app_old_valid),
+      .app_old_tail_i (app_old_tail),
+      .walk_rd_en_i   (chase_rd_en),
+      .walk_rd_addr_i (chase_rd_addr),
+      .next_rd_data_o (next_rd_data),
+      .unlink_valid_i (unlink_valid_i),
+      .unlink_qpn_i   (unlink_qpn_i),
+      .busy_o         (unlink_busy),
+      .ends_rd_o      (ul_ends_rd),
+      .ends_rd_where_o(ul_ends_where),
+      .ends_land_o    (ul_ends_land),
+      .ends_valid_i   (ul_old.valid),
+      .ends_head_i    (ul_old.head.qpn),
+      .ends_tail_i    (ul_old.tail),
+      .fix_o          (ul_fix),
+      .fix_where_o    (ul_where),
+      .fix_empty_o    (ul_empty),
+      .fix_head_o     (ul_head),
+      .fix_tail_o     (ul_tail),
+      .fix_next_o     (ul_next),
+      .fix_prev_o     (ul_prev),
+      .done_o         (unlink_done_o)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (ul_state == UL_IDLE && unlink_valid_i) begin
-      ul_qpn <= unlink_qpn_i;
-    end
-    if (ul_state == UL_WORD) begin
-      ul_prev <= prev_rd_data;
-      ul_next <= next_rd_data;
-    end
-    if (ul_state == UL_WAIT && ul_wait == 2'd1) begin
+    if (ul_ends_land) begin
       ul_word <= word_a_data;
     end
   end
 
-  assign ul_fix = (ul_state == UL_FIX);
-  assign ul_old = ul_word.sub[ul_prev.sub&SUB_MASK];
-  assign ul_is_head = ul_old.valid && (ul_old.head.qpn == ul_qpn);
-  assign ul_is_tail = ul_old.valid && (ul_old.tail == ul_qpn);
-  assign ul_word_wr = ul_fix && (ul_is_head || ul_is_tail);
+  assign ul_old = ul_word.sub[ul_where.sub&SUB_MASK];
+  assign ul_word_wr = ul_empty || ul_head || ul_tail;
   assign unlink_dec = ul_fix;
 
   always_comb begin
     ul_word_new = ul_word;
-    if (ul_is_head && ul_is_tail) begin
-      ul_word_new.sub[ul_prev.sub&SUB_MASK].valid = 1'b0;
-    end else if (ul_is_head) begin
-      ul_word_new.sub[ul_prev.sub&SUB_MASK].head = ul_next;
-    end else if (ul_is_tail) begin
-      ul_word_new.sub[ul_prev.sub&SUB_MASK].tail = ul_prev.prev;
+    if (ul_empty) begin
+      ul_word_new.sub[ul_where.sub&SUB_MASK].valid = 1'b0;
+    end else if (ul_head) begin
+      ul_word_new.sub[ul_where.sub&SUB_MASK].head = ul_next;
+    end else if (ul_tail) begin
+      ul_word_new.sub[ul_where.sub&SUB_MASK].tail = ul_prev;
     end
   end
 
   // Port sharing: the unlink runs only while the appends and the walk are stopped
-  assign word_a_rd_en = unlink_busy ? (ul_state == UL_WORD) : app_s0.valid;
-  assign word_a_rd_addr = unlink_busy ? prev_rd_data.slot : app_s0.item.slot[FI-1:0];
+  assign word_a_rd_en   = unlink_busy ? ul_ends_rd : app_s0.valid;
+  assign word_a_rd_addr = unlink_busy ? ul_ends_where.slot : app_s0.item.slot[FI-1:0];
+
+  logic unused_ends_sub;
+
+  assign unused_ends_sub = ^ul_ends_where.sub;
   assign word_wr_en = ul_word_wr || app_write;
-  assign word_wr_addr = ul_word_wr ? ul_prev.slot : app_index;
+  assign word_wr_addr = ul_word_wr ? ul_where.slot : app_index;
   assign word_wr_data = ul_word_wr ? ul_word_new : app_new;
-
-  assign next_rd_en = (ul_state == UL_IDLE && unlink_valid_i) || chase_rd_en;
-  assign next_rd_addr = (ul_state == UL_IDLE && unlink_valid_i) ? unlink_qpn_i[QI-1:0] :
-                        chase_rd_addr;
-  assign prev_rd_en = (ul_state == UL_IDLE && unlink_valid_i);
-  assign prev_rd_addr = unlink_qpn_i[QI-1:0];
-
-  always_comb begin
-    next_wr_en   = 1'b0;
-    next_wr_addr = app_old_tail[QI-1:0];
-    next_wr_data = '{qpn: app_s2.item.qpn, cls: app_s2.item.cls};
-    prev_wr_en   = 1'b0;
-    prev_wr_addr = app_s2.item.qpn[QI-1:0];
-    prev_wr_data = '{prev: app_old_tail, slot: app_index, sub: app_sub};
-    if (ul_fix) begin
-      if (!ul_is_head && !ul_is_tail) begin
-        next_wr_en   = 1'b1;
-        next_wr_addr = ul_prev.prev[QI-1:0];
-        next_wr_data = ul_next;
-        prev_wr_en   = 1'b1;
-        prev_wr_addr = ul_next.qpn[QI-1:0];
-        prev_wr_data = '{prev: ul_prev.prev, slot: ul_prev.slot, sub: ul_prev.sub};
-      end
-    end else if (app_write) begin
-      next_wr_en = app_old_valid;
-      prev_wr_en = 1'b1;
-    end
-  end
 
   assign idle_o = !app_s1.valid && !app_s2.valid && !divert_valid && !walk_out_valid &&
                   !chase_busy && (words_pending == '0);
@@ -706,12 +628,6 @@ module vg_pacer_fine
   endproperty
   assert property (p_unlink_frozen)
   else $error("vg_pacer_fine: unlink while the calendar moves");
-
-  property p_unlink_listed;
-    @(posedge clk_i) disable iff (!rst_ni) ul_fix |-> ul_old.valid;
-  endproperty
-  assert property (p_unlink_listed)
-  else $error("vg_pacer_fine: unlinked QP is not in the slot it names");
 
   property p_count_known;
     @(posedge clk_i) disable iff (!rst_ni) walk_pop |-> fine_count != '0;

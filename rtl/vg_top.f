@@ -22,6 +22,7 @@ rtl/vg_txacct.sv
 rtl/vg_np.sv
 rtl/vg_txarb.sv
 rtl/vg_pacer_pkg.sv
+rtl/vg_pacer_list.sv
 rtl/vg_pacer_chase.sv
 rtl/vg_pacer_class.sv
 rtl/vg_pacer_coarse.sv

@@ -34,6 +34,9 @@ Structure
        straight to the eligible lists
    * - ``vg_pacer_coarse``
      - coarse calendar level and its cascade into the fine level
+   * - ``vg_pacer_list``
+     - next and prev tables of one family of lists, the links written at an append, and the
+       destroy unlink (one instance each in the fine, coarse and eligible levels)
    * - ``vg_pacer_chase``
      - cursor engine that walks several linked sub-lists at one entry per cycle (used by the
        walk and the cascade)

@@ -5,6 +5,7 @@ rtl/vg_fifo.sv
 rtl/vg_ram_1r1w.sv
 rtl/vg_pacer_report.sv
 rtl/vg_pacer_sched.sv
+rtl/vg_pacer_list.sv
 rtl/vg_pacer_fine.sv
 rtl/vg_pacer_coarse.sv
 rtl/vg_pacer_chase.sv
