@@ -341,6 +341,14 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
    * - ``pacer_create_early``
      - ``pacer_rates`` with creates from 24 cycles after reset, as soon as the context
        sweep has passed the QP.
+   * - ``pacer_walk_divert``
+     - 64 QPs of class 0 at 20 Gb/s with 162-byte packets, three times what one grant per
+       cycle serves, so every class 0 QP comes back behind its schedule and skips the
+       calendar. Beside them 32 QPs of class 1 at 2 Gb/s with 4,194-byte packets reach their
+       heads only through the fine calendar's walk. Class 1 is taken whenever it offers a head
+       and class 0 in every other cycle. Lateness is checked on class 1 only, class 1 must
+       get at least 90% of the takes its rate gives, and the two classes together must take
+       a head in 99% of the cycles.
 
 Results
 -------
@@ -370,9 +378,10 @@ Results
      - ``pacer_proof_line_rate``, ``pacer_proof_modes``, ``pacer_rates``
    * - worst lateness, every head taken
      - 256 ns (allowance)
-     - 45 ns (one QP), 138 ns (48 QPs), 212 ns (modes), 251 ns (adj)
+     - 45 ns (one QP), 138 ns (48 QPs), 212 ns (modes), 251 ns (adj), 53 ns (walk beside a
+       skipping stream)
      - ``pacer_proof_line_rate``, ``pacer_rates``, ``pacer_proof_modes``,
-       ``pacer_proof_adj``
+       ``pacer_proof_adj``, ``pacer_walk_divert``
    * - destroy to ``qp_done_o``
      - none
      - at most 72 cycles

@@ -111,6 +111,7 @@ module tb_pacer;
   bit fixed_len = 1'b0;
   int refill_len[NUM_QP];
   bit late_on = 1'b0;
+  int late_class = -1;
   bit lost_on = 1'b0;
   longint lost_ns = 20_000;
   bit head_rule_on = 1'b0;
@@ -660,7 +661,7 @@ module tb_pacer;
                  longint'(d_low[q])
              )
              ));
-      else if (late_on) begin
+      else if (late_on && (late_class < 0 || c == late_class)) begin
         late = diff(now, later(d_up[q], d_ref[q]));
         late_count++;
         if (late > late_max) begin
@@ -1308,6 +1309,79 @@ module tb_pacer;
     drain(400_000);
   endtask
 
+  // Slow QPs that reach their heads only through the fine calendar's walk, beside a stream of
+  // QPs that are behind schedule and so skip the calendar on every return. Class 0 is taken in
+  // every cycle that class 1 does not claim, so the skipping stream is ready in almost every
+  // cycle, and a class 1 QP must still be taken within the allowance of its departure.
+  task automatic phase_walk_divert(input int cycles);
+    int cycling, slow, start_takes[NUM_TC], slow_takes, fast_takes;
+    real expected;
+    cycling = 64;
+    slow = 32;
+    if (NUM_QP < cycling + slow) begin
+      fail($sformatf("the walk_divert phase needs more than %0d QPs", NUM_QP));
+      return;
+    end
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+
+    // 20 Gb/s with 162 B packets is three times what one grant per cycle can serve. A gap of
+    // 64.8 ns keeps every class 0 QP off the head's ring.
+    for (int q = 0; q < cycling; q++) begin
+      refill_len[q] = LEN_SMALL;
+      qp_rate[q] = 640_000;
+      send_ivl(RU_CREATE, q, 0, 640_000);
+    end
+
+    // 2 Gb/s with 4,194 B packets departs every 16.8 us, inside the fine ring
+    for (int q = cycling; q < cycling + slow; q++) begin
+      refill_len[q] = LEN_LARGE;
+      qp_rate[q] = 2 * RATE_1G;
+      send_ivl(RU_CREATE, q, 1, 2 * RATE_1G);
+    end
+    while (ivl_q.size() != 0) @(negedge clk);
+    wait_cycles(CREATE_SETTLE + 2);
+
+    refill = 1'b1;
+    refill_limit = cycling + slow;
+    quiet_grants = 1'b1;
+    take_pct = 100;
+    measure_class = 0;
+    priority_class = 1;
+    lost_on = 1'b1;
+    lost_ns = 20_000;
+    for (int q = 0; q < cycling + slow; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+
+    // The first take of a slow QP follows its activation, which skips the calendar
+    wait_cycles(4_000);
+    for (int c = 0; c < NUM_TC; c++) start_takes[c] = class_takes[c];
+    late_on = 1'b1;
+    late_class = 1;
+    wait_cycles(cycles);
+    late_on = 1'b0;
+    slow_takes = class_takes[1] - start_takes[1];
+    fast_takes = class_takes[0] - start_takes[0];
+    expected = real'(slow) * real'(cycles) * 3.003 / (real'(LEN_LARGE) * 8.0 / 2.0);
+    $display(
+        "MEASURED: pacer walk beside a skipping stream: %0d class 1 takes (%.1f at the rate), %0d class 0 takes in %0d cycles, worst class 1 lateness %.1f ns",
+        slow_takes, expected, fast_takes, cycles, to_ns(late_max));
+    if (real'(slow_takes) < 0.9 * expected)
+      fail($sformatf(
+           "%0d class 1 takes, below 90%% of the %.1f its rate gives", slow_takes, expected));
+    if (fast_takes + slow_takes < cycles - cycles / 100)
+      fail($sformatf(
+           "%0d takes in %0d cycles, so the skipping stream was not kept busy",
+           fast_takes + slow_takes,
+           cycles
+           ));
+    late_class = -1;
+    drain(200_000);
+  endtask
+
   // Returning QPs of class 0 against a stream of activations in class 1. Every class 0 take
   // goes back through the schedule pipeline, because its gap is above 32 ns and others wait.
   task automatic phase_share(input int cycles);
@@ -1561,6 +1635,10 @@ module tb_pacer;
       "share": begin
         cycle_limit = cycles + 200_000;
         phase_share(cycles);
+      end
+      "walk_divert": begin
+        cycle_limit = cycles + 300_000;
+        phase_walk_divert(cycles);
       end
       default: fail($sformatf("unknown phase %s", phase));
     endcase
