@@ -14,12 +14,17 @@ class vg_transport;
   // Packet lengths waiting in each QP's send queue
   int unsigned sendq[int][$];
 
-  // Reports waiting for bl_ready, oldest first
+  // Reports waiting for bl_ready, oldest first, each held until its cycle is due
   vg_pkg::vg_backlog_t reports[$];
+  longint unsigned report_due[$];
+  int unsigned report_delay;
   bit report_presented;
 
   // QPs with a non-zero report accepted since the last reset
   bit reported[int];
+
+  // Length reported for every head of a QP in place of the packet's own, corrected by adj
+  int unsigned report_len[int];
 
   // Grant back-pressure: random, a repeating pattern, or held off
   int unsigned ready_pct = 100;
@@ -89,6 +94,7 @@ class vg_transport;
   function void flush();
     sendq.delete();
     reports.delete();
+    report_due.delete();
     reported.delete();
     cpl_q.delete();
     cpl_due.delete();
@@ -101,11 +107,13 @@ class vg_transport;
 
   function void report(int unsigned qpn, int unsigned tc, int unsigned len, int adj = 0);
     vg_pkg::vg_backlog_t r;
+    if (len != 0 && report_len.exists(qpn)) len = report_len[qpn];
     r.qpn = 13'(qpn);
     r.tc  = 3'(tc);
     r.len = 14'(len);
     r.adj = 15'(adj);
     reports.push_back(r);
+    report_due.push_back(vif.cycle + report_delay);
     if (reports.size() > deepest_reports) deepest_reports = reports.size();
   endfunction
 
@@ -186,6 +194,7 @@ class vg_transport;
       // Backlog report accepted
       if (vif.bl_valid && vif.bl_ready) begin
         vg_pkg::vg_backlog_t r = reports.pop_front();
+        void'(report_due.pop_front());
         if (r !== vif.bl) st.error_kind("report changed", "backlog report changed while presented");
         if (!st.is_created(r.qpn)) bl_not_created++;
         else if (st.qp_tc[r.qpn] != r.tc) bl_bad_class++;
@@ -228,7 +237,7 @@ class vg_transport;
       end
 
       // Drive the next cycle
-      if (!report_presented && reports.size() != 0) begin
+      if (!report_presented && reports.size() != 0 && report_due[0] <= vif.cycle) begin
         vif.bl <= reports[0];
         vif.bl_valid <= 1'b1;
         report_presented = 1'b1;
