@@ -70,4 +70,9 @@ TESTS = [
     Test("top_rp_storm", plusargs=["+test=rp_storm"], post=[RP_CHECK], seed=79, **TB),
     Test("top_rp_cnp_commit", plusargs=["+test=rp_cnp_commit"], post=[RP_CHECK], seed=80, **TB),
     Test("top_rp_bytes", plusargs=["+test=rp_bytes"], post=[RP_CHECK], seed=81, **TB),
+
+    # Arbitration under pause
+    Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91,
+         known_issue="a class selected while paused is credited again on release, and the "
+                     "arbiter's deficit assertions fire", **TB),
 ]

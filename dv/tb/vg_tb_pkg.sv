@@ -13,4 +13,5 @@ package vg_tb_pkg;
   `include "vg_red_switch.svh"
   `include "vg_tx_tests.svh"
   `include "vg_rp_tests.svh"
+  `include "vg_tx_defect_tests.svh"
 endpackage

@@ -1,0 +1,151 @@
+// Transmit-path tests for arbitration under pause
+
+class vg_tx_defect_tests extends vg_tx_tests;
+
+  // Longest wait of a backlogged, unpaused class for a grant, in grants of the shortest
+  // packet over one round of every other class. The arbitration rules give each other class
+  // at most weight x 4,096 bytes plus one 16 KB packet per round.
+  localparam int unsigned ROUND_SLACK_BYTES = 16_383;
+
+  // Cycles from a pause bit falling to the class being granted again: two edges to sample
+  // it and one decision
+  localparam int unsigned PAUSE_RELEASE_CYCLES = 3;
+
+  function new(vg_env env);
+    super.new(env);
+  endfunction
+
+  task automatic run(string name, output bit handled);
+    handled = 1'b1;
+    case (name)
+      "tx_arb_pause": test_arb_pause();
+      default: handled = 1'b0;
+    endcase
+    if (!handled) begin
+      super.run(name, handled);
+      return;
+    end
+    if (expect_fd != 0) $fclose(expect_fd);
+    if (marks_fd != 0) $fclose(marks_fd);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Every class backlogged with 64-byte payloads under random pauses for 1.2 ms
+  function longint unsigned arb_wait_bound(int unsigned c, int unsigned weights[8],
+                                           int unsigned shortest);
+    longint unsigned grants = PAUSE_RELEASE_CYCLES;
+    for (int d = 0; d < 8; d++)
+    if (d != c)
+      grants += (longint'(weights[d]) * 4096 + ROUND_SLACK_BYTES + shortest - 1) / shortest;
+    return grants;
+  endfunction
+
+  task automatic test_arb_pause();
+    int unsigned weights[8] = '{255, 1, 255, 3, 64, 1, 128, 17};
+    int unsigned qpns[$];
+    longint unsigned bytes[8], unpaused[8], grants[8], wait_now[8], wait_worst[8], bound[8];
+    logic [7:0] pause_history[3];
+    longint unsigned run_cycles = longint'(1_200_000.0 / NS_PER_CYCLE);
+    real rate_sum = 0.0;
+    int unsigned weight_sum = 0;
+
+    bring_up();
+    for (int c = 0; c < 8; c++) begin
+      logic [31:0] ctrl = regs.CTRL_RESET;
+      ctrl[1:0]   = 2'(vg_pkg::MODE_UNLIMITED);
+      ctrl[31:24] = 8'(weights[c]);
+      env.write_shadow(regs.class_addr(c, regs.CTRL), ctrl);
+      weight_sum += weights[c];
+    end
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int c = 0; c < 8; c++) create_range(100 + 16 * c, 16, c, qpns);
+    foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64}, 3);
+    env.wait_cycles(2000);
+    for (int c = 0; c < 8; c++) begin
+      bound[c] = arb_wait_bound(c, weights, WIRE_64);
+      bytes[c] = 0;
+      unpaused[c] = 0;
+      grants[c] = 0;
+      wait_now[c] = 0;
+      wait_worst[c] = 0;
+    end
+    foreach (pause_history[i]) pause_history[i] = '0;
+
+    // Each class is paused about once per 1,500 cycles for about 40 cycles, at random. A
+    // class being granted is paused one time in 300 besides, so that pauses often find the
+    // class selected with its deficit still positive.
+    repeat (run_cycles) begin
+      @(posedge vif.clk);
+      if (vif.cycle % 10_000 == 0) st.progress();
+      for (int c = 0; c < 8; c++)
+      if (env.mac.pause[c] ? $urandom_range(39, 0) == 0 : $urandom_range(1499, 0) == 0)
+        env.mac.pause[c] = !env.mac.pause[c];
+      if (vif.gnt_valid && vif.gnt_ready && $urandom_range(299, 0) == 0)
+        env.mac.pause[vif.gnt.tc] = 1'b1;
+      pause_history[2] = pause_history[1];
+      pause_history[1] = pause_history[0];
+      pause_history[0] = vif.pfc_pause;
+      for (int c = 0; c < 8; c++) begin
+        bit open = !pause_history[0][c] && !pause_history[1][c] && !pause_history[2][c];
+        if (!vif.pfc_pause[c]) unpaused[c]++;
+        if (vif.gnt_valid && vif.gnt_ready && vif.gnt.tc == c) begin
+          bytes[c] += vif.gnt.len;
+          grants[c]++;
+          wait_now[c] = 0;
+        end else if (open) begin
+          wait_now[c]++;
+          if (wait_now[c] > wait_worst[c]) wait_worst[c] = wait_now[c];
+        end else wait_now[c] = 0;
+      end
+    end
+    env.mac.pause = '0;
+
+    for (int c = 0; c < 8; c++)
+      if (unpaused[c] != 0) rate_sum += real'(bytes[c]) / real'(unpaused[c]);
+    for (int c = 0; c < 8; c++) begin
+      real rate = unpaused[c] != 0 ? real'(bytes[c]) / real'(unpaused[c]) : 0.0;
+      $display(
+          "MEASURED: class %0d weight %0d: %0d grants, %0d bytes in %0d unpaused cycles, share %0.4f over unpaused time against weight share %0.4f, longest unpaused wait %0d cycles (bound %0d)",
+          c, weights[c], grants[c], bytes[c], unpaused[c], rate_sum > 0.0 ? rate / rate_sum : 0.0,
+          real'(weights[c]) / real'(weight_sum), wait_worst[c], bound[c]);
+      if (wait_worst[c] > bound[c])
+        st.error($sformatf(
+                 "class %0d waited %0d unpaused cycles for a grant, bound %0d",
+                 c,
+                 wait_worst[c],
+                 bound[c]
+                 ));
+      if (grants[c] == 0) st.error($sformatf("class %0d was never granted", c));
+    end
+
+    // No pause and 4,194-byte packets for about 45 rounds: every class must get its weight
+    // share of the bytes within one quantum and one 16 KB packet
+    foreach (qpns[i]) keep_pattern[qpns[i]] = '{WIRE_4K};
+    env.wait_cycles(2000);
+    for (int c = 0; c < 8; c++) bytes[c] = 0;
+    repeat (32_000) begin
+      @(posedge vif.clk);
+      if (vif.gnt_valid && vif.gnt_ready) bytes[vif.gnt.tc] += vif.gnt.len;
+    end
+    begin
+      longint unsigned total = 0;
+      real rounds;
+      foreach (bytes[c]) total += bytes[c];
+      rounds = real'(total) / (real'(weight_sum) * 4096.0);
+      for (int c = 0; c < 8; c++) begin
+        real expected = rounds * real'(weights[c]) * 4096.0;
+        real slack = real'(weights[c]) * 4096.0 + real'(ROUND_SLACK_BYTES);
+        $display(
+            "MEASURED: unpaused, class %0d weight %0d: %0d bytes, %0.0f at its weight share over %0.1f rounds (tolerance %0.0f)",
+            c, weights[c], bytes[c], expected, rounds, slack);
+        if (real'(bytes[c]) < expected - slack || real'(bytes[c]) > expected + slack)
+          st.error($sformatf(
+                   "class %0d got %0d bytes with no pause, its weight share is %0.0f",
+                   c,
+                   bytes[c],
+                   expected
+                   ));
+      end
+    end
+  endtask
+endclass
