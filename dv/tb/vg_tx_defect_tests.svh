@@ -1,4 +1,4 @@
-// Transmit-path tests for arbitration under pause
+// Transmit-path tests for arbitration under pause and negative corrections
 
 class vg_tx_defect_tests extends vg_tx_tests;
 
@@ -19,6 +19,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
     handled = 1'b1;
     case (name)
       "tx_arb_pause": test_arb_pause();
+      "tx_adj_negative": test_adj_negative();
       default: handled = 1'b0;
     endcase
     if (!handled) begin
@@ -146,6 +147,49 @@ class vg_tx_defect_tests extends vg_tx_tests;
                    expected
                    ));
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Every head reported at 4,194 bytes while the packets sent are shorter, so each report
+  // carries a negative correction for the grant before it. With +report_delay=N the
+  // transport sends each report N cycles after the grant, once the QP has been placed again.
+  task automatic test_adj_negative();
+    int unsigned gbps[4] = '{1, 25, 100, 400};
+    int unsigned delay = 0;
+    int unsigned qpns[$];
+    int unsigned patterns[4][$];
+    longint unsigned first;
+    patterns[0] = '{162, 1122, 600, 4194, 162};
+    patterns[1] = '{162, 1122, 300};
+    patterns[2] = '{1122, 162, 4194, 64};
+    patterns[3] = '{1122, 4194, 2000, 162};
+    void'($value$plusargs("report_delay=%d", delay));
+    bring_up();
+    env.tp.report_delay = delay;
+    for (int c = 0; c < 4; c++) class_ctrl(c, vg_pkg::MODE_DCQCN, 1'b0);
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int i = 0; i < 4; i++) begin
+      int unsigned q = 500 + i;
+      env.create(q, i);
+      qpns.push_back(q);
+      set_rate(q, gbps[i] * GBPS);
+      env.tp.report_len[q] = WIRE_4K;
+    end
+    env.wait_cycles(200);
+    foreach (qpns[i]) keep_backlogged(qpns[i], patterns[i]);
+    env.wait_cycles(10_000);
+    first = vif.cycle;
+    env.tp.adjusted = 0;
+    idle_wait(200_000);
+    $display("MEASURED: grants charged a length other than the packet sent: %0d", env.tp.adjusted);
+    if (env.tp.adjusted == 0) st.error("no grant was corrected, so adj was never negative");
+    for (int i = 0; i < 4; i++) begin
+      string lengths = "";
+      for (int k = 0; k < patterns[i].size(); k++)
+      lengths = {lengths, k == 0 ? "" : ",", $sformatf("%0d", patterns[i][k])};
+      expect_rate($sformatf("%0dG_reported_4194_after_%0d_cycles_sent_%s", gbps[i], delay, lengths),
+                  qpns[i], gbps[i] * GBPS, first, vif.cycle, lengths);
     end
   endtask
 endclass
