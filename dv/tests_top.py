@@ -71,10 +71,14 @@ TESTS = [
     Test("top_rp_cnp_commit", plusargs=["+test=rp_cnp_commit"], post=[RP_CHECK], seed=80, **TB),
     Test("top_rp_bytes", plusargs=["+test=rp_bytes"], post=[RP_CHECK], seed=81, **TB),
 
-    # Arbitration under pause and negative corrections
+    # Arbitration under pause, the last-CNP wrap and negative corrections
     Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91,
          known_issue="a class selected while paused is credited again on release, and the "
                      "arbiter's deficit assertions fire", **TB),
+    Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95,
+         known_issue="the scrub uses only cycles without a CE mark, so a last-CNP time aliases "
+                     "after the 2^30 ns wrap", **TB),
     Test("top_tx_adj_negative", plusargs=["+test=tx_adj_negative"], post=[TX_CHECK], seed=96,
          **TB),
     Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],

@@ -1,4 +1,4 @@
-// Transmit-path tests for arbitration under pause and negative corrections
+// Transmit-path tests for arbitration under pause, negative corrections and the last-CNP wrap
 
 class vg_tx_defect_tests extends vg_tx_tests;
 
@@ -20,6 +20,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
     case (name)
       "tx_arb_pause": test_arb_pause();
       "tx_adj_negative": test_adj_negative();
+      "tx_np_scrub": test_np_scrub();
       default: handled = 1'b0;
     endcase
     if (!handled) begin
@@ -191,5 +192,64 @@ class vg_tx_defect_tests extends vg_tx_tests;
       expect_rate($sformatf("%0dG_reported_4194_after_%0d_cycles_sent_%s", gbps[i], delay, lengths),
                   qpns[i], gbps[i] * GBPS, first, vif.cycle, lengths);
     end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // CE marks in every cycle for one wrap of the 30-bit last-CNP time, in the proof
+  // configuration with the timebase at its largest increment. QPs 2 and 3 are marked once
+  // at the start and again just past the wrap, where a time kept modulo 2^30 would still
+  // look recent.
+  task automatic test_np_scrub();
+    localparam logic [31:0] FAST_TB_INC = 32'hFFFF_FFFF;
+    localparam longint unsigned WRAP_NS = 64'd1 << vg_pkg::NP_TS_W;
+    localparam int unsigned N_NS = 50_000;
+    int unsigned qpns[$];
+    int unsigned probes[2] = '{2, 3};
+    longint unsigned probe_fraction[2] = '{5, 2};
+    longint unsigned probe_at[2];
+    real ns_per_cycle = real'(FAST_TB_INC) / 16_777_216.0;
+    int unsigned probes_sent = 0;
+    int unsigned mark_pct = 100;
+
+    void'($value$plusargs("mark_pct=%d", mark_pct));
+    bring_up();
+    env.write_shadow(regs.TB_INC, FAST_TB_INC);
+    env.commit_expect(vg_pkg::ST_OK);
+    $fdisplay(expect_fd, "tb_inc %0d", FAST_TB_INC);
+    create_range(0, 4, 0, qpns);
+
+    foreach (probes[i]) begin
+      mark_now(probes[i]);
+      while (!last_accept.exists(probes[i])) @(posedge vif.clk);
+      probe_at[i] = last_accept[probes[i]] +
+          longint'((real'(WRAP_NS) + real'(N_NS) / real'(probe_fraction[i])) / ns_per_cycle);
+    end
+    $display("MEASURED: probe QPs stamped at cycles %0d and %0d, marked again at %0d and %0d",
+             last_accept[probes[0]], last_accept[probes[1]], probe_at[0], probe_at[1]);
+
+    // One mark per cycle on QPs 0 and 1, except in the probe cycles (+mark_pct=N leaves
+    // cycles without a mark, to show that the probes then get their requests)
+    while (probes_sent < 2 || vif.cycle < probe_at[1] + 4000) begin
+      bit probed = 1'b0;
+      @(posedge vif.clk);
+      foreach (probes[i])
+      if (vif.cycle + 2 == probe_at[i]) begin
+        env.rx.send(probes[i], 0, 1'b1, 1'b0);
+        probes_sent++;
+        probed = 1'b1;
+      end
+      if (!probed && env.rx.queue.size() < 2 && $urandom_range(99, 0) < mark_pct)
+        env.rx.send($urandom_range(1, 0), 0, 1'b1, 1'b0);
+    end
+    idle_wait(2000);
+    foreach (probes[i])
+      if (!last_accept.exists(probes[i]) || last_accept[probes[i]] < probe_at[i])
+        st.error($sformatf(
+                 "no CNP request for QP %0d when it was marked %0.0f ns after its last",
+                 probes[i],
+                 real'(WRAP_NS) + real'(N_NS) / real'(probe_fraction[i])
+                 ));
+    note_np_classes();
+    $fdisplay(expect_fd, "np_check");
   endtask
 endclass
