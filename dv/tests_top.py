@@ -71,10 +71,13 @@ TESTS = [
     Test("top_rp_cnp_commit", plusargs=["+test=rp_cnp_commit"], post=[RP_CHECK], seed=80, **TB),
     Test("top_rp_bytes", plusargs=["+test=rp_bytes"], post=[RP_CHECK], seed=81, **TB),
 
-    # Arbitration under pause, the last-CNP wrap and negative corrections
+    # Arbitration under pause, byte epochs, the last-CNP wrap and negative corrections
     Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91,
          known_issue="a class selected while paused is credited again on release, and the "
                      "arbiter's deficit assertions fire", **TB),
+    Test("top_rp_epoch_alias", plusargs=["+test=rp_epoch_alias"], post=[RP_CHECK], seed=92,
+         known_issue="the 4-bit byte epoch aliases, so 16, 32, 64, 128 and 256 CNPs with no "
+                     "completion in between leave the old byte count running", **TB),
     Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95,
          known_issue="the scrub uses only cycles without a CE mark, so a last-CNP time aliases "

@@ -212,6 +212,16 @@ def byte_counter_cases():
     bc.epoch_write(0, 2, 1, 0)
     check("new epoch restarts the count", bc.completion(0, 900, params), ("counted", None))
 
+    # Sixteen CNPs bring the 4-bit epoch back to its old value
+    for every_advance, outcome in ((False, ("event", (0, 2))), (True, ("counted", None))):
+        bc = ByteCounter(num_qp=4, every_advance=every_advance)
+        bc.epoch_write(0, 2, 1, 0)
+        bc.completion(0, 900, params)
+        for k in range(16):
+            bc.epoch_write(0, (3 + k) % 16, 1, 0, advanced=True)
+        check(f"16 advances, every_advance={every_advance}", bc.completion(0, 200, params),
+              outcome)
+
 
 def trace_cases():
     params = reset_params()

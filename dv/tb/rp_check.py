@@ -161,10 +161,10 @@ def check_timebase(records, loads):
     return checked
 
 
-def check_bytes(records, cnps, completions, phases, guard):
+def check_bytes(records, cnps, completions, phases, guard, every_advance=False):
     """Byte events of every QP against the byte counter fed with the accepted completions.
     A CNP's epoch write is placed at the cycle the CNP was at rx_i, and a create's at its
-    record."""
+    record. With every_advance each CNP restarts the count, whatever the epoch value."""
     cnp_cycles = defaultdict(list)
     for cycle, qpn in cnps:
         cnp_cycles[qpn].append(cycle)
@@ -180,7 +180,7 @@ def check_bytes(records, cnps, completions, phases, guard):
                     error(f"cycle {cycle}: CNP record of QP {rec.qpn} with no CNP at rx_i before it")
                 else:
                     at = rx
-            events.append((at, 0, "epoch", rec.qpn, rec.ctx))
+            events.append((at, 0, "epoch", rec.qpn, rec))
 
     # A completion near its QP's CNP could fall on either side of the epoch write
     ambiguous = 0
@@ -191,11 +191,12 @@ def check_bytes(records, cnps, completions, phases, guard):
         error(f"{ambiguous} completions within {guard} cycles of their QP's CNP")
     ordered = sorted(events, key=lambda e: (e[0], e[1]))
 
-    counter = ByteCounter()
+    counter = ByteCounter(every_advance=every_advance)
     expected = defaultdict(list)
     for cycle, _, kind, qpn, data in ordered:
         if kind == "epoch":
-            counter.epoch_write(qpn, data.epoch, data.created, data.tc)
+            advanced = True if every_advance and data.op.cnp and not data.cfg else None
+            counter.epoch_write(qpn, data.ctx.epoch, data.ctx.created, data.ctx.tc, advanced)
         else:
             _, event = counter.completion(qpn, data, phases)
             if event:
@@ -316,7 +317,8 @@ def main():
             error("no record after the timebase load")
 
     if "bytes" in options:
-        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0])
+        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0],
+                            every_advance="bytes_every_cnp" in options)
         if "byte_events" in expects and expects["byte_events"] != total:
             error(f"BYTE_EVENTS counted {expects['byte_events']}, model has {total}")
         if total == 0:

@@ -67,7 +67,7 @@ class vg_rp_tests;
       "rp_storm": test_storm();
       "rp_cnp_commit": test_cnp_commit();
       "rp_bytes": test_bytes();
-      default: st.error($sformatf("unknown reaction-point test '%s'", name));
+      default: run_extra(name);
     endcase
 
     env.wait_cycles(50);
@@ -78,6 +78,10 @@ class vg_rp_tests;
     trace_fd = 0;
     stim_fd  = 0;
     setup_fd = 0;
+  endtask
+
+  virtual task automatic run_extra(string name);
+    st.error($sformatf("unknown reaction-point test '%s'", name));
   endtask
 
   task automatic monitor();

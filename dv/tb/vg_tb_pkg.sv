@@ -14,4 +14,5 @@ package vg_tb_pkg;
   `include "vg_tx_tests.svh"
   `include "vg_rp_tests.svh"
   `include "vg_tx_defect_tests.svh"
+  `include "vg_rp_defect_tests.svh"
 endpackage

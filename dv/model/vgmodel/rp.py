@@ -361,17 +361,28 @@ class ReactionPoint:
 
 
 class ByteCounter:
-    """Per-QP byte counts against B, restarted when the QP's epoch moves."""
+    """Per-QP byte counts against B, restarted when the QP's epoch moves.
 
-    def __init__(self, num_qp=8192):
+    By default a count is kept under the 4-bit epoch value, so 16 advances with no
+    completion in between bring the old count back. With every_advance the count restarts
+    after any advance, which is the rule that bytes counted before a CNP never count after
+    it; epoch_write then says whether the write advanced the epoch (a CNP always does)."""
+
+    def __init__(self, num_qp=8192, every_advance=False):
         self.num_qp = num_qp
+        self.every_advance = every_advance
         self.epoch = [0] * num_qp
         self.created = [0] * num_qp
         self.tc = [0] * num_qp
         self.count = [0] * num_qp
         self.count_epoch = [0] * num_qp
+        self.advances = [0] * num_qp
+        self.count_advances = [0] * num_qp
 
-    def epoch_write(self, qpn, epoch, created, tc):
+    def epoch_write(self, qpn, epoch, created, tc, advanced=None):
+        if advanced is None:
+            advanced = epoch != self.epoch[qpn]
+        self.advances[qpn] += int(bool(advanced))
         self.epoch[qpn] = epoch
         self.created[qpn] = created
         self.tc[qpn] = tc
@@ -382,9 +393,14 @@ class ByteCounter:
             return "bad_qpn", None
         if not self.created[qpn]:
             return "not_created", None
-        if self.count_epoch[qpn] != self.epoch[qpn]:
+        if self.every_advance:
+            stale = self.count_advances[qpn] != self.advances[qpn]
+        else:
+            stale = self.count_epoch[qpn] != self.epoch[qpn]
+        if stale:
             self.count[qpn] = 0
             self.count_epoch[qpn] = self.epoch[qpn]
+            self.count_advances[qpn] = self.advances[qpn]
         self.count[qpn] += nbytes
         b_bytes = params[self.tc[qpn]].b_bytes
         if self.count[qpn] >= b_bytes:
