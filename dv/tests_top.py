@@ -71,13 +71,22 @@ TESTS = [
     Test("top_rp_cnp_commit", plusargs=["+test=rp_cnp_commit"], post=[RP_CHECK], seed=80, **TB),
     Test("top_rp_bytes", plusargs=["+test=rp_bytes"], post=[RP_CHECK], seed=81, **TB),
 
-    # Arbitration under pause, byte epochs, the last-CNP wrap and negative corrections
+    # Arbitration under pause, byte epochs, timer starvation, the last-CNP wrap and negative
+    # corrections
     Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91,
          known_issue="a class selected while paused is credited again on release, and the "
                      "arbiter's deficit assertions fire", **TB),
     Test("top_rp_epoch_alias", plusargs=["+test=rp_epoch_alias"], post=[RP_CHECK], seed=92,
          known_issue="the 4-bit byte epoch aliases, so 16, 32, 64, 128 and 256 CNPs with no "
                      "completion in between leave the old byte count running", **TB),
+    Test("top_rp_timer_same_qp", plusargs=["+test=rp_timer_same_qp"], post=[RP_CHECK], seed=93,
+         known_issue="timer events rank last, so a byte event every third cycle holds the QP's "
+                     "timers for 197 us, and every other QP's timers wait behind them", **TB),
+    Test("top_rp_timer_bank_arms", plusargs=["+test=rp_timer_bank_arms"], post=[RP_CHECK],
+         seed=94, **TB),
+    Test("top_rp_timer_bank_relinks", plusargs=["+test=rp_timer_bank_relinks"], post=[RP_CHECK],
+         seed=98, known_issue="arms and relinks take every cycle of wheel bank 0, so its walk "
+                              "stops and its timers come 10 to 12 us late", **TB),
     Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95,
          known_issue="the scrub uses only cycles without a CE mark, so a last-CNP time aliases "

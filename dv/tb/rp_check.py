@@ -87,6 +87,11 @@ def replay(records, phases, commits, options, loads):
     settle = options.get("settle", [0])[0]
     late_limit = options.get("late_limit", [None])[0]
 
+    # Until this cycle the event pipeline had no issue slot for timer events, so lateness is
+    # counted from the later of the deadline and now_us at this cycle
+    late_from = options.get("late_from", [None])[0]
+    held_us = None
+
     for cycle, rec in records:
         low = max([i for i, _, done in commits if done < cycle] + [current])
         high = max([i for i, start, _ in commits if start <= cycle] + [low])
@@ -98,10 +103,14 @@ def replay(records, phases, commits, options, loads):
                 break
         current = chosen
 
+        if late_from is not None and cycle <= late_from:
+            held_us = rec.now_us
         prior = checker.state(rec.qpn)
         timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer)
         if timer:
             late = due_lateness(prior, rec.now_us)
+            if late is not None and held_us is not None:
+                late = min(late, (rec.now_us - held_us) % DEADLINE_MOD)
             if late is not None:
                 lateness.append((cycle, late))
                 if late_limit is not None and cycle >= settle and late > late_limit:

@@ -1,6 +1,13 @@
-// Reaction-point tests for byte epochs over many CNPs
+// Reaction-point tests for byte epochs over many CNPs and for timers under same-QP and
+// single-bank streams
 
 class vg_rp_defect_tests extends vg_rp_tests;
+
+  // Timer events reach the event pipeline at most this long after their deadline
+  localparam int unsigned TIMER_LATE_US = 4;
+
+  // The trace's now_us can move on by one microsecond inside the pipeline
+  localparam int unsigned RECORD_SLACK_US = 1;
 
   // Completions stay this far from their QP's CNPs, so the epoch they count under is known
   localparam int unsigned GUARD = 64;
@@ -12,6 +19,9 @@ class vg_rp_defect_tests extends vg_rp_tests;
   task automatic run_extra(string name);
     case (name)
       "rp_epoch_alias": test_epoch_alias();
+      "rp_timer_same_qp": test_timer_same_qp();
+      "rp_timer_bank_arms": test_timer_bank_arms();
+      "rp_timer_bank_relinks": test_timer_bank_relinks();
       default: super.run_extra(name);
     endcase
   endtask
@@ -56,5 +66,146 @@ class vg_rp_defect_tests extends vg_rp_tests;
     option($sformatf("bytes %0d", GUARD));
     option("bytes_every_cnp");
     option("min_records 600");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // One QP with a byte event every third cycle for 200 us while its 3 us K and 5 us T timers
+  // keep falling due
+  task automatic test_timer_same_qp();
+    int unsigned qpns[$];
+    vg_pkg::vg_class_param_t p = params(3, 5, 64);
+    p.g_shift = 4;
+    bring_up();
+    set_class(1, p);
+    commit();
+    create_qps(40, 2, 1, qpns);
+    env.wait_cycles(200);
+    log_cpl = 1'b1;
+
+    // QP 41 has no byte stream and shows the timers on time beside it
+    send_cnp(40);
+    send_cnp(41);
+    env.wait_cycles(2 * GUARD);
+    for (int unsigned i = 0; i < 200 * US; i++) begin
+      @(posedge vif.clk);
+      if (i % 3 == 0) send_completion(40, 64);
+    end
+    wait_rx_drained();
+    idle(20 * US);
+    check_no_overflow();
+    expect_value("cnp_records", cnps_driven);
+    option($sformatf("late_limit %0d", TIMER_LATE_US + RECORD_SLACK_US));
+    option($sformatf("bytes %0d", GUARD));
+    option("min_records 20000");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // A CNP in every cycle for 200 us, all for QPs of wheel bank 0, so that bank takes an arm in
+  // every cycle. Probe QPs in banks 0 and 1 have 3 and 5 us timers running throughout. The
+  // stream takes every issue slot of the event pipeline, so the lateness bound applies from
+  // the cycle the stream ends.
+  task automatic test_timer_bank_arms();
+    localparam int unsigned STREAM_QPS = 64;
+    int unsigned stream[$], probes[$];
+    longint unsigned stream_end;
+    vg_pkg::vg_class_param_t p = params(100, 100);
+    bring_up();
+    set_class(1, p);
+    p = params(3, 5);
+    p.g_shift = 4;
+    set_class(2, p);
+    commit();
+    for (int unsigned k = 0; k < STREAM_QPS; k++) begin
+      env.create(4 * k, 1);
+      stream.push_back(4 * k);
+    end
+    for (int unsigned k = 0; k < 8; k++) begin
+      env.create(1000 + 4 * k, 2);
+      env.create(1001 + 4 * k, 2);
+      probes.push_back(1000 + 4 * k);
+      probes.push_back(1001 + 4 * k);
+    end
+    env.wait_cycles(200);
+
+    foreach (probes[i]) send_cnp(probes[i]);
+    wait_rx_drained();
+    env.wait_cycles(10 * US);
+    for (int unsigned i = 0; i < 200 * US; i++) begin
+      @(posedge vif.clk);
+      send_cnp(stream[i%STREAM_QPS]);
+    end
+    wait_rx_drained();
+    stream_end = vif.cycle;
+    option($sformatf("late_from %0d", stream_end));
+    idle(30 * US);
+    check_no_overflow();
+    expect_value("cnp_records", cnps_driven);
+    option($sformatf("late_limit %0d", TIMER_LATE_US + RECORD_SLACK_US));
+    option("min_records 60000");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // 2,040 QPs of wheel bank 0 take a CNP every other cycle. Whenever their class switches from
+  // 2,000 us timers to 50 us timers, each CNP moves its QP's timer earlier, which costs the bank
+  // an arm and a relink, so for one pass of the stream the bank has work in every cycle. Probe
+  // QPs in banks 0 and 1 with 3 and 5 us timers must still be served within the bound.
+  task automatic test_timer_bank_relinks();
+    localparam int unsigned STREAM_QPS = 2040;
+    localparam int unsigned PASS_CYCLES = 2 * STREAM_QPS;
+    int unsigned stream[$], probes[$];
+    bit stop = 1'b0;
+    vg_pkg::vg_class_param_t long_timers = params(2000, 2000);
+    vg_pkg::vg_class_param_t short_timers = params(50, 50);
+    vg_pkg::vg_class_param_t p = params(3, 5);
+    p.g_shift = 4;
+    bring_up();
+    set_class(1, long_timers);
+    set_class(2, p);
+    commit();
+    for (int unsigned k = 0; k < STREAM_QPS; k++) begin
+      env.create(4 * k, 1);
+      stream.push_back(4 * k);
+      if (k % 256 == 0) st.progress();
+    end
+    for (int unsigned k = 0; k < 8; k++) begin
+      env.create(4 * STREAM_QPS + 4 * k, 2);
+      env.create(4 * STREAM_QPS + 4 * k + 1, 2);
+      probes.push_back(4 * STREAM_QPS + 4 * k);
+      probes.push_back(4 * STREAM_QPS + 4 * k + 1);
+    end
+    env.wait_cycles(200);
+    foreach (probes[i]) send_cnp(probes[i]);
+    wait_rx_drained();
+
+    fork
+      begin
+        int unsigned i = 0;
+        while (!stop) begin
+          @(posedge vif.clk);
+          if (i % 2 == 0) send_cnp(stream[(i/2)%STREAM_QPS]);
+          i++;
+        end
+      end
+      begin
+        // A pass at 2,000 us links every stream QP far ahead, then each switch to 50 us
+        // timers is followed by one pass of earlier arms and 60 us at 2,000 us again
+        env.wait_cycles(PASS_CYCLES + 200);
+        repeat (3) begin
+          set_class(1, short_timers);
+          commit();
+          env.wait_cycles(PASS_CYCLES + 200);
+          set_class(1, long_timers);
+          commit();
+          env.wait_cycles(60 * US);
+        end
+        stop = 1'b1;
+      end
+    join
+    wait_rx_drained();
+    idle(20 * US);
+    check_no_overflow();
+    expect_value("cnp_records", cnps_driven);
+    option($sformatf("late_limit %0d", TIMER_LATE_US + RECORD_SLACK_US));
+    option("min_records 30000");
   endtask
 endclass
