@@ -24,7 +24,8 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
      - class parameters with their reset values and commit range check, the context, the
        update rules with their rounding, deadlines modulo 8,192 us, create, destroy,
        context read and write, the event-level ``ReactionPoint``, the byte counter with its
-       epoch rule, and the same rules in float64 without rounding
+       epoch rule (kept under the 4-bit epoch value, or with ``every_advance`` restarted
+       on every CNP), and the same rules in float64 without rounding
    * - ``trace``
      - decoding of event-trace records and ``TraceChecker``, which replays them
    * - ``pacing``

@@ -199,3 +199,100 @@ K = 3 us and T = 4 us and few CNPs, so that its timers expire during the test.
 
 The randomized tests (``top_reg_commit_traffic``, ``top_reg_stats`` and
 ``top_reset_traffic``) also run with a second seed, as the tests ending in ``_2``.
+
+Pause, epoch, timer, wrap and correction tests
+----------------------------------------------
+
+These tests go after cases where the design has been seen to break a rule of the interface
+specification. Each failing one is listed in ``dv/tests_top.py`` as a known issue with its
+reason, so it runs in ``make test`` without failing it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_arb_pause``
+     - All eight classes unlimited with weights 255, 1, 255, 3, 64, 1, 128 and 17, 16 QPs
+       each backlogged with 162-byte packets, for 1.2 ms. Each class is paused about once per
+       1,500 cycles for about 40 cycles, and a class being granted is paused one time in
+       300 besides, so pauses often find the selected class with a positive deficit. Then
+       32,000 cycles without pause and with 4,194-byte packets.
+     - No backlogged class goes longer without a grant, while unpaused for three sampled
+       cycles, than one round of every other class (weight x 4,096 plus one 16 KB packet,
+       counted in 162-byte grants) plus three cycles. This bound stands until the
+       specification states its own. Byte shares over unpaused time are printed against the
+       weight shares. Without pause every class gets its weight share within one quantum
+       plus 16,383 bytes.
+   * - ``top_tx_adj_negative``, ``top_tx_adj_negative_late``
+     - QPs at 1, 25, 100 and 400 Gb/s, one per class. The transport reports every head as
+       4,194 bytes and sends shorter packets, so every report carries a negative ``adj``.
+       The reports leave at once, or 40 cycles after the grant in the second test, when the
+       QP has already been placed in the calendar.
+     - Window rate of sent bytes within 0.5% of Rc in every 100 us window.
+   * - ``top_tx_np_scrub``
+     - Proof configuration with ``TB_INC`` at its largest value (about 256 ns per cycle),
+       so the 2^30 ns wrap of the last-CNP time takes 4.19 M cycles. QPs 2 and 3 get a CNP
+       request, then a CE mark comes in every cycle on QPs 0 and 1 until QPs 2 and 3 are
+       marked again 2^30 ns plus 10 and 25 us after their stamps.
+     - Both probes get a request. The replay of every mark and request against the N rule.
+   * - ``top_rp_epoch_alias``
+     - One QP with B = 4,096. Its count is left 100 bytes short of B, then 20, 100, 16, 32,
+       64, 128 or 256 CNPs follow with no completion, then a 200-byte and a 4,096-byte
+       completion.
+     - Trace replay, and byte events against the byte counter model with a count that
+       restarts on every CNP, so bytes counted before a CNP never count after it.
+   * - ``top_rp_timer_same_qp``
+     - One QP with K = 3 and T = 5 us gets a byte event every third cycle for 200 us. A
+       second QP in another bank has only its timers.
+     - Trace replay, byte events, and every timer record within 4 us plus the record's
+       microsecond of its deadline.
+   * - ``top_rp_timer_bank_arms``
+     - A CNP in every cycle for 200 us, spread over 64 QPs of wheel bank 0, with 3 and 5 us
+       timers on probe QPs of banks 0 and 1.
+     - Trace replay. The stream takes every issue slot of the event pipeline, so timer
+       lateness is counted from the end of the stream.
+   * - ``top_rp_timer_bank_relinks``
+     - 2,040 QPs of bank 0 take a CNP every other cycle. Their class switches three times
+       from 2,000 us to 50 us timers, and after each switch every CNP moves its QP's
+       deadline earlier, which takes an arm and a relink, so bank 0 has work in every cycle
+       for one pass. Probe QPs in banks 0 and 1 with 3 and 5 us timers.
+     - Trace replay and timer lateness as in ``top_rp_timer_same_qp``.
+
+For ``top_rp_epoch_alias`` the post-step feeds the byte counter model with
+``every_advance`` set (``option bytes_every_cnp`` in ``rp_setup.txt``). ``option late_from
+CYCLE`` counts lateness from the later of the deadline and ``now_us`` at that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top_tx_arb_pause``
+     - fails: the arbiter's own assertions on the deficit range and on a grant from a class
+       without deficit fire about 160,000 times. The testbench's checks pass (longest
+       unpaused wait 7,186 cycles against bounds of 12,572 to 18,994). Over unpaused time the
+       weight-255 classes get 0.14 and 0.21 of the bytes against a weight share of 0.35.
+   * - ``top_tx_adj_negative``
+     - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
+       400 Gb/s
+   * - ``top_tx_adj_negative_late``
+     - fails: 1.099% at 100 Gb/s (0.0042%, 0.164% and 0.049% at 1, 25 and 400 Gb/s)
+   * - ``top_tx_np_scrub``
+     - fails: neither probe gets a request. With marks in half the cycles
+       (``+mark_pct=50``) both do and the replay of 2,096,408 marks passes.
+   * - ``top_rp_epoch_alias``
+     - fails: bursts of 16, 32, 64, 128 and 256 CNPs each leave one extra byte event
+   * - ``top_rp_timer_same_qp``
+     - fails: the timers of both QPs are applied 197 us late, at the end of the stream
+   * - ``top_rp_timer_bank_arms``
+     - passes, at most 1 us late after the stream over 320 timer events
+   * - ``top_rp_timer_bank_relinks``
+     - fails: bank-0 probes 10 to 12 us late in each of the three passes, bank-1 probes on
+       time
+
+The model's deficit round robin follows the current text of the Arbitration section of the
+interface specification, which credits a class again when it is visited after a pause even
+if its deficit is still positive. Run with the pause pattern of ``top_tx_arb_pause``, its
+deficits grow without bound, so the printed shares are not compared with it.
