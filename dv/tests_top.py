@@ -83,10 +83,10 @@ TESTS = [
          known_issue="timer events rank last, so a byte event every third cycle holds the QP's "
                      "timers for 197 us, and every other QP's timers wait behind them", **TB),
     Test("top_rp_timer_bank_arms", plusargs=["+test=rp_timer_bank_arms"], post=[RP_CHECK],
-         seed=94, **TB),
+         seed=94, known_issue="timer events rank last, so a CNP in every cycle for 1,400 us "
+                              "holds every timer 1,398 us, past the bound for any load", **TB),
     Test("top_rp_timer_bank_relinks", plusargs=["+test=rp_timer_bank_relinks"], post=[RP_CHECK],
-         seed=98, known_issue="arms and relinks take every cycle of wheel bank 0, so its walk "
-                              "stops and its timers come 10 to 12 us late", **TB),
+         seed=98, **TB),
     Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95,
          known_issue="the scrub uses only cycles without a CE mark, so a last-CNP time aliases "

@@ -8,7 +8,7 @@ from fractions import Fraction
 from vgmodel import (ALPHA_ONE, RATE_400G, ByteCounter, ClassParam, Context, DeficitRoundRobin,
                      FloatState, NotificationPoint, Op, ReactionPoint, TraceChecker,
                      TraceRecord, apply_ops, apply_ops_float, deadline_at, interval_error,
-                     interval_nearest, interval_ok, interval_value, next_departure,
+                     interval_nearest, interval_ok, interval_value, next_departure, service_bound,
                      parse_trace_line, passed, reset_params, spacing_violations, window_rate,
                      within_accuracy, RPALU_IN, TRACE)
 
@@ -212,15 +212,14 @@ def byte_counter_cases():
     bc.epoch_write(0, 2, 1, 0)
     check("new epoch restarts the count", bc.completion(0, 900, params), ("counted", None))
 
-    # Sixteen CNPs bring the 4-bit epoch back to its old value
-    for every_advance, outcome in ((False, ("event", (0, 2))), (True, ("counted", None))):
-        bc = ByteCounter(num_qp=4, every_advance=every_advance)
-        bc.epoch_write(0, 2, 1, 0)
-        bc.completion(0, 900, params)
-        for k in range(16):
-            bc.epoch_write(0, (3 + k) % 16, 1, 0, advanced=True)
-        check(f"16 advances, every_advance={every_advance}", bc.completion(0, 200, params),
-              outcome)
+    # Sixteen CNPs bring the 4-bit epoch back to its old value and still restart the count
+    bc = ByteCounter(num_qp=4)
+    bc.epoch_write(0, 2, 1, 0)
+    bc.completion(0, 900, params)
+    for k in range(16):
+        bc.epoch_write(0, (3 + k) % 16, 1, 0, restart=True)
+    check("16 CNPs restart the count", bc.completion(0, 200, params), ("counted", None))
+    check("count after 16 CNPs", bc.count[0], 200)
 
 
 def trace_cases():
@@ -350,6 +349,22 @@ def helper_cases():
         served[tc] += 1
     check("weighted shares", (served[0], served[2]), (100, 300))
     check("paused classes are passed", drr.pick(eligible, paused=[1, 1, 1, 1, 1, 1, 1, 1]), None)
+
+    # A class paused while selected keeps its deficit and is not credited again on release
+    drr = DeficitRoundRobin(weights=[2, 1, 1, 1, 1, 1, 1, 1])
+    eligible = [1, 1, 0, 0, 0, 0, 0, 0]
+    tc = drr.pick(eligible)
+    drr.charge(tc, 1_000)
+    check("paused while selected", (tc, drr.pick(eligible, paused=[1, 0, 0, 0, 0, 0, 0, 0])),
+          (0, 1))
+    drr.charge(1, 5_000)
+    check("served from what it has left", (drr.pick(eligible), drr.deficit[0]), (0, 7_192))
+
+    # The service bound's examples
+    check("service bound, weight 1", service_bound(0, [1] * 8, [162] * 8, 162), 189)
+    check("service bound, others 255", service_bound(0, [1] + [255] * 7, [162] * 8, 162), 45_143)
+    check("service bound, 16,383-byte packets", service_bound(0, [1] * 8, [162] * 8, 16_383),
+          4 * 189)
 
     np_ = NotificationPoint(num_qp=8, queue_depth=2)
     params = reset_params()

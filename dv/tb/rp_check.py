@@ -87,11 +87,6 @@ def replay(records, phases, commits, options, loads):
     settle = options.get("settle", [0])[0]
     late_limit = options.get("late_limit", [None])[0]
 
-    # Until this cycle the event pipeline had no issue slot for timer events, so lateness is
-    # counted from the later of the deadline and now_us at this cycle
-    late_from = options.get("late_from", [None])[0]
-    held_us = None
-
     for cycle, rec in records:
         low = max([i for i, _, done in commits if done < cycle] + [current])
         high = max([i for i, start, _ in commits if start <= cycle] + [low])
@@ -103,14 +98,10 @@ def replay(records, phases, commits, options, loads):
                 break
         current = chosen
 
-        if late_from is not None and cycle <= late_from:
-            held_us = rec.now_us
         prior = checker.state(rec.qpn)
         timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer)
         if timer:
             late = due_lateness(prior, rec.now_us)
-            if late is not None and held_us is not None:
-                late = min(late, (rec.now_us - held_us) % DEADLINE_MOD)
             if late is not None:
                 lateness.append((cycle, late))
                 if late_limit is not None and cycle >= settle and late > late_limit:
@@ -170,10 +161,10 @@ def check_timebase(records, loads):
     return checked
 
 
-def check_bytes(records, cnps, completions, phases, guard, every_advance=False):
+def check_bytes(records, cnps, completions, phases, guard):
     """Byte events of every QP against the byte counter fed with the accepted completions.
     A CNP's epoch write is placed at the cycle the CNP was at rx_i, and a create's at its
-    record. With every_advance each CNP restarts the count, whatever the epoch value."""
+    record. Every CNP restarts the count, whatever the epoch value."""
     cnp_cycles = defaultdict(list)
     for cycle, qpn in cnps:
         cnp_cycles[qpn].append(cycle)
@@ -200,12 +191,12 @@ def check_bytes(records, cnps, completions, phases, guard, every_advance=False):
         error(f"{ambiguous} completions within {guard} cycles of their QP's CNP")
     ordered = sorted(events, key=lambda e: (e[0], e[1]))
 
-    counter = ByteCounter(every_advance=every_advance)
+    counter = ByteCounter()
     expected = defaultdict(list)
     for cycle, _, kind, qpn, data in ordered:
         if kind == "epoch":
-            advanced = True if every_advance and data.op.cnp and not data.cfg else None
-            counter.epoch_write(qpn, data.ctx.epoch, data.ctx.created, data.ctx.tc, advanced)
+            restart = True if data.op.cnp and not data.cfg else None
+            counter.epoch_write(qpn, data.ctx.epoch, data.ctx.created, data.ctx.tc, restart)
         else:
             _, event = counter.completion(qpn, data, phases)
             if event:
@@ -326,8 +317,7 @@ def main():
             error("no record after the timebase load")
 
     if "bytes" in options:
-        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0],
-                            every_advance="bytes_every_cnp" in options)
+        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0])
         if "byte_events" in expects and expects["byte_events"] != total:
             error(f"BYTE_EVENTS counted {expects['byte_events']}, model has {total}")
         if total == 0:

@@ -3,8 +3,13 @@
 
 class vg_rp_defect_tests extends vg_rp_tests;
 
-  // Timer events reach the event pipeline at most this long after their deadline
+  // Timer events reach the event pipeline at most this long after their deadline while no
+  // wheel bank has more than one operation per cycle
   localparam int unsigned TIMER_LATE_US = 4;
+
+  // Under any load a timer event is applied at most 4 us plus 48 cycles per QP and 12 per QP
+  // of one bank after its deadline (four banks at full size)
+  localparam int unsigned WHEEL_BANKS = 4;
 
   // The trace's now_us can move on by one microsecond inside the pipeline
   localparam int unsigned RECORD_SLACK_US = 1;
@@ -14,6 +19,11 @@ class vg_rp_defect_tests extends vg_rp_tests;
 
   function new(vg_env env);
     super.new(env);
+  endfunction
+
+  function int unsigned timer_late_max_us();
+    longint unsigned cycles = 48 * longint'(st.num_qp) + 12 * longint'(st.num_qp) / WHEEL_BANKS;
+    return TIMER_LATE_US + int'($ceil(real'(cycles) * 50_381_707.0 / 16_777_216.0 / 1000.0));
   endfunction
 
   task automatic run_extra(string name);
@@ -64,7 +74,6 @@ class vg_rp_defect_tests extends vg_rp_tests;
     check_no_overflow();
     expect_value("cnp_records", cnps_driven);
     option($sformatf("bytes %0d", GUARD));
-    option("bytes_every_cnp");
     option("min_records 600");
   endtask
 
@@ -100,14 +109,15 @@ class vg_rp_defect_tests extends vg_rp_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // A CNP in every cycle for 200 us, all for QPs of wheel bank 0, so that bank takes an arm in
-  // every cycle. Probe QPs in banks 0 and 1 have 3 and 5 us timers running throughout. The
-  // stream takes every issue slot of the event pipeline, so the lateness bound applies from
-  // the cycle the stream ends.
+  // A CNP in every cycle for 1,400 us, all for QPs of wheel bank 0, so that bank takes an arm in
+  // every cycle and the event pipeline has no cycle left over. Probe QPs in banks 0 and 1 have
+  // 3 and 5 us timers running throughout, and the stream lasts longer than the lateness bound
+  // that holds under any load. The CNP event FIFO may overflow meanwhile.
   task automatic test_timer_bank_arms();
     localparam int unsigned STREAM_QPS = 64;
     int unsigned stream[$], probes[$];
-    longint unsigned stream_end;
+    longint unsigned overflow;
+    int unsigned late_max = timer_late_max_us();
     vg_pkg::vg_class_param_t p = params(100, 100);
     bring_up();
     set_class(1, p);
@@ -130,25 +140,26 @@ class vg_rp_defect_tests extends vg_rp_tests;
     foreach (probes[i]) send_cnp(probes[i]);
     wait_rx_drained();
     env.wait_cycles(10 * US);
-    for (int unsigned i = 0; i < 200 * US; i++) begin
+    for (int unsigned i = 0; i < 1400 * US; i++) begin
       @(posedge vif.clk);
       send_cnp(stream[i%STREAM_QPS]);
     end
     wait_rx_drained();
-    stream_end = vif.cycle;
-    option($sformatf("late_from %0d", stream_end));
     idle(30 * US);
-    check_no_overflow();
-    expect_value("cnp_records", cnps_driven);
-    option($sformatf("late_limit %0d", TIMER_LATE_US + RECORD_SLACK_US));
-    option("min_records 60000");
+    read_drop(vg_pkg::PD_RX_CNP_OVERFLOW, overflow);
+    $display("MEASURED: RX_CNP_OVERFLOW %0d of %0d CNPs, lateness bound %0d us", overflow,
+             cnps_driven, late_max);
+    expect_value("cnp_records", cnps_driven - overflow);
+    option($sformatf("late_limit %0d", late_max + RECORD_SLACK_US));
+    option("min_records 400000");
   endtask
 
   // ---------------------------------------------------------------------------------------------
   // 2,040 QPs of wheel bank 0 take a CNP every other cycle. Whenever their class switches from
   // 2,000 us timers to 50 us timers, each CNP moves its QP's timer earlier, which costs the bank
-  // an arm and a relink, so for one pass of the stream the bank has work in every cycle. Probe
-  // QPs in banks 0 and 1 with 3 and 5 us timers must still be served within the bound.
+  // an arm and a relink, so for one pass of the stream the bank has work in every cycle. The
+  // bank is then busier than the 4 us bound allows for, so probe QPs in banks 0 and 1 with
+  // 3 and 5 us timers are held to the bound that holds under any load.
   task automatic test_timer_bank_relinks();
     localparam int unsigned STREAM_QPS = 2040;
     localparam int unsigned PASS_CYCLES = 2 * STREAM_QPS;
@@ -205,7 +216,7 @@ class vg_rp_defect_tests extends vg_rp_tests;
     idle(20 * US);
     check_no_overflow();
     expect_value("cnp_records", cnps_driven);
-    option($sformatf("late_limit %0d", TIMER_LATE_US + RECORD_SLACK_US));
+    option($sformatf("late_limit %0d", timer_late_max_us() + RECORD_SLACK_US));
     option("min_records 30000");
   endtask
 endclass

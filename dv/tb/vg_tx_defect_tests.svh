@@ -2,14 +2,8 @@
 
 class vg_tx_defect_tests extends vg_tx_tests;
 
-  // Longest wait of a backlogged, unpaused class for a grant, in grants of the shortest
-  // packet over one round of every other class. The arbitration rules give each other class
-  // at most weight x 4,096 bytes plus one 16 KB packet per round.
+  // Unpaused shares match the weights within one 16 KB packet per round
   localparam int unsigned ROUND_SLACK_BYTES = 16_383;
-
-  // Cycles from a pause bit falling to the class being granted again: two edges to sample
-  // it and one decision
-  localparam int unsigned PAUSE_RELEASE_CYCLES = 3;
 
   function new(vg_env env);
     super.new(env);
@@ -32,21 +26,29 @@ class vg_tx_defect_tests extends vg_tx_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Every class backlogged with 64-byte payloads under random pauses for 1.2 ms
-  function longint unsigned arb_wait_bound(int unsigned c, int unsigned weights[8],
-                                           int unsigned shortest);
-    longint unsigned grants = PAUSE_RELEASE_CYCLES;
-    for (int d = 0; d < 8; d++)
-    if (d != c)
-      grants += (longint'(weights[d]) * 4096 + ROUND_SLACK_BYTES + shortest - 1) / shortest;
-    return grants;
+  // Service bound W_c of a class that stays unpaused with a head: r_c rounds of every other
+  // class j, each round ceil(weight_j x 4,096 / shortest_j) grants and one lost cycle
+  function longint unsigned service_bound(int unsigned c, int unsigned weights[8],
+                                          int unsigned shortest[8], int unsigned longest_c);
+    longint unsigned quantum = longint'(weights[c]) * 4096;
+    longint unsigned rounds = (longest_c + quantum - 1) / quantum;
+    longint unsigned round_cycles = 0;
+    for (int j = 0; j < 8; j++)
+    if (j != c) begin
+      longint unsigned q = longint'(weights[j]) * 4096;
+      round_cycles += (q + shortest[j] - 1) / shortest[j] + 1;
+    end
+    return rounds * round_cycles;
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Every class backlogged with 64-byte payloads under random pauses for 1.2 ms
   task automatic test_arb_pause();
     int unsigned weights[8] = '{255, 1, 255, 3, 64, 1, 128, 17};
+    int unsigned shortest[8] = '{8{WIRE_64}};
     int unsigned qpns[$];
     longint unsigned bytes[8], unpaused[8], grants[8], wait_now[8], wait_worst[8], bound[8];
-    logic [7:0] pause_history[3];
+    logic [7:0] pause_history[2];
     longint unsigned run_cycles = longint'(1_200_000.0 / NS_PER_CYCLE);
     real rate_sum = 0.0;
     int unsigned weight_sum = 0;
@@ -64,7 +66,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
     foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64}, 3);
     env.wait_cycles(2000);
     for (int c = 0; c < 8; c++) begin
-      bound[c] = arb_wait_bound(c, weights, WIRE_64);
+      bound[c] = service_bound(c, weights, shortest, WIRE_64);
       bytes[c] = 0;
       unpaused[c] = 0;
       grants[c] = 0;
@@ -84,20 +86,23 @@ class vg_tx_defect_tests extends vg_tx_tests;
         env.mac.pause[c] = !env.mac.pause[c];
       if (vif.gnt_valid && vif.gnt_ready && $urandom_range(299, 0) == 0)
         env.mac.pause[vif.gnt.tc] = 1'b1;
-      pause_history[2] = pause_history[1];
       pause_history[1] = pause_history[0];
       pause_history[0] = vif.pfc_pause;
       for (int c = 0; c < 8; c++) begin
-        bit open = !pause_history[0][c] && !pause_history[1][c] && !pause_history[2][c];
+        // The bound's interval needs the pause bit low from the cycle before, and counts
+        // only cycles with the transport ready and no CNP request presented
+        bit open = !pause_history[0][c] && !pause_history[1][c];
+        bit counted = vif.gnt_ready && !vif.cnp_valid;
         if (!vif.pfc_pause[c]) unpaused[c]++;
         if (vif.gnt_valid && vif.gnt_ready && vif.gnt.tc == c) begin
           bytes[c] += vif.gnt.len;
           grants[c]++;
           wait_now[c] = 0;
-        end else if (open) begin
+        end else if (!open) wait_now[c] = 0;
+        else if (counted) begin
           wait_now[c]++;
           if (wait_now[c] > wait_worst[c]) wait_worst[c] = wait_now[c];
-        end else wait_now[c] = 0;
+        end
       end
     end
     env.mac.pause = '0;

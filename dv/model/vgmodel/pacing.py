@@ -107,9 +107,10 @@ def rate_error(measured, rate):
 # Arbitration among data classes
 
 class DeficitRoundRobin:
-    """Each visit adds weight x 4,096 bytes; a class is served while its deficit is positive;
-    a class without an eligible head loses its deficit. Paused classes are passed over
-    and keep their deficit."""
+    """Each visit adds weight x 4,096 bytes to a class whose deficit is zero or negative; a
+    class is served while its deficit is positive; a class without an eligible head loses
+    its deficit. Paused classes are passed over and keep their deficit, and a class still
+    positive when it is visited again is served from what it has left."""
 
     def __init__(self, weights=(1,) * NUM_TC):
         self.weights = list(weights)
@@ -128,7 +129,8 @@ class DeficitRoundRobin:
         while True:
             self.current = (self.current + 1) % NUM_TC
             if ready[self.current]:
-                self.deficit[self.current] += self.weights[self.current] * QUANTUM
+                if self.deficit[self.current] <= 0:
+                    self.deficit[self.current] += self.weights[self.current] * QUANTUM
                 if self.deficit[self.current] > 0:
                     return self.current
 
@@ -215,3 +217,14 @@ def jain_index(values):
 def gbps(rate):
     """LSB of 31.25 kb/s to Gb/s."""
     return float(rate) * 31.25e3 / 1e9
+
+
+def service_bound(c, weights, shortest, longest_c, showing=None):
+    """Longest run of counted cycles class c can go without a grant (W_c of the service
+    bound): r_c x the sum over the other classes j showing a head of ceil(q_j / l_j) + 1,
+    with q_j = weight_j x 4,096, l_j class j's shortest len and r_c = ceil(L_c / q_c)."""
+    showing = range(NUM_TC) if showing is None else showing
+    rounds = -(-longest_c // (weights[c] * QUANTUM))
+    total = sum(-(-weights[j] * QUANTUM // shortest[j]) + 1 for j in showing if j != c)
+    return rounds * total
+

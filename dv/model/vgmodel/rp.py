@@ -361,28 +361,24 @@ class ReactionPoint:
 
 
 class ByteCounter:
-    """Per-QP byte counts against B, restarted when the QP's epoch moves.
+    """Per-QP byte counts against B. Every applied CNP and every create restarts the count,
+    however many come with no completion in between, so the 4-bit epoch value is not what
+    decides. epoch_write says whether the write restarts the count; by default a write that
+    changes the epoch does, and a CNP always does."""
 
-    By default a count is kept under the 4-bit epoch value, so 16 advances with no
-    completion in between bring the old count back. With every_advance the count restarts
-    after any advance, which is the rule that bytes counted before a CNP never count after
-    it; epoch_write then says whether the write advanced the epoch (a CNP always does)."""
-
-    def __init__(self, num_qp=8192, every_advance=False):
+    def __init__(self, num_qp=8192):
         self.num_qp = num_qp
-        self.every_advance = every_advance
         self.epoch = [0] * num_qp
         self.created = [0] * num_qp
         self.tc = [0] * num_qp
         self.count = [0] * num_qp
-        self.count_epoch = [0] * num_qp
-        self.advances = [0] * num_qp
-        self.count_advances = [0] * num_qp
+        self.restarts = [0] * num_qp
+        self.count_restarts = [0] * num_qp
 
-    def epoch_write(self, qpn, epoch, created, tc, advanced=None):
-        if advanced is None:
-            advanced = epoch != self.epoch[qpn]
-        self.advances[qpn] += int(bool(advanced))
+    def epoch_write(self, qpn, epoch, created, tc, restart=None):
+        if restart is None:
+            restart = epoch != self.epoch[qpn]
+        self.restarts[qpn] += int(bool(restart))
         self.epoch[qpn] = epoch
         self.created[qpn] = created
         self.tc[qpn] = tc
@@ -393,14 +389,9 @@ class ByteCounter:
             return "bad_qpn", None
         if not self.created[qpn]:
             return "not_created", None
-        if self.every_advance:
-            stale = self.count_advances[qpn] != self.advances[qpn]
-        else:
-            stale = self.count_epoch[qpn] != self.epoch[qpn]
-        if stale:
+        if self.count_restarts[qpn] != self.restarts[qpn]:
             self.count[qpn] = 0
-            self.count_epoch[qpn] = self.epoch[qpn]
-            self.count_advances[qpn] = self.advances[qpn]
+            self.count_restarts[qpn] = self.restarts[qpn]
         self.count[qpn] += nbytes
         b_bytes = params[self.tc[qpn]].b_bytes
         if self.count[qpn] >= b_bytes:
