@@ -24,13 +24,13 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
      - class parameters with their reset values and commit range check, the context, the
        update rules with their rounding, deadlines modulo 8,192 us, create, destroy,
        context read and write, the event-level ``ReactionPoint``, the byte counter with its
-       epoch rule (kept under the 4-bit epoch value, or with ``every_advance`` restarted
-       on every CNP), and the same rules in float64 without rounding
+       restart on every CNP and create, and the same rules in float64 without rounding
    * - ``trace``
      - decoding of event-trace records and ``TraceChecker``, which replays them
    * - ``pacing``
      - the exact interval ``256,000 / rate``, the nearest representable interval, the
-       pacer's next-departure rule, the window rate, deficit round robin and the timebase
+       pacer's next-departure rule, the window rate, deficit round robin with its service
+       bound, and the timebase
    * - ``notify``
      - the notification point (N window, pending mark, queue-full drop), the check that no
        QP gets two requests within N, and the CNP rate cap
@@ -86,8 +86,6 @@ is a question to settle in the specification, and the tests change with the answ
   reached zero) or T (Rc reached the maximum). The top-level replay therefore compares a
   disarmed deadline only in config records, and prints how many event records differ.
 * A paused class is passed over by the round robin and keeps its deficit.
-* A last-CNP time is compared with the full time since the stamp, which is what the
-  background scrub guarantees across the 2^30 ns wrap.
 * Pacer departures are exact fractions. The hardware keeps 16 fraction bits, so checks
   on departures allow for that rounding.
 

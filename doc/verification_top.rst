@@ -219,12 +219,11 @@ reason, so it runs in ``make test`` without failing it.
        1,500 cycles for about 40 cycles, and a class being granted is paused one time in
        300 besides, so pauses often find the selected class with a positive deficit. Then
        32,000 cycles without pause and with 4,194-byte packets.
-     - No backlogged class goes longer without a grant, while unpaused for three sampled
-       cycles, than one round of every other class (weight x 4,096 plus one 16 KB packet,
-       counted in 162-byte grants) plus three cycles. This bound stands until the
-       specification states its own. Byte shares over unpaused time are printed against the
-       weight shares. Without pause every class gets its weight share within one quantum
-       plus 16,383 bytes.
+     - No class goes longer without a grant than its service bound ``W_c`` (section Service
+       bound of the interface specification), counting cycles with its pause bit low in the
+       cycle and the one before, the transport ready and no CNP request presented. Byte
+       shares over unpaused time are printed against the weight shares. Without pause every
+       class gets its weight share within one quantum plus 16,383 bytes.
    * - ``top_tx_adj_negative``, ``top_tx_adj_negative_late``
      - QPs at 1, 25, 100 and 400 Gb/s, one per class. The transport reports every head as
        4,194 bytes and sends shorter packets, so every report carries a negative ``adj``.
@@ -241,28 +240,27 @@ reason, so it runs in ``make test`` without failing it.
      - One QP with B = 4,096. Its count is left 100 bytes short of B, then 20, 100, 16, 32,
        64, 128 or 256 CNPs follow with no completion, then a 200-byte and a 4,096-byte
        completion.
-     - Trace replay, and byte events against the byte counter model with a count that
-       restarts on every CNP, so bytes counted before a CNP never count after it.
+     - Trace replay, and byte events against the byte counter model, which restarts the
+       count on every CNP.
    * - ``top_rp_timer_same_qp``
      - One QP with K = 3 and T = 5 us gets a byte event every third cycle for 200 us. A
        second QP in another bank has only its timers.
      - Trace replay, byte events, and every timer record within 4 us plus the record's
-       microsecond of its deadline.
+       microsecond of its deadline. The wheel is lightly loaded and urgent timer events
+       are issued ahead of the byte stream, so the 4 us bound of section Timer lateness
+       applies.
    * - ``top_rp_timer_bank_arms``
-     - A CNP in every cycle for 200 us, spread over 64 QPs of wheel bank 0, with 3 and 5 us
+     - A CNP in every cycle for 1,400 us, spread over 64 QPs of wheel bank 0, with 3 and 5 us
        timers on probe QPs of banks 0 and 1.
-     - Trace replay. The stream takes every issue slot of the event pipeline, so timer
-       lateness is counted from the end of the stream.
+     - Trace replay, every CNP that was not counted as an overflow applied, and every timer
+       record within ``L_max`` (1,259 us at full size) plus one microsecond.
    * - ``top_rp_timer_bank_relinks``
      - 2,040 QPs of bank 0 take a CNP every other cycle. Their class switches three times
        from 2,000 us to 50 us timers, and after each switch every CNP moves its QP's
        deadline earlier, which takes an arm and a relink, so bank 0 has work in every cycle
        for one pass. Probe QPs in banks 0 and 1 with 3 and 5 us timers.
-     - Trace replay and timer lateness as in ``top_rp_timer_same_qp``.
-
-For ``top_rp_epoch_alias`` the post-step feeds the byte counter model with
-``every_advance`` set (``option bytes_every_cnp`` in ``rp_setup.txt``). ``option late_from
-CYCLE`` counts lateness from the later of the deadline and ``now_us`` at that cycle.
+     - Trace replay, no CNP overflow, and timer lateness within ``L_max``, since the bank
+       is busier than the 4 us bound allows for.
 
 .. list-table::
    :header-rows: 1
@@ -271,9 +269,9 @@ CYCLE`` counts lateness from the later of the deadline and ``now_us`` at that cy
      - result
    * - ``top_tx_arb_pause``
      - fails: the arbiter's own assertions on the deficit range and on a grant from a class
-       without deficit fire about 160,000 times. The testbench's checks pass (longest
-       unpaused wait 7,186 cycles against bounds of 12,572 to 18,994). Over unpaused time the
-       weight-255 classes get 0.14 and 0.21 of the bytes against a weight share of 0.35.
+       without deficit fire about 160,000 times. The testbench's checks pass (longest wait
+       6,235 cycles against bounds of 11,869 to 18,291). Over unpaused time the weight-255
+       classes get 0.16 and 0.14 of the bytes against a weight share of 0.35.
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
        400 Gb/s
@@ -287,12 +285,13 @@ CYCLE`` counts lateness from the later of the deadline and ``now_us`` at that cy
    * - ``top_rp_timer_same_qp``
      - fails: the timers of both QPs are applied 197 us late, at the end of the stream
    * - ``top_rp_timer_bank_arms``
-     - passes, at most 1 us late after the stream over 320 timer events
+     - fails: every probe's timer is applied 1,398 us late, at the end of the stream
    * - ``top_rp_timer_bank_relinks``
-     - fails: bank-0 probes 10 to 12 us late in each of the three passes, bank-1 probes on
-       time
+     - passes: bank-0 probes are 10 to 12 us late in each of the three passes, within
+       ``L_max``, and bank-1 probes are on time
 
-The model's deficit round robin follows the current text of the Arbitration section of the
-interface specification, which credits a class again when it is visited after a pause even
-if its deficit is still positive. Run with the pause pattern of ``top_tx_arb_pause``, its
-deficits grow without bound, so the printed shares are not compared with it.
+Under pause the byte shares are printed, not checked. The model's deficit round robin, run
+in Python with a pause pattern like that of ``top_tx_arb_pause``, also gives the weight-255
+classes only about 0.2 of the bytes, because a class that is paused while others run loses
+its share of those cycles, so a share check would need the pause trace replayed cycle by
+cycle.
