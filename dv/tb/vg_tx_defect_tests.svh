@@ -75,16 +75,21 @@ class vg_tx_defect_tests extends vg_tx_tests;
     end
     foreach (pause_history[i]) pause_history[i] = '0;
 
-    // Each class is paused about once per 1,500 cycles for about 40 cycles, at random. A
-    // class being granted is paused one time in 300 besides, so that pauses often find the
-    // class selected with its deficit still positive.
-    repeat (run_cycles) begin
+    // Rounds of 60,000 cycles. In the first 6,000 every class is paused about once per 1,500
+    // cycles for about 40 cycles, and a class being granted is paused one time in 50
+    // besides, so pauses find the selected class with its deficit still positive. In the
+    // rest only the classes below weight 255 are paused at random, so the weight-255
+    // classes stay unpaused for longer than their service bound.
+    for (longint unsigned i = 0; i < run_cycles; i++) begin
+      bit pressure = i % 60_000 < 6_000;
       @(posedge vif.clk);
       if (vif.cycle % 10_000 == 0) st.progress();
       for (int c = 0; c < 8; c++)
-      if (env.mac.pause[c] ? $urandom_range(39, 0) == 0 : $urandom_range(1499, 0) == 0)
-        env.mac.pause[c] = !env.mac.pause[c];
-      if (vif.gnt_valid && vif.gnt_ready && $urandom_range(299, 0) == 0)
+      if (env.mac.pause[c])
+        env.mac.pause[c] = $urandom_range(39, 0) != 0 || (!pressure && weights[c] == 255);
+      else if ((pressure || weights[c] != 255) && $urandom_range(1499, 0) == 0)
+        env.mac.pause[c] = 1'b1;
+      if (pressure && vif.gnt_valid && vif.gnt_ready && $urandom_range(49, 0) == 0)
         env.mac.pause[vif.gnt.tc] = 1'b1;
       pause_history[1] = pause_history[0];
       pause_history[0] = vif.pfc_pause;
