@@ -24,12 +24,13 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
      - class parameters with their reset values and commit range check, the context, the
        update rules with their rounding, deadlines modulo 8,192 us, create, destroy,
        context read and write, the event-level ``ReactionPoint``, the byte counter with its
-       epoch rule, and the same rules in float64 without rounding
+       restart on every CNP and create, and the same rules in float64 without rounding
    * - ``trace``
      - decoding of event-trace records and ``TraceChecker``, which replays them
    * - ``pacing``
      - the exact interval ``256,000 / rate``, the nearest representable interval, the
-       pacer's next-departure rule, the window rate, deficit round robin and the timebase
+       pacer's next-departure rule, the window rate, deficit round robin with its service
+       bound, and the timebase
    * - ``notify``
      - the notification point (N window, pending mark, queue-full drop), the check that no
        QP gets two requests within N, and the CNP rate cap
