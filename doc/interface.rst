@@ -39,6 +39,10 @@ change what is seen at the ports are listed here.
      - 64
      - 8
      - slots of 1 us in each of the two timer-wheel levels
+   * - ``wheel_banks``
+     - 4
+     - 1
+     - timer-wheel banks, selected by the low QPN bits; enters the bound of `Timer lateness`_
    * - ``cal_fine_slots``
      - 2,048
      - 8
@@ -51,6 +55,10 @@ change what is seen at the ports are listed here.
      - 64
      - 4
      - CNP requests that can wait for the packet builder
+   * - ``scrub_period``
+     - 4,096
+     - 16
+     - cycles between visits of the notification point's scrub (`Last-CNP time`_)
    * - ``ram_macro``
      - 0 (simulation), 1 (ASAP7 build)
      - 0
@@ -199,9 +207,12 @@ One record per received packet, at most one per cycle, never back-pressured.
 The event pipeline takes one CNP per cycle for distinct QPs. It assumes that CNPs for one QP
 arrive at least 16 cycles apart. CNPs that arrive while the CNP event FIFO
 (``cnp_fifo_depth`` entries) is full are dropped, counted as ``RX_CNP_OVERFLOW`` and set the
-``CNP_OVERFLOW`` error. At the stated spacing the FIFO never overflows, including with
-repeated commits; closer same-QP CNPs can overflow it, because each waits out the event
-spacing of `Event spacing`_ while arrivals continue.
+``CNP_OVERFLOW`` error. At the stated spacing the FIFO never overflows while no timer event
+is due, including with repeated commits. Closer same-QP CNPs can overflow it, because each
+waits out the event spacing of `Event spacing`_ while arrivals continue. Due timer events
+and the walk of the timing wheel also take cycles from CNPs when the load is above capacity,
+as `Timer lateness`_ describes, so a long run of CNPs in every cycle can then overflow it
+too.
 
 CNP requests
 ------------
@@ -259,10 +270,42 @@ unaccepted in the previous cycle.
   credited that many rounds and classes after it one round fewer.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
   a head keeps its deficit.
+* A visit credits a class only while its deficit is zero or negative. A class that is still
+  positive when it is visited (it was paused while selected) is served from what it has
+  left, and counts as reaching a positive deficit in the first round. No deficit can
+  therefore exceed one credit, 255 x 4,096 at most.
 
 A CNP request can therefore be withdrawn without a transfer when the packet builder was not
 ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed
 by a commit is used from the second clock edge after the active set switches.
+
+Service bound
+-------------
+
+Take a class *c* that has an eligible head in every cycle of an interval and whose
+``pfc_pause_i`` bit is low from the cycle before the interval to its end, while no weight
+changes. Count only the cycles of the interval in which ``gnt_ready_i`` is high and no CNP
+request is presented. Then *c* never goes more than ``W_c`` counted cycles without a grant:
+
+.. code-block:: none
+
+   W_c = r_c x S_c
+   S_c = sum of (ceil(q_j / l_j) + 1) over every class j other than c that shows a head
+         in the interval
+
+   q_j = weight_j x 4,096
+   l_j = the shortest len among the heads of class j in the interval
+   r_c = ceil(L_c / q_c), with L_c the longest len among the heads of class c
+
+After a grant of *c*, every other class is visited at most ``r_c`` times before *c* is served
+again. A visit gives class *j* at most ``ceil(q_j / l_j)`` grants, and each visit can lose
+one cycle in which the selected class was paused or lost its head. ``r_c`` is 1 for a weight
+of 4 or more, because one credit then covers the longest packet.
+
+For example, with eight backlogged classes of weight 1 and 162-byte packets, ``r_c`` = 1 and
+each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189 cycles. If the other seven
+have weight 255, ``W_c`` = 7 x (6,448 + 1) = 45,143 cycles (about 136 us). A class of weight
+1 with 16,383-byte packets has ``r_c`` = 4.
 
 
 Reaction point
@@ -513,8 +556,9 @@ For a CE-marked data packet for QP *q* with packet class *c* (see `Receive metad
    DCQCN mode, the packet is counted as ``CE_IGNORED`` and nothing else happens.
 3. If a CNP request for *q* is pending (queued and not yet accepted at the port), nothing
    happens.
-4. If *q* has a last-CNP time *t* and ``(now - t) mod 2^30`` is below the class ``n_ns``,
-   nothing happens.
+4. If *q* has a last-CNP time *t* and ``now - t`` is below the class ``n_ns``, nothing
+   happens. ``now - t`` is the whole time since *t* and does not wrap (see `Last-CNP
+   time`_).
 5. Otherwise a CNP request for *q* is queued and marked pending. If the CNP queue is full,
    the request is dropped, counted as ``CNP_DROPPED`` of class *c*, the ``CNP_QUEUE_FULL``
    error is set, and the last-CNP time is not changed.
@@ -529,9 +573,7 @@ and does not change while it is presented.
 A destroy drops the QP's queued requests when they reach the head of the queue; they hold a
 queue entry until then. A request already presented is still sent and counted in
 ``CNP_SENT`` but writes no last-CNP time. Two CNP requests for
-one QP are therefore never accepted at the port less than N apart. Entries not visited for
-a long time are expired by a background scrub, so that a last-CNP time never aliases after
-the 2^30 ns wrap.
+one QP are therefore never accepted at the port less than N apart.
 
 A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
 ``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap and the bucket is held full.
@@ -542,6 +584,47 @@ Latency: with the CNP queue empty, a rate-cap token available, the CNP class unp
 packet builder ready, a request is presented within 64 cycles of the marked packet at
 ``rx_i`` (about 8 on the direct path).
 
+Last-CNP time
+-------------
+
+The last-CNP time is kept as the low 30 bits of the timebase's nanoseconds in every
+configuration, so it wraps every 2^30 ns (about 1.07 s). A background scrub visits the QPs in
+turn, one every ``scrub_period`` cycles whatever the CE traffic. A visit forgets a last-CNP
+time that is 2^26 ns old or more, may forget one that is more than 2^25 ns old, and keeps
+every younger one. A QP whose last-CNP time was forgotten is treated as one without a
+last-CNP time, which rule 4 lets through exactly as an old time would, because ``n_ns`` is
+below 2^24.
+
+Every QP is visited at least once in every ``num_qp`` x (``scrub_period`` + 3
+``np_queue_depth`` + 4) cycles. A visit that would forget a time can be refused the table's
+write port by a mark that queues a request in the same cycle, and it is then repeated in the
+next cycle. The bound holds when CE marks arrive in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - ``scrub_period``
+     - ``np_queue_depth``
+     - longest pass (cycles)
+     - last-CNP time wrap
+   * - full size
+     - 4,096
+     - 64
+     - 35,160,064
+     - 2^30 ns
+   * - proof size
+     - 16
+     - 4
+     - 128
+     - 2^30 ns
+
+A last-CNP time therefore never aliases while 2^26 ns plus one pass stays below 2^30 - 2^24
+ns, which at full size holds for ``TB_INC`` below 28 ns per cycle (3.003 ns at 333 MHz). At
+the proof size a pass is short enough for any ``TB_INC``, so a test can reach the wrap
+with a fast timebase (``TB_INC`` of 255 ns per cycle reaches 2^30 ns in about 4.2 million
+cycles).
+
 
 Byte counter
 ============
@@ -550,11 +633,29 @@ Each QP counts the bytes of its completions. When the count reaches the class ``
 a byte event carrying the QP's current byte epoch is sent to the event pipeline and the
 count keeps the remainder (count - B). One completion gives at most one byte event, so a
 remainder still at or above B gives its event at the QP's next completion. The kept count
-saturates at 2^26 - 1. The epoch is 4 bits, so a QP whose epoch advances 16 times with no
-completion in between keeps its old count. The epoch advances on every CNP and on create; a
-completion that finds a different epoch from the one its count was kept under first restarts
-the count at zero. A byte event that waits while a CNP advances the epoch is discarded as
-stale by the event pipeline, so bytes counted before a CNP never count after it.
+saturates at 2^26 - 1.
+
+Every applied CNP and every create restarts the count. The first completion of the QP after
+the restart starts from zero, however many CNPs were applied since the count was last kept,
+so a QP that gets 100 CNPs and no completion starts its next completion from zero exactly as
+after one CNP. The restart reaches the byte counter when the event pipeline writes the CNP
+back. A completion accepted at ``cpl_i`` 10 or more cycles after the CNP is at ``rx_i`` is
+counted after the restart, and one accepted earlier before it, when the CNP is applied
+without waiting behind other events. A byte event still waiting when a CNP is applied to its
+QP is discarded as stale by the event pipeline, so bytes counted before a CNP never count
+after it.
+
+For example, with B = 4,194,304 and 4,096-byte completions, a QP sends its first byte event
+at its 1,024th completion after a create. If a CNP is applied after the 1,000th, the count
+restarts and the next event comes at the 1,024th completion after the CNP, whether one CNP or
+a hundred were applied in between.
+
+The byte event carries the 4-bit epoch of the context, which the event pipeline compares with
+its own to discard a stale event. A byte event that waits in the byte counter's queue and the
+event pipeline's input while a multiple of 16 CNPs are applied to its QP is therefore not
+recognized as stale. Because CNPs of one QP are at least 16 cycles apart, that needs a wait
+of 256 cycles or more, which happens only while higher-priority events keep the byte input
+from issue.
 
 
 Event pipeline
@@ -564,7 +665,8 @@ The event pipeline applies CNP, config, byte and timer events to the contexts, o
 for distinct QPs, in the priority CNP, config, byte, timer. A lower-priority event can be
 issued ahead of a higher-priority event that waits on a same-QP hazard, but the events of
 one QP are applied in the order they were issued into their inputs, and CNPs of one QP in
-their arrival order.
+their arrival order. The one exception to the priority is a timer event that has waited
+too long, which goes first (see `Timer lateness`_).
 
 Event spacing
 -------------
@@ -572,8 +674,9 @@ Event spacing
 Two events of the same QP, of any kinds, are applied exactly three cycles apart when the
 second is ready and neither a commit drain nor a full side-effect queue holds issue back.
 Events of different QPs issue in consecutive cycles. When the heads of several inputs belong
-to one QP they are issued in the priority order CNP, config, byte, timer. The rx port's
-assumption of 16 cycles between CNPs of one QP leaves a wide margin.
+to one QP they are issued in the priority order CNP, config, byte, timer, unless the timer
+event is urgent as defined in `Timer lateness`_, in which case it is issued first. The rx
+port's assumption of 16 cycles between CNPs of one QP leaves a wide margin.
 
 Latency
 -------
@@ -592,13 +695,51 @@ defaults (K = T = 55 us, S = 56 us, 8,192 QPs) that is 293 M/s, 88% of 333 M/s. 
 K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. Beyond capacity
 timer events are applied late, never lost; lateness is reported by the load test.
 
+Timer lateness
+--------------
+
+A timer event is never applied before its deadline. A QP armed again while its event waits
+gets a second event later, and the first then finds no passed deadline.
+
 With the event pipeline taking timer events and no bank of the timing wheel busier than one
 operation per cycle in any microsecond, a timer event reaches the event pipeline at most
-4 us after ``now_us`` reaches its deadline, and never before. Timer events rank last at
-issue, so a stream of higher-priority events for the same QP (for example byte events every
-three cycles) delays its timer events for as long as it lasts. A QP armed again while its
-event waits gets a second event later; the first then finds no passed deadline.
+4 us after ``now_us`` reaches its deadline.
 
+Above that load two rules keep timer events moving:
+
+* At issue, a timer event at the head of the timer input becomes urgent once it has waited
+  8 cycles outside commit drains, or 1,024 such cycles while the CNP FIFO holds at least
+  half of its ``cnp_fifo_depth`` entries. An urgent timer event is issued ahead of every
+  other input, and while it waits no other event of its QP is issued, so it goes at the
+  first cycle in which issue is open (no commit drain and room in every side-effect queue)
+  after its QP's event spacing.
+* In the timing wheel, the walk of a bank that has a node to surface and room for its event
+  gets at least one operation in every 4 cycles, ahead of arms.
+
+Whatever the traffic at the ports, and not counting cycles in which a commit drain holds
+issue, a timer event is therefore applied at most
+
+   L_max = 4 us + (2,080 x num_qp + 12 x num_qp / wheel_banks) cycles
+
+after ``now_us`` reaches its deadline, and at most
+
+   L_low = 4 us + (48 x num_qp + 12 x num_qp / wheel_banks) cycles
+
+if the CNP FIFO stays less than half full meanwhile. At full size (8,192 QPs, four banks)
+L_max is 17,063,936 cycles plus 4 us (51.2 ms at 333 MHz) and L_low is 417,792 cycles plus
+4 us (1,259 us). The bounds allow for every node of a bank surfacing three times at one
+operation in four, and for two events per QP ahead at the event pipeline, each taking at
+most 1,040 cycles there (24 while the CNP FIFO is less than half full). They are approached
+only when every QP falls due at once while other events fill every issue cycle.
+
+Both rules take cycles from other events only when the load is above capacity. While timer
+events are due and CNPs arrive in every cycle, a timer event takes one issue cycle in nine
+until the CNP FIFO is half full, and then one in 1,025. A CNP stream of one per cycle
+therefore fills the second half of the FIFO by one entry in 1,025 cycles, and at full size
+it is not dropped for timer events within its first 32,000 cycles. Arms into one wheel bank
+at one per cycle, while that bank has nodes to surface, are taken at three in four, and the
+rest back up into the event pipeline, which then holds issue until the wheel takes them.
+There the CNP FIFO can overflow sooner if the CNP stream lasts.
 
 Timebase
 ========

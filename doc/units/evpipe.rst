@@ -21,7 +21,7 @@ The contexts live in ``vg_ctx``, one ``vg_ram_1r1w`` of ``num_qp`` entries of
    * - ``vg_evpipe``
      - issue history, pipeline registers, forwarding, write-back, trace and counts
    * - ``vg_evpipe_issue``
-     - the four input FIFOs and the arbiter
+     - the four input FIFOs, the arbiter and the timer age
    * - ``vg_evpipe_rules``
      - the event rules outside the rate datapath (timers, epoch, generation, state)
    * - ``vg_evpipe_side``
@@ -108,7 +108,9 @@ multiplexers, so the same-QP recurrence runs at ``RPALU_LAT`` cycles per event.
 One field is decided late. After a rate increase by a timer event, T stays armed only while
 the integer part ``rc`` of the new Rc is below the class ``max_rate``, and ``rc`` is known in
 cycle 7. When a timer event of the same QP follows at *d* = 3, this compare feeds its decision on
-whether T has passed, which makes it the deepest logic into the datapath input. At the proof
+whether T has passed, which makes it the deepest logic into the datapath input. ``vg_rpalu``
+therefore uses the operation flags in its first stage only to pick between a timer and a byte
+increase worked out from the old counters. At the proof
 size, synthesis of the pipeline together with ``vg_rpalu`` meets the 3.0 ns clock before layout,
 and the estimate of a speed build shows about 1.1 ns of slack.
 
@@ -118,15 +120,48 @@ Issue rules
 The heads are taken in the order CNP, config, byte, timer. A head is held back when its QP
 was issued in the last ``RPALU_LAT - 1`` cycles, or when a higher-priority head belongs to
 the same QP. Heads of other QPs can still go past it, so distinct QPs issue one per cycle.
-Nothing is issued while ``drain_req_i`` is high or while a side-effect queue lacks room.
+Nothing is issued while ``drain_req_i`` is high or while a side-effect queue lacks room. We
+call a cycle in which neither holds issue back an open cycle.
 
+Ranking timers last is right for the normal load, but on its own it lets other events keep a
+timer event waiting for as long as they come. A QP with a byte event always waiting is the
+simple case: the byte head goes every third cycle, and in the two cycles between, the QP is
+busy, so its timer head never gets a turn. Behind it the whole timer input stops. We therefore
+count the cycles outside a drain (``drain_i`` low) that the timer head has waited. After
+``TIMER_URGENT`` (8) of them the head is urgent, and two things change. It goes ahead of every
+other head, and every other head of its QP is held back, so the QP's next issue is the timer
+event. An urgent head therefore waits at most ``RPALU_LAT - 1`` more open cycles, for its QP
+to leave the read stages, which is asserted. The count restarts at zero for each new head.
+
+While the CNP FIFO holds at least half of its entries, the head turns urgent only after
+``TIMER_PATIENT`` (1,024) cycles. CNPs at one per cycle with a timer event always waiting
+would otherwise lose one issue cycle in nine and overflow the CNP FIFO within a few hundred
+cycles. With the longer wait they fill its second half by one entry in 1,025 cycles, and a
+storm over every QP (``top_rp_storm``, 16,384 CNPs in 16,385 cycles while timers keep falling
+due) drops none.
+
+Drain cycles are not counted, so heads that all waited through a commit drain still go in
+priority order. Eight cycles is long enough that the priority is unchanged in every case of
+the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of a timer
+event).
+
+For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
+from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
+cycle 18, holds back the byte head that would go in cycle 19, and issues in cycle 19.
+
+At issue a timer event waits at most 8 (or 1,024) cycles to turn urgent, 2 for its QP and then
+for the next open cycle. Issue closes only for a side-effect queue without room, and the
+receivers hold their inputs back only briefly after the reset sweeps: the wheel's arms for at
+most 8 cycles in a row and the notification point's QP controls for one cycle after each, so
+that wait is short too. The specification allows 24 cycles (1,040 with the CNP FIFO half full) per timer
+event here.
 
 Event spacing
 =============
 
 Every pair of events of one QP is issued exactly ``RPALU_LAT`` (3) cycles apart when the
 second one is ready and no drain or queue stall holds it back. The spacing does not depend
-on the kinds, so the table is uniform.
+on the kinds, so the table is uniform, and an urgent timer head keeps it too.
 
 .. list-table::
    :header-rows: 1
