@@ -133,6 +133,8 @@ def main():
         path = os.path.join(args.build, "tests", t.name, "coverage.dat")
         if os.path.exists(path):
             data[t.name] = path
+        elif t.known_issue:
+            print(f"coverage: no data from {t.name}, which is listed as a known issue")
         else:
             problems.append(f"no coverage data from test {t.name}")
     if not data:
