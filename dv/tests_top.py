@@ -30,6 +30,7 @@ TESTS = [
     # Cover points that no other test reaches
     Test("top_cov_modes", plusargs=["+test=cov_modes"], seed=91, **TB),
     Test("top_cov_cnp_cap", plusargs=["+test=cov_cnp_cap"], seed=92, **TB),
+    Test("top_cov_destroy_in_flight", plusargs=["+test=cov_destroy_in_flight"], seed=93, **TB),
 
     # Transmit path: notification point, pacing accuracy, throughput, destroy and RED
     Test("model_selftest_tx", "unit", pre=["{PY} {ROOT}/dv/model/selftest_tx.py"]),
