@@ -215,10 +215,12 @@ reason, so it runs in ``make test`` without failing it.
      - checks
    * - ``top_tx_arb_pause``
      - All eight classes unlimited with weights 255, 1, 255, 3, 64, 1, 128 and 17, 16 QPs
-       each backlogged with 162-byte packets, for 1.2 ms. Each class is paused about once per
-       1,500 cycles for about 40 cycles, and a class being granted is paused one time in
-       300 besides, so pauses often find the selected class with a positive deficit. Then
-       32,000 cycles without pause and with 4,194-byte packets.
+       each backlogged with 162-byte packets, for 1.2 ms in rounds of 60,000 cycles. In the
+       first 6,000 cycles of a round every class is paused about once per 1,500 cycles for
+       about 40 cycles, and a class being granted is paused one time in 50 besides, so
+       pauses find the selected class with a positive deficit. In the rest only the classes
+       below weight 255 are paused, so the weight-255 classes stay unpaused for longer than
+       their bound. Then 32,000 cycles without pause and with 4,194-byte packets.
      - No class goes longer without a grant than its service bound ``W_c`` (section Service
        bound of the interface specification), counting cycles with its pause bit low in the
        cycle and the one before, the transport ready and no CNP request presented. Byte
@@ -268,10 +270,10 @@ reason, so it runs in ``make test`` without failing it.
    * - test
      - result
    * - ``top_tx_arb_pause``
-     - fails: the arbiter's own assertions on the deficit range and on a grant from a class
-       without deficit fire about 160,000 times. The testbench's checks pass (longest wait
-       6,235 cycles against bounds of 11,869 to 18,291). Over unpaused time the weight-255
-       classes get 0.16 and 0.14 of the bytes against a weight share of 0.35.
+     - fails: class 2 (weight 255) waits 22,780 counted cycles and class 0 13,154, against
+       ``W_c`` = 11,869, and the arbiter's own assertions on the deficit range and on a
+       grant from a class without deficit fire. Over unpaused time the weight-255 classes
+       get 0.45 and 0.26 of the bytes against a weight share of 0.35.
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
        400 Gb/s
