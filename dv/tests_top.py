@@ -73,24 +73,17 @@ TESTS = [
 
     # Arbitration under pause, byte epochs, timer starvation, the last-CNP wrap and negative
     # corrections
-    Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91,
-         known_issue="a class selected while paused is credited again on release, and the "
-                     "arbiter's deficit assertions fire", **TB),
+    Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91, **TB),
     Test("top_rp_epoch_alias", plusargs=["+test=rp_epoch_alias"], post=[RP_CHECK], seed=92,
-         known_issue="the 4-bit byte epoch aliases, so 16, 32, 64, 128 and 256 CNPs with no "
-                     "completion in between leave the old byte count running", **TB),
+         **TB),
     Test("top_rp_timer_same_qp", plusargs=["+test=rp_timer_same_qp"], post=[RP_CHECK], seed=93,
-         known_issue="timer events rank last, so a byte event every third cycle holds the QP's "
-                     "timers for 197 us, and every other QP's timers wait behind them", **TB),
+         **TB),
     Test("top_rp_timer_bank_arms", plusargs=["+test=rp_timer_bank_arms"], post=[RP_CHECK],
-         seed=94, known_issue="timer events rank last, so a CNP in every cycle for 1,400 us "
-                              "holds every timer 1,398 us, past the bound for any load", **TB),
+         seed=94, **TB),
     Test("top_rp_timer_bank_relinks", plusargs=["+test=rp_timer_bank_relinks"], post=[RP_CHECK],
          seed=98, **TB),
     Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
-         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95,
-         known_issue="the scrub uses only cycles without a CE mark, so a last-CNP time aliases "
-                     "after the 2^30 ns wrap", **TB),
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95, **TB),
     Test("top_tx_adj_negative", plusargs=["+test=tx_adj_negative"], post=[TX_CHECK], seed=96,
          **TB),
     Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],

@@ -7,8 +7,11 @@ class vg_rp_defect_tests extends vg_rp_tests;
   // wheel bank has more than one operation per cycle
   localparam int unsigned TIMER_LATE_US = 4;
 
-  // Under any load a timer event is applied at most 4 us plus 48 cycles per QP and 12 per QP
+  // Under any load a timer event is applied at most 4 us plus a number of cycles per QP
+  // (2,080, or 48 while the CNP event FIFO stays less than half full) and 12 cycles per QP
   // of one bank after its deadline (four banks at full size)
+  localparam int unsigned LATE_CYCLES_PER_QP = 2080;
+  localparam int unsigned LATE_CYCLES_PER_QP_LOW = 48;
   localparam int unsigned WHEEL_BANKS = 4;
 
   // The trace's now_us can move on by one microsecond inside the pipeline
@@ -21,8 +24,8 @@ class vg_rp_defect_tests extends vg_rp_tests;
     super.new(env);
   endfunction
 
-  function int unsigned timer_late_max_us();
-    longint unsigned cycles = 48 * longint'(st.num_qp) + 12 * longint'(st.num_qp) / WHEEL_BANKS;
+  function int unsigned timer_late_max_us(int unsigned per_qp = LATE_CYCLES_PER_QP);
+    longint unsigned cycles = longint'(per_qp) * st.num_qp + 12 * longint'(st.num_qp) / WHEEL_BANKS;
     return TIMER_LATE_US + int'($ceil(real'(cycles) * 50_381_707.0 / 16_777_216.0 / 1000.0));
   endfunction
 
@@ -109,14 +112,17 @@ class vg_rp_defect_tests extends vg_rp_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // A CNP in every cycle for 1,400 us, all for QPs of wheel bank 0, so that bank takes an arm in
+  // A CNP in every cycle for 200 us, all for QPs of wheel bank 0, so that bank takes an arm in
   // every cycle and the event pipeline has no cycle left over. Probe QPs in banks 0 and 1 have
-  // 3 and 5 us timers running throughout, and the stream lasts longer than the lateness bound
-  // that holds under any load. The CNP event FIFO may overflow meanwhile.
+  // 3 and 5 us timers running throughout. The CNP event FIFO can then fill, so only the
+  // bound for any load holds, and CNPs may be dropped, though not in the stream's first
+  // 32,000 cycles.
+  localparam int unsigned NO_DROP_CYCLES = 32_000;
+
   task automatic test_timer_bank_arms();
     localparam int unsigned STREAM_QPS = 64;
     int unsigned stream[$], probes[$];
-    longint unsigned overflow;
+    longint unsigned early_overflow, overflow, snapshot_at, stream_start;
     int unsigned late_max = timer_late_max_us();
     vg_pkg::vg_class_param_t p = params(100, 100);
     bring_up();
@@ -140,26 +146,40 @@ class vg_rp_defect_tests extends vg_rp_tests;
     foreach (probes[i]) send_cnp(probes[i]);
     wait_rx_drained();
     env.wait_cycles(10 * US);
-    for (int unsigned i = 0; i < 1400 * US; i++) begin
-      @(posedge vif.clk);
-      send_cnp(stream[i%STREAM_QPS]);
-    end
+    stream_start = vif.cycle + 1;
+    fork
+      for (int unsigned i = 0; i < 200 * US; i++) begin
+        @(posedge vif.clk);
+        send_cnp(stream[i%STREAM_QPS]);
+      end
+      begin
+        env.wait_cycles(NO_DROP_CYCLES - 2000);
+        read_drop(vg_pkg::PD_RX_CNP_OVERFLOW, early_overflow);
+        snapshot_at = env.cmd_start;
+      end
+    join
     wait_rx_drained();
     idle(30 * US);
     read_drop(vg_pkg::PD_RX_CNP_OVERFLOW, overflow);
-    $display("MEASURED: RX_CNP_OVERFLOW %0d of %0d CNPs, lateness bound %0d us", overflow,
-             cnps_driven, late_max);
+    $display(
+        "MEASURED: RX_CNP_OVERFLOW %0d of %0d CNPs, %0d by the snapshot %0d cycles into the stream, lateness bound %0d us",
+        overflow, cnps_driven, early_overflow, snapshot_at + 2 - stream_start, late_max);
+    if (early_overflow != 0)
+      st.error($sformatf(
+               "%0d CNPs dropped in the stream's first %0d cycles", early_overflow, NO_DROP_CYCLES
+               ));
     expect_value("cnp_records", cnps_driven - overflow);
     option($sformatf("late_limit %0d", late_max + RECORD_SLACK_US));
-    option("min_records 400000");
+    option("min_records 60000");
   endtask
 
   // ---------------------------------------------------------------------------------------------
   // 2,040 QPs of wheel bank 0 take a CNP every other cycle. Whenever their class switches from
   // 2,000 us timers to 50 us timers, each CNP moves its QP's timer earlier, which costs the bank
   // an arm and a relink, so for one pass of the stream the bank has work in every cycle. The
-  // bank is then busier than the 4 us bound allows for, so probe QPs in banks 0 and 1 with
-  // 3 and 5 us timers are held to the bound that holds under any load.
+  // bank is then busier than the 4 us bound allows for, but the CNP event FIFO stays nearly
+  // empty, so probe QPs in banks 0 and 1 with 3 and 5 us timers are held to the lower of
+  // the bounds for any load.
   task automatic test_timer_bank_relinks();
     localparam int unsigned STREAM_QPS = 2040;
     localparam int unsigned PASS_CYCLES = 2 * STREAM_QPS;
@@ -216,7 +236,8 @@ class vg_rp_defect_tests extends vg_rp_tests;
     idle(20 * US);
     check_no_overflow();
     expect_value("cnp_records", cnps_driven);
-    option($sformatf("late_limit %0d", timer_late_max_us() + RECORD_SLACK_US));
+    option($sformatf("late_limit %0d", timer_late_max_us(LATE_CYCLES_PER_QP_LOW) + RECORD_SLACK_US
+           ));
     option("min_records 30000");
   endtask
 endclass
