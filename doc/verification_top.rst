@@ -252,17 +252,20 @@ reason, so it runs in ``make test`` without failing it.
        are issued ahead of the byte stream, so the 4 us bound of section Timer lateness
        applies.
    * - ``top_rp_timer_bank_arms``
-     - A CNP in every cycle for 1,400 us, spread over 64 QPs of wheel bank 0, with 3 and 5 us
+     - A CNP in every cycle for 200 us, spread over 64 QPs of wheel bank 0, with 3 and 5 us
        timers on probe QPs of banks 0 and 1.
-     - Trace replay, every CNP that was not counted as an overflow applied, and every timer
-       record within ``L_max`` (1,259 us at full size) plus one microsecond.
+     - Trace replay, every CNP that was not counted as an overflow applied, none counted in
+       the stream's first 32,000 cycles (a snapshot about 30,000 cycles in), and every timer
+       record within ``L_max`` (51.2 ms at full size) plus one microsecond, because the
+       CNP event FIFO fills.
    * - ``top_rp_timer_bank_relinks``
      - 2,040 QPs of bank 0 take a CNP every other cycle. Their class switches three times
        from 2,000 us to 50 us timers, and after each switch every CNP moves its QP's
        deadline earlier, which takes an arm and a relink, so bank 0 has work in every cycle
        for one pass. Probe QPs in banks 0 and 1 with 3 and 5 us timers.
-     - Trace replay, no CNP overflow, and timer lateness within ``L_max``, since the bank
-       is busier than the 4 us bound allows for.
+     - Trace replay, no CNP overflow, and timer lateness within ``L_low`` (1,259 us at full
+       size), since the bank is busier than the 4 us bound allows for while the CNP event
+       FIFO stays nearly empty.
 
 .. list-table::
    :header-rows: 1
@@ -270,30 +273,28 @@ reason, so it runs in ``make test`` without failing it.
    * - test
      - result
    * - ``top_tx_arb_pause``
-     - fails: class 2 (weight 255) waits 22,780 counted cycles and class 0 13,154, against
-       ``W_c`` = 11,869, and the arbiter's own assertions on the deficit range and on a
-       grant from a class without deficit fire. Over unpaused time the weight-255 classes
-       get 0.45 and 0.26 of the bytes against a weight share of 0.35.
+     - passes: longest counted wait 11,350 cycles against ``W_c`` = 11,869 for the weight-255
+       classes (7,670 against 17,887 at weight 17). Over unpaused time the weight-255
+       classes get 0.358 and 0.365 of the bytes against a weight share of 0.352.
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
        400 Gb/s
    * - ``top_tx_adj_negative_late``
-     - fails: 1.099% at 100 Gb/s (0.0042%, 0.164% and 0.049% at 1, 25 and 400 Gb/s)
+     - fails (known issue): 1.099% at 100 Gb/s (0.0042%, 0.164% and 0.049% at 1, 25 and
+       400 Gb/s)
    * - ``top_tx_np_scrub``
-     - fails: neither probe gets a request. With marks in half the cycles
-       (``+mark_pct=50``) both do and the replay of 2,096,408 marks passes.
+     - passes: both probes get their request, and the replay of 4,198,404 marks finds no
+       two requests for one QP closer than N
    * - ``top_rp_epoch_alias``
-     - fails: bursts of 16, 32, 64, 128 and 256 CNPs each leave one extra byte event
+     - passes: 7 byte events as the model has them from 28 completions
    * - ``top_rp_timer_same_qp``
-     - fails: the timers of both QPs are applied 197 us late, at the end of the stream
+     - passes: 168 timer events, none late, and 22,200 byte events as the model has them
    * - ``top_rp_timer_bank_arms``
-     - fails: every probe's timer is applied 1,398 us late, at the end of the stream
+     - passes: timers at most 47 us late, 162 of 66,616 CNPs dropped, none by 30,005
+       cycles into the stream
    * - ``top_rp_timer_bank_relinks``
-     - passes: bank-0 probes are 10 to 12 us late in each of the three passes, within
-       ``L_max``, and bank-1 probes are on time
+     - passes: timers at most 1 us late over 1,652 timer events
 
-Under pause the byte shares are printed, not checked. The model's deficit round robin, run
-in Python with a pause pattern like that of ``top_tx_arb_pause``, also gives the weight-255
-classes only about 0.2 of the bytes, because a class that is paused while others run loses
-its share of those cycles, so a share check would need the pause trace replayed cycle by
-cycle.
+Under pause the byte shares are printed, not checked. A class that is paused while others
+run loses its share of those cycles, so the shares depend on the pause pattern, and a share
+check would need the pause trace replayed through the model cycle by cycle.
