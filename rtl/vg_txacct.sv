@@ -274,7 +274,7 @@ module vg_txacct
   tag_op_t tag1_q;
   tag_op_t tag2_q;
   tag_wr_t tag_wr2_q;
-  tag_wr_t tag_wr3_q;
+  logic tag_wr3_tag_q;
   logic [ADDR_W-1:0] tag2_addr;
   logic tag2_kept;
   logic tag2_new;
@@ -301,7 +301,7 @@ module vg_txacct
       tag2_q <= '0;
       tag_wr1_q <= '0;
       tag_wr2_q <= '0;
-      tag_wr3_q <= '0;
+      tag_wr3_tag_q <= 1'b0;
     end else begin
       tag1_q.valid <= epoch_take;
       tag1_q.addr <= ADDR_W'(epoch_i.qpn);
@@ -310,7 +310,7 @@ module vg_txacct
       tag_wr1_q.addr <= tag2_addr;
       tag_wr1_q.tag <= tag2_new;
       tag_wr2_q <= tag_wr1_q;
-      tag_wr3_q <= tag_wr2_q;
+      tag_wr3_tag_q <= tag_wr2_q.tag;
     end
   end
 
@@ -324,31 +324,62 @@ module vg_txacct
   assign s2_epoch = s2_q.fwd_valid ? s2_q.fwd : epoch_rd;
   assign s2_created = s2_epoch.created && !s2_q.unswept && !s2_q.bad_qpn;
 
-  // The QP's tag. An epoch write accepted in the same cycle as this completion is decided
-  // beside it and comes first, and the three tag writes before it missed the table read.
+  // The QP's tag. The three tag writes before this completion missed the table read, and the
+  // address compares for them are made a cycle early so that only a select is left here. An
+  // epoch write accepted in the same cycle as the completion comes first: it read the same
+  // kept tag as the count holds and complements it, so it always restarts the count.
+  logic [ADDR_W-1:0] s1_addr;
+  logic hit_epoch_q;
+  logic hit_tag1_q;
+  logic hit_tag2_q;
+  logic hit_tag3_q;
+  logic s2_tag_written;
+  logic s2_restart;
   logic s2_tag;
 
-  always_comb begin
-    if (tag2_q.valid && tag2_addr == s2_addr) begin
-      s2_tag = tag2_new;
-    end else if (tag_wr1_q.en && tag_wr1_q.addr == s2_addr) begin
-      s2_tag = tag_wr1_q.tag;
-    end else if (tag_wr2_q.en && tag_wr2_q.addr == s2_addr) begin
-      s2_tag = tag_wr2_q.tag;
-    end else if (tag_wr3_q.en && tag_wr3_q.addr == s2_addr) begin
-      s2_tag = tag_wr3_q.tag;
+  assign s1_addr = ADDR_W'(s1_q.qpn);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_epoch_q <= 1'b0;
+      hit_tag1_q  <= 1'b0;
+      hit_tag2_q  <= 1'b0;
+      hit_tag3_q  <= 1'b0;
     end else begin
-      s2_tag = tag_rd;
+      hit_epoch_q <= tag1_q.valid && tag1_q.addr == s1_addr;
+      hit_tag1_q  <= tag2_q.valid && tag2_addr == s1_addr;
+      hit_tag2_q  <= tag_wr1_q.en && tag_wr1_q.addr == s1_addr;
+      hit_tag3_q  <= tag_wr2_q.en && tag_wr2_q.addr == s1_addr;
     end
   end
 
-  // The three writes before this one are not yet visible in the table read two cycles ago
   always_comb begin
-    if (wr1_q.en && wr1_q.addr == s2_addr) begin
+    if (hit_tag1_q) begin
+      s2_tag_written = tag_wr1_q.tag;
+    end else if (hit_tag2_q) begin
+      s2_tag_written = tag_wr2_q.tag;
+    end else if (hit_tag3_q) begin
+      s2_tag_written = tag_wr3_tag_q;
+    end else begin
+      s2_tag_written = tag_rd;
+    end
+  end
+
+  assign s2_restart = hit_epoch_q || (s2_count.tag != s2_tag_written);
+  assign s2_tag = hit_epoch_q ? !s2_count.tag : s2_tag_written;
+
+  // The three writes before this one are not yet visible in the table read two cycles ago. As
+  // for the tag, their address compares are made in cycle 1.
+  logic hit_count1_q;
+  logic hit_count2_q;
+  logic hit_count3_q;
+
+  always_comb begin
+    if (hit_count1_q) begin
       s2_count = wr1_q.data;
-    end else if (wr2_q.en && wr2_q.addr == s2_addr) begin
+    end else if (hit_count2_q) begin
       s2_count = wr2_q.data;
-    end else if (wr3_q.en && wr3_q.addr == s2_addr) begin
+    end else if (hit_count3_q) begin
       s2_count = wr3_q.data;
     end else begin
       s2_count = count_rd;
@@ -364,7 +395,7 @@ module vg_txacct
   logic [SUM_W-1:0] kept;
   logic [BCNT_W-1:0] new_count;
 
-  assign base = (s2_count.tag == s2_tag) ? s2_count.count : '0;
+  assign base = s2_restart ? '0 : s2_count.count;
   assign b_bytes = prm_i[s2_epoch.tc].b_bytes;
   assign sum = SUM_W'(base) + SUM_W'(s2_q.bytes);
   assign over = sum - SUM_W'(b_bytes);
@@ -377,6 +408,18 @@ module vg_txacct
   logic s2_counts;
 
   assign s2_counts = s2_q.valid && s2_created;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_count1_q <= 1'b0;
+      hit_count2_q <= 1'b0;
+      hit_count3_q <= 1'b0;
+    end else begin
+      hit_count1_q <= s2_counts && s2_addr == s1_addr;
+      hit_count2_q <= wr1_q.en && wr1_q.addr == s1_addr;
+      hit_count3_q <= wr2_q.en && wr2_q.addr == s1_addr;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

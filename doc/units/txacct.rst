@@ -96,9 +96,12 @@ Epoch writes run three cycles beside the completions:
    * - 3
      - write the tag table
 
-A completion in cycle 2 takes the QP's tag from an epoch write in its own cycle 2 first, then
-from the last three tag writes, else from the table. It and an epoch write accepted in the same
-cycle are therefore decided side by side, the epoch write first.
+A completion in cycle 2 takes the QP's tag from the last three tag writes, else from the
+table. The address compares for these, and for the three count writes, are made in cycle 1,
+so that only selects stand in front of the add in cycle 2. An
+epoch write accepted in the same cycle as the completion comes first. It read the same kept
+tag that the completion finds in its count, so its new tag always differs, and the completion
+restarts without waiting for it.
 
 In cycle 2 we compute ``sum = count + bytes`` and ``over = sum - B`` in parallel. If ``over`` is
 not negative, a byte event with the current epoch is sent and ``over`` is kept, otherwise
