@@ -98,8 +98,11 @@ The tests named in the last column are in ``make test``.
        and a count restart on every CNP adds 0.49 more.
      - medium
      - The byte epoch has its own table written by the event pipeline. A completion restarts
-       the count when the epochs differ, and stale byte events are dropped by epoch.
-     - ``top_rp_bytes`` (no completion back-pressure, byte events as the model)
+       the count when the QP's restart tag differs from the one its count was kept under,
+       and each epoch write sets the tag against a copy of the kept one, so no number of
+       CNPs aliases. Stale byte events are dropped by epoch.
+     - ``top_rp_bytes`` (no completion back-pressure, byte events as the model),
+       ``top_rp_epoch_alias``, ``txacct_advances``, ``txacct_random``
    * - 11
      - The schedule table records which list holds a QP, but moves from a fine slot to an
        eligible list and coarse-to-fine cascades do not pass through its pipeline. A QP that
