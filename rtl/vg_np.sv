@@ -300,7 +300,11 @@ module vg_np
   logic scrub_want;
   logic scrub_done;
 
-  assign copy_wr = '{state: wr_q.data.state, stamp_top: wr_q.data.stamp[NP_TS_W-1:NWIN_W]};
+  function automatic copy_t copy_of(input entry_t entry);
+    return '{state: entry.state, stamp_top: entry.stamp[NP_TS_W-1:NWIN_W]};
+  endfunction
+
+  assign copy_wr = copy_of(wr_q.data);
 
   vg_ram_1r1w #(
       .DEPTH    (NUM_QP),
@@ -320,23 +324,17 @@ module vg_np
   always_comb begin
     scrub_merged = copy_rd;
     if (wr_prev2_q.valid && wr_prev2_q.addr == scrub_select_q.addr) begin
-      scrub_merged = '{
-          state: wr_prev2_q.data.state,
-          stamp_top: wr_prev2_q.data.stamp[NP_TS_W-1:NWIN_W]
-      };
+      scrub_merged = copy_of(wr_prev2_q.data);
     end
     if (wr_prev_q.valid && wr_prev_q.addr == scrub_select_q.addr) begin
-      scrub_merged = '{
-          state: wr_prev_q.data.state,
-          stamp_top: wr_prev_q.data.stamp[NP_TS_W-1:NWIN_W]
-      };
+      scrub_merged = copy_of(wr_prev_q.data);
     end
     if (wr_q.valid && wr_q.addr == scrub_select_q.addr) begin
       scrub_merged = copy_wr;
     end
     for (int i = 0; i < STAMP_SLOTS; i++) begin
       if (slot_valid_q[i] && slot_addr_q[i] == scrub_select_q.addr) begin
-        scrub_merged = '{state: NP_STAMPED, stamp_top: slot_stamp_q[i][NP_TS_W-1:NWIN_W]};
+        scrub_merged = copy_of('{state: NP_STAMPED, stamp: slot_stamp_q[i]});
       end
     end
   end
