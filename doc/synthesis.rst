@@ -89,8 +89,11 @@ The first full run of the build list gave the figures below (slacks in ps, area 
 pacer was still being edited during that run. Since then the arbiter's deficit path and the
 wheel bank's list update were reworked; later runs of the arbiter and the full top measured
 the arbiter at +269.3 ps and the wheel at +55.0 ps inside the top, with the top's worst
-paths in the pacer (-132.8 ps) and the reaction datapath (-36.4 ps). Rerun ``make synth``
-for current figures.
+paths in the pacer (-132.8 ps) and the reaction datapath (-36.4 ps). The wheel's row comes
+from a later run of that unit alone, after its list arrays were halved (before, the same
+unit run gave 293,617 cells, 50,873 registers and +16.9 ps register to register); its
+``in top`` figure is still the one of the first run. Rerun ``make synth`` for current
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -162,16 +165,16 @@ for current figures.
      - 458.2
      - -71.8
    * - ``vg_twheel``
-     - 291,501
-     - 50,913
+     - 153,696
+     - 27,100
      - 96
-     - 66,929
-     - -441.3
-     - 37
-     - 107.2
+     - 48,483
+     - -420.9
+     - 43
+     - 173.3
      - 10.7
-     - 12.3
-     - -84.9
+     - 15.7
+     - -85.3
    * - ``vg_txacct``
      - 3,727
      - 579
@@ -306,10 +309,10 @@ hundred.
      - 32
      - ``u_table`` (32)
 
-The timing wheel keeps ``list_head_q`` and ``list_tail_q`` of every bank in flops, 512 by
-11 bits each with up to three read and two write ports. These eight arrays hold 45,056 bits,
-most of the wheel's 50,913 registers, and they cannot go on the one-read one-write macros as
-written.
+The timing wheel keeps ``list_head_q`` and ``list_tail_q`` of every bank in flops, 256 by
+11 bits each (2,816 bits), with up to four read ports for the heads and many for the tails,
+since every slot's append tail is read at once. No flop array of the wheel is over 4,096 bits.
+These eight arrays hold 22,528 bits of the wheel's 27,100 registers.
 
 What was not run
 ================

@@ -86,12 +86,14 @@ The list heads and tails are flops rather than RAM. An unlink then needs no tabl
 out whether the node is at an end of its list (we compare with the head and tail), and the
 next and prev entries of list ends are never read, so those tables need no reset sweep. Each
 bank holds two arrays of 256 x 11 bits (2,816 bits each), below the 4,096 bits above which a
-table goes on macros, and about 5.8 kbit of list flops in all.
+table goes on macros, and about 5.8 kbit of list flops in all. Synthesis of the wheel alone
+(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,100
+registers, with +173.3 ps of setup slack between registers at the slow corner.
 
 An earlier version had four sub-lists, for a walk that pops every cycle, and 11.5 kbit of list
-flops per bank (two arrays of 5,632 bits). With two sub-lists the load test below measures a
-worst lateness of 0.74 us instead of 0.65 us, because a burst of due nodes in one slot takes
-half as long again to pop.
+flops per bank (two arrays of 5,632 bits), which gave 50,873 registers and +16.9 ps in the same
+synthesis run. With two sub-lists the load test below measures a worst lateness of 0.74 us
+instead of 0.65 us, because a burst of due nodes in one slot takes half as long again to pop.
 
 Placement
 ---------
