@@ -33,7 +33,6 @@ module vg_twheel_bank
   localparam int unsigned BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0;
   localparam int unsigned NUM_NODES = CFG.num_qp / NUM_BANKS;
   localparam int unsigned IDX_W = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
-  localparam int unsigned SWEEP_W = $clog2(NUM_NODES + 1);
   localparam int unsigned SLOTS = CFG.wheel_slots;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned SUBS = CFG.wheel_sublists;
@@ -83,12 +82,6 @@ module vg_twheel_bank
   } op_t;
 
   typedef struct packed {
-    logic  en;
-    idx_t  addr;
-    node_t data;
-  } node_wr_t;
-
-  typedef struct packed {
     logic en;
     idx_t addr;
     idx_t data;
@@ -116,20 +109,9 @@ module vg_twheel_bank
     return IDX_W'(qpn >> BANK_W);
   endfunction
 
-  // Reset sweep of the node table
-  logic [SWEEP_W-1:0] sweep_ptr_q;
   logic init_done;
 
-  assign init_done   = (sweep_ptr_q == SWEEP_W'(NUM_NODES));
   assign init_done_o = init_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_ptr_q <= '0;
-    end else if (!init_done) begin
-      sweep_ptr_q <= sweep_ptr_q + SWEEP_W'(1);
-    end
-  end
 
   // Arm FIFO
   logic arm_pop_valid;
@@ -217,14 +199,6 @@ module vg_twheel_bank
   // Pipeline registers
   op_t s1_q;
   op_t s2_q;
-  node_wr_t node_wr1_q;
-  node_wr_t node_wr2_q;
-  ptr_wr_t next_wr1_q;
-  ptr_wr_t next_wr2_q;
-  ptr_wr_t next_wr3_q;
-  ptr_wr_t prev_wr1_q;
-  ptr_wr_t prev_wr2_q;
-  ptr_wr_t prev_wr3_q;
 
   // Issue: claims on the relink and event FIFOs by ops still in flight
   logic [RELINK_CNT_W+1:0] relink_claims;
@@ -315,123 +289,45 @@ module vg_twheel_bank
     end
   end
 
-  // Node, next and prev tables
-  logic  rd_en;
-  node_t node_rd;
-  idx_t  next_rd;
-  idx_t  prev_rd;
-  logic  node_ram_we;
-  idx_t  node_ram_addr;
-  node_t node_ram_data;
+  // Node, next and prev tables, read in stage 0 and forwarded for stage 2
+  node_t node_cur;
+  idx_t next_cur;
+  idx_t prev_cur;
+  node_t node_data;
+  ptr_wr_t next_wr;
+  ptr_wr_t prev_wr;
+  logic node_we;
+  logic rd_en;
 
   assign rd_en = (op0.kind != OP_NONE);
-  assign node_ram_we = !init_done || node_wr1_q.en;
-  assign node_ram_addr = init_done ? node_wr1_q.addr : IDX_W'(sweep_ptr_q);
-  assign node_ram_data = init_done ? node_wr1_q.data : '0;
 
-  vg_ram_1r1w #(
-      .DEPTH    (NUM_NODES),
-      .WIDTH    ($bits(node_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_node_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(op0.node),
-      .rd_data_o(node_rd),
-      .wr_en_i  (node_ram_we),
-      .wr_addr_i(node_ram_addr),
-      .wr_data_i(node_ram_data)
+  vg_twheel_tables #(
+      .CFG      (CFG),
+      .NUM_NODES(NUM_NODES),
+      .node_t   (node_t)
+  ) u_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(init_done),
+      .rd_en_i    (rd_en),
+      .rd_node_i  (op0.node),
+      .s1_node_i  (s1_q.node),
+      .s2_node_i  (s2_q.node),
+      .node_we_i  (node_we),
+      .node_data_i(node_data),
+      .next_we_i  (next_wr.en),
+      .next_addr_i(next_wr.addr),
+      .next_data_i(next_wr.data),
+      .prev_we_i  (prev_wr.en),
+      .prev_addr_i(prev_wr.addr),
+      .prev_data_i(prev_wr.data),
+      .node_o     (node_cur),
+      .next_o     (next_cur),
+      .prev_o     (prev_cur)
   );
-
-  // Next and prev need no sweep: the list ends are found by comparing with head and tail
-  vg_ram_1r1w #(
-      .DEPTH    (NUM_NODES),
-      .WIDTH    (IDX_W),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_next_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(op0.node),
-      .rd_data_o(next_rd),
-      .wr_en_i  (next_wr1_q.en),
-      .wr_addr_i(next_wr1_q.addr),
-      .wr_data_i(next_wr1_q.data)
-  );
-
-  vg_ram_1r1w #(
-      .DEPTH    (NUM_NODES),
-      .WIDTH    (IDX_W),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_prev_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(op0.node),
-      .rd_data_o(prev_rd),
-      .wr_en_i  (prev_wr1_q.en),
-      .wr_addr_i(prev_wr1_q.addr),
-      .wr_data_i(prev_wr1_q.data)
-  );
-
-  // Forward the three writes that the table read missed. A node write always goes to the node of
-  // its op, so the two older writes are picked a cycle ahead and only the newest is muxed late.
-  logic  node_new_hit_q;
-  logic  node_old_hit_q;
-  node_t node_old_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      node_new_hit_q <= 1'b0;
-      node_old_hit_q <= 1'b0;
-      node_old_q <= '0;
-    end else begin
-      node_new_hit_q <= (s2_q.node == s1_q.node);
-      if (node_wr1_q.en && node_wr1_q.addr == s1_q.node) begin
-        node_old_hit_q <= 1'b1;
-        node_old_q <= node_wr1_q.data;
-      end else begin
-        node_old_hit_q <= node_wr2_q.en && (node_wr2_q.addr == s1_q.node);
-        node_old_q <= node_wr2_q.data;
-      end
-    end
-  end
-
-  node_t node_cur;
-  idx_t  next_cur;
-  idx_t  prev_cur;
-
-  always_comb begin
-    if (node_wr1_q.en && node_new_hit_q) begin
-      node_cur = node_wr1_q.data;
-    end else if (node_old_hit_q) begin
-      node_cur = node_old_q;
-    end else begin
-      node_cur = node_rd;
-    end
-
-    if (next_wr1_q.en && next_wr1_q.addr == s2_q.node) begin
-      next_cur = next_wr1_q.data;
-    end else if (next_wr2_q.en && next_wr2_q.addr == s2_q.node) begin
-      next_cur = next_wr2_q.data;
-    end else if (next_wr3_q.en && next_wr3_q.addr == s2_q.node) begin
-      next_cur = next_wr3_q.data;
-    end else begin
-      next_cur = next_rd;
-    end
-
-    if (prev_wr1_q.en && prev_wr1_q.addr == s2_q.node) begin
-      prev_cur = prev_wr1_q.data;
-    end else if (prev_wr2_q.en && prev_wr2_q.addr == s2_q.node) begin
-      prev_cur = prev_wr2_q.data;
-    end else if (prev_wr3_q.en && prev_wr3_q.addr == s2_q.node) begin
-      prev_cur = prev_wr3_q.data;
-    end else begin
-      prev_cur = prev_rd;
-    end
-  end
 
   // Decide each op
   node_t node_new;
-  logic node_we;
   logic unlink;
   list_t unlink_list;
   logic link;
@@ -554,16 +450,14 @@ module vg_twheel_bank
   end
 
   // List updates: the unlink first, then the link sees its result
-  logic unlink_head;
-  logic unlink_tail;
-  logic unlink_clear;
-  logic unlink_set_head;
-  logic unlink_set_tail;
+  logic  unlink_head;
+  logic  unlink_tail;
+  logic  unlink_clear;
+  logic  unlink_set_head;
+  logic  unlink_set_tail;
   list_t link_list;
-  logic link_empty;
-  idx_t link_tail;
-  ptr_wr_t next_wr;
-  ptr_wr_t prev_wr;
+  logic  link_empty;
+  idx_t  link_tail;
 
   assign unlink_head = (list_head_q[unlink_list] == s2_q.node);
   assign unlink_tail = (list_tail_q[unlink_list] == s2_q.node);
@@ -661,6 +555,16 @@ module vg_twheel_bank
     end
   end
 
+  // Node write, with the list it is linked into
+  always_comb begin
+    node_data = node_new;
+    if (link) begin
+      node_data.linked = 1'b1;
+      node_data.link_dl = link_dl;
+      node_data.list = link_list;
+    end
+  end
+
   // Walk: leave a list only once it is empty and nothing links into it in the same cycle
   logic cur_empty;
   logic link_to_cur;
@@ -682,14 +586,6 @@ module vg_twheel_bank
       walk_wait_q <= '0;
       s1_q <= '0;
       s2_q <= '0;
-      node_wr1_q <= '0;
-      node_wr2_q <= '0;
-      next_wr1_q <= '0;
-      next_wr2_q <= '0;
-      next_wr3_q <= '0;
-      prev_wr1_q <= '0;
-      prev_wr2_q <= '0;
-      prev_wr3_q <= '0;
     end else begin
       if (unlink_clear) begin
         list_valid_q[unlink_list] <= 1'b0;
@@ -729,27 +625,6 @@ module vg_twheel_bank
 
       s1_q <= op0;
       s2_q <= s1_q;
-
-      node_wr1_q.en <= node_we;
-      node_wr1_q.addr <= s2_q.node;
-      node_wr1_q.data <= link ?
-      '{
-          armed: node_new.armed,
-          linked: 1'b1,
-          pending: node_new.pending,
-          gen: node_new.gen,
-          deadline: node_new.deadline,
-          link_dl: link_dl,
-          list: link_list
-      }
-      : node_new;
-      node_wr2_q <= node_wr1_q;
-      next_wr1_q <= next_wr;
-      next_wr2_q <= next_wr1_q;
-      next_wr3_q <= next_wr2_q;
-      prev_wr1_q <= prev_wr;
-      prev_wr2_q <= prev_wr1_q;
-      prev_wr3_q <= prev_wr2_q;
     end
   end
 

@@ -5,8 +5,9 @@ Timebase and timing wheel
 ``vg_twheel`` keeps the block's time and one timer node per QP. The event pipeline arms a
 node with the nearer of the QP's K and T deadlines, and the wheel sends a timer event
 (QPN, generation) back once that deadline has passed. The unit is split into the timebase
-(``vg_twheel_timebase``), one module per bank (``vg_twheel_bank``) and the top, which routes
-arms and merges the banks' events.
+(``vg_twheel_timebase``), one module per bank (``vg_twheel_bank``, with its node, next and prev
+tables and their forwarding in ``vg_twheel_tables``) and the top, which routes arms and merges
+the banks' events.
 
 
 Timebase

@@ -33,6 +33,7 @@ memory_map -formal
 ../../rtl/vg_fifo.sv
 ../../rtl/vg_ram_1r1w.sv
 ../../rtl/vg_twheel_timebase.sv
+../../rtl/vg_twheel_tables.sv
 ../../rtl/vg_twheel_bank.sv
 ../../rtl/vg_twheel.sv
 fv_twheel.sv
@@ -42,6 +43,7 @@ vg_pkg.sv
 vg_fifo.sv
 vg_ram_1r1w.sv
 vg_twheel_timebase.sv
+vg_twheel_tables.sv
 vg_twheel_bank.sv
 vg_twheel.sv
 fv_twheel.sv

@@ -5,6 +5,7 @@ rtl/vg_ram_1r1w.sv
 rtl/vg_txarb.sv
 rtl/vg_np.sv
 rtl/vg_twheel_timebase.sv
+rtl/vg_twheel_tables.sv
 rtl/vg_twheel_bank.sv
 rtl/vg_twheel.sv
 dv/formal/vg_txarb_sva.sv
