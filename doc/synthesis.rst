@@ -165,15 +165,15 @@ figures.
      - 458.2
      - -71.8
    * - ``vg_twheel``
-     - 153,696
-     - 27,100
+     - 154,717
+     - 27,085
      - 96
-     - 48,483
-     - -420.9
-     - 43
-     - 173.3
+     - 48,469
+     - -289.2
+     - 40
+     - 253.3
      - 10.7
-     - 15.7
+     - 73.3
      - -85.3
    * - ``vg_txacct``
      - 3,727
@@ -312,7 +312,7 @@ hundred.
 The timing wheel keeps ``list_head_q`` and ``list_tail_q`` of every bank in flops, 256 by
 11 bits each (2,816 bits), with up to four read ports for the heads and many for the tails,
 since every slot's append tail is read at once. No flop array of the wheel is over 4,096 bits.
-These eight arrays hold 22,528 bits of the wheel's 27,100 registers.
+These eight arrays hold 22,528 bits of the wheel's 27,085 registers.
 
 What was not run
 ================

@@ -281,10 +281,11 @@ Results
    * - ``top_rp_load``
      - pass
      - occupancy 0.8786 events per cycle, formula 0.8786, busiest microsecond 0.883,
-       timer lateness 0 us over 41,464 timer events
+       timer lateness 0 us over 41,447 timer events
    * - ``top_rp_storm``
      - pass
-     - 24,576 CNPs applied, none dropped, timers up to 39 us late under the storm
+     - 24,576 CNPs applied, none dropped, timers up to 44 us late under the storm, where
+       they wait up to 1,024 cycles at issue once the CNP FIFO is half full
    * - ``top_rp_cnp_commit``
      - pass
      - 4 commits done under the stream (27 cycles each), the fifth waits until the stream

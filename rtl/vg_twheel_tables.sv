@@ -157,7 +157,8 @@ module vg_twheel_tables
   );
 
   // Forward the three writes that the table read missed. A node write always goes to the node of
-  // its op, so the two older writes are picked a cycle ahead and only the newest is muxed late.
+  // its op, so every match is known a cycle ahead. The newest write's select is one flop,
+  // because it fans out to every bit of the node ahead of the deadline arithmetic.
   logic  node_new_hit_q;
   logic  node_old_hit_q;
   node_t node_old_q;
@@ -168,7 +169,7 @@ module vg_twheel_tables
       node_old_hit_q <= 1'b0;
       node_old_q <= '0;
     end else begin
-      node_new_hit_q <= (s2_node_i == s1_node_i);
+      node_new_hit_q <= node_we_i && (s2_node_i == s1_node_i);
       if (node_wr1_q.en && node_wr1_q.addr == s1_node_i) begin
         node_old_hit_q <= 1'b1;
         node_old_q <= node_wr1_q.data;
@@ -180,7 +181,7 @@ module vg_twheel_tables
   end
 
   always_comb begin
-    if (node_wr1_q.en && node_new_hit_q) begin
+    if (node_new_hit_q) begin
       node_o = node_wr1_q.data;
     end else if (node_old_hit_q) begin
       node_o = node_old_q;

@@ -87,11 +87,12 @@ The list heads and tails are flops rather than RAM. An unlink then needs no tabl
 out whether the node is at an end of its list (we compare with the head and tail), and the
 next and prev entries of list ends are never read, so those tables need no reset sweep. Each
 bank holds two arrays of 256 x 11 bits (2,816 bits each), below the 4,096 bits above which a
-table goes on macros, and about 5.8 kbit of list flops in all. Synthesis of the wheel alone
-(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,100
-registers, with +173.3 ps of setup slack between registers at the slow corner.
+table goes on macros, and about 6 kbit of list flops in all. Synthesis of the wheel alone
+(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,085
+registers, with +253.3 ps of setup slack between registers at the slow corner (+141.7 ps in
+its estimate after layout).
 
-An earlier version had four sub-lists, for a walk that pops every cycle, and 11.5 kbit of list
+An earlier version had four sub-lists, for a walk that pops every cycle, and 12 kbit of list
 flops per bank (two arrays of 5,632 bits), which gave 50,873 registers and +16.9 ps in the same
 synthesis run. With two sub-lists the load test below measures a worst lateness of 0.74 us
 instead of 0.65 us, because a burst of due nodes in one slot takes half as long again to pop.
@@ -148,8 +149,9 @@ Stage 2 is the long one, so some of its work is arranged to keep the deadline ar
 the wide flop muxes out of series:
 
 * A node write always goes to the node of its own operation, so stage 1 already compares the
-  node with the two older writes and registers the one that matches. Stage 2 only muxes the
-  newest write, the registered match and the table data.
+  node with the two older writes and registers the one that matches, and compares it with the
+  operation in stage 2 for the newest write. Stage 2 only muxes the newest write, the
+  registered match and the table data, with the select of each in one flop.
 * The placement reads the append tail and valid of four candidate slots in parallel: level 0
   at ``cur mod 64``, level 0 at ``d mod 64``, level 1 at ``(d / 64) mod 64`` and level 1 at
   ``(cur / 64 - 1) mod 64``. The last is what the limit on *b* gives, and without the limit
