@@ -631,9 +631,11 @@ after ``now_us`` reaches its deadline, and at most
 
    L_low = 4 us + (48 x num_qp + 12 x num_qp / wheel_banks) cycles
 
-if the CNP FIFO stays less than half full meanwhile. At full size (8,192 QPs, four banks)
-L_max is 17,063,936 cycles plus 4 us (51.2 ms at 333 MHz) and L_low is 417,792 cycles plus
-4 us (1,259 us). The bounds allow for every node of a bank surfacing three times at one
+if the CNP FIFO stays less than half full meanwhile. That holds whenever fewer than
+``cnp_fifo_depth / 2`` CNPs are at any time between ``rx_i`` and their outcome (a trace
+record, an ignored or discarded CNP, or a drop), which can be counted at the ports. At full
+size (8,192 QPs, four banks) L_max is 17,063,936 cycles plus 4 us (51.2 ms at 333 MHz) and
+L_low is 417,792 cycles plus 4 us (1,259 us). The bounds allow for every node of a bank surfacing three times at one
 operation in four, and for two events per QP ahead at the event pipeline, each taking at
 most 1,040 cycles there (24 while the CNP FIFO is less than half full). They are approached
 only when every QP falls due at once while other events fill every issue cycle.
