@@ -143,6 +143,11 @@ priority order. Eight cycles is long enough that the priority is unchanged in ev
 the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of a timer
 event).
 
+The rule bounds the wait of timer events only. A byte event still waits for as long as CNP or
+config heads take every cycle, or an urgent timer head of its QP goes first, so the byte epoch's
+alias after 16 CNPs (see the specification's byte counter) is still possible under such a
+stream.
+
 For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
 from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
 cycle 18, holds back the byte head that would go in cycle 19, and issues in cycle 19.
