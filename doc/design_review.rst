@@ -51,7 +51,8 @@ The tests named in the last column are in ``make test``.
      - high
      - Units that take the event pipeline's side effects accept them ahead of their own
        work. The wheel walk pauses on a full output, and byte accounting back-pressures
-       completions instead.
+       completions instead. The walk's one turn in four cycles ahead of arms is taken only
+       with room for its event, so it never waits on the output.
      - ``top_rp_storm``, ``evpipe_storm``
    * - 5
      - A QP paused for 1 ms keeps its old departure time and bursts on release, about 11 Gb/s
