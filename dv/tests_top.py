@@ -70,4 +70,24 @@ TESTS = [
     Test("top_rp_storm", plusargs=["+test=rp_storm"], post=[RP_CHECK], seed=79, **TB),
     Test("top_rp_cnp_commit", plusargs=["+test=rp_cnp_commit"], post=[RP_CHECK], seed=80, **TB),
     Test("top_rp_bytes", plusargs=["+test=rp_bytes"], post=[RP_CHECK], seed=81, **TB),
+
+    # Arbitration under pause, byte epochs, timer starvation, the last-CNP wrap and negative
+    # corrections
+    Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91, **TB),
+    Test("top_rp_epoch_alias", plusargs=["+test=rp_epoch_alias"], post=[RP_CHECK], seed=92,
+         **TB),
+    Test("top_rp_timer_same_qp", plusargs=["+test=rp_timer_same_qp"], post=[RP_CHECK], seed=93,
+         **TB),
+    Test("top_rp_timer_bank_arms", plusargs=["+test=rp_timer_bank_arms"], post=[RP_CHECK],
+         seed=94, **TB),
+    Test("top_rp_timer_bank_relinks", plusargs=["+test=rp_timer_bank_relinks"], post=[RP_CHECK],
+         seed=98, **TB),
+    Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95, **TB),
+    Test("top_tx_adj_negative", plusargs=["+test=tx_adj_negative"], post=[TX_CHECK], seed=96,
+         **TB),
+    Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],
+         post=[TX_CHECK], seed=97,
+         known_issue="a negative adj does not move a QP already placed in a calendar slot",
+         **TB),
 ]
