@@ -77,6 +77,51 @@ module vg_pacer_class
     return !age[SLOT_W-1] && (age != '0);
   endfunction
 
+  // Departure sums with a prefix carry tree
+  // Synthesis builds a plain 64-bit add as a ripple chain, which takes the whole cycle at the
+  // slow corner, and it merges a carry-select split back into one chain. The departure adds
+  // and compares of the take path therefore build their carries by hand, as a Brent-Kung
+  // tree of about ten levels. A compare is the sign of a - b.
+  function automatic logic [DEP_W-1:0] tree_add(input logic [DEP_W-1:0] a,
+                                                input logic [DEP_W-1:0] b, input logic carry_in);
+    logic [DEP_W-1:0] propagate;
+    logic [DEP_W-1:0] group_generate;
+    logic [DEP_W-1:0] group_propagate;
+    logic [DEP_W-1:0] carry;
+
+    propagate = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry_in);
+    group_propagate = propagate;
+
+    // Up-sweep
+    for (int span = 1; span < DEP_W; span = span * 2) begin
+      for (int bit_index = 2 * span - 1; bit_index < DEP_W; bit_index += 2 * span) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+
+    // Down-sweep
+    for (int span = DEP_W / 4; span >= 1; span = span / 2) begin
+      for (int bit_index = 3 * span - 1; bit_index < DEP_W; bit_index += 2 * span) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+
+    carry = {group_generate[DEP_W-2:0], carry_in};
+    return propagate ^ carry;
+  endfunction
+
+  function automatic logic tree_below(input logic [DEP_W-1:0] a, input logic [DEP_W-1:0] b);
+    logic [DEP_W-1:0] difference;
+    difference = tree_add(a, ~b, 1'b1);
+    return difference[DEP_W-1];
+  endfunction
+
   // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
   // granted again in the next cycle
   typedef struct packed {
@@ -115,6 +160,26 @@ module vg_pacer_class
     return result;
   endfunction
 
+  // Class mode and static interval, registered
+  // The mode comes from the register block across the chip and only changes at a commit, so
+  // the head takes both a cycle late rather than put that wire in front of the gap multiply.
+  // Gaps queued under the old values are marked stale at the change.
+  vg_mode_e mode_q;
+  vg_ivl_t class_ivl_q;
+  logic setting_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= CLASS_PARAM_RESET.mode;
+      class_ivl_q <= '0;
+    end else begin
+      mode_q <= mode_i;
+      class_ivl_q <= class_ivl_i;
+    end
+  end
+
+  assign setting_change = (mode_i != mode_q) || (class_ivl_i != class_ivl_q);
+
   // Prefetch queue; destroyed entries stay in place as dead slots and are dropped at the front
   queued_t [PF_DEPTH-1:0] pf_item;
   logic [PF_DEPTH-1:0] pf_live;
@@ -136,7 +201,7 @@ module vg_pacer_class
     pf_new = '0;
     pf_new.entry = pf_entry_i;
     pf_new.gap_valid = 1'b1;
-    pf_new.gap = packet_gap(pf_entry_i.len, mode_ivl(mode_i, pf_entry_i.ivl, class_ivl_i));
+    pf_new.gap = packet_gap(pf_entry_i.len, mode_ivl(mode_q, pf_entry_i.ivl, class_ivl_q));
   end
 
   // Ring of granted QPs waiting for their turn
@@ -159,7 +224,7 @@ module vg_pacer_class
   assign ring_front_valid = (ring_count != '0) && ring_live[ring_rd];
   assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
   assign ring_front_turn = ring_front_valid && (ring_front.ahead == '0);
-  assign ring_front_due = ring_front_turn && ((mode_i == MODE_UNLIMITED) || slot_passed(
+  assign ring_front_due = ring_front_turn && ((mode_q == MODE_UNLIMITED) || slot_passed(
       ring_front.entry.dep[DEP_W-1:SLOT_LSB], now_slot_i
   ));
   assign ring_room = (ring_count != RING_CNT_W'(RING_DEPTH));
@@ -169,6 +234,8 @@ module vg_pacer_class
   vg_pc_entry_t head;
   logic presented;
   logic add_pending;
+  logic adj_held;
+  logic signed [PEND_W-1:0] adj_held_amount;
   logic len_pending;
   logic [LEN_W-1:0] len_next;
   logic [DEP_W-1:0] gap;
@@ -179,7 +246,7 @@ module vg_pacer_class
   logic gap_small;
   logic due;
 
-  assign head_ivl = mode_ivl(mode_i, head.ivl, class_ivl_i);
+  assign head_ivl = mode_ivl(mode_q, head.ivl, class_ivl_q);
   assign gap_ok = (gap_len == head.len) && (gap_ivl == head_ivl);
   assign gap_small = (gap < RING_GAP);
 
@@ -201,8 +268,8 @@ module vg_pacer_class
     end
   end
 
-  assign due = head_full && !add_pending && (head.len != '0) && !len_change &&
-               ((mode_i == MODE_UNLIMITED) || slot_passed(
+  assign due = head_full && !add_pending && !adj_held && (head.len != '0) && !len_change &&
+               ((mode_q == MODE_UNLIMITED) || slot_passed(
       head.dep[DEP_W-1:SLOT_LSB], now_slot_i
   ));
   assign head_valid_o = presented || due;
@@ -218,18 +285,29 @@ module vg_pacer_class
   logic near_schedule;
 
   always_ff @(posedge clk_i) begin
-    ring_threshold <= {now_slot_i, SLOT_LSB'(0)} - gap - RING_SLACK;
+    ring_threshold <= tree_add(tree_add({now_slot_i, SLOT_LSB'(0)}, ~gap, 1'b1), ~RING_SLACK, 1'b1);
   end
 
   // Next departure on a take
+  // Both candidates, from the head's own departure and from the floor, are summed beside the
+  // compare that picks between them. The ring check is likewise done for both.
   logic [DEP_W-1:0] base;
   logic [DEP_W-1:0] dep_next;
   logic below_floor;
+  logic [DEP_W-1:0] own_sum;
+  logic [DEP_W-1:0] floor_sum;
+  logic own_near;
+  logic floor_near;
 
-  assign below_floor = $signed(head.dep - floor_i) < 0;
+  assign below_floor = tree_below(head.dep, floor_i);
+  assign own_sum = tree_add(head.dep, gap, 1'b0);
+  assign floor_sum = tree_add(floor_i, gap, 1'b0);
+  assign own_near = !tree_below(head.dep, ring_threshold);
+  assign floor_near = !tree_below(floor_i, ring_threshold);
+
   assign base = below_floor ? floor_i : head.dep;
-  assign dep_next = base + gap;
-  assign near_schedule = !($signed(base - ring_threshold) < 0);
+  assign dep_next = below_floor ? floor_sum : own_sum;
+  assign near_schedule = below_floor ? floor_near : own_near;
 
   // Decide what the head does this cycle
   logic list_nonempty;
@@ -249,12 +327,19 @@ module vg_pacer_class
   assign candidate = pf_front_valid || ring_front_valid;
   assign other = pf_front_valid || ring_front_due || list_nonempty;
   assign load_ring = ring_front_valid && (!pf_front_valid || ring_front_due);
-  // An empty QP leaves at once. A correction that meets a take leaves with the QP, because
-  // the loop has no room for a third operand, and is folded in by the schedule pipeline.
-  logic adj_hit;
-
+  // An empty QP leaves at once
   assign empty_now = (head.len == '0) || (len_pending && len_next == '0);
   assign must_leave = empty_now;
+
+  // Corrections for the head
+  // A correction for the QP in the head is held for a cycle and added from the hold register,
+  // because the loop has no room for a third operand and the snooped amount arrives late. The
+  // head presents nothing new while a correction is held. A QP that leaves with a correction
+  // unapplied takes it along unseen, and the schedule pipeline folds it in. Such a QP does not
+  // go to the ring, where it would stay unseen until it next returns.
+  logic adj_hit;
+  logic load_adj_hit;
+
   assign adj_hit = adj_snoop_i && head_full && (head.qpn == adj_qpn_i);
 
   // A taken QP stays when nothing could be loaded in its place this cycle, because leaving
@@ -262,7 +347,7 @@ module vg_pacer_class
   // loaded at once instead of after the head falls idle.
   logic stay_ok;
 
-  assign stay_ok = !must_leave && !adj_hit && (gap_ok || !len_pending);
+  assign stay_ok = !must_leave && (gap_ok || !len_pending);
 
   always_comb begin
     keep = 1'b0;
@@ -274,7 +359,7 @@ module vg_pacer_class
     end else if (take_i) begin
       if (stay_ok && (!candidate || (!other && gap_small))) begin
         keep = 1'b1;
-      end else if (gap_ok && gap_small && ring_room && !must_leave &&
+      end else if (gap_ok && gap_small && ring_room && !must_leave && !adj_hit && !adj_held &&
                    (near_schedule || !walk_lagging_i)) begin
         to_ring = 1'b1;
         load = candidate;
@@ -334,7 +419,7 @@ module vg_pacer_class
       len_snoop_i,
       len_upd_i.qpn,
       len_upd_i.len,
-      adj_snoop_i,
+      1'b0,
       adj_qpn_i,
       adj_amount_i,
       ivl_snoop_i,
@@ -349,12 +434,32 @@ module vg_pacer_class
   logic apply_len;
   logic stays;
 
+  assign load_adj_hit = adj_snoop_i && (load_item.entry.qpn == adj_qpn_i);
   assign stays = !head_killed && !load && !to_ring && !release_head;
   assign keep_take = stays && keep && take_i;
-  assign apply_adj = stays && !keep_take && adj_hit;
+  assign apply_adj = stays && !keep_take && adj_held;
   assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok;
   assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
                      !add_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adj_held <= 1'b0;
+      adj_held_amount <= '0;
+    end else begin
+      if (load) begin
+        adj_held <= load_adj_hit;
+        adj_held_amount <= adj_amount_i;
+      end else if (!stays) begin
+        adj_held <= 1'b0;
+      end else if (adj_hit) begin
+        adj_held <= 1'b1;
+        adj_held_amount <= (adj_held && !apply_adj) ? adj_held_amount + adj_amount_i : adj_amount_i;
+      end else if (apply_adj) begin
+        adj_held <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,10 +509,10 @@ module vg_pacer_class
           head.len <= len_next;
         end
       end else if (apply_adj) begin
-        head.dep  <= head.dep + widen(adj_amount_i);
-        head.seen <= head.seen + adj_amount_i;
+        head.dep  <= tree_add(head.dep, widen(adj_held_amount), 1'b0);
+        head.seen <= head.seen + adj_held_amount;
       end else if (apply_gap) begin
-        head.dep <= head.dep + gap;
+        head.dep <= own_sum;
       end else if (apply_len) begin
         head.len <= len_next;
       end
@@ -417,16 +522,40 @@ module vg_pacer_class
     end
   end
 
-  // The gap follows the head one cycle behind; a load brings its own gap when it has one
+  // Gap of the head
+  // The gap follows the head two cycles behind, because the multiply does not fit in one
+  // cycle with the scale. The first stage forms two partial products, the second adds them
+  // and scales. A load brings its own gap when it has one, and that gap is kept until the
+  // pipeline has caught up with the new head.
+  localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
+  localparam int unsigned MANT_HIGH_W = IVL_MANT_W - MANT_LOW_W;
+
+  logic [LEN_W+MANT_HIGH_W-1:0] product_high;
+  logic [LEN_W+MANT_LOW_W-1:0] product_low;
+  logic [LEN_W-1:0] product_len;
+  vg_ivl_t product_ivl;
+  logic [31:0] product;
+
+  always_ff @(posedge clk_i) begin
+    product_high <= (LEN_W + MANT_HIGH_W)'(head.len) *
+        (LEN_W + MANT_HIGH_W)'(head_ivl.mant[IVL_MANT_W-1:MANT_LOW_W]);
+    product_low <= (LEN_W + MANT_LOW_W)'(head.len) *
+        (LEN_W + MANT_LOW_W)'(head_ivl.mant[MANT_LOW_W-1:0]);
+    product_len <= head.len;
+    product_ivl <= head_ivl;
+  end
+
+  assign product = (32'(product_high) << MANT_LOW_W) + 32'(product_low);
+
   always_ff @(posedge clk_i) begin
     if (load && load_patched.gap_valid) begin
       gap <= load_patched.gap;
       gap_len <= load_patched.entry.len;
-      gap_ivl <= mode_ivl(mode_i, load_patched.entry.ivl, class_ivl_i);
-    end else begin
-      gap <= packet_gap(head.len, head_ivl);
-      gap_len <= head.len;
-      gap_ivl <= head_ivl;
+      gap_ivl <= mode_ivl(mode_q, load_patched.entry.ivl, class_ivl_q);
+    end else if (!gap_ok || (product_len == head.len && product_ivl == head_ivl)) begin
+      gap <= scale_product(product, product_ivl.exp);
+      gap_len <= product_len;
+      gap_ivl <= product_ivl;
     end
   end
 
@@ -527,13 +656,21 @@ module vg_pacer_class
           len_snoop_i,
           len_upd_i.qpn,
           len_upd_i.len,
-          adj_snoop_i,
+          1'b0,
           adj_qpn_i,
           adj_amount_i,
           ivl_snoop_i,
           ivl_qpn_i,
           ivl_upd_i
       );
+    end
+    if (setting_change) begin
+      for (int index = 0; index < PF_DEPTH; index++) begin
+        pf_item[index].gap_valid <= 1'b0;
+      end
+      for (int index = 0; index < RING_DEPTH; index++) begin
+        ring_item[index].gap_valid <= 1'b0;
+      end
     end
   end
 
@@ -561,7 +698,7 @@ module vg_pacer_class
 
   property p_never_early;
     @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !presented && mode_i != MODE_UNLIMITED |->
+      head_valid_o && !presented && mode_q != MODE_UNLIMITED |->
         slot_passed(
         head.dep[DEP_W-1:SLOT_LSB], now_slot_i
     );

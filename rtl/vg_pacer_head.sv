@@ -56,7 +56,8 @@ module vg_pacer_head
     output vg_pc_ret_t ret_o
 );
 
-  localparam int unsigned RET_DEPTH = 8;
+  localparam int unsigned STAGES = 5;
+  localparam int unsigned RET_DEPTH = 12;
   localparam int unsigned RET_CNT_W = $clog2(RET_DEPTH + 1);
 
   typedef struct packed {
@@ -122,7 +123,7 @@ module vg_pacer_head
   logic pick_valid;
   logic [TC_W-1:0] pick;
 
-  assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - 3));
+  assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - STAGES - 1));
 
   always_comb begin
     pick_valid = 1'b0;
@@ -162,31 +163,58 @@ module vg_pacer_head
     end
   end
 
-  // Charge the last grant: multiply, then add
-  logic [1:0] stage_valid;
-  logic [QPN_W-1:0] stage1_qpn;
-  logic [DEP_W-1:0] stage1_base;
-  logic [DEP_W-1:0] stage1_gap;
-  logic signed [PEND_W-1:0] stage1_seen;
-  vg_pc_ret_t stage2;
+  // Charge the last grant
+  // Neither the multiply nor a 64-bit add fits in one cycle with anything else, so the charge
+  // takes four stages after the pick: two partial products, their sum and the scale, the low
+  // half of the add, and the high half with the carry.
+  localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
+  localparam int unsigned MANT_HIGH_W = IVL_MANT_W - MANT_LOW_W;
+  localparam int unsigned LOW_W = DEP_W / 2;
+
+  logic [STAGES-1:0] stage_valid;
+  rel_t picked;
+  logic [LEN_W+MANT_HIGH_W-1:0] product_high;
+  logic [LEN_W+MANT_LOW_W-1:0] product_low;
+  logic [IVL_EXP_W-1:0] product_exp;
+  logic [DEP_W-1:0] charge;
+  logic [LOW_W:0] sum_low;
+  logic [DEP_W-1:LOW_W] charge_high;
+  vg_pc_ret_t [STAGES-1:1] ret_stage;
+  vg_pc_ret_t ret_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[0], pick_valid};
+      stage_valid <= {stage_valid[STAGES-2:0], pick_valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage1_qpn  <= rel_reg[pick].qpn;
-    stage1_base <= rel_reg[pick].base;
-    stage1_gap  <= packet_gap(rel_reg[pick].len, rel_reg[pick].ivl);
-    stage1_seen <= rel_reg[pick].seen;
-    stage2.seen <= stage1_seen;
-    stage2.qpn  <= stage1_qpn;
-    stage2.dep  <= stage1_base + stage1_gap;
+    picked <= rel_reg[pick];
+
+    product_high <= (LEN_W + MANT_HIGH_W)'(picked.len) *
+        (LEN_W + MANT_HIGH_W)'(picked.ivl.mant[IVL_MANT_W-1:MANT_LOW_W]);
+    product_low <= (LEN_W + MANT_LOW_W)'(picked.len) *
+        (LEN_W + MANT_LOW_W)'(picked.ivl.mant[MANT_LOW_W-1:0]);
+    product_exp <= picked.ivl.exp;
+    ret_stage[1] <= '{qpn: picked.qpn, dep: picked.base, seen: picked.seen};
+
+    charge <= scale_product((32'(product_high) << MANT_LOW_W) + 32'(product_low), product_exp);
+    ret_stage[2] <= ret_stage[1];
+
+    sum_low <= (LOW_W + 1)'(ret_stage[2].dep[LOW_W-1:0]) + (LOW_W + 1)'(charge[LOW_W-1:0]);
+    charge_high <= charge[DEP_W-1:LOW_W];
+    ret_stage[3] <= ret_stage[2];
+
+    ret_stage[4] <= ret_stage[3];
+    ret_stage[4].dep <= {
+      ret_stage[3].dep[DEP_W-1:LOW_W] + charge_high + (DEP_W - LOW_W)'(sum_low[LOW_W]),
+      sum_low[LOW_W-1:0]
+    };
   end
+
+  assign ret_new = ret_stage[STAGES-1];
 
   logic ret_push_ready;
 
@@ -197,9 +225,9 @@ module vg_pacer_head
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(stage_valid[1]),
+      .push_valid_i(stage_valid[STAGES-1]),
       .push_ready_o(ret_push_ready),
-      .push_data_i (stage2),
+      .push_data_i (ret_new),
       .pop_valid_o (ret_valid_o),
       .pop_ready_i (ret_ready_i),
       .pop_data_o  (ret_o),
@@ -217,7 +245,7 @@ module vg_pacer_head
   else $error("vg_pacer_head: release register overwritten");
 
   property p_ret_room;
-    @(posedge clk_i) disable iff (!rst_ni) stage_valid[1] |-> ret_push_ready;
+    @(posedge clk_i) disable iff (!rst_ni) stage_valid[STAGES-1] |-> ret_push_ready;
   endproperty
   assert property (p_ret_room)
   else $error("vg_pacer_head: return FIFO overflow");

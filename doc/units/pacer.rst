@@ -65,8 +65,8 @@ At a grant of length L the next departure is::
 departure units. We work it out in three places:
 
 * in the head register at the take, with the gap already multiplied out (re-grant loop);
-* in the return path when a QP leaves its head register, with the multiply and the add in two
-  stages after the release;
+* in the return path when a QP leaves its head register, with the multiply and the add in
+  four stages after the pick;
 * in the schedule pipeline at activation, where an empty QP that becomes backlogged gets
   ``d = max(d, now - allowance)``.
 
@@ -79,9 +79,12 @@ a pending total in the schedule entry and to the departure copy read at the pop,
 sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
 Every queued entry carries the total it has seen. When the QP comes back from its head
 register, the schedule pipeline adds the part it has not seen (pending total less seen), so
-each correction lands exactly once even when it crosses the QP on its way back. A correction
-that meets a take of the head register cannot join the one-add loop, so it stays unseen, the
-QP leaves the head after that take, and the fold applies it.
+each correction lands exactly once even when it crosses the QP on its way back. In the head
+register a correction is first held for a cycle and then added from the hold register,
+because the take loop has no room for a third operand and the snooped amount arrives late in
+the cycle. The head presents nothing new while it holds a correction. A QP that leaves with a
+held correction carries it unseen, so the fold applies it, and such a QP does not go to the
+ring.
 
 Calendar
 --------
@@ -137,8 +140,9 @@ in an unlimited class. Once presented, ``head_o`` stays until a take.
      - presents q, slot of *d* has passed
      - take of class c
    * - T
-     - computes ``base = max(d, now - allowance)`` and ``d' = base + gap`` (one compare, one
-       add), decides to keep q because no other QP of the class waits
+     - forms ``d + gap`` and ``(now - allowance) + gap`` beside the compare of *d* with the
+       floor, which picks one as ``d'``, and decides to keep q because no other QP of the
+       class waits
      -
    * - T+1
      - holds ``d'``; presents q again if the slot of ``d'`` has passed
@@ -152,6 +156,23 @@ A gap of 3.24 ns advances *d* slightly faster than the 3.003 ns clock, so q runs
 configured rate. If the gap is not yet valid at the take (the length or interval has just
 changed), the take stores ``base`` and adds the gap in the next cycle, and q is presented
 one cycle later.
+
+The take path has to fit in one cycle together with the keep, ring and release decision
+that follows it. The two sums and the compare with the floor run side by side, and the two
+compares that decide whether the QP is near enough its schedule for the ring (one from *d*,
+one from the floor) run beside them too. We build the carries of these 64-bit adds and
+compares by hand as a Brent-Kung prefix tree (``tree_add``), because synthesis makes a plain
+64-bit add into a ripple chain of about 3 ns at the slow corner. It also folds a carry-select
+split back into one chain, so splitting the add in halves does not help.
+
+The gap register follows the head two cycles behind. The first stage forms two partial
+products of the length with the halves of the mantissa, and the second adds them and
+scales. ``gap_len`` and ``gap_ivl`` record what the gap was computed from, and the gap is
+used only while they match the head (``gap_ok``). A gap loaded with its QP stays until the
+pipeline has caught up with the new head. The class mode and static interval are taken one
+cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
+and would otherwise sit in front of the multiply. A change of either marks every queued gap
+of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
@@ -297,10 +318,11 @@ Pipelines
      - 0 pick class and sub-list, read next, departure, interval and length, 2 patch
        updates and push into the prefetch queue
    * - return
-     - 0 release register, 1 multiply ``L x ivl``, 2 add to ``base``, 3 return FIFO
+     - 0 pick a release register, 1 two partial products of ``L x ivl``, 2 their sum and the
+       scale, 3 low half of the add to ``base``, 4 high half, 5 return FIFO
 
 A QP that leaves its head register and is due again at once reaches its head register again
-about 15 cycles later (return 4, schedule 4, insert 3, eligible append 1, pop 3).
+about 18 cycles later (return 7, schedule 4, insert 3, eligible append 1, pop 3).
 
 Hazards
 =======
