@@ -1,7 +1,8 @@
-// Coarse calendar level of the pacer. Each coarse slot spans half the fine ring and keeps
-// its sub-list heads and tails in flops. A coarse slot is cascaded into the fine level once
-// the fine ring covers all of it, which leaves half a ring of lead time for the cascade.
-// Entries beyond the coarse horizon go to its last slot and come round again.
+// Coarse calendar level of the pacer. Each coarse slot spans half the fine ring and holds
+// several linked sub-lists, with tails in flops and heads in a table. A coarse slot is
+// cascaded into the fine level once the fine ring covers all of it, which leaves half a ring
+// of lead time for the cascade. Entries beyond the coarse horizon go to its last slot and
+// come round again.
 module vg_pacer_coarse
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -45,6 +46,8 @@ module vg_pacer_coarse
   localparam int unsigned CW = SLOT_W - SHIFT;
   localparam int unsigned OUT_DEPTH = 4;
   localparam logic [SUB_W-1:0] SUB_MASK = SUB_W'(SUBS - 1);
+  localparam int unsigned HEAD_DEPTH = SLOTS << SUB_W;
+  localparam int unsigned HEAD_AW = CI + SUB_W;
 
   typedef struct packed {
     logic [CI-1:0] slot;
@@ -52,7 +55,6 @@ module vg_pacer_coarse
   } where_t;
 
   logic [SLOTS-1:0][SUBS-1:0] list_valid;
-  vg_pc_ins_t [SLOTS-1:0][SUBS-1:0] list_head;
   logic [SLOTS-1:0][SUBS-1:0][QPN_W-1:0] list_tail;
   logic [CW-1:0] casc_next;
   logic [CW-1:0] claim_coarse;
@@ -88,6 +90,8 @@ module vg_pacer_coarse
 
   // Cascade once the fine ring covers the whole coarse slot
   logic chase_busy;
+  logic prep_start;
+  logic prep_busy;
   logic casc_start;
   logic casc_skip;
   logic [CI-1:0] casc_index;
@@ -108,17 +112,63 @@ module vg_pacer_coarse
 
   assign casc_index = casc_next[CI-1:0];
   assign casc_lead = claim_coarse + CW'(1) - casc_next;
-  assign casc_start = !freeze_i && !ul_busy && !chase_busy && !casc_lead[CW-1] && !coarse_empty;
+  assign prep_start = !prep_busy && !freeze_i && !ul_busy && !chase_busy && !casc_lead[CW-1] &&
+                      !coarse_empty;
 
   // With nothing queued the pointer jumps to the claim pointer, in either direction, so a
   // timebase load costs no walk over empty slots. In steady state it sits at claim + 2.
   assign casc_skip  = coarse_empty && !chase_busy && !ul_busy &&
                       (casc_next != claim_coarse + CW'(2));
 
+  // Sub-list heads of the slot, read one per cycle before the cursors start. No append can
+  // reach this slot meanwhile: an entry in it lies inside the fine ring once the cascade may
+  // begin, and entries beyond the horizon go to the slot before it.
+  localparam int unsigned PREP_W = SUB_W + 2;
+  localparam logic [PREP_W-1:0] PREP_LAST = PREP_W'(SUBS + 2);
+
+  logic [PREP_W-1:0] prep_step;
+  logic prep_read;
+  logic [SUB_W-1:0] prep_sub;
+  logic [2:1] land_valid;
+  logic [2:1][SUB_W-1:0] land_sub;
+  vg_pc_ins_t head_rd_data;
+  vg_pc_ins_t [SUBS-1:0] staged_head;
+
+  assign prep_read  = prep_start || (prep_busy && (prep_step < PREP_W'(SUBS)));
+  assign prep_sub   = prep_start ? '0 : SUB_W'(prep_step);
+  assign casc_start = prep_busy && (prep_step == PREP_LAST) && !freeze_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_busy  <= 1'b0;
+      prep_step  <= '0;
+      land_valid <= '0;
+    end else begin
+      land_valid <= {land_valid[1], prep_read};
+      if (prep_start) begin
+        prep_busy <= 1'b1;
+        prep_step <= PREP_W'(1);
+      end else if (casc_start || freeze_i) begin
+        prep_busy <= 1'b0;
+      end else if (prep_busy) begin
+        prep_step <= prep_step + PREP_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    land_sub <= {land_sub[1], prep_sub};
+    for (int sub = 0; sub < SUBS; sub++) begin
+      if (land_valid[2] && land_sub[2] == SUB_W'(sub)) begin
+        staged_head[sub] <= head_rd_data;
+      end
+    end
+  end
+
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
       load_valid[sub] = list_valid[casc_index][sub];
-      load_head[sub]  = list_head[casc_index][sub];
+      load_head[sub]  = staged_head[sub];
       load_tail[sub]  = list_tail[casc_index][sub];
     end
   end
@@ -146,15 +196,48 @@ module vg_pacer_coarse
   always_ff @(posedge clk_i) begin
     if (app_valid_i) begin
       list_tail[app_index][app_sub&SUB_MASK] <= app_i.qpn;
-      if (!app_old_valid) begin
-        list_head[app_index][app_sub&SUB_MASK] <= app_i;
-      end
-    end
-    if (ul_head) begin
-      list_head[ul_where.slot][ul_where.sub&SUB_MASK] <= ul_next;
     end
     if (ul_tail) begin
       list_tail[ul_where.slot][ul_where.sub&SUB_MASK] <= ul_prev;
+    end
+  end
+
+  // Head table: a new sub-list writes its head, and an unlink that removes a head moves it on
+  logic head_rd_en;
+  logic [HEAD_AW-1:0] head_rd_addr;
+  logic head_wr_en;
+  logic [HEAD_AW-1:0] head_wr_addr;
+  vg_pc_ins_t head_wr_data;
+  logic ul_ends_rd;
+  where_t ul_ends_where;
+  logic ul_ends_land;
+  logic [QPN_W-1:0] ul_head_qpn;
+
+  assign head_rd_en = prep_read || ul_ends_rd;
+  assign head_rd_addr = ul_ends_rd ? {ul_ends_where.slot, ul_ends_where.sub & SUB_MASK} :
+                                     {casc_index, prep_sub & SUB_MASK};
+  assign head_wr_en = (app_valid_i && !app_old_valid) || ul_head;
+  assign head_wr_addr = ul_head ? {ul_where.slot, ul_where.sub & SUB_MASK} :
+                                  {app_index, app_sub & SUB_MASK};
+  assign head_wr_data = ul_head ? ul_next : app_i;
+
+  vg_ram_1r1w #(
+      .DEPTH    (HEAD_DEPTH),
+      .WIDTH    ($bits(vg_pc_ins_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_head (
+      .clk_i    (clk_i),
+      .rd_en_i  (head_rd_en),
+      .rd_addr_i(head_rd_addr),
+      .rd_data_o(head_rd_data),
+      .wr_en_i  (head_wr_en),
+      .wr_addr_i(head_wr_addr),
+      .wr_data_i(head_wr_data)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (ul_ends_land) begin
+      ul_head_qpn <= head_rd_data.qpn;
     end
   end
 
@@ -219,17 +302,15 @@ module vg_pacer_coarse
     end
   end
 
-  // Link tables and destroy unlink
-  logic   unused_ends_rd;
-  where_t unused_ends_where;
-  logic   unused_ends_land;
+  // Link tables and destroy unlink. The unlink reads the head of the sub-list that the prev
+  // link names once the links are in.
 
   vg_pacer_list #(
       .item_t   (vg_pc_ins_t),
       .where_t  (where_t),
       .NUM_QP   (CFG.num_qp),
       .RAM_MACRO(CFG.ram_macro != 0),
-      .ENDS_READ(1'b0)
+      .ENDS_READ(1'b1)
   ) u_list (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -244,11 +325,11 @@ module vg_pacer_coarse
       .unlink_valid_i (unlink_valid_i),
       .unlink_qpn_i   (unlink_qpn_i),
       .busy_o         (ul_busy),
-      .ends_rd_o      (unused_ends_rd),
-      .ends_rd_where_o(unused_ends_where),
-      .ends_land_o    (unused_ends_land),
+      .ends_rd_o      (ul_ends_rd),
+      .ends_rd_where_o(ul_ends_where),
+      .ends_land_o    (ul_ends_land),
       .ends_valid_i   (list_valid[ul_where.slot][ul_where.sub&SUB_MASK]),
-      .ends_head_i    (list_head[ul_where.slot][ul_where.sub&SUB_MASK].qpn),
+      .ends_head_i    (ul_head_qpn),
       .ends_tail_i    (list_tail[ul_where.slot][ul_where.sub&SUB_MASK]),
       .fix_o          (ul_fix),
       .fix_where_o    (ul_where),
@@ -260,7 +341,7 @@ module vg_pacer_coarse
       .done_o         (unlink_done_o)
   );
 
-  assign idle_o = !chase_busy && !casc_valid_o;
+  assign idle_o = !chase_busy && !casc_valid_o && !prep_busy;
 
   // Checks
 `ifndef SYNTHESIS
@@ -271,10 +352,17 @@ module vg_pacer_coarse
   else $error("vg_pacer_coarse: append behind the cascade pointer");
 
   property p_append_not_cascading;
-    @(posedge clk_i) disable iff (!rst_ni) app_valid_i && casc_start |-> app_index != casc_index;
+    @(posedge clk_i) disable iff (!rst_ni)
+      app_valid_i && (prep_start || prep_busy) |-> app_index != casc_index;
   endproperty
   assert property (p_append_not_cascading)
   else $error("vg_pacer_coarse: append to the slot being cascaded");
+
+  property p_head_port;
+    @(posedge clk_i) disable iff (!rst_ni) !(prep_read && ul_ends_rd) && !(app_valid_i && ul_head);
+  endproperty
+  assert property (p_head_port)
+  else $error("vg_pacer_coarse: head table port used twice");
 
   property p_unlink_frozen;
     @(posedge clk_i) disable iff (!rst_ni) unlink_valid_i |-> freeze_i && idle_o && !app_valid_i;

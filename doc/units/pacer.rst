@@ -102,11 +102,17 @@ is free, so slots with short lists cost no bubble. A QP therefore never reaches 
 lists before its slot has fully passed.
 
 A coarse slot spans half the fine ring (1,024 fine slots, 16.4 us), and there are
-``CFG.cal_coarse_slots`` of them (64, about 1 ms). Coarse heads and tails are in flops. Coarse
-slot *j* is cascaded once the walk's claim pointer has reached the start of slot *j* - 1,
-which is the first moment the fine ring covers all of *j*, and leaves half a ring of lead time.
-The cascade hands each entry, with its slot number from the coarse link word, to the fine
-level's insert port ahead of new inserts. An entry still beyond the ring goes back to the last
+``CFG.cal_coarse_slots`` of them (64, about 1 ms). Coarse tails and valid bits are in flops,
+so an append takes one cycle, and the heads are in a table with one entry per slot and
+sub-list. Coarse slot *j* is cascaded once the walk's claim pointer has reached the start of
+slot *j* - 1, which is the first moment the fine ring covers all of *j*, and leaves half a
+ring of lead time. The cascade first reads the slot's heads, one sub-list per cycle, and
+starts its cursors two cycles after the last read (six cycles with four sub-lists). No append
+can reach the slot in that time, because an entry of slot *j* lies inside the fine ring by
+then and an entry beyond the horizon goes to slot *j* - 1. A destroy stops a cascade that is
+still reading its heads, and the cascade starts over afterwards. The cascade hands each entry,
+with its slot number from the coarse link word, to the fine level's insert port ahead of new
+inserts. An entry still beyond the ring goes back to the last
 coarse slot of the horizon. That recirculation only happens beyond the coarse horizon and does
 not touch the schedule pipeline.
 
@@ -193,8 +199,10 @@ of their schedule.
 Tables
 ======
 
-All per-QP tables are ``vg_ram_1r1w`` (two-cycle registered read, a same-cycle read returns
-the old entry). A table read by two pipelines is kept in copies that are written together.
+All per-QP tables except the location table are ``vg_ram_1r1w`` (two-cycle registered read,
+a same-cycle read returns the old entry). A table read by two pipelines is kept in copies that
+are written together. Every family of linked lists keeps its next and prev tables in one
+``vg_pacer_list``, which also writes the links at an append and runs the destroy unlink.
 
 .. list-table::
    :header-rows: 1
@@ -259,6 +267,12 @@ the old entry). A table read by two pipelines is kept in copies that are written
      - next by the cascade, prev by destroy
      - per packet that enters the coarse level: next 1 write and 1 read, prev 1 write
      - destroy unlink: 1 read and at most 1 write each
+   * - coarse head
+     - 60, one entry per slot and sub-list (256)
+     - coarse appends that start a sub-list, unlinks of a head
+     - cascade, destroy
+     - none
+     - per cascade one read per sub-list; destroy unlink: 1 read, at most 1 write
    * - eligible next, eligible prev
      - 13 and 18
      - eligible appends
@@ -274,6 +288,15 @@ the old entry). A table read by two pipelines is kept in copies that are written
 
 The prev words hold the list identity (slot or class, and sub-list) next to the prev pointer,
 so an unlink needs no other state than the location table.
+
+The location table (16,384 bits) is the one per-QP table that stays in flops, because it
+takes several writes for different QPs in one cycle and a 1R1W table has one write port. We
+counted the writes at its ports in a run of ``pacer_throughput_class`` (8,192 QPs in one
+class, every head taken): three writes fell in one cycle (fine append, eligible append and
+pop) in 95,222 of 130,069 cycles. In ``pacer_throughput_spread`` two or three writes fell in
+77% of the cycles. To put it behind a write port,
+every list would have to record its own entries and exits per QP in tables of its own, which
+changes how destroy finds a QP and has not been done.
 
 Pipelines
 =========
