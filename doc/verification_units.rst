@@ -316,6 +316,9 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
        in the calendar, just taken or empty. A destroyed QP is created again 0 to 20 cycles
        after ``qp_done_o`` in a random class. Creates and destroys go one at a time, as
        through the command register. Proof size and 32 QPs at full size.
+   * - ``pacer_unlink_slow``
+     - ``pacer_unlink`` with QP rates of 0.25 to 1 Gb/s, so that most backlogged QPs wait in
+       the coarse calendar, several to a slot, and destroys unlink them there.
    * - ``pacer_proof_wrap``
      - ``pacer_proof_unlink`` 200 us before the 2^48 ns wrap, reached by forward loads.
    * - ``pacer_proof_load_back``

@@ -1035,15 +1035,21 @@ module tb_pacer;
     drain(200_000);
   endtask
 
-  // Destroys in every state among creates, reports and rate updates
+  // Destroys in every state among creates, reports and rate updates. +rate_low and +rate_high
+  // set the range of QP rates, so slow QPs can be kept in the coarse calendar.
+  int unlink_rate_low = RATE_1G;
+  int unlink_rate_high = 3_200_000;
+
   task automatic phase_unlink(input int cycles);
     int nq;
     nq = (NUM_QP < 32) ? NUM_QP : 32;
+    void'($value$plusargs("rate_low=%d", unlink_rate_low));
+    void'($value$plusargs("rate_high=%d", unlink_rate_high));
     set_modes(MODE_DCQCN, MODE_STATIC, MODE_UNLIMITED, MODE_DCQCN, 256);
     fixed_len = !$test$plusargs("mixed_len");
     for (int k = 0; k < NUM_TC; k++) send_static(k, 320_000);
     for (int q = 0; q < nq; q++)
-      create_one(q, int'($urandom_range(3, 0)), random_rate(RATE_1G, 3_200_000));
+      create_one(q, int'($urandom_range(3, 0)), random_rate(unlink_rate_low, unlink_rate_high));
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
       if (n % 3000 == 0) begin
@@ -1064,7 +1070,8 @@ module tb_pacer;
       if (roll(1) && $urandom_range(3, 0) == 0) begin
         int q;
         q = int'($urandom_range(nq - 1, 0));
-        if (created[q] && !destroying[q]) send_rate(q, random_rate(RATE_1G, 3_200_000));
+        if (created[q] && !destroying[q])
+          send_rate(q, random_rate(unlink_rate_low, unlink_rate_high));
       end
 
       // Pick a victim: an offered QP, a backlogged one or any
@@ -1105,7 +1112,7 @@ module tb_pacer;
     if (roll(30)) push_report(q, 0, 300, 0);
     wait_cycles(int'($urandom_range(20, 0)));
     while (rep_pending[q] != 0) @(negedge clk);
-    create_one(q, int'($urandom_range(3, 0)), random_rate(RATE_1G, 3_200_000));
+    create_one(q, int'($urandom_range(3, 0)), random_rate(unlink_rate_low, unlink_rate_high));
     arrive(q, random_len());
   endtask
 
