@@ -96,16 +96,6 @@ package vg_pacer_pkg;
     return scale_product(product, ivl.exp);
   endfunction
 
-  // Signed correction: adj x interval, two's complement in departure units
-  function automatic logic [DEP_W-1:0] adjust_amount(input logic signed [ADJ_W-1:0] adj,
-                                                     input vg_ivl_t ivl);
-    logic [ADJ_W-1:0] magnitude;
-    logic [DEP_W-1:0] scaled;
-    magnitude = adj[ADJ_W-1] ? ADJ_W'(-adj) : ADJ_W'(adj);
-    scaled = scale_product(32'(magnitude) * 32'(ivl.mant), ivl.exp);
-    return adj[ADJ_W-1] ? DEP_W'(-scaled) : scaled;
-  endfunction
-
   // Correction widened to a departure
   function automatic logic [DEP_W-1:0] widen(input logic signed [PEND_W-1:0] amount);
     return {{(DEP_W - PEND_W) {amount[PEND_W-1]}}, amount};

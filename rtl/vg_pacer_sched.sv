@@ -250,7 +250,8 @@ module vg_pacer_sched
   sched_t [3:1] wb_data;
   sched_t s3_sched;
   hlen_t s3_hlen;
-  logic [DEP_W-1:0] s3_amount;
+  logic [DEP_W-1:0] s3_scaled;
+  logic s3_negative;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,9 +272,18 @@ module vg_pacer_sched
     wb_data <= {wb_data[2:1], wr_data};
   end
 
-  // Correction amount, with the class taken from the freshest copy of the entry
+  // Correction amount, with the class taken from the freshest copy of the entry. The sign is
+  // split off a stage ahead and applied in the adds of stage 3, because the multiply stage
+  // has no time left for a negation.
+  logic [ADJ_W-1:0] s2_magnitude;
+  logic s2_negative;
   logic [TC_W-1:0] s2_cls;
   vg_ivl_t s2_ivl;
+
+  always_ff @(posedge clk_i) begin
+    s2_negative  <= op_s1.adj[ADJ_W-1];
+    s2_magnitude <= op_s1.adj[ADJ_W-1] ? ADJ_W'(-op_s1.adj) : ADJ_W'(op_s1.adj);
+  end
 
   always_comb begin
     s2_cls = rd_sched.cls;
@@ -286,9 +296,10 @@ module vg_pacer_sched
   end
 
   always_ff @(posedge clk_i) begin
-    s3_sched  <= rd_sched;
-    s3_hlen   <= rd_hlen;
-    s3_amount <= adjust_amount(op_s2.adj, s2_ivl);
+    s3_sched <= rd_sched;
+    s3_hlen <= rd_hlen;
+    s3_scaled <= scale_product(32'(s2_magnitude) * 32'(s2_ivl.mant), s2_ivl.exp);
+    s3_negative <= s2_negative;
   end
 
   // Writes issued after this entry was read are forwarded, newest first
@@ -310,9 +321,13 @@ module vg_pacer_sched
   logic [DEP_W-1:0] floor_dep;
   logic signed [PEND_W-1:0] pend_sum;
 
-  assign moved = cur.dep + s3_amount;
+  // Subtraction as an inverted operand and a carry in
+  logic [DEP_W-1:0] s3_flipped;
+
+  assign s3_flipped = s3_scaled ^ {DEP_W{s3_negative}};
+  assign moved = cur.dep + s3_flipped + DEP_W'(s3_negative);
   assign floor_dep = floor_i[cur.cls];
-  assign pend_sum = cur.pend + PEND_W'(s3_amount);
+  assign pend_sum = cur.pend + PEND_W'(s3_flipped) + PEND_W'(s3_negative);
 
   always_comb begin
     next_entry = cur;
@@ -409,7 +424,7 @@ module vg_pacer_sched
   always_ff @(posedge clk_i) begin
     adj_snoop_qpn_o <= op_s3.qpn;
     adj_snoop_cls_o <= cur.cls;
-    adj_snoop_amount_o <= PEND_W'(s3_amount);
+    adj_snoop_amount_o <= PEND_W'(s3_flipped) + PEND_W'(s3_negative);
   end
 
   logic unused_bits;

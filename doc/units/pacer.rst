@@ -311,8 +311,9 @@ Pipelines
        the head-length copies, 3 length update to queued entries, activation or correction
        queued
    * - schedule
-     - 0 issue and read, 2 multiply the correction, 3 forward the last three writes, compute,
-       write, queue the insert, 4 correction sent to queued entries
+     - 0 issue and read, 1 split the correction into sign and magnitude, 2 multiply and
+       shift the magnitude, 3 forward the last three writes, compute (the sign is applied in
+       the adds), write, queue the insert, 4 correction sent to queued entries
    * - fine insert
      - 0 route (eligible, coarse or fine) and read the slot word, 2 forward the last two word
        writes, re-check the slot against the walk, write word, links and location
