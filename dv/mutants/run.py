@@ -9,6 +9,7 @@ import argparse
 import concurrent.futures as cf
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -16,6 +17,11 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
 from units import CI_UNITS, unit_of  # noqa: E402
+
+
+# Text that only a running simulation prints
+RUN_MARKS = ("TEST FAILED", "ERROR", "Assertion", "watchdog", "TEST PASSED", "MEASURED", "%Error",
+             "$fatal")
 
 
 def load():
@@ -59,23 +65,30 @@ def run_one(row, build, sim):
     out = res.stdout + res.stderr
     with open(os.path.join(work, "result.log"), "w") as f:
         f.write(out)
-    logs = ""
-    for test in tests:
-        path = os.path.join(work, "build", "tests", test, "run.log")
-        if os.path.exists(path):
-            with open(path, errors="replace") as f:
-                logs += f.read()
     if "time-out" in out:
         return row, "wall-clock time-out (no kill)"
     if f"{len(tests)} passed, 0 failed" in out:
         return row, "SURVIVED"
-    if ", 0 failed" not in out and " failed" in out:
-        # A kill needs the simulation to have run; a compile error is no kill
-        ran = any(word in logs for word in ("TEST FAILED", "ERROR", "Assertion", "watchdog",
-                                            "TEST PASSED", "MEASURED", "%Error", "$fatal"))
-        if "build failed" in out or not ran:
-            return row, "does not build"
+    # A kill needs a test of the row whose own simulation ran and failed; a compile error
+    # of one test and a pass of another is no kill
+    ran_failed = built_failed = 0
+    for test in tests:
+        status = re.search(rf"^{re.escape(test)}\s+\S+s (PASS|FAIL.*)$", out, re.M)
+        if not status or status.group(1) == "PASS":
+            continue
+        path = os.path.join(work, "build", "tests", test, "run.log")
+        log = ""
+        if os.path.exists(path):
+            with open(path, errors="replace") as f:
+                log = f.read()
+        if "build failed" in status.group(1) or not any(word in log for word in RUN_MARKS):
+            built_failed += 1
+        else:
+            ran_failed += 1
+    if ran_failed:
         return row, "killed"
+    if built_failed:
+        return row, "does not build"
     return row, "no result"
 
 

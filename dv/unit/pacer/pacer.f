@@ -3,6 +3,7 @@ rtl/vg_pkg.sv
 rtl/vg_pacer_pkg.sv
 rtl/vg_fifo.sv
 rtl/vg_ram_1r1w.sv
+rtl/macro/fakeregfile_128x64.sv
 rtl/vg_pacer_report.sv
 rtl/vg_pacer_sched.sv
 rtl/vg_pacer_list.sv
