@@ -44,11 +44,17 @@ module vg_twheel_timebase
   assign time_next = {ns_q, frac_q} + TIME_W'(inc_i);
 
   // Remainder within the microsecond
+  // The step and the microsecond are taken off in one three-input sum and the carry is its
+  // sign, so no compare or subtract follows an add on the path from the step register.
+  localparam logic [REM_W:0] US_FIXED = {1'b0, REM_INT_W'(NS_PER_US), TS_FRAC_W'(0)};
+
   logic [REM_W-1:0] rem_sum;
+  logic [REM_W:0] rem_less;
   logic rem_carry;
 
   assign rem_sum   = rem_q + REM_W'(inc_i);
-  assign rem_carry = (rem_sum[REM_W-1:TS_FRAC_W] >= REM_INT_W'(NS_PER_US));
+  assign rem_less  = {1'b0, rem_q} + (REM_W + 1)'(inc_i) - US_FIXED;
+  assign rem_carry = !rem_less[REM_W];
 
   // Long division by 1,000
   logic [DIV_REM_W:0] div_trial;
@@ -98,14 +104,14 @@ module vg_twheel_timebase
             // Time that passed during the division stays in the remainder and drains below
             div_busy_q <= 1'b0;
             us_q <= {div_quot_q[US_W-2:0], div_bit};
-            rem_q <= rem_sum + {REM_INT_W'(div_rem_next), TS_FRAC_W'(0)};
+            rem_q <= rem_q + REM_W'(inc_i) + {REM_INT_W'(div_rem_next), TS_FRAC_W'(0)};
             resync_q <= 1'b1;
           end else begin
             rem_q <= rem_sum;
           end
         end else if (rem_carry) begin
           us_q  <= us_q + US_W'(1);
-          rem_q <= rem_sum - {REM_INT_W'(NS_PER_US), TS_FRAC_W'(0)};
+          rem_q <= rem_less[REM_W-1:0];
         end else begin
           rem_q <= rem_sum;
         end
