@@ -138,7 +138,15 @@ module vg_ram_1r1w #(
     logic [PAD_W-1:0] sel_word;
     logic [WIDTH-1:0] sel_entry;
 
-    assign sel_word = row_data[rd_row_q];
+    // Row select by compare, so a row count below 2^ROW_W never indexes past the array
+    always_comb begin
+      sel_word = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        if (rd_row_q == ROW_W'(row)) begin
+          sel_word = row_data[row];
+        end
+      end
+    end
 
     if (PACK > 1) begin : g_pack_rd
       localparam int unsigned SLOT_W = MACRO_BITS / PACK;
