@@ -90,4 +90,9 @@ TESTS = [
          post=[TX_CHECK], seed=97,
          known_issue="a negative adj does not move a QP already placed in a calendar slot",
          **TB),
+
+    # Every feature at once for 2 ms of block time on three seeds
+    Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101, **TB),
+    Test("top_soak_2", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=102, **TB),
+    Test("top_soak_3", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=103, **TB),
 ]

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Replays a reaction-point test's event trace through the reference model."""
+import bisect
 import os
 import sys
 from collections import Counter, defaultdict
@@ -73,6 +74,14 @@ def due_lateness(prior, now_us):
     return max(late) if late else None
 
 
+def loose_equal(expected, seen):
+    """Contexts equal apart from the deadline of a timer that the model has not armed."""
+    for armed, name in (("k_armed", "k_deadline"), ("t_armed", "t_deadline")):
+        if not getattr(expected, armed):
+            expected = replace(expected, **{name: getattr(seen, name)})
+    return expected == seen
+
+
 def replay(records, phases, commits, options, loads):
     """Checks every record bit for bit. Returns the checker and per-record facts."""
     # The deadline of a timer that is not armed is compared only where the specification
@@ -93,7 +102,7 @@ def replay(records, phases, commits, options, loads):
         chosen = low
         for index in range(low, high + 1):
             expected, problems = checker.expect(rec, phases[index])
-            if not problems and expected == rec.ctx:
+            if not problems and loose_equal(expected, rec.ctx):
                 chosen = index
                 break
         current = chosen
@@ -161,25 +170,59 @@ def check_timebase(records, loads):
     return checked
 
 
-def check_bytes(records, cnps, completions, phases, guard):
+def increases_apply(all_phases, commits, tc, first, last):
+    """Whether class tc applies increases (DCQCN mode with RP on) from cycle first to last:
+    True or False, or None where a commit in that span could give either."""
+    low = max([i for i, _, done in commits if done < first] + [0])
+    high = max([i for i, start, _ in commits if start <= last] + [low])
+    states = {all_phases[i][tc].dcqcn for i in range(low, high + 1) if i in all_phases}
+    return states.pop() if len(states) == 1 else None
+
+
+def match_bytes(expected, seen):
+    """Byte records of one QP against the model's events. An event of a class that does not
+    apply increases leaves a record without the inc_byte flag, so it is not looked for, and
+    an event near a commit that changes this may or may not show. Each record must come at
+    or after the completion that gave its event."""
+    reachable = {0}
+    for cycle, epoch, state in expected:
+        if state is False:
+            continue
+        after = set()
+        for k in reachable:
+            if k < len(seen) and seen[k][1] == epoch and seen[k][0] >= cycle:
+                after.add(k + 1)
+            if state is None:
+                after.add(k)
+        reachable = after
+    return len(seen) in reachable
+
+
+def check_bytes(records, cnps, completions, phases, guard, modes=None):
     """Byte events of every QP against the byte counter fed with the accepted completions.
     A CNP's epoch write is placed at the cycle the CNP was at rx_i, and a create's at its
-    record. Every CNP restarts the count, whatever the epoch value."""
-    cnp_cycles = defaultdict(list)
+    record. Every CNP restarts the count, whatever the epoch value. With modes, a pair of
+    (every parameter phase, commits), the class modes may change during the test."""
+    rx_cycles = defaultdict(list)
     for cycle, qpn in cnps:
-        cnp_cycles[qpn].append(cycle)
-    next_cnp = {qpn: iter(sorted(cycles)) for qpn, cycles in cnp_cycles.items()}
+        rx_cycles[qpn].append(cycle)
+    for cycles in rx_cycles.values():
+        cycles.sort()
 
+    # Each CNP record belongs to the latest CNP of its QP at rx_i before it. An ignored CNP
+    # (class not in DCQCN mode or RP disabled) leaves no record and is skipped.
+    cnp_cycles = defaultdict(list)
     events = []
     for cycle, rec in records:
         if rec.op.cnp or rec.cfg:
             at = cycle
             if rec.op.cnp:
-                rx = next(next_cnp.get(rec.qpn, iter(())), None)
-                if rx is None or rx > cycle:
+                before = rx_cycles[rec.qpn][:bisect.bisect_right(rx_cycles[rec.qpn], cycle)]
+                if not before or (cnp_cycles[rec.qpn] and before[-1] <= cnp_cycles[rec.qpn][-1]):
                     error(f"cycle {cycle}: CNP record of QP {rec.qpn} with no CNP at rx_i before it")
                 else:
-                    at = rx
+                    at = before[-1]
+                    cnp_cycles[rec.qpn].append(at)
             events.append((at, 0, "epoch", rec.qpn, rec))
 
     # A completion near its QP's CNP could fall on either side of the epoch write
@@ -200,14 +243,18 @@ def check_bytes(records, cnps, completions, phases, guard):
         else:
             _, event = counter.completion(qpn, data, phases)
             if event:
-                expected[qpn].append(event[1])
+                state = True
+                if modes:
+                    state = increases_apply(*modes, counter.tc[qpn], cycle, cycle + guard)
+                expected[qpn].append((cycle, event[1], state))
     seen = defaultdict(list)
     for cycle, rec in records:
         if rec.op.inc_byte and not rec.cfg:
-            seen[rec.qpn].append(rec.ctx.epoch)
-    wrong = [q for q in set(expected) | set(seen) if expected[q] != seen[q]]
+            seen[rec.qpn].append((cycle, rec.ctx.epoch))
+    wrong = [q for q in set(expected) | set(seen) if not match_bytes(expected[q], seen[q])]
     for qpn in sorted(wrong)[:10]:
-        error(f"QP {qpn}: byte events in epochs {seen[qpn]}, model has {expected[qpn]}")
+        error(f"QP {qpn}: byte events in epochs {[e for _, e in seen[qpn]]}, model has "
+              f"{[e for _, e, state in expected[qpn] if state is not False]}")
     total = sum(len(v) for v in expected.values())
     print(f"MEASURED: byte events {sum(len(v) for v in seen.values())} applied, "
           f"{total} expected from {len(completions)} completions, {len(wrong)} QPs differ")
@@ -317,7 +364,9 @@ def main():
             error("no record after the timebase load")
 
     if "bytes" in options:
-        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0])
+        modes = (phases, commits) if "bytes_modes" in options else None
+        total = check_bytes(records, cnps, completions, phases[last_phase], options["bytes"][0],
+                            modes)
         if "byte_events" in expects and expects["byte_events"] != total:
             error(f"BYTE_EVENTS counted {expects['byte_events']}, model has {total}")
         if total == 0:

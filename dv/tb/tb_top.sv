@@ -75,6 +75,7 @@ module tb_top;
   vg_top_tests tests;
   vg_tx_defect_tests tx_tests;
   vg_rp_defect_tests rp_tests;
+  vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
 
@@ -158,8 +159,10 @@ module tb_top;
     // synchronizer included, leaves the random start state before any assertion is sampled
     #100ps vif.rst_n = 1'b0;
     tests = new(env);
+    soak_tests = new(env);
+    soak_tests.run_soak(name, handled);
     tx_tests = new(env);
-    tx_tests.run(name, handled);
+    if (!handled) tx_tests.run(name, handled);
     if (!handled) begin
       rp_tests = new(env);
       rp_tests.run(name, handled);

@@ -15,4 +15,5 @@ package vg_tb_pkg;
   `include "vg_rp_tests.svh"
   `include "vg_tx_defect_tests.svh"
   `include "vg_rp_defect_tests.svh"
+  `include "vg_soak_tests.svh"
 endpackage

@@ -1,0 +1,869 @@
+// Randomized soak with every feature at once, checked by the trace replay and at quiet points
+
+class vg_soak_tests extends vg_rp_tests;
+
+  // Block time of the traffic phase, 2 ms at 333 MHz unless +soak_cycles gives another
+  longint unsigned soak_cycles = 666_000;
+
+  // QPNs in play, spread over the wheel banks, and QPNs that are never created. Only the
+  // first MARKED of the pool get CE marks, fewer than the CNP queue holds, so no request is
+  // ever dropped on a full queue.
+  localparam int unsigned POOL = 480;
+  localparam int unsigned MAX_CREATED = 400;
+  localparam int unsigned FIRST_CREATED = 300;
+  localparam int unsigned MARKED = 60;
+  localparam int unsigned FOREIGN = 8;
+
+  // Completions stay this far from their QP's CNPs, so the byte epoch they count under is
+  // known. Completions return at least COMPLETION_DELAY cycles after their grant for that.
+  localparam int unsigned GUARD = 64;
+  localparam int unsigned COMPLETION_DELAY = 80;
+
+  // Cycles a report, commit or command needs before the grant check counts on it
+  localparam int unsigned SETTLE = 64;
+
+  // A class switched to unlimited releases QPs already placed at their old departures, up
+  // to 16,383 bytes at 1 Gb/s later
+  localparam int unsigned UNLIMITED_SETTLE = 45_000;
+
+  // A report that activates, empties or corrects a QP reaches the schedule pipeline about
+  // eight cycles after it is accepted, and a QP it delays there reaches its head register
+  // about 15 cycles later
+  localparam int unsigned SCHEDULE_SETTLE = 32;
+
+  // A QP granted from its head register is back about 15 cycles later (return, schedule,
+  // insert and pop), so a class is counted as loaded with more QPs backlogged than that
+  localparam int unsigned LOADED_QPS = 16;
+
+  localparam int unsigned N_NS = 50_000;
+
+  int unsigned pool[$];
+  int unsigned foreign[$];
+  bit in_foreign[int];
+  longint unsigned last_cpl[int];
+  longint unsigned destroyed_at[int];
+  bit stop_traffic;
+  int marks_fd;
+  bit hold_traffic;
+  bit cpl_block;
+  bit cpl_pressure = 1'b1;
+
+  // Fixed per class for the whole run, so the byte check knows B
+  int unsigned b_bytes[8];
+
+  // Commit and command windows
+  bit commit_active;
+  longint unsigned commit_end;
+  bit cmd_active;
+  longint unsigned cmd_end;
+  vg_pkg::vg_class_param_t previous_params[8];
+  longint unsigned unlimited_since[8];
+
+  // The block's view of each QP's backlog, from the accepted reports
+  bit view_backlog[int];
+  int unsigned view_count[8];
+  longint unsigned loaded_since[8];
+  longint unsigned light_since[8];
+  logic [7:0] pause_history[4];
+  longint unsigned grant_checked;
+  longint unsigned grant_missed;
+  longint unsigned grant_missed_twice;
+  longint unsigned light_checked;
+  longint unsigned light_missed;
+  longint unsigned last_counted;
+  bit last_missed;
+  int unsigned arrival_permille = 450;
+
+  // Deep phases keep most queues full with one length per QP, so that reports rarely
+  // activate, empty or correct a QP
+  bit deep_phase;
+  int unsigned deep_len[int];
+  longint unsigned deep_phases;
+  longint unsigned schedule_cycle;
+  longint unsigned shared_checked;
+  longint unsigned shared_missed;
+  longint unsigned shared_missed_twice;
+  longint unsigned shared_last;
+  longint unsigned shared_deep;
+  bit shared_last_missed;
+
+  // Expected counts
+  longint unsigned cnps_to_created[8];
+  longint unsigned cnp_rec_class[8];
+  longint unsigned ce_marked[8];
+  longint unsigned ce_ignored_low[8];
+  longint unsigned ce_ignored_high[8];
+  longint unsigned foreign_cnps;
+  longint unsigned foreign_marks;
+  longint unsigned foreign_reports;
+  longint unsigned foreign_cpls;
+  longint unsigned bl_drop_low;
+  longint unsigned bl_drop_high;
+  longint unsigned timer_cycles[8][$];
+  longint unsigned timer_loose_cycles[8][$];
+  longint unsigned byte_cycles[8][$];
+
+  // Port counts of the last RING cycles, for snapshots taken under traffic: grants, grant
+  // bytes, CNP requests, CNPs at rx_i, completions, completion bytes and paused cycles
+  localparam int unsigned RING = 256;
+  localparam int unsigned RING_COUNTS = 7;
+  localparam int unsigned SNAPSHOT_LAG = 32;
+  localparam int unsigned RING_STATS[RING_COUNTS] = '{
+      vg_pkg::SC_GRANTS,
+      vg_pkg::SC_GRANT_BYTES,
+      vg_pkg::SC_CNP_SENT,
+      vg_pkg::SC_CNP_RX,
+      vg_pkg::SC_COMPLETIONS,
+      vg_pkg::SC_COMPL_BYTES,
+      vg_pkg::SC_PAUSED_CYCLES
+  };
+  longint unsigned ring[RING][RING_COUNTS][8];
+  longint unsigned pause_rises;
+
+  // Activity counts for the report
+  longint unsigned n_creates;
+  longint unsigned n_destroys;
+  longint unsigned n_commits;
+  longint unsigned n_mode_changes;
+  longint unsigned n_snapshots;
+  longint unsigned n_quiet_checks;
+  longint unsigned n_traffic_checks;
+  longint unsigned n_ctx_writes;
+  longint unsigned n_ctx_reads;
+  longint unsigned n_marks;
+  longint unsigned n_packets;
+
+  function new(vg_env env);
+    super.new(env);
+  endfunction
+
+  task automatic run_soak(string name, output bit handled);
+    handled = (name == "soak");
+    if (handled) run("rp_soak", handled);
+  endtask
+
+  task automatic run_extra(string name);
+    if (name == "rp_soak") test_soak();
+    else super.run_extra(name);
+  endtask
+
+  function bit usable(int unsigned q);
+    return st.is_created(q) && !busy.exists(q);
+  endfunction
+
+  function int unsigned pick_usable();
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      int unsigned q = pool[$urandom_range(pool.size()-1, 0)];
+      if (usable(q)) return q;
+    end
+    return '1;
+  endfunction
+
+  // Random class set. B and N stay as set at the start.
+  function vg_pkg::vg_class_param_t soak_params(int unsigned c);
+    vg_pkg::vg_class_param_t p = vg_pkg::CLASS_PARAM_RESET;
+    int unsigned roll = $urandom_range(99, 0);
+    p.mode = roll < 55 ? vg_pkg::MODE_DCQCN : roll < 75 ? vg_pkg::MODE_STATIC :
+        vg_pkg::MODE_UNLIMITED;
+    p.rp_en = $urandom_range(9, 0) != 0;
+    p.np_en = $urandom_range(9, 0) != 0;
+    p.hai_en = 1'($urandom);
+    p.tgt_clamp = 1'($urandom);
+    p.g_shift = 4'($urandom_range(10, 1));
+    p.f_rounds = 8'($urandom_range(8, 1));
+    p.k_us = 12'($urandom_range(60, 4));
+    p.t_us = 12'($urandom_range(60, 4));
+    p.b_bytes = 26'(b_bytes[c]);
+    p.r_ai = 24'($urandom_range(200_000, 1_000));
+    p.r_hai = 24'($urandom_range(2_000_000, 10_000));
+    p.min_rate = 24'($urandom_range(200_000, 32_000));
+    p.max_rate = 24'($urandom_range(12_800_000, 1_000_000));
+    p.static_rate = 24'($urandom_range(12_800_000, 32_000));
+    p.n_ns = 24'(N_NS);
+    p.allowance_ns = 16'($urandom_range(1024, 0));
+    p.weight = 8'($urandom_range(3, 0) == 0 ? $urandom_range(255, 1) : $urandom_range(8, 1));
+    return p;
+  endfunction
+
+  function bit ce_ignored_by(vg_pkg::vg_class_param_t p);
+    return !(p.mode == vg_pkg::MODE_DCQCN && p.np_en);
+  endfunction
+
+  // Transport state of a destroyed QP is dropped: its queue, reports not yet presented and
+  // completions not yet presented
+  function void purge(int unsigned q);
+    env.tp.sendq.delete(q);
+    env.tp.report_len.delete(q);
+    for (int i = env.tp.reports.size() - 1; i >= (env.tp.report_presented ? 1 : 0); i--)
+    if (env.tp.reports[i].qpn == q) begin
+      env.tp.reports.delete(i);
+      env.tp.report_due.delete(i);
+    end
+    for (int i = env.tp.cpl_q.size() - 1; i >= (env.tp.cpl_presented ? 1 : 0); i--)
+    if (env.tp.cpl_q[i].qpn == q) begin
+      env.tp.cpl_q.delete(i);
+      env.tp.cpl_due.delete(i);
+    end
+  endfunction
+
+  function bit cpl_pending(int unsigned q);
+    foreach (env.tp.cpl_q[i]) if (env.tp.cpl_q[i].qpn == q) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Port monitor for the soak's own counts and the grant check
+  task automatic soak_monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (vif.blk_rst_n !== 1'b1) continue;
+
+      // Trace records by class
+      if (vif.trace_valid && !vif.trace.cfg) begin
+        vg_pkg::vg_trace_t t = vif.trace;
+        if (t.op.cnp) cnp_rec_class[t.ctx.tc]++;
+        if (t.op.alpha_decay || t.op.inc_timer) timer_cycles[t.ctx.tc].push_back(vif.cycle);
+        else if (t.op == 0) timer_loose_cycles[t.ctx.tc].push_back(vif.cycle);
+        if (t.op.inc_byte) byte_cycles[t.ctx.tc].push_back(vif.cycle);
+      end
+
+      // Receive records as they are driven
+      if (vif.rx_valid) begin
+        vg_pkg::vg_rxmeta_t m = vif.rx;
+        if (m.cnp) begin
+          if (in_foreign.exists(m.qpn)) foreign_cnps++;
+          else if (st.is_created(m.qpn)) cnps_to_created[st.qp_tc[m.qpn]]++;
+          else st.error($sformatf("soak drove a CNP for QP %0d, which is not created", m.qpn));
+        end else if (m.ce) begin
+          if (marks_fd != 0) $fdisplay(marks_fd, "%0d %0d %0d", vif.cycle, m.qpn, m.tc);
+          if (in_foreign.exists(m.qpn)) foreign_marks++;
+          else if (st.is_created(m.qpn)) begin
+            // While a commit runs the mark can see either set
+            bit ignored = ce_ignored_by(regs.class_params(m.tc));
+            bit other = commit_active ? ce_ignored_by(regs.class_params(m.tc, 1'b1)) : ignored;
+            ce_marked[m.tc]++;
+            n_marks++;
+            if (ignored && other) ce_ignored_low[m.tc]++;
+            if (ignored || other) ce_ignored_high[m.tc]++;
+          end else st.error($sformatf("soak drove a mark for QP %0d, which is not created", m.qpn));
+        end
+      end
+
+      // Completions accepted
+      if (vif.cpl_valid && vif.cpl_ready) begin
+        last_cpl[vif.cpl.qpn] = vif.cycle;
+        if (in_foreign.exists(vif.cpl.qpn)) foreign_cpls++;
+      end
+
+      // Reports accepted, and the block's view of backlog
+      if (vif.bl_valid && vif.bl_ready) begin
+        vg_pkg::vg_backlog_t r = vif.bl;
+        if (in_foreign.exists(r.qpn)) begin
+          foreign_reports++;
+          bl_drop_low++;
+          bl_drop_high++;
+        end else if (!st.is_created(r.qpn) || st.is_destroying(r.qpn)) begin
+          bit long_gone = destroyed_at.exists(r.qpn) && vif.cycle > destroyed_at[r.qpn] + SETTLE;
+          bl_drop_high++;
+          if (!st.is_destroying(r.qpn) && long_gone) bl_drop_low++;
+        end else begin
+          if (r.adj != 0 || (r.len != 0) != (view_backlog.exists(r.qpn) && view_backlog[r.qpn]))
+            schedule_cycle = vif.cycle;
+          set_view(r.qpn, r.len != 0);
+        end
+      end
+
+      check_grant_cycle();
+      for (int c = 0; c < 8; c++) begin
+        ring[vif.cycle%RING][0][c] = env.tp.grants[c];
+        ring[vif.cycle%RING][1][c] = env.tp.grant_bytes[c];
+        ring[vif.cycle%RING][2][c] = env.pb.sent[c];
+        ring[vif.cycle%RING][3][c] = env.rx.cnps[c];
+        ring[vif.cycle%RING][4][c] = env.tp.cpl_count[c];
+        ring[vif.cycle%RING][5][c] = env.tp.cpl_bytes[c];
+        ring[vif.cycle%RING][6][c] = env.mac.paused_cycles[c];
+        if (vif.pfc_pause[c] && !pause_history[0][c]) pause_rises++;
+      end
+      pause_history[3] = pause_history[2];
+      pause_history[2] = pause_history[1];
+      pause_history[1] = pause_history[0];
+      pause_history[0] = vif.pfc_pause;
+    end
+  endtask
+
+  function void set_view(int unsigned q, bit backlogged);
+    bit was = view_backlog.exists(q) && view_backlog[q];
+    int unsigned c = st.qp_tc.exists(q) ? st.qp_tc[q] : 0;
+    if (was && !backlogged) view_count[c]--;
+    if (!was && backlogged) view_count[c]++;
+    view_backlog[q] = backlogged;
+  endfunction
+
+  // A grant must be presented in a cycle in which the transport is ready, no CNP request is
+  // presented, no commit or command is near, and an unlimited class, unpaused for four
+  // sampled cycles, has had more than LOADED_QPS QPs backlogged (as the accepted reports
+  // show) for SETTLE cycles. The ports do not show when a paced QP's departure has passed,
+  // so DCQCN and static classes are not counted. The arbiter may lose one cycle when its
+  // selected class loses its head, so a single cycle without a grant is counted and only two
+  // in a row fail. Two kinds of cycles are counted apart and not checked: those with fewer
+  // QPs backlogged, because the specification promises a grant in every cycle only with
+  // every QP backlogged or for a single due QP, and those within SCHEDULE_SETTLE cycles of a
+  // report that activates, empties or corrects a QP, because the pacer's schedule pipeline
+  // then gives returning QPs only three issue slots in four.
+  function void check_grant_cycle();
+    bit loaded = 1'b0;
+    bit light = 1'b0;
+    bit missed_before = last_missed && last_counted == vif.cycle - 1;
+    logic [7:0] rising = (pause_history[0] & ~pause_history[1]) | (pause_history[1] &
+        ~pause_history[2]) | (pause_history[2] & ~pause_history[3]);
+    for (int c = 0; c < 8; c++) begin
+      if (view_count[c] < LOADED_QPS) loaded_since[c] = vif.cycle + 1;
+      if (view_count[c] == 0) light_since[c] = vif.cycle + 1;
+    end
+    if (commit_active || cmd_active || vif.cycle < commit_end + SETTLE ||
+        vif.cycle < cmd_end + SETTLE || stop_traffic || hold_traffic || vif.cnp_valid ||
+        !vif.gnt_ready || rising != 0)
+      return;
+    for (int c = 0; c < 8; c++) begin
+      if (regs.class_params(c).mode != vg_pkg::MODE_UNLIMITED) continue;
+      if (vif.cycle < unlimited_since[c] + UNLIMITED_SETTLE) continue;
+      if (vif.pfc_pause[c] || pause_history[0][c] || pause_history[1][c] || pause_history[2][c])
+        continue;
+      if (vif.cycle >= loaded_since[c] + SETTLE) loaded = 1'b1;
+      if (vif.cycle >= light_since[c] + SETTLE) light = 1'b1;
+    end
+    if (!loaded) begin
+      if (light) begin
+        light_checked++;
+        if (!vif.gnt_valid) light_missed++;
+      end
+      return;
+    end
+    if (vif.cycle < schedule_cycle + SCHEDULE_SETTLE) begin
+      shared_checked++;
+      if (deep_phase) shared_deep++;
+      if (!vif.gnt_valid) begin
+        shared_missed++;
+        if (shared_last_missed && shared_last == vif.cycle - 1) shared_missed_twice++;
+      end
+      shared_last = vif.cycle;
+      shared_last_missed = !vif.gnt_valid;
+      return;
+    end
+    grant_checked++;
+    last_counted = vif.cycle;
+    last_missed  = !vif.gnt_valid;
+    if (!vif.gnt_valid) begin
+      grant_missed++;
+      if (missed_before) begin
+        grant_missed_twice++;
+        st.error_kind("soak grant missing", $sformatf(
+                      "no grant in two cycles while an unpaused unlimited class is loaded"));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus, one receive record and one packet at most per cycle
+  task automatic soak_traffic();
+    while (!stop_traffic) begin
+      @(posedge vif.clk);
+      if (hold_traffic) continue;
+
+      for (int k = 0; k < 2; k++)
+      if (deep_phase && $urandom_range(999, 0) < arrival_permille / 2) begin
+        int unsigned q = pick_usable();
+        if (q != '1 && !env.tp.report_len.exists(q) && env.tp.backlog(q) < 24) begin
+          // Unlimited classes can take a grant in every cycle, so they get bursts
+          int unsigned burst = regs.class_params(
+              st.qp_tc[q]
+          ).mode == vg_pkg::MODE_UNLIMITED ? 4 : 1;
+          if (!deep_len.exists(q)) deep_len[q] = $urandom_range(4_200, 64);
+          repeat (burst) env.tp.add_packet(q, deep_len[q]);
+          n_packets += burst;
+        end
+      end else if ($urandom_range(999, 0) < arrival_permille / 2) begin
+        int unsigned q = pick_usable();
+        if (q != '1 && env.tp.backlog(q) < 5) begin
+          int unsigned roll = $urandom_range(99, 0);
+          int unsigned len = roll < 40 ? $urandom_range(
+              300, 64
+          ) : roll < 90 ? $urandom_range(
+              4_200, 301
+          ) : $urandom_range(
+              16_383, 4_201
+          );
+          env.tp.add_packet(q, len);
+          n_packets++;
+        end
+      end
+
+      if (env.rx.queue.size() == 0) begin
+        int unsigned roll = $urandom_range(999, 0);
+        int unsigned q = pick_usable();
+        if (q == '1) continue;
+        if (roll < 40) begin
+          // CNPs keep their QP's completions outside the guard
+          if (env.rx.cnp_age(
+                  q
+              ) >= 40 && !cpl_pending(
+                  q
+              ) && (!last_cpl.exists(
+                  q
+              ) || vif.cycle > last_cpl[q] + GUARD + 8))
+            env.rx.send(q, st.qp_tc[q], 1'b0, 1'b1);
+        end else if (roll < 100) begin
+          int unsigned m = pool[$urandom_range(MARKED-1, 0)];
+          if (usable(m)) env.rx.send(m, st.qp_tc[m], 1'b1, 1'b0);
+        end else if (roll < 104) begin
+          int unsigned f = foreign[$urandom_range(FOREIGN-1, 0)];
+          case ($urandom_range(
+              3, 0
+          ))
+            0: if (env.rx.cnp_age(f) >= 40) env.rx.send(f, $urandom_range(7, 0), 1'b0, 1'b1);
+            1: env.rx.send(f, $urandom_range(7, 0), 1'b1, 1'b0);
+            2: env.tp.report(f, $urandom_range(7, 0), $urandom_range(2000, 64));
+            default: env.tp.inject_completion(f, $urandom_range(2000, 64));
+          endcase
+        end
+      end
+    end
+  endtask
+
+  // Back-pressure and pause, changed every few thousand cycles
+  task automatic soak_pressure();
+    while (!stop_traffic) begin
+      if (!hold_traffic) begin
+        env.tp.ready_pct = $urandom_range(3, 0) == 0 ? 100 : $urandom_range(100, 40);
+        env.pb.ready_pct = $urandom_range(100, 30);
+        env.mac.toggle_mask = 8'($urandom);
+        env.mac.toggle_permille = $urandom_range(3, 0);
+        if (env.mac.toggle_permille == 0) env.mac.pause = '0;
+        cpl_pressure = $urandom_range(4, 0) != 0;
+        arrival_permille = $urandom_range(2, 0) == 0 ? 1800 : $urandom_range(700, 100);
+        deep_phase = $urandom_range(1, 0) == 0;
+        if (deep_phase) begin
+          deep_phases++;
+          deep_len.delete();
+          arrival_permille = 1800;
+          if ($urandom_range(1, 0)) env.tp.ready_pct = 100;
+        end
+        if (!cpl_block) env.tp.cpl_enable = cpl_pressure;
+      end
+      repeat ($urandom_range(
+          6000, 1000
+      )) begin
+        @(posedge vif.clk);
+        if (stop_traffic) break;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Control actions
+  task automatic soak_commit();
+    int unsigned classes = $urandom_range(3, 1);
+    for (int c = 0; c < 8; c++) previous_params[c] = regs.class_params(c);
+    repeat (classes) begin
+      int unsigned c = $urandom_range(7, 0);
+      vg_pkg::vg_class_param_t p = soak_params(c);
+      set_class(c, p);
+    end
+    commit_active = 1'b1;
+    commit();
+    commit_active = 1'b0;
+    commit_end = vif.cycle;
+    n_commits++;
+    for (int c = 0; c < 8; c++)
+      if (regs.class_params(c).mode != previous_params[c].mode) begin
+        n_mode_changes++;
+        if (regs.class_params(c).mode == vg_pkg::MODE_UNLIMITED) unlimited_since[c] = vif.cycle;
+      end
+  endtask
+
+  task automatic soak_create();
+    int unsigned candidates[$];
+    int created = 0;
+    foreach (pool[i]) begin
+      int unsigned q = pool[i];
+      if (st.is_created(q)) created++;
+      else if (!destroyed_at.exists(q) || vif.cycle > destroyed_at[q] + 2000)
+        candidates.push_back(q);
+    end
+    if (created >= MAX_CREATED || candidates.size() == 0) return;
+    begin
+      int unsigned q = candidates[$urandom_range(candidates.size()-1, 0)];
+      cmd_active = 1'b1;
+      env.create(q, $urandom_range(7, 0));
+      cmd_active = 1'b0;
+      cmd_end = vif.cycle;
+      set_view(q, 1'b0);
+      if ($urandom_range(7, 0) == 0) env.tp.report_len[q] = $urandom_range(4_200, 64);
+      n_creates++;
+    end
+  endtask
+
+  // A QP is destroyed with its packets still queued in the block. Completions wait while the
+  // command runs, and the transport then drops everything of the QP.
+  task automatic soak_destroy();
+    int unsigned q = pick_usable();
+    if (q == '1) return;
+    busy[q] = 1'b1;
+    env.wait_cycles($urandom_range(160, 100));
+    cpl_block = 1'b1;
+    env.tp.cpl_enable = 1'b0;
+    while (env.tp.cpl_presented && env.tp.cpl_q.size() != 0 && env.tp.cpl_q[0].qpn == q)
+      @(posedge vif.clk);
+    cmd_active = 1'b1;
+    env.destroy(q);
+    destroyed_at[q] = vif.cycle;
+    purge(q);
+    cmd_active = 1'b0;
+    cmd_end = vif.cycle;
+    set_view(q, 1'b0);
+    cpl_block = 1'b0;
+    env.tp.cpl_enable = cpl_pressure;
+    busy.delete(q);
+    n_destroys++;
+  endtask
+
+  task automatic soak_ctx();
+    int unsigned q = pick_usable();
+    if (q == '1) return;
+    cmd_active = 1'b1;
+    if ($urandom_range(1, 0)) begin
+      write_ctx(q, $urandom_range(12_800_000, 32_000), $urandom_range(255, 0), $urandom_range(
+                12_800_000, 32_000), $urandom_range(255, 0), $urandom_range(1 << 24, 0),
+                $urandom_range(12, 0), $urandom_range(12, 0));
+      n_ctx_writes++;
+    end else begin
+      vg_pkg::vg_rp_ctx_t ctx;
+      vg_pkg::vg_status_e status;
+      env.ctx_read(q, ctx, status);
+      if (status != vg_pkg::ST_OK)
+        st.error($sformatf("context read of QP %0d: %s", q, status.name()));
+      n_ctx_reads++;
+    end
+    cmd_active = 1'b0;
+    cmd_end = vif.cycle;
+  endtask
+
+  // A snapshot under traffic: every port count lies between the testbench's counts
+  // SNAPSHOT_LAG cycles before the snapshot snap_edge and at it. The snap_edge is two cycles after the
+  // CMD write is performed, which is one cycle after its last handshake.
+  task automatic traffic_snapshot();
+    longint unsigned low[RING_COUNTS][8];
+    longint unsigned high[RING_COUNTS][8];
+    longint unsigned snap_edge;
+    logic [63:0] value;
+    env.snapshot();
+    n_snapshots++;
+    snap_edge = env.cmd_start + 3;
+    if (vif.cycle > snap_edge + RING - SNAPSHOT_LAG - 8) begin
+      st.error("snapshot under traffic took too long to check its counts");
+      return;
+    end
+    low  = ring[(snap_edge-SNAPSHOT_LAG)%RING];
+    high = ring[(snap_edge+1)%RING];
+    for (int k = 0; k < RING_COUNTS; k++)
+      for (int c = 0; c < 8; c++) begin
+        env.class_stat(c, RING_STATS[k], value);
+        if (value < low[k][c] || value > high[k][c])
+          st.error($sformatf(
+                   "snapshot under traffic: class %0d %s %0d, expected %0d to %0d",
+                   c,
+                   vg_pkg::vg_stat_class_e'(RING_STATS[k]),
+                   value,
+                   low[k][c],
+                   high[k][c]
+                   ));
+      end
+    n_traffic_checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Statistics at a quiet point: inputs held, every CNP applied, then a snapshot
+  task automatic quiet_check(string when);
+    bit saved_cpl = env.tp.cpl_enable;
+    logic [7:0] saved_mask = env.mac.toggle_mask;
+    int unsigned saved_permille = env.mac.toggle_permille;
+    int unsigned saved_tp = env.tp.ready_pct;
+    int unsigned saved_pb = env.pb.ready_pct;
+    hold_traffic = 1'b1;
+    cmd_active   = 1'b1;
+    env.quiesce(300);
+    env.snapshot();
+    n_snapshots++;
+    n_quiet_checks++;
+    check_soak_stats(when);
+    env.resume();
+    env.tp.cpl_enable = saved_cpl;
+    env.mac.toggle_mask = saved_mask;
+    env.mac.toggle_permille = saved_permille;
+    env.tp.ready_pct = saved_tp;
+    env.pb.ready_pct = saved_pb;
+    hold_traffic = 1'b0;
+    cmd_active = 1'b0;
+    cmd_end = vif.cycle;
+  endtask
+
+  // Records of one kind (0 timer, 1 no operation, 2 byte) of class c before a cycle
+  function longint unsigned count_before(int unsigned kind, int unsigned c, longint unsigned limit);
+    longint unsigned n = 0;
+    case (kind)
+      0: for (int i = 0; i < timer_cycles[c].size(); i++) n += timer_cycles[c][i] < limit;
+      1:
+      for (int i = 0; i < timer_loose_cycles[c].size(); i++) n += timer_loose_cycles[c][i] < limit;
+      default: for (int i = 0; i < byte_cycles[c].size(); i++) n += byte_cycles[c][i] < limit;
+    endcase
+    return n;
+  endfunction
+
+  task automatic check_range(string name, int unsigned c, logic [63:0] value, longint unsigned low,
+                             longint unsigned high);
+    if (value < low || value > high)
+      st.error($sformatf("class %0d %s %0d, expected %0d to %0d", c, name, value, low, high));
+  endtask
+
+  task automatic check_soak_stats(string when);
+    logic [63:0] value;
+    longint unsigned at = env.cmd_start;
+    st.note({"soak statistics ", when});
+    for (int c = 0; c < 8; c++) begin
+      env.check_class_stat(c, vg_pkg::SC_GRANTS, env.tp.grants[c]);
+      env.check_class_stat(c, vg_pkg::SC_GRANT_BYTES, env.tp.grant_bytes[c]);
+      env.check_class_stat(c, vg_pkg::SC_CNP_SENT, env.pb.sent[c]);
+      env.check_class_stat(c, vg_pkg::SC_CNP_DROPPED, 0);
+      env.check_class_stat(c, vg_pkg::SC_CNP_RX, env.rx.cnps[c]);
+      env.check_class_stat(c, vg_pkg::SC_CNP_IGNORED, cnps_to_created[c] - cnp_rec_class[c]);
+      env.check_class_stat(c, vg_pkg::SC_CE_MARKED, ce_marked[c]);
+      env.class_stat(c, vg_pkg::SC_CE_IGNORED, value);
+      check_range("CE_IGNORED", c, value, ce_ignored_low[c], ce_ignored_high[c]);
+      env.check_class_stat(c, vg_pkg::SC_COMPLETIONS, env.tp.cpl_count[c]);
+      env.check_class_stat(c, vg_pkg::SC_COMPL_BYTES, env.tp.cpl_bytes[c]);
+      env.check_class_stat(c, vg_pkg::SC_RATE_CUTS, cnp_rec_class[c]);
+      env.check_class_stat(c, vg_pkg::SC_PAUSED_CYCLES, env.mac.paused_cycles[c]);
+
+      // Timer events are bounded by the records around the snapshot snap_edge, and a stale byte
+      // event is counted with no record
+      env.class_stat(c, vg_pkg::SC_TIMER_EVENTS, value);
+      check_range("TIMER_EVENTS", c, value, count_before(0, c, at - 20), count_before(0, c, at + 20
+                  ) + count_before(1, c, at + 20));
+      env.class_stat(c, vg_pkg::SC_BYTE_EVENTS, value);
+      check_range("BYTE_EVENTS", c, value, count_before(2, c, at - 20), 64'hFFFF_FFFF);
+    end
+    env.check_port_drop(vg_pkg::PD_RX_CNP_BAD_QPN, 0);
+    env.check_port_drop(vg_pkg::PD_RX_CNP_NOT_CREATED, foreign_cnps);
+    env.check_port_drop(vg_pkg::PD_RX_CNP_OVERFLOW, 0);
+    env.check_port_drop(vg_pkg::PD_RX_CE_BAD_QPN, 0);
+    env.check_port_drop(vg_pkg::PD_RX_CE_NOT_CREATED, foreign_marks);
+    env.check_port_drop(vg_pkg::PD_BL_BAD_QPN, 0);
+    env.port_drop(vg_pkg::PD_BL_NOT_CREATED, value);
+    if (value < bl_drop_low || value > bl_drop_high)
+      st.error($sformatf(
+               "port drop BL_NOT_CREATED %0d, expected %0d to %0d", value, bl_drop_low, bl_drop_high
+               ));
+    env.check_port_drop(vg_pkg::PD_BL_BAD_CLASS, 0);
+    env.check_port_drop(vg_pkg::PD_CPL_BAD_QPN, 0);
+    env.check_port_drop(vg_pkg::PD_CPL_NOT_CREATED, foreign_cpls);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  task automatic test_soak();
+    longint unsigned start;
+    longint unsigned drain_limit;
+    logic [63:0] first[$], again[$];
+    logic [31:0] irq;
+    int fd;
+
+    // Pool QPNs step through the banks; the foreign QPNs are never created
+    for (int i = 0; i < POOL; i++) pool.push_back((i * 113 + 5) % st.num_qp);
+    for (int i = 0; i < FOREIGN; i++) begin
+      foreign.push_back(st.num_qp - 1 - 3 * i);
+      in_foreign[st.num_qp-1-3*i] = 1'b1;
+    end
+
+    void'($value$plusargs("soak_cycles=%d", soak_cycles));
+    marks_fd = $fopen("tx_marks.txt", "w");
+    if (marks_fd == 0) st.error("cannot open tx_marks.txt");
+    else $fdisplay(marks_fd, "# cycle qpn tc");
+    bring_up();
+    log_cpl = 1'b1;
+    env.tp.cpl_delay_min = COMPLETION_DELAY;
+    env.tp.cpl_delay_max = 300;
+    for (int c = 0; c < 8; c++) b_bytes[c] = $urandom_range(262_144, 16_384);
+    for (int c = 0; c < 8; c++) set_class(c, soak_params(c));
+    commit_active = 1'b1;
+    commit();
+    commit_active = 1'b0;
+    commit_end = vif.cycle;
+    for (int c = 0; c < 8; c++) unlimited_since[c] = vif.cycle;
+    repeat (FIRST_CREATED) soak_create();
+    env.clear_counts();
+
+    fork
+      soak_monitor();
+    join_none
+    start = vif.cycle;
+    fork
+      soak_traffic();
+      soak_pressure();
+      begin
+        while (vif.cycle < start + soak_cycles) begin
+          env.wait_cycles($urandom_range(4000, 500));
+          case ($urandom_range(
+              11, 0
+          ))
+            0, 1, 2: soak_commit();
+            3, 4: soak_create();
+            5, 6: soak_destroy();
+            7, 8: soak_ctx();
+            9, 10: traffic_snapshot();
+            default: quiet_check($sformatf("at cycle %0d", vif.cycle));
+          endcase
+        end
+        stop_traffic = 1'b1;
+      end
+    join
+
+    // Drain: no pause, no back-pressure, every queue must empty
+    st.note("soak traffic stopped, draining");
+    env.mac.toggle_permille = 0;
+    env.mac.pause = '0;
+    env.tp.ready_pct = 100;
+    env.tp.ready_pattern.delete();
+    env.pb.ready_pct = 100;
+    env.tp.cpl_enable = 1'b1;
+    drain_limit = vif.cycle + 300_000;
+    while ((env.tp.pending() != 0 || env.rx.queue.size() != 0) && vif.cycle < drain_limit)
+      @(posedge vif.clk);
+    if (env.tp.pending() != 0) begin
+      st.error($sformatf(
+               "%0d packets, reports or completions left after the drain", env.tp.pending()));
+      foreach (env.tp.sendq[q])
+      if (env.tp.sendq[q].size() != 0)
+        st.error($sformatf(
+                 "QP %0d class %0d left with %0d packets",
+                 q,
+                 st.qp_tc.exists(
+                     q
+                 ) ? st.qp_tc[q] : -1,
+                 env.tp.sendq[q].size()
+                 ));
+    end
+    idle(N_NS / 3 + 2000);
+    foreach (view_backlog[q])
+      if (view_backlog[q] && st.is_created(q))
+        st.error($sformatf("QP %0d still backlogged in its last report after the drain", q));
+    if (vif.gnt_valid) st.error("a grant is still presented after the drain");
+    if (vif.cnp_valid) st.error("a CNP request is still presented after the drain");
+
+    // N has passed for every QP, so a mark on each marked QP of a notifying class must give
+    // exactly one request. A request left stuck in the queue or a pending mark never cleared
+    // would show here.
+    begin
+      int unsigned probes[$];
+      int unsigned got[int];
+      int unsigned first = env.pb.log.size();
+      for (int i = 0; i < MARKED; i++)
+      if (usable(pool[i]) && !ce_ignored_by(regs.class_params(st.qp_tc[pool[i]]))) begin
+        probes.push_back(pool[i]);
+        env.rx.send(pool[i], st.qp_tc[pool[i]], 1'b1, 1'b0);
+      end
+      env.wait_cycles(MARKED + 2000);
+      for (int i = first; i < env.pb.log.size(); i++) got[env.pb.log[i].qpn]++;
+      foreach (probes[i])
+      if (!got.exists(probes[i]) || got[probes[i]] != 1)
+        st.error($sformatf(
+                 "probe mark on QP %0d gave %0d CNP requests, expected 1",
+                 probes[i],
+                 got.exists(
+                     probes[i]
+                 ) ? got[probes[i]] : 0
+                 ));
+      if (env.pb.log.size() - first != probes.size())
+        st.error($sformatf(
+                 "%0d CNP requests after %0d probe marks", env.pb.log.size() - first, probes.size()
+                 ));
+      $display("MEASURED: soak %0d probe marks after the drain, %0d CNP requests", probes.size(),
+               env.pb.log.size() - first);
+      if (probes.size() == 0) st.error("no QP to probe after the drain");
+    end
+
+    // Statistics settle: two snapshots apart must agree on everything but timer events
+    quiet_check("after the drain");
+    read_bank(first);
+    idle(3000);
+    env.snapshot();
+    n_snapshots++;
+    read_bank(again);
+    foreach (first[i])
+      if (i % vg_pkg::NUM_CLASS_STATS != vg_pkg::SC_TIMER_EVENTS || i >= 8 * vg_pkg::NUM_CLASS_STATS)
+        if (again[i] != first[i])
+          st.error($sformatf(
+                   "statistic word %0d moved from %0d to %0d after the drain", i, first[i], again[i]
+                   ));
+    axi.read(regs.IRQ_STATUS, irq);
+    if (irq[regs.IRQ_CNP_OVERFLOW] || irq[regs.IRQ_CNP_QUEUE_FULL])
+      st.error($sformatf("IRQ_STATUS 0x%02h shows a CNP overflow or a full CNP queue", irq));
+
+    // The N rule over every accepted request, checked afterwards
+    if (marks_fd != 0) $fclose(marks_fd);
+    marks_fd = 0;
+    fd = $fopen("tx_expect.txt", "w");
+    if (fd == 0) st.error("cannot open tx_expect.txt");
+    else begin
+      for (int c = 0; c < 8; c++) $fdisplay(fd, "np_class %0d %0d", c, N_NS);
+      foreach (pool[i]) $fdisplay(fd, "np_qp %0d 0", pool[i]);
+      $fdisplay(fd, "np_spacing");
+      $fclose(fd);
+    end
+
+    $display("MEASURED: soak %0d cycles of traffic, %0d cycles in all", soak_cycles,
+             vif.cycle - start);
+    $display("MEASURED: soak %0d event records, %0d CNPs driven, %0d CE marks, %0d packets",
+             event_records, cnps_driven, n_marks, n_packets);
+    $display(
+        "MEASURED: soak %0d grants (%0d dropped by the transport, %0d with adj), %0d CNP requests",
+        env.tp.grant_log.size(), env.tp.dropped_grants, env.tp.adjusted, env.pb.log.size());
+    $display(
+        "MEASURED: soak %0d creates, %0d destroys, %0d commits (%0d mode changes), %0d context writes, %0d reads",
+        n_creates, n_destroys, n_commits, n_mode_changes, n_ctx_writes, n_ctx_reads);
+    $display("MEASURED: soak %0d snapshots, %0d checked at quiet points, %0d under traffic",
+             n_snapshots, n_quiet_checks, n_traffic_checks);
+    $display("MEASURED: soak %0d deep phases", deep_phases);
+    $display("MEASURED: soak %0d pauses, paused cycles by class %p", pause_rises,
+             env.mac.paused_cycles);
+    $display(
+        "MEASURED: soak grant check %0d loaded cycles counted, %0d without a grant, %0d of them after another",
+        grant_checked, grant_missed, grant_missed_twice);
+    $display(
+        "MEASURED: soak %0d cycles with fewer than %0d QPs backlogged in unlimited classes, %0d without a grant (not checked)",
+        light_checked, LOADED_QPS, light_missed);
+    $display(
+        "MEASURED: soak %0d loaded cycles near an activation or correction, %0d without a grant, %0d of them after another (not checked)",
+        shared_checked, shared_missed, shared_missed_twice);
+    $display("MEASURED: soak %0d of them in deep phases", shared_deep);
+    if (grant_checked == 0) st.error("the grant check counted no cycle");
+    if (n_commits == 0 || n_destroys == 0 || n_quiet_checks == 0)
+      st.error("the soak missed a control action");
+    option("late_limit 5");
+    option($sformatf("bytes %0d", GUARD));
+    option("bytes_modes 1");
+    option("min_records 10000");
+  endtask
+
+  task automatic read_bank(ref logic [63:0] bank[$]);
+    logic [63:0] value;
+    bank.delete();
+    for (int c = 0; c < 8; c++)
+      for (int i = 0; i < vg_pkg::NUM_CLASS_STATS; i++) begin
+        env.class_stat(c, i, value);
+        bank.push_back(value);
+      end
+    for (int k = 0; k < vg_pkg::NUM_PORT_DROPS; k++) begin
+      env.port_drop(k, value);
+      bank.push_back(value);
+    end
+  endtask
+endclass
