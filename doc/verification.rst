@@ -151,7 +151,8 @@ and the parameter sets with the cycles of each commit to ``rp_setup.txt``. The p
 ``dv/tb/rp_check.py`` replays the records in order through ``TraceChecker`` and compares
 every context field, fractions included. A record written between a commit and its
 completion may use either set, and the replay takes the first set that matches, never
-going back to an older one. On top of that it checks:
+going back to an older one. The deadline of a timer that a set leaves disarmed is not
+compared in that choice, because the specification does not fix it. On top of that it checks:
 
 * every CNP that reached ``rx_i`` for a QP in DCQCN mode gives exactly one CNP record,
 * the op flags of each timer record against the deadlines that had passed, and a timer

@@ -298,3 +298,215 @@ reason, so it runs in ``make test`` without failing it.
 Under pause the byte shares are printed, not checked. A class that is paused while others
 run loses its share of those cycles, so the shares depend on the pause pattern, and a share
 check would need the pause trace replayed through the model cycle by cycle.
+
+Soak test
+---------
+
+The soak test (``+test=soak``, in ``dv/tb/vg_soak_tests.svh``) runs every feature at once
+for 666,000 cycles of traffic, 2 ms of block time, then drains the block and checks that
+nothing is left behind. It runs on three fixed seeds as ``top_soak_1``, ``top_soak_2`` and
+``top_soak_3``. It uses the same models as the other tests and writes the files of the
+reaction-point tests (``rp_trace.txt``, ``rp_stim.txt``, ``rp_setup.txt``), so
+``rp_check.py`` replays its trace, and the files of the transmit tests, so ``check_tx.py``
+checks the N rule.
+
+We keep 480 QPNs in play, spread over the wheel banks by a stride of 113. About 300 are
+created at the start and the test creates and destroys QPs as it runs, never holding more
+than 400. Eight QPNs near the top of the range are never created and get a little of every
+kind of input, so the not-created counters move. Only the first 60 QPNs of the pool get CE
+marks. That is fewer than the 64 entries of the CNP queue, so no request can be dropped on
+a full queue and ``CNP_DROPPED`` must stay at zero. With 8,192 QPs the test would spend its
+time creating them, and the checks would see the same traffic thinly spread, so we chose
+fewer QPs and the full block time.
+
+Stimulus
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - what the test does
+   * - backlog reports
+     - Packets of 64 to 300 bytes (40%), 301 to 4,200 (50%) and up to 16,383 (10%), at
+       0.1 to 1.8 packets per cycle. One QP in eight reports a fixed head length, so every
+       report it sends carries an ``adj``. Deep phases, half the time, fill most queues to
+       24 packets of one length per QP and give unlimited classes bursts of four, so that
+       the unlimited classes stay loaded.
+   * - grants
+     - Random back-pressure of 40 to 100%, changed every 1,000 to 6,000 cycles.
+   * - completions
+     - Returned 80 to 300 cycles after each grant and held back for whole phases one time in
+       five. The delay keeps completions clear of their QP's CNPs, as the byte check needs.
+   * - receive metadata
+     - A CNP is tried in 10% of cycles on a random created QP and sent if the QP had none
+       in the last 40 cycles, has no completion waiting and none in the last 72 cycles. CE
+       marks go to the marked QPs in 8% of cycles, and 0.5% of cycles carry a CNP, mark,
+       report or completion for a QPN that is never created.
+   * - packet builder
+     - Random back-pressure of 30 to 100%.
+   * - PFC pause
+     - Each class in a random mask toggles with a chance of up to 3 in 1,000 per cycle,
+       which gives about 1,900 pauses per run.
+   * - commands and commits
+     - Every 500 to 4,000 cycles one of: a commit of new random sets for one to three
+       classes (mode, RP and NP enable, options, gain, timers, rates, weight), a create, a
+       destroy of a QP with packets still queued, a context write or read, a snapshot under
+       traffic, or a snapshot at a quiet point. One commit in three also sets the CNP class
+       and the rate cap (``CAP_INTERVAL`` of 20 to 400 cycles or none, ``CAP_BURST`` of 1 to
+       16), and the cap is removed by a last commit before the drain. ``B_BYTES`` and
+       ``N_NS`` (50 us) stay as set at the start, so the byte and N checks know them.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - reaction-point state
+     - ``rp_check.py`` replays every trace record through the model, choosing for each
+       record the parameter set in force around its cycle. Rc, Rt, their fractions, alpha,
+       both stage counters, flags, timers and epoch must match exactly. Timer events must be
+       applied within 4 us plus the record's microsecond of their deadline.
+   * - byte events
+     - The byte counter model is fed the accepted completions and the epoch writes of the
+       trace. A byte event of a class that is not in DCQCN mode or has RP disabled leaves a
+       record without the increase flag, so it is not looked for, and one within a commit
+       may show either way. Each CNP record restarts the count from the latest CNP of its QP
+       at ``rx_i`` before it, so an ignored CNP, which leaves no record, is skipped.
+   * - grants
+     - The transport's monitors: no grant for a QP that is not created or has had no report,
+       none in the wrong class, none accepted in a class paused for three sampled cycles,
+       and no withdrawal except for pause or destroy.
+   * - N rule
+     - No two CNP requests for one QP accepted less than N apart (``check_tx.py``).
+   * - statistics at quiet points
+     - Inputs are held, the block settles for 300 cycles and a snapshot is taken. Every
+       class counter must equal the testbench's count, except ``CE_IGNORED``, which lies
+       between the marks that every candidate parameter set ignores and those that any
+       ignores while a commit runs, ``TIMER_EVENTS`` and ``BYTE_EVENTS``, bounded by the
+       trace records as in ``top_reg_stats``. ``CNP_IGNORED`` is the CNPs sent to created
+       QPs less the CNP records of the class. Every port drop counter must be exact, except
+       ``BL_NOT_CREATED``, which may count the reports of a QP that meet its destroy.
+   * - statistics under traffic
+     - Grants, grant bytes, CNP requests, CNPs received, completions, their bytes and paused
+       cycles must lie between the testbench's counts 32 cycles before the snapshot edge
+       and at it.
+   * - one grant per cycle
+     - See below.
+   * - drain
+     - After the traffic stops, with no pause and no back-pressure, every send queue, report
+       and completion must empty within 300,000 cycles, no created QP may be backlogged in
+       its last accepted report, and no grant or CNP request may still be presented. A CE
+       mark on each marked QP of a notifying class must then give exactly one request. Two
+       snapshots 3,000 cycles apart must agree in every counter except ``TIMER_EVENTS``,
+       because rate timers keep running while rates recover. ``IRQ_STATUS`` must show no
+       CNP overflow or full CNP queue.
+
+The ports do not show a QP's departure time, so the one-grant-per-cycle check counts only
+unlimited classes, where the interface specification makes a backlogged QP eligible at once.
+A cycle is counted when the transport is ready, no CNP request is presented, no commit or
+command is within 64 cycles, no pause bit has risen in the last three cycles, and an unlimited
+class unpaused for four sampled cycles has had at least 16 QPs backlogged in their accepted
+reports for 64 cycles (and has been unlimited for 45,000 cycles, since QPs placed in the
+calendar before the switch leave at their old departure). Sixteen is more than the QPs that
+a head register's return loop holds, about 15 cycles in the pacer's design. The arbiter may
+lose one cycle when its selected class loses its head, so a single cycle without a grant is
+allowed and two in a row fail. Cycles within 32 cycles of a report that activates, empties
+or corrects a QP are counted apart and not checked, because the schedule pipeline then gives
+returning QPs only three issue slots in four and the specification promises no grant rate
+there. Cycles with fewer than 16 QPs backlogged are counted apart too, because the
+specification promises a grant in every cycle only with every QP backlogged or for a single
+due QP.
+
+A run can be shortened with ``+soak_cycles=N`` while debugging. The results of the three
+seeds are in the table below, each printed by its test in ``make test``. The wall times are
+those of the simulator with two tests running at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``top_soak_1``
+     - ``top_soak_2``
+     - ``top_soak_3``
+   * - seed
+     - 101
+     - 102
+     - 103
+   * - cycles of traffic, and in all
+     - 666,000, 781,423
+     - 666,000, 736,319
+     - 666,000, 759,781
+   * - wall time
+     - 114 s
+     - 81 s
+     - 59 s
+   * - trace records replayed, all exact
+     - 48,763
+     - 27,358
+     - 27,780
+   * - CNP records, of CNPs at ``rx_i``
+     - 8,596 of 18,499
+     - 3,944 of 7,858
+     - 7,817 of 16,324
+   * - timer events, latest
+     - 22,358, 0 us late
+     - 14,631, 0 us late
+     - 11,349, 0 us late
+   * - byte events as the model has them
+     - 5,174
+     - 2,627
+     - 2,961
+   * - grants (dropped by the transport)
+     - 468,464 (47,878)
+     - 496,008 (41,426)
+     - 447,157 (19,139)
+   * - CE marks, CNP requests, pairs closer than N
+     - 32,109, 827, 0
+     - 26,527, 517, 0
+     - 33,054, 813, 0
+   * - creates, destroys
+     - 335, 33
+     - 349, 47
+     - 344, 50
+   * - commits (mode changes, CNP class and cap changes)
+     - 72 (72, 26)
+     - 60 (71, 21)
+     - 65 (84, 25)
+   * - snapshots (at quiet points, under traffic)
+     - 64 (25, 38)
+     - 64 (27, 36)
+     - 74 (22, 51)
+   * - pauses, paused cycles
+     - 1,839, 1,143,220
+     - 2,178, 1,313,091
+     - 2,168, 1,455,271
+   * - checked cycles of the grant check, single misses, double misses
+     - 30,423, 160, 0
+     - 17,724, 214, 0
+     - 22,681, 304, 0
+   * - loaded cycles near a report that activates, empties or corrects, double misses
+     - 166,366, 14
+     - 302,897, 9
+     - 157,614, 15
+   * - probe marks after the drain, requests
+     - 31, 31
+     - 9, 9
+     - 10, 10
+
+Every check passes on all three seeds. ``cpl_ready_o`` held no completion in any of them.
+The CNPs at ``rx_i`` that left no record went to classes not in DCQCN mode or with RP
+disabled, and ``CNP_IGNORED`` counted each of them.
+
+The soak leaves some things unchecked. Two cycles in a row without a grant do happen while
+an unlimited class is loaded and reports activate, empty or correct QPs (9 to 15 times per
+run), and we do not know whether the schedule pipeline's share rule accounts for all of
+them, because the specification gives no grant rate there. The grant check does not cover
+DCQCN or static classes. A grant in the few cycles between ``CMD_BUSY`` falling at a
+destroy and the testbench reading it is let through by the transport's monitor. Under
+traffic only the seven port counts of a snapshot are bounded. The CNP queue never fills,
+timers are never late at this load, and neither ``B_BYTES`` nor ``N_NS`` changes during a
+run.

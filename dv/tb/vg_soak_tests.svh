@@ -119,11 +119,13 @@ class vg_soak_tests extends vg_rp_tests;
   };
   longint unsigned ring[RING][RING_COUNTS][8];
   longint unsigned pause_rises;
+  longint unsigned cpl_held;
 
   // Activity counts for the report
   longint unsigned n_creates;
   longint unsigned n_destroys;
   longint unsigned n_commits;
+  longint unsigned n_cap_changes;
   longint unsigned n_mode_changes;
   longint unsigned n_snapshots;
   longint unsigned n_quiet_checks;
@@ -249,7 +251,8 @@ class vg_soak_tests extends vg_rp_tests;
         end
       end
 
-      // Completions accepted
+      // Completions accepted or held by the block
+      if (vif.cpl_valid && !vif.cpl_ready) cpl_held++;
       if (vif.cpl_valid && vif.cpl_ready) begin
         last_cpl[vif.cpl.qpn] = vif.cycle;
         if (in_foreign.exists(vif.cpl.qpn)) foreign_cpls++;
@@ -402,20 +405,15 @@ class vg_soak_tests extends vg_rp_tests;
         int unsigned roll = $urandom_range(999, 0);
         int unsigned q = pick_usable();
         if (q == '1) continue;
-        if (roll < 40) begin
+        if (roll < 100) begin
           // CNPs keep their QP's completions outside the guard
-          if (env.rx.cnp_age(
-                  q
-              ) >= 40 && !cpl_pending(
-                  q
-              ) && (!last_cpl.exists(
-                  q
-              ) || vif.cycle > last_cpl[q] + GUARD + 8))
+          bit clear = !last_cpl.exists(q) || vif.cycle > last_cpl[q] + GUARD + 8;
+          if (env.rx.cnp_age(q) >= 40 && !cpl_pending(q) && clear)
             env.rx.send(q, st.qp_tc[q], 1'b0, 1'b1);
-        end else if (roll < 100) begin
+        end else if (roll < 180) begin
           int unsigned m = pool[$urandom_range(MARKED-1, 0)];
           if (usable(m)) env.rx.send(m, st.qp_tc[m], 1'b1, 1'b0);
-        end else if (roll < 104) begin
+        end else if (roll < 185) begin
           int unsigned f = foreign[$urandom_range(FOREIGN-1, 0)];
           case ($urandom_range(
               3, 0
@@ -468,6 +466,14 @@ class vg_soak_tests extends vg_rp_tests;
       int unsigned c = $urandom_range(7, 0);
       vg_pkg::vg_class_param_t p = soak_params(c);
       set_class(c, p);
+    end
+
+    // CNP class and rate cap, without a cap half the time
+    if ($urandom_range(2, 0) == 0) begin
+      logic [15:0] interval = $urandom_range(1, 0) ? 16'($urandom_range(400, 20)) : 16'd0;
+      env.write_shadow(regs.CNP_CLASS, 32'($urandom_range(7, 0)));
+      env.write_shadow(regs.CNP_CAP, {8'd0, 8'($urandom_range(16, 1)), interval});
+      n_cap_changes++;
     end
     commit_active = 1'b1;
     commit();
@@ -726,8 +732,13 @@ class vg_soak_tests extends vg_rp_tests;
       end
     join
 
-    // Drain: no pause, no back-pressure, every queue must empty
+    // Drain: no pause, no back-pressure, no CNP rate cap, every queue must empty
     st.note("soak traffic stopped, draining");
+    env.write_shadow(regs.CNP_CAP, 32'h0008_0000);
+    commit_active = 1'b1;
+    commit();
+    commit_active = 1'b0;
+    commit_end = vif.cycle;
     env.mac.toggle_permille = 0;
     env.mac.pause = '0;
     env.tp.ready_pct = 100;
@@ -827,13 +838,15 @@ class vg_soak_tests extends vg_rp_tests;
         "MEASURED: soak %0d grants (%0d dropped by the transport, %0d with adj), %0d CNP requests",
         env.tp.grant_log.size(), env.tp.dropped_grants, env.tp.adjusted, env.pb.log.size());
     $display(
-        "MEASURED: soak %0d creates, %0d destroys, %0d commits (%0d mode changes), %0d context writes, %0d reads",
-        n_creates, n_destroys, n_commits, n_mode_changes, n_ctx_writes, n_ctx_reads);
+        "MEASURED: soak %0d creates, %0d destroys, %0d commits (%0d mode changes, %0d CNP class and cap changes), %0d context writes, %0d reads",
+        n_creates, n_destroys, n_commits, n_mode_changes, n_cap_changes, n_ctx_writes, n_ctx_reads);
+    $display("MEASURED: soak %0d completions accepted, %0d cycles with one held by cpl_ready_o",
+             cpl_accepted, cpl_held);
     $display("MEASURED: soak %0d snapshots, %0d checked at quiet points, %0d under traffic",
              n_snapshots, n_quiet_checks, n_traffic_checks);
     $display("MEASURED: soak %0d deep phases", deep_phases);
-    $display("MEASURED: soak %0d pauses, paused cycles by class %p", pause_rises,
-             env.mac.paused_cycles);
+    $display("MEASURED: soak %0d pauses, %0d paused cycles over all classes", pause_rises,
+             env.mac.paused_cycles.sum());
     $display(
         "MEASURED: soak grant check %0d loaded cycles counted, %0d without a grant, %0d of them after another",
         grant_checked, grant_missed, grant_missed_twice);
