@@ -409,21 +409,22 @@ The ports do not show a QP's departure time, so the one-grant-per-cycle check co
 unlimited classes, where the interface specification makes a backlogged QP eligible at once.
 A cycle is counted when the transport is ready, no CNP request is presented, no commit or
 command is within 64 cycles, no pause bit has risen in the last three cycles, and an unlimited
-class unpaused for four sampled cycles has had at least 16 QPs backlogged in their accepted
+class unpaused for four sampled cycles has had at least 24 QPs backlogged in their accepted
 reports for 64 cycles (and has been unlimited for 45,000 cycles, since QPs placed in the
-calendar before the switch leave at their old departure). Sixteen is more than the QPs that
-a head register's return loop holds, about 15 cycles in the pacer's design. The arbiter may
+calendar before the switch leave at their old departure). That is more than the QPs that a
+head register's return loop holds, about 18 cycles in the pacer's design. The arbiter may
 lose one cycle when its selected class loses its head, so a single cycle without a grant is
-allowed and two in a row fail. Cycles within 32 cycles of a report that activates, empties
+allowed and two in a row fail. Cycles within 40 cycles of a report that activates, empties
 or corrects a QP are counted apart and not checked, because the schedule pipeline then gives
 returning QPs only three issue slots in four and the specification promises no grant rate
-there. Cycles with fewer than 16 QPs backlogged are counted apart too, because the
+there. Cycles with fewer than 24 QPs backlogged are counted apart too, because the
 specification promises a grant in every cycle only with every QP backlogged or for a single
 due QP.
 
 A run can be shortened with ``+soak_cycles=N`` while debugging. The results of the three
 seeds are in the table below, each printed by its test in ``make test``. The wall times are
-those of the simulator with two tests running at once.
+those of the simulator with two tests running at once, on a machine whose load average was
+about 24 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -437,72 +438,72 @@ those of the simulator with two tests running at once.
      - 102
      - 103
    * - cycles of traffic, and in all
-     - 666,000, 781,423
-     - 666,000, 736,319
-     - 666,000, 759,781
+     - 666,000, 760,174
+     - 666,000, 772,149
+     - 666,000, 731,763
    * - wall time
-     - 114 s
-     - 81 s
-     - 59 s
+     - 183 s
+     - 164 s
+     - 103 s
    * - trace records replayed, all exact
-     - 48,763
-     - 27,358
-     - 27,780
+     - 49,583
+     - 29,873
+     - 36,190
    * - CNP records, of CNPs at ``rx_i``
-     - 8,596 of 18,499
-     - 3,944 of 7,858
-     - 7,817 of 16,324
+     - 8,947 of 16,057
+     - 6,998 of 13,487
+     - 8,976 of 18,778
    * - timer events, latest
-     - 22,358, 0 us late
-     - 14,631, 0 us late
-     - 11,349, 0 us late
+     - 19,261, 0 us late
+     - 14,635, 0 us late
+     - 18,881, 0 us late
    * - byte events as the model has them
-     - 5,174
-     - 2,627
-     - 2,961
+     - 5,717
+     - 2,359
+     - 3,194
    * - grants (dropped by the transport)
-     - 468,464 (47,878)
-     - 496,008 (41,426)
-     - 447,157 (19,139)
+     - 483,073 (21,375)
+     - 475,067 (46,547)
+     - 456,884 (37,752)
    * - CE marks, CNP requests, pairs closer than N
-     - 32,109, 827, 0
-     - 26,527, 517, 0
-     - 33,054, 813, 0
+     - 30,617, 822, 0
+     - 30,786, 830, 0
+     - 34,252, 826, 0
    * - creates, destroys
-     - 335, 33
-     - 349, 47
-     - 344, 50
+     - 351, 36
+     - 345, 40
+     - 343, 39
    * - commits (mode changes, CNP class and cap changes)
-     - 72 (72, 26)
-     - 60 (71, 21)
-     - 65 (84, 25)
+     - 51 (61, 14)
+     - 62 (65, 18)
+     - 59 (68, 25)
    * - snapshots (at quiet points, under traffic)
-     - 64 (25, 38)
-     - 64 (27, 36)
-     - 74 (22, 51)
+     - 66 (18, 47)
+     - 57 (23, 33)
+     - 61 (18, 42)
    * - pauses, paused cycles
-     - 1,839, 1,143,220
-     - 2,178, 1,313,091
-     - 2,168, 1,455,271
+     - 1,917, 1,261,680
+     - 2,021, 1,352,261
+     - 1,897, 1,297,666
    * - checked cycles of the grant check, single misses, double misses
-     - 30,423, 160, 0
-     - 17,724, 214, 0
-     - 22,681, 304, 0
+     - 23,745, 182, 0
+     - 13,631, 118, 0
+     - 11,575, 87, 0
    * - loaded cycles near a report that activates, empties or corrects, double misses
-     - 166,366, 14
-     - 302,897, 9
-     - 157,614, 15
+     - 216,786, 13
+     - 199,366, 15
+     - 242,874, 16
    * - probe marks after the drain, requests
-     - 31, 31
-     - 9, 9
-     - 10, 10
+     - 27, 27
+     - 21, 21
+     - 19, 19
 
 Every check passes on all three seeds. ``cpl_ready_o`` held no completion in any of them.
 The CNPs at ``rx_i`` that left no record went to classes not in DCQCN mode or with RP
 disabled, and ``CNP_IGNORED`` counted each of them.
 
 The soak leaves some things unchecked. Two cycles in a row without a grant do happen while
-an unlimited class is loaded and reports activate, empty or correct QPs (9 to 15 times per
+an unlimited class is loaded and reports activate, empty or correct QPs (13 to 16 times per
 run), and we do not know whether the schedule pipeline's share rule accounts for all of
 them, because the specification gives no grant rate there. The grant check does not cover
 DCQCN or static classes. A grant in the few cycles between ``CMD_BUSY`` falling at a

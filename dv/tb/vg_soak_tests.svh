@@ -28,12 +28,12 @@ class vg_soak_tests extends vg_rp_tests;
 
   // A report that activates, empties or corrects a QP reaches the schedule pipeline about
   // eight cycles after it is accepted, and a QP it delays there reaches its head register
-  // about 15 cycles later
-  localparam int unsigned SCHEDULE_SETTLE = 32;
+  // about 18 cycles later
+  localparam int unsigned SCHEDULE_SETTLE = 40;
 
-  // A QP granted from its head register is back about 15 cycles later (return, schedule,
+  // A QP granted from its head register is back about 18 cycles later (return, schedule,
   // insert and pop), so a class is counted as loaded with more QPs backlogged than that
-  localparam int unsigned LOADED_QPS = 16;
+  localparam int unsigned LOADED_QPS = 24;
 
   localparam int unsigned N_NS = 50_000;
 
