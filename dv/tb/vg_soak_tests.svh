@@ -573,12 +573,13 @@ class vg_soak_tests extends vg_rp_tests;
     high = ring[(snap_edge+1)%RING];
     for (int k = 0; k < RING_COUNTS; k++)
       for (int c = 0; c < 8; c++) begin
+        vg_pkg::vg_stat_class_e name = vg_pkg::vg_stat_class_e'(RING_STATS[k]);
         env.class_stat(c, RING_STATS[k], value);
         if (value < low[k][c] || value > high[k][c])
           st.error($sformatf(
                    "snapshot under traffic: class %0d %s %0d, expected %0d to %0d",
                    c,
-                   vg_pkg::vg_stat_class_e'(RING_STATS[k]),
+                   name.name(),
                    value,
                    low[k][c],
                    high[k][c]
