@@ -507,14 +507,6 @@ becomes backlogged gets ``d' = max(d, now - allowance)``. A new interval from a 
 applies from the next departure computed for the QP, and reaches a QP held in a head
 register within two cycles of leaving the reciprocal unit.
 
-A negative correction that reaches a QP while it waits in its class head register also
-lowers the floor of its next grant, which then uses ``now - allowance - r`` with ``now`` taken
-one cycle earlier. Here ``r`` is the sum of the negative corrections (``adj`` x ``ivl``) that
-reached the QP in the head register since its previous grant. The floor therefore does not cut
-off the time the report took to arrive. A QP that sits in a calendar slot when a negative
-correction arrives keeps its slot and gets no such credit, so it can leave late by up to the
-corrected amount, and lateness beyond ``allowance_ns`` is lost.
-
 When the arbiter takes the head of a class in every cycle and the QPs due in that class need
 no more than one grant per cycle, a QP is offered no later than ``allowance_ns`` after its
 departure. A QP already placed in the calendar keeps its departure when its class changes

@@ -288,30 +288,6 @@ module vg_pacer_class
     ring_threshold <= tree_add(tree_add({now_slot_i, SLOT_LSB'(0)}, ~gap, 1'b1), ~RING_SLACK, 1'b1);
   end
 
-  // Floor lowered by corrections
-  // A negative correction that reaches the head lowers the QP's floor at its next take by the
-  // same amount, so the time the report took to arrive is not cut off by the floor. The
-  // lowered floor is registered from this cycle's floor, which lowers it by one more cycle.
-  logic [PEND_W-1:0] rebate;
-  logic [PEND_W-1:0] rebate_sum;
-  logic rebate_valid;
-  logic [DEP_W-1:0] lowered_floor;
-  logic [DEP_W-1:0] floor_in_force;
-  logic rebate_add;
-
-  logic [PEND_W-1:0] rebate_step;
-  logic [PEND_W:0] rebate_wide;
-
-  assign rebate_add = adj_held && adj_held_amount[PEND_W-1];
-  assign rebate_step = -adj_held_amount;
-  assign rebate_wide = (PEND_W + 1)'(rebate) + (PEND_W + 1)'(rebate_step);
-  assign rebate_sum = !rebate_add ? rebate : rebate_wide[PEND_W] ? '1 : rebate_wide[PEND_W-1:0];
-  assign floor_in_force = rebate_valid ? lowered_floor : floor_i;
-
-  always_ff @(posedge clk_i) begin
-    lowered_floor <= tree_add(floor_i, ~DEP_W'(rebate_sum), 1'b1);
-  end
-
   // Next departure on a take
   // Both candidates, from the head's own departure and from the floor, are summed beside the
   // compare that picks between them. The ring check is likewise done for both.
@@ -323,13 +299,13 @@ module vg_pacer_class
   logic own_near;
   logic floor_near;
 
-  assign below_floor = tree_below(head.dep, floor_in_force);
+  assign below_floor = tree_below(head.dep, floor_i);
   assign own_sum = tree_add(head.dep, gap, 1'b0);
-  assign floor_sum = tree_add(floor_in_force, gap, 1'b0);
+  assign floor_sum = tree_add(floor_i, gap, 1'b0);
   assign own_near = !tree_below(head.dep, ring_threshold);
-  assign floor_near = !tree_below(floor_in_force, ring_threshold);
+  assign floor_near = !tree_below(floor_i, ring_threshold);
 
-  assign base = below_floor ? floor_in_force : head.dep;
+  assign base = below_floor ? floor_i : head.dep;
   assign dep_next = below_floor ? floor_sum : own_sum;
   assign near_schedule = below_floor ? floor_near : own_near;
 
@@ -482,19 +458,6 @@ module vg_pacer_class
       end else if (apply_adj) begin
         adj_held <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rebate <= '0;
-      rebate_valid <= 1'b0;
-    end else if (!stays || keep_take) begin
-      rebate <= '0;
-      rebate_valid <= 1'b0;
-    end else if (apply_adj && rebate_add) begin
-      rebate <= rebate_sum;
-      rebate_valid <= 1'b1;
     end
   end
 
