@@ -489,8 +489,7 @@ module vg_pacer_class
       end else if (apply_len) begin
         len_pending <= 1'b0;
       end
-      if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && !load &&
-          !(to_ring || release_head)) begin
+      if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && stays) begin
         len_pending <= 1'b1;
       end
     end
