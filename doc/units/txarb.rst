@@ -64,6 +64,10 @@ either way. Deficits therefore lie between -16,383 and 255 x 4,096, so four roun
 suffice and 22 bits hold them. ``p_deficit_bound`` checks this range for every class in
 every cycle.
 
+The service bound in the specification (Arbitration, Service bound) rests on the same rule.
+Since every visit starts a turn of at most one credit, a class that waits needs at most
+``r_c`` visits of its own, and every other class gets at most one turn between two of them.
+
 Example: weights 1 and 2, both classes backlogged with 4,194-byte packets. Class 0 gets
 4,096, sends one packet and ends at -98. Class 1 gets 8,192, sends two packets and ends at
 -196. On the next visit class 0 starts from 3,998, and so on. A single backlogged class with
@@ -154,9 +158,9 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 817.3
      - not run
 
-The current row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"``. Unit figures
-move by up to 200 ps from run to run, so the gain over the row above is mostly noise; the
-visit-credit rule adds one multiplexer level on register-only paths. Before the rule, the
-worst arbiter path in the top started at the pacer's report snoop and ended in
-``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
+The current row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"``. The visit-credit
+rule adds one multiplexer level on paths that start at registers, and the run-to-run spread
+of synthesis is larger than that. The full top has not been synthesized with the rule yet.
+Before it, the worst arbiter path in the top started at the pacer's report snoop and ended
+in ``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
 setup column is the port budget and not a failing path.
