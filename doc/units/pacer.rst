@@ -416,3 +416,36 @@ Configuration limits
 slots) the same RTL runs with one cursor per walk. The slot-word tag keeps all slot bits above
 the ring index, so a slot word untouched for a whole 2^48 ns wrap of the timebase could be
 taken for a current one.
+
+Timing
+======
+
+``make synth SYNTH_TOPS=vg_pacer`` at the ASAP7 slow corner against 3.0 ns puts the worst
+register-to-register path of the pacer on its own at -48.3 ps, against -146.3 ps before the
+head loop and the return charge were restructured (both runs of the same target). The
+remaining paths below zero all end in the class head units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - worst slack (ps)
+   * - ``gap``
+     - ``head`` (departure, take loop)
+     - -48.3
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``ring_item`` (correction added to a queued entry)
+     - -30.8
+   * - ``head``
+     - ``head``
+     - -23.6
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``pf_item``
+     - -10.0
+   * - ``head``
+     - ``ring_item``
+     - -7.7
+
+The worst path still runs through chains of full adders, so synthesis rebuilds part of each
+hand-built carry tree as a ripple chain. These paths are open, and layout will add to them.
