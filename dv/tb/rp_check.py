@@ -164,7 +164,7 @@ def check_timebase(records, loads):
 def check_bytes(records, cnps, completions, phases, guard):
     """Byte events of every QP against the byte counter fed with the accepted completions.
     A CNP's epoch write is placed at the cycle the CNP was at rx_i, and a create's at its
-    record."""
+    record. Every CNP restarts the count, whatever the epoch value."""
     cnp_cycles = defaultdict(list)
     for cycle, qpn in cnps:
         cnp_cycles[qpn].append(cycle)
@@ -180,7 +180,7 @@ def check_bytes(records, cnps, completions, phases, guard):
                     error(f"cycle {cycle}: CNP record of QP {rec.qpn} with no CNP at rx_i before it")
                 else:
                     at = rx
-            events.append((at, 0, "epoch", rec.qpn, rec.ctx))
+            events.append((at, 0, "epoch", rec.qpn, rec))
 
     # A completion near its QP's CNP could fall on either side of the epoch write
     ambiguous = 0
@@ -195,7 +195,8 @@ def check_bytes(records, cnps, completions, phases, guard):
     expected = defaultdict(list)
     for cycle, _, kind, qpn, data in ordered:
         if kind == "epoch":
-            counter.epoch_write(qpn, data.epoch, data.created, data.tc)
+            restart = True if data.op.cnp and not data.cfg else None
+            counter.epoch_write(qpn, data.ctx.epoch, data.ctx.created, data.ctx.tc, restart)
         else:
             _, event = counter.completion(qpn, data, phases)
             if event:
