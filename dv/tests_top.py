@@ -87,9 +87,7 @@ TESTS = [
     Test("top_tx_adj_negative", plusargs=["+test=tx_adj_negative"], post=[TX_CHECK], seed=96,
          **TB),
     Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],
-         post=[TX_CHECK], seed=97,
-         known_issue="a negative adj does not move a QP already placed in a calendar slot",
-         **TB),
+         post=[TX_CHECK], seed=97, **TB),
 
     # Every feature at once for 2 ms of block time on three seeds
     Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101, **TB),
