@@ -151,7 +151,8 @@ and the parameter sets with the cycles of each commit to ``rp_setup.txt``. The p
 ``dv/tb/rp_check.py`` replays the records in order through ``TraceChecker`` and compares
 every context field, fractions included. A record written between a commit and its
 completion may use either set, and the replay takes the first set that matches, never
-going back to an older one. On top of that it checks:
+going back to an older one. The deadline of a timer that a set leaves disarmed is not
+compared in that choice, because the specification does not fix it. On top of that it checks:
 
 * every CNP that reached ``rx_i`` for a QP in DCQCN mode gives exactly one CNP record,
 * the op flags of each timer record against the deadlines that had passed, and a timer
@@ -280,10 +281,11 @@ Results
    * - ``top_rp_load``
      - pass
      - occupancy 0.8786 events per cycle, formula 0.8786, busiest microsecond 0.883,
-       timer lateness 0 us over 41,464 timer events
+       timer lateness 0 us over 41,447 timer events
    * - ``top_rp_storm``
      - pass
-     - 24,576 CNPs applied, none dropped, timers up to 39 us late under the storm
+     - 24,576 CNPs applied, none dropped, timers up to 44 us late under the storm, where
+       they wait up to 1,024 cycles at issue once the CNP FIFO is half full
    * - ``top_rp_cnp_commit``
      - pass
      - 4 commits done under the stream (27 cycles each), the fifth waits until the stream

@@ -68,8 +68,8 @@ At a grant of length L the next departure is::
 departure units. We work it out in three places:
 
 * in the head register at the take, with the gap already multiplied out (re-grant loop);
-* in the return path when a QP leaves its head register, with the multiply and the add in two
-  stages after the release;
+* in the return path when a QP leaves its head register, with the multiply and the add in
+  four stages after the pick;
 * in the schedule pipeline at activation, where an empty QP that becomes backlogged gets
   ``d = max(d, now - allowance)``.
 
@@ -82,9 +82,12 @@ a pending total in the schedule entry and to the departure copy read at the pop,
 sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
 Every queued entry carries the total it has seen. When the QP comes back from its head
 register, the schedule pipeline adds the part it has not seen (pending total less seen), so
-each correction lands exactly once even when it crosses the QP on its way back. A correction
-that meets a take of the head register cannot join the one-add loop, so it stays unseen, the
-QP leaves the head after that take, and the fold applies it.
+each correction lands exactly once even when it crosses the QP on its way back. In the head
+register a correction is first held for a cycle and then added from the hold register,
+because the take loop has no room for a third operand and the snooped amount arrives late in
+the cycle. The head presents nothing new while it holds a correction. A QP that leaves with a
+held correction carries it unseen, so the fold applies it, and such a QP does not go to the
+ring.
 
 Calendar
 --------
@@ -102,11 +105,17 @@ is free, so slots with short lists cost no bubble. A QP therefore never reaches 
 lists before its slot has fully passed.
 
 A coarse slot spans half the fine ring (1,024 fine slots, 16.4 us), and there are
-``CFG.cal_coarse_slots`` of them (64, about 1 ms). Coarse heads and tails are in flops. Coarse
-slot *j* is cascaded once the walk's claim pointer has reached the start of slot *j* - 1,
-which is the first moment the fine ring covers all of *j*, and leaves half a ring of lead time.
-The cascade hands each entry, with its slot number from the coarse link word, to the fine
-level's insert port ahead of new inserts. An entry still beyond the ring goes back to the last
+``CFG.cal_coarse_slots`` of them (64, about 1 ms). Coarse tails and valid bits are in flops,
+so an append takes one cycle, and the heads are in a table with one entry per slot and
+sub-list. Coarse slot *j* is cascaded once the walk's claim pointer has reached the start of
+slot *j* - 1, which is the first moment the fine ring covers all of *j*, and leaves half a
+ring of lead time. The cascade first reads the slot's heads, one sub-list per cycle, and
+starts its cursors two cycles after the last read (six cycles with four sub-lists). No append
+can reach the slot in that time, because an entry of slot *j* lies inside the fine ring by
+then and an entry beyond the horizon goes to slot *j* - 1. A destroy stops a cascade that is
+still reading its heads, and the cascade starts over afterwards. The cascade hands each entry,
+with its slot number from the coarse link word, to the fine level's insert port ahead of new
+inserts. An entry still beyond the ring goes back to the last
 coarse slot of the horizon. That recirculation only happens beyond the coarse horizon and does
 not touch the schedule pipeline.
 
@@ -140,8 +149,9 @@ in an unlimited class. Once presented, ``head_o`` stays until a take.
      - presents q, slot of *d* has passed
      - take of class c
    * - T
-     - computes ``base = max(d, now - allowance)`` and ``d' = base + gap`` (one compare, one
-       add), decides to keep q because no other QP of the class waits
+     - forms ``d + gap`` and ``(now - allowance) + gap`` beside the compare of *d* with the
+       floor, which picks one as ``d'``, and decides to keep q because no other QP of the
+       class waits
      -
    * - T+1
      - holds ``d'``; presents q again if the slot of ``d'`` has passed
@@ -155,6 +165,23 @@ A gap of 3.24 ns advances *d* slightly faster than the 3.003 ns clock, so q runs
 configured rate. If the gap is not yet valid at the take (the length or interval has just
 changed), the take stores ``base`` and adds the gap in the next cycle, and q is presented
 one cycle later.
+
+The take path has to fit in one cycle together with the keep, ring and release decision
+that follows it. The two sums and the compare with the floor run side by side, and the two
+compares that decide whether the QP is near enough its schedule for the ring (one from *d*,
+one from the floor) run beside them too. We build the carries of these 64-bit adds and
+compares by hand as a Brent-Kung prefix tree (``tree_add``), because synthesis makes a plain
+64-bit add into a ripple chain of about 3 ns at the slow corner. It also folds a carry-select
+split back into one chain, so splitting the add in halves does not help.
+
+The gap register follows the head two cycles behind. The first stage forms two partial
+products of the length with the halves of the mantissa, and the second adds them and
+scales. ``gap_len`` and ``gap_ivl`` record what the gap was computed from, and the gap is
+used only while they match the head (``gap_ok``). A gap loaded with its QP stays until the
+pipeline has caught up with the new head. The class mode and static interval are taken one
+cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
+and would otherwise sit in front of the multiply. A change of either marks every queued gap
+of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
@@ -193,8 +220,10 @@ of their schedule.
 Tables
 ======
 
-All per-QP tables are ``vg_ram_1r1w`` (two-cycle registered read, a same-cycle read returns
-the old entry). A table read by two pipelines is kept in copies that are written together.
+All per-QP tables except the location table are ``vg_ram_1r1w`` (two-cycle registered read,
+a same-cycle read returns the old entry). A table read by two pipelines is kept in copies that
+are written together. Every family of linked lists keeps its next and prev tables in one
+``vg_pacer_list``, which also writes the links at an append and runs the destroy unlink.
 
 .. list-table::
    :header-rows: 1
@@ -259,6 +288,12 @@ the old entry). A table read by two pipelines is kept in copies that are written
      - next by the cascade, prev by destroy
      - per packet that enters the coarse level: next 1 write and 1 read, prev 1 write
      - destroy unlink: 1 read and at most 1 write each
+   * - coarse head
+     - 60, one entry per slot and sub-list (256)
+     - coarse appends that start a sub-list, unlinks of a head
+     - cascade, destroy
+     - none
+     - per cascade one read per sub-list; destroy unlink: 1 read, at most 1 write
    * - eligible next, eligible prev
      - 13 and 18
      - eligible appends
@@ -275,6 +310,15 @@ the old entry). A table read by two pipelines is kept in copies that are written
 The prev words hold the list identity (slot or class, and sub-list) next to the prev pointer,
 so an unlink needs no other state than the location table.
 
+The location table (16,384 bits) is the one per-QP table that stays in flops, because it
+takes several writes for different QPs in one cycle and a 1R1W table has one write port. We
+counted the writes at its ports in a run of ``pacer_throughput_class`` (8,192 QPs in one
+class, every head taken): three writes fell in one cycle (fine append, eligible append and
+pop) in 95,222 of 130,069 cycles. In ``pacer_throughput_spread`` two or three writes fell in
+77% of the cycles. To put it behind a write port,
+every list would have to record its own entries and exits per QP in tables of its own, which
+changes how destroy finds a QP and has not been done.
+
 Pipelines
 =========
 
@@ -288,8 +332,9 @@ Pipelines
        the head-length copies, 3 length update to queued entries, activation or correction
        queued
    * - schedule
-     - 0 issue and read, 2 multiply the correction, 3 forward the last three writes, compute,
-       write, queue the insert, 4 correction sent to queued entries
+     - 0 issue and read, 1 split the correction into sign and magnitude, 2 multiply and
+       shift the magnitude, 3 forward the last three writes, compute (the sign is applied in
+       the adds), write, queue the insert, 4 correction sent to queued entries
    * - fine insert
      - 0 route (eligible, coarse or fine) and read the slot word, 2 forward the last two word
        writes, re-check the slot against the walk, write word, links and location
@@ -300,10 +345,11 @@ Pipelines
      - 0 pick class and sub-list, read next, departure, interval and length, 2 patch
        updates and push into the prefetch queue
    * - return
-     - 0 release register, 1 multiply ``L x ivl``, 2 add to ``base``, 3 return FIFO
+     - 0 pick a release register, 1 two partial products of ``L x ivl``, 2 their sum and the
+       scale, 3 low half of the add to ``base``, 4 high half, 5 return FIFO
 
 A QP that leaves its head register and is due again at once reaches its head register again
-about 15 cycles later (return 4, schedule 4, insert 3, eligible append 1, pop 3).
+about 18 cycles later (return 7, schedule 4, insert 3, eligible append 1, pop 3).
 
 Hazards
 =======
@@ -397,3 +443,36 @@ Configuration limits
 slots) the same RTL runs with one cursor per walk. The slot-word tag keeps all slot bits above
 the ring index, so a slot word untouched for a whole 2^48 ns wrap of the timebase could be
 taken for a current one.
+
+Timing
+======
+
+``make synth SYNTH_TOPS=vg_pacer`` at the ASAP7 slow corner against 3.0 ns puts the worst
+register-to-register path of the pacer on its own at -48.3 ps, against -146.3 ps before the
+head loop and the return charge were restructured (both runs of the same target). The
+remaining paths below zero all end in the class head units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - worst slack (ps)
+   * - ``gap``
+     - ``head`` (departure, take loop)
+     - -48.3
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``ring_item`` (correction added to a queued entry)
+     - -30.8
+   * - ``head``
+     - ``head``
+     - -23.6
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``pf_item``
+     - -10.0
+   * - ``head``
+     - ``ring_item``
+     - -7.7
+
+The worst path still runs through chains of full adders, so synthesis rebuilds part of each
+hand-built carry tree as a ripple chain. These paths are open, and layout will add to them.
