@@ -164,9 +164,10 @@ of a CNP, timer or byte event of that QP may appear, and the transport flags any
 Results
 =======
 
-The figures below come from ``make coverage`` with the whole suite, the known-issue tests
-included. ``top_tx_np_scrub`` ran into the 600 s limit of the coverage build and left no data.
-It is a known issue, so the run notes it and goes on.
+The figures below come from ``make coverage`` with the whole suite, the tests then listed as
+known issues included. In that run ``top_tx_np_scrub`` ran into the 600 s limit of a test
+under the coverage build and left no data, which the run notes and passes over for a
+known-issue test only.
 
 .. list-table::
    :header-rows: 1
