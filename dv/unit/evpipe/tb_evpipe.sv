@@ -1992,6 +1992,90 @@ module tb_evpipe;
     resolve_all("timer starvation");
   endtask
 
+  // Byte events held behind CNPs in every cycle. The stream covers 16 QPs in turn, so each of
+  // them gets a CNP every 16 cycles and exactly 16 over the stream, and a byte event sent
+  // ahead of the stream must never be applied after a CNP of its QP.
+  localparam int BYTE_ISSUE_LIMIT = 9;
+  localparam int BYTE_WAIT_LIMIT = 4 + READ_TO_WRITE;
+  localparam int BYTE_STREAM_QPS = 16;
+  int byte_wait_worst[2] = '{-1, -1};
+  int byte_wait_count[2] = '{0, 0};
+
+  task automatic byte_wait_pass(input int which, input int first, input int qpns[]);
+    int push_cycle;
+    int resolved[int];
+    bit seen[int];
+    int byte_cycle;
+    int wait_cycles;
+    int limit;
+    int cnps_before;
+    rec_log.delete();
+    foreach (qpns[k]) push_byte(qpns[k], model[qpns[k]].epoch);
+    push_cycle = cycle;
+    for (int i = 0; i < BYTE_STREAM_QPS * 16; i++) begin
+      push_cnp(first + i % BYTE_STREAM_QPS, 0);
+      step();
+      foreach (qpns[k]) begin
+        if (pending[qpns[k]*4+K_BYTE].size() > 0) seen[qpns[k]] = 1'b1;
+        else if (seen.exists(qpns[k]) && !resolved.exists(qpns[k])) resolved[qpns[k]] = cycle;
+      end
+    end
+    settle(30);
+
+    foreach (qpns[k]) begin
+      byte_cycle = -1;
+      foreach (rec_log[i])
+      if (int'(rec_log[i].qpn) == qpns[k] && rec_log[i].kind == K_BYTE) byte_cycle = rec_log[i].cycle;
+      cnps_before = 0;
+      foreach (rec_log[i])
+      if (byte_cycle >= 0 && int'(rec_log[i].qpn) == qpns[k] && rec_log[i].kind == K_CNP &&
+          int'(rec_log[i].cycle) < byte_cycle)
+        cnps_before++;
+      if (cnps_before > 0)
+        fail($sformatf(
+             "byte event of QP %0d sent before the stream applied in cycle %0d, after %0d CNPs of its QP",
+             qpns[k],
+             byte_cycle,
+             cnps_before
+             ));
+      limit = (k + 1) * BYTE_ISSUE_LIMIT + BYTE_WAIT_LIMIT;
+      if (!resolved.exists(qpns[k])) begin
+        fail($sformatf("byte event of QP %0d still waiting at the end of the stream", qpns[k]));
+        continue;
+      end
+      wait_cycles = resolved[qpns[k]] - push_cycle;
+      byte_wait_count[which]++;
+      if (wait_cycles > byte_wait_worst[which]) byte_wait_worst[which] = wait_cycles;
+      if (wait_cycles > limit)
+        fail($sformatf(
+             "byte event of QP %0d, %0d in line, left the pipeline %0d cycles after it was sent, the limit is %0d",
+             qpns[k],
+             k + 1,
+             wait_cycles,
+             limit
+             ));
+    end
+  endtask
+
+  task automatic run_byte_wait();
+    vg_class_param_t p;
+    int first;
+    p = CLASS_PARAM_RESET;
+    p.k_us = 4000;
+    p.t_us = 4000;
+    set_class(0, p);
+    first = 1;
+    create_qps(first, BYTE_STREAM_QPS, 0);
+
+    // One byte event whose QP gets its first CNP 15 cycles into the stream
+    byte_wait_pass(0, first, '{first + 15});
+
+    // Six in line, the last one's QP getting its first CNP 10 cycles in
+    byte_wait_pass(1, first, '{first + 15, first + 14, first + 13, first + 12, first + 11, first + 10});
+    if (seen_overflow != 0) fail($sformatf("%0d CNPs dropped behind byte events", seen_overflow));
+    resolve_all("byte wait");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2076,6 +2160,10 @@ module tb_evpipe;
         cycle_limit = cycle + 100_000;
         run_timer_starve();
       end
+      "byte_wait": begin
+        cycle_limit = cycle + 100_000;
+        run_byte_wait();
+      end
       "random_many": begin
         cycle_limit = cycle + 400_000;
         run_random(1, 16);
@@ -2156,6 +2244,15 @@ module tb_evpipe;
           patient_gap,
           TIMER_PATIENT_GAP,
           seen_overflow
+      );
+    for (int which = 0; which < 2; which++)
+    if (byte_wait_count[which] > 0)
+      $display(
+          "MEASURED: evpipe %s byte event sent to leaving the pipeline behind CNPs in every cycle, %s: worst %0d cycles over %0d events",
+          label,
+          (which == 0) ? "alone" : "six in line",
+          byte_wait_worst[which],
+          byte_wait_count[which]
       );
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
