@@ -208,11 +208,11 @@ The event pipeline takes one CNP per cycle for distinct QPs. It assumes that CNP
 arrive at least 16 cycles apart. CNPs that arrive while the CNP event FIFO
 (``cnp_fifo_depth`` entries) is full are dropped, counted as ``RX_CNP_OVERFLOW`` and set the
 ``CNP_OVERFLOW`` error. At the stated spacing the FIFO never overflows while no timer event
-is due, including with repeated commits. Closer same-QP CNPs can overflow it, because each
-waits out the event spacing of `Event spacing`_ while arrivals continue. Due timer events
-and the walk of the timing wheel also take cycles from CNPs when the load is above capacity,
-as `Timer lateness`_ describes, so a long run of CNPs in every cycle can then overflow it
-too.
+is due and no byte event waits, including with repeated commits. Closer same-QP CNPs can
+overflow it, because each waits out the event spacing of `Event spacing`_ while arrivals
+continue. Due timer events, waiting byte events and the walk of the timing wheel also take
+cycles from CNPs when the load is above capacity, as `Timer lateness`_ and `Byte event wait`_
+describe, so a long run of CNPs in every cycle can then overflow it too.
 
 CNP requests
 ------------
@@ -659,11 +659,31 @@ restarts and the next event comes at the 1,024th completion after the CNP, wheth
 a hundred were applied in between.
 
 The byte event carries the 4-bit epoch of the context, which the event pipeline compares with
-its own to discard a stale event. A byte event that waits in the byte counter's queue and the
-event pipeline's input while a multiple of 16 CNPs are applied to its QP is therefore not
-recognized as stale. Because CNPs of one QP are at least 16 cycles apart, that needs a wait
-of 256 cycles or more, which happens only while higher-priority events keep the byte input
-from issue.
+its own to discard a stale event. A byte event that waits while a multiple of 16 CNPs are
+applied to its QP would therefore not be recognized as stale, so its wait is bounded. At the
+event pipeline a byte event waits at most 8 open cycles at the head of the byte input, plus
+the cycles of urgent timer events (see `Byte event wait`_). It has at most 17 others ahead
+of it in the byte counter's queue and the event pipeline's input, and it joins that queue 3
+cycles after the byte counter reads its epoch, so it is issued at most 3 + 18 x 9 = 165 open
+cycles after the read, plus those timer cycles. An open cycle is one in which neither a
+commit drain nor a full side-effect queue holds issue back.
+
+The alias needs 16 CNPs of the QP issued after the epoch read, or up to 9 cycles before it,
+because an issued CNP reaches the byte counter's epoch table 9 cycles later. Sixteen CNPs at
+the rx port's spacing arrive over at least 240 cycles, and the byte event's wait and those 9
+cycles come to at most 174 open cycles. The other 66 cycles must come from the first of the
+CNPs waiting in the CNP FIFO, from cycles in which issue is closed and from urgent timer
+events. The alias is therefore still possible in two cases:
+
+* CNPs arrive in nearly every cycle, above what the pipeline issues next to the byte events,
+  so the CNP FIFO holds about 50 entries or more and CNPs are dropped, while byte events fill
+  the byte counter's queue;
+* issue is closed for about 66 cycles in all while the byte event waits, which takes commits
+  written back to back while the byte queue is full, or a receiver that holds a side-effect
+  output back far longer than the receivers of this block do.
+
+Below the pipeline's capacity, with the receivers of this block and commits that are not
+written back to back, neither case occurs.
 
 
 Event pipeline
@@ -673,8 +693,9 @@ The event pipeline applies CNP, config, byte and timer events to the contexts, o
 for distinct QPs, in the priority CNP, config, byte, timer. A lower-priority event can be
 issued ahead of a higher-priority event that waits on a same-QP hazard, but the events of
 one QP are applied in the order they were issued into their inputs, and CNPs of one QP in
-their arrival order. The one exception to the priority is a timer event that has waited
-too long, which goes first (see `Timer lateness`_).
+their arrival order. The exceptions to the priority are a timer event that has waited too
+long, which goes first (see `Timer lateness`_), and a byte event that has waited too long,
+which goes next (see `Byte event wait`_).
 
 Event spacing
 -------------
@@ -683,7 +704,9 @@ Two events of the same QP, of any kinds, are applied exactly three cycles apart 
 second is ready and neither a commit drain nor a full side-effect queue holds issue back.
 Events of different QPs issue in consecutive cycles. When the heads of several inputs belong
 to one QP they are issued in the priority order CNP, config, byte, timer, unless the timer
-event is urgent as defined in `Timer lateness`_, in which case it is issued first. The rx
+event is urgent as defined in `Timer lateness`_, in which case it is issued first, or the
+byte event is urgent as defined in `Byte event wait`_, in which case it is issued ahead of the
+CNP and config events. The rx
 port's assumption of 16 cycles between CNPs of one QP leaves a wide margin.
 
 Latency
@@ -692,6 +715,21 @@ Latency
 A CNP applied to a QP in DCQCN mode changes the interval that the pacer uses for the QP's
 next departure within 32 cycles of the CNP at ``rx_i``, when no other event is waiting. The
 rate change leaves the event pipeline 10 cycles after the CNP is at ``rx_i``.
+
+Byte event wait
+---------------
+
+A byte event at the head of the byte input becomes urgent once it has waited 4 open cycles
+there. An urgent byte event is issued ahead of CNP and config events, after an urgent timer
+event, and while it waits no CNP or config event of its QP is issued. It then waits only for
+its QP's event spacing, at most twice (before and after an urgent timer event of its QP), and
+for urgent timer events. So it is issued at the latest in its 9th open cycle at the head, not
+counting cycles in which an urgent timer event is issued. Four cycles leave the priority
+unchanged when one CNP and one config event of the QP are ahead of the byte event.
+
+Urgent byte events take issue cycles from CNPs. While byte events are waiting, a CNP stream
+in every cycle loses one cycle in five at most and then fills the CNP FIFO, which can
+overflow if the stream lasts.
 
 Timer load
 ----------

@@ -100,6 +100,15 @@ fails it too.
        head of the timer input and 7 from issue to the record. Last, CNPs in every cycle for
        8,000 cycles with a timer event always waiting, so the CNP FIFO fills to half: timer
        records must be at most 1,040 cycles apart and no CNP may be dropped.
+   * - ``evpipe_byte_wait``
+     - CNPs in every cycle for 16 QPs in turn, for 256 cycles, so each QP gets exactly 16.
+       A byte event for one of the QPs is queued as the stream starts, and then six in line
+       for six of them. No byte event may be applied after a CNP of its QP from the stream,
+       and the *k*-th in line must leave the pipeline (a record or a stale count) within
+       9 *k* + 11 cycles of the testbench queueing it: 9 open cycles at issue for each event
+       in line, 4 to reach the head and 7 from issue to the record. It failed on the design
+       without a byte wait limit, where every byte event waited out the stream and was
+       applied after its QP's 16 CNPs.
 
 Results
 -------
@@ -153,6 +162,10 @@ Seeds are those of the test list.
      - 1,040 cycles apart, no CNP dropped
      - 42 records, at most 1,025 cycles apart, no CNP dropped
      - ``evpipe_timer_starve``
+   * - byte event queued to leaving the pipeline, behind CNPs in every cycle
+     - 20 cycles alone, 65 for the sixth in line
+     - 15 cycles alone, 40 for the sixth
+     - ``evpipe_byte_wait``
 
 Gaps
 ----

@@ -3,7 +3,8 @@
 // A head waits while its QP is busy in the pipeline or while a higher-priority head belongs
 // to the same QP, and a lower-priority head of another QP can go past it. A timer head that
 // has waited TIMER_URGENT cycles outside a drain, or TIMER_PATIENT while the CNP FIFO is at
-// least half full, turns urgent and goes ahead of every other head.
+// least half full, turns urgent and goes ahead of every other head. A byte head that has
+// waited BYTE_URGENT open cycles turns urgent too and goes next, ahead of CNP and config heads.
 module vg_evpipe_issue
   import vg_pkg::*;
 #(
@@ -68,6 +69,8 @@ module vg_evpipe_issue
   localparam int unsigned TIMER_URGENT = 8;
   localparam int unsigned TIMER_PATIENT = 1024;
   localparam int unsigned TIMER_WAIT_W = $clog2(TIMER_PATIENT + 1);
+  localparam int unsigned BYTE_URGENT = 4;
+  localparam int unsigned BYTE_WAIT_W = $clog2(BYTE_URGENT + 1);
 
   logic rx_cnp;
   logic rx_in_range;
@@ -213,8 +216,26 @@ module vg_evpipe_issue
     end
   end
 
-  // Head selection. An urgent timer head is not held back by the other heads of its QP, and
-  // holds them back instead, so the QP's next issue is the timer event.
+  // Byte head age, in open cycles. The byte event's 4-bit epoch must not see 16 CNPs of its QP
+  // while it waits, so the wait is bounded whatever the CNP load.
+  logic [BYTE_WAIT_W-1:0] byte_wait_q;
+  logic byte_urgent;
+
+  assign byte_urgent = byte_head_valid && (byte_wait_q == BYTE_WAIT_W'(BYTE_URGENT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byte_wait_q <= '0;
+    end else if (!byte_head_valid || head_take[H_BYTE]) begin
+      byte_wait_q <= '0;
+    end else if (open_i && !byte_urgent) begin
+      byte_wait_q <= byte_wait_q + BYTE_WAIT_W'(1);
+    end
+  end
+
+  // Head selection. An urgent head is not held back by the higher-priority heads of its QP,
+  // and holds them back instead, so the QP's next issue is the urgent event. An urgent timer
+  // head also holds back an urgent byte head of its QP.
   assign head_valid = {timer_head_valid, byte_head_valid, cfg_head_valid, cnp_head_valid};
   assign head_qpn   = {timer_head.qpn, byte_head.qpn, cfg_head.qpn, cnp_head};
 
@@ -232,11 +253,23 @@ module vg_evpipe_issue
             head_ok[h] = 1'b0;
           end
         end
+      end else if (h == H_BYTE) begin
+        for (int j = 0; j < h; j++) begin
+          if (!byte_urgent && head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
+            head_ok[h] = 1'b0;
+          end
+        end
+        if (timer_urgent && (head_qpn[H_TIMER] == head_qpn[h])) begin
+          head_ok[h] = 1'b0;
+        end
       end else begin
         for (int j = 0; j < h; j++) begin
           if (head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
             head_ok[h] = 1'b0;
           end
+        end
+        if (byte_urgent && (head_qpn[H_BYTE] == head_qpn[h])) begin
+          head_ok[h] = 1'b0;
         end
         if (timer_urgent && (head_qpn[H_TIMER] == head_qpn[h])) begin
           head_ok[h] = 1'b0;
@@ -252,6 +285,10 @@ module vg_evpipe_issue
         head_take    = '0;
         head_take[h] = open_i;
       end
+    end
+    if (byte_urgent && head_ok[H_BYTE]) begin
+      head_take = '0;
+      head_take[H_BYTE] = open_i;
     end
     if (timer_urgent && head_ok[H_TIMER]) begin
       head_take = '0;
@@ -348,6 +385,33 @@ module vg_evpipe_issue
   endproperty
   assert property (p_urgent_timer_wait)
   else $error("vg_evpipe_issue: urgent timer head waited longer than its QP's spacing");
+
+  // An urgent byte head waits only for its QP and for urgent timer heads. Its QP can be issued
+  // in that time only by an urgent timer event, so the QP's spacing holds it at most twice.
+  logic [BYTE_WAIT_W-1:0] byte_urgent_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byte_urgent_wait_q <= '0;
+    end else if (!byte_urgent || head_take[H_BYTE]) begin
+      byte_urgent_wait_q <= '0;
+    end else if (open_i && !head_take[H_TIMER] && byte_urgent_wait_q != '1) begin
+      byte_urgent_wait_q <= byte_urgent_wait_q + BYTE_WAIT_W'(1);
+    end
+  end
+
+  property p_urgent_byte_first;
+    @(posedge clk_i) disable iff (!rst_ni)
+      byte_urgent && head_ok[H_BYTE] && open_i && !head_take[H_TIMER] |-> head_take[H_BYTE];
+  endproperty
+  assert property (p_urgent_byte_first)
+  else $error("vg_evpipe_issue: urgent byte head passed over");
+
+  property p_urgent_byte_wait;
+    @(posedge clk_i) disable iff (!rst_ni) byte_urgent_wait_q <= BYTE_WAIT_W'(2 * BUSY_N);
+  endproperty
+  assert property (p_urgent_byte_wait)
+  else $error("vg_evpipe_issue: urgent byte head waited longer than its QP's spacing twice");
 
   property p_timer_qpn;
     @(posedge clk_i) disable iff (!rst_ni)

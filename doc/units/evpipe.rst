@@ -21,7 +21,7 @@ The contexts live in ``vg_ctx``, one ``vg_ram_1r1w`` of ``num_qp`` entries of
    * - ``vg_evpipe``
      - issue history, pipeline registers, forwarding, write-back, trace and counts
    * - ``vg_evpipe_issue``
-     - the four input FIFOs, the arbiter and the timer age
+     - the four input FIFOs, the arbiter and the timer and byte ages
    * - ``vg_evpipe_rules``
      - the event rules outside the rate datapath (timers, epoch, generation, state)
    * - ``vg_evpipe_side``
@@ -145,10 +145,27 @@ priority order. Eight cycles is long enough that the priority is unchanged in ev
 the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of a timer
 event).
 
-The rule bounds the wait of timer events only. A byte event still waits for as long as CNP or
-config heads take every cycle, or an urgent timer head of its QP goes first, so the byte epoch's
-alias after 16 CNPs (see the specification's byte counter) is still possible under such a
-stream.
+Byte events have the same problem for a different reason. A byte event carries a 4-bit
+epoch, so one that waits while 16 CNPs of its QP are applied looks current again and its
+increase lands after the cuts. Without a limit, CNPs of other QPs in every cycle keep the
+byte head waiting for as long as they come, and its own QP's CNPs, 16 cycles apart, reach the
+16th in 256 cycles. We therefore also count the open cycles that the byte head has waited
+(``byte_wait_q``). After ``BYTE_URGENT`` (4) of them the head is urgent. It then goes ahead of
+CNP and config heads, and the CNP and config heads of its QP are held back, but an urgent
+timer head still goes first and holds back the byte head of its own QP. An urgent byte head
+therefore waits only for its QP's spacing, at most twice (before and after an urgent timer
+event of that QP), and for urgent timer events. That is asserted as at most 4 open cycles
+without a timer issue. The count counts open cycles rather than cycles outside a drain,
+because only in an open cycle can a CNP be applied. There is no patient mode as for timers,
+because the bound must hold while CNPs arrive in every cycle. Four cycles keep the priority
+when one CNP and one config event of the QP are ahead, as in the example of
+``evpipe_order``.
+
+The bound covers the head. A byte event also waits behind up to 17 others in the byte
+counter's queue and our byte input, 9 open cycles at most for each, and the specification's
+byte counter works out when 16 CNPs can still fall into that wait. With CNPs in every cycle
+for 16 QPs and byte events ahead of them (``evpipe_byte_wait``), a lone byte event leaves
+the pipeline 15 cycles after the testbench queues it, and the sixth of six in line after 40.
 
 For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
 from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
@@ -166,7 +183,7 @@ Event spacing
 
 Every pair of events of one QP is issued exactly ``RPALU_LAT`` (3) cycles apart when the
 second one is ready and no drain or queue stall holds it back. The spacing does not depend
-on the kinds, so the table is uniform, and an urgent timer head keeps it too.
+on the kinds, so the table is uniform, and urgent timer and byte heads keep it too.
 
 .. list-table::
    :header-rows: 1

@@ -169,5 +169,6 @@ Hazards
      - each one leaves the QP's tag the complement of the kept tag, so the next completion
        restarts the count
    * - a byte event waits while a multiple of 16 CNPs are applied to its QP
-     - the 4-bit epoch it carries matches again and the event pipeline applies it (a wait of
-       256 cycles or more, see the specification, section "Byte counter")
+     - the 4-bit epoch it carries matches again and the event pipeline applies it; the event
+       pipeline bounds the wait, and the specification, section "Byte counter", gives the
+       overload cases in which this can still happen

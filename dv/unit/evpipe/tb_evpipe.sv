@@ -2025,7 +2025,8 @@ module tb_evpipe;
     foreach (qpns[k]) begin
       byte_cycle = -1;
       foreach (rec_log[i])
-      if (int'(rec_log[i].qpn) == qpns[k] && rec_log[i].kind == K_BYTE) byte_cycle = rec_log[i].cycle;
+      if (int'(rec_log[i].qpn) == qpns[k] && rec_log[i].kind == K_BYTE)
+        byte_cycle = rec_log[i].cycle;
       cnps_before = 0;
       foreach (rec_log[i])
       if (byte_cycle >= 0 && int'(rec_log[i].qpn) == qpns[k] && rec_log[i].kind == K_CNP &&
@@ -2071,7 +2072,8 @@ module tb_evpipe;
     byte_wait_pass(0, first, '{first + 15});
 
     // Six in line, the last one's QP getting its first CNP 10 cycles in
-    byte_wait_pass(1, first, '{first + 15, first + 14, first + 13, first + 12, first + 11, first + 10});
+    byte_wait_pass(1, first,
+                   '{first + 15, first + 14, first + 13, first + 12, first + 11, first + 10});
     if (seen_overflow != 0) fail($sformatf("%0d CNPs dropped behind byte events", seen_overflow));
     resolve_all("byte wait");
   endtask
