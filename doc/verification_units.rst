@@ -102,8 +102,9 @@ fails it too.
        records must be at most 1,040 cycles apart and no CNP may be dropped.
    * - ``evpipe_byte_wait``
      - CNPs in every cycle for 16 QPs in turn, for 256 cycles, so each QP gets exactly 16.
-       A byte event for one of the QPs is queued as the stream starts, and then six in line
-       for six of them. No byte event may be applied after a CNP of its QP from the stream,
+       A byte event for one of the QPs is queued as the stream starts, then six in line for
+       six of them, then 18 in line (as many as the byte counter's queue and the byte input
+       hold), the first two for QPs outside the stream. No byte event may be applied after a CNP of its QP from the stream,
        and the *k*-th in line must leave the pipeline (a record or a stale count) within
        9 *k* + 11 cycles of the testbench queueing it: 9 open cycles at issue for each event
        in line, 4 to reach the head and 7 from issue to the record. It failed on the design
@@ -163,8 +164,8 @@ Seeds are those of the test list.
      - 42 records, at most 1,025 cycles apart, no CNP dropped
      - ``evpipe_timer_starve``
    * - byte event queued to leaving the pipeline, behind CNPs in every cycle
-     - 20 cycles alone, 65 for the sixth in line
-     - 15 cycles alone, 40 for the sixth
+     - 20 cycles alone, 65 for the sixth in line, 173 for the 18th
+     - 15 cycles alone, 40 for the sixth, 105 for the 18th
      - ``evpipe_byte_wait``
 
 Gaps

@@ -165,7 +165,8 @@ The bound covers the head. A byte event also waits behind up to 17 others in the
 counter's queue and our byte input, 9 open cycles at most for each, and the specification's
 byte counter works out when 16 CNPs can still fall into that wait. With CNPs in every cycle
 for 16 QPs and byte events ahead of them (``evpipe_byte_wait``), a lone byte event leaves
-the pipeline 15 cycles after the testbench queues it, and the sixth of six in line after 40.
+the pipeline 15 cycles after the testbench queues it, the sixth of six in line after 40, and
+the last of 18 in line after 105.
 
 For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
 from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from

@@ -1998,8 +1998,9 @@ module tb_evpipe;
   localparam int BYTE_ISSUE_LIMIT = 9;
   localparam int BYTE_WAIT_LIMIT = 4 + READ_TO_WRITE;
   localparam int BYTE_STREAM_QPS = 16;
-  int byte_wait_worst[2] = '{-1, -1};
-  int byte_wait_count[2] = '{0, 0};
+  localparam int BYTE_LINE = 18;
+  int byte_wait_worst[3] = '{-1, -1, -1};
+  int byte_wait_count[3] = '{0, 0, 0};
 
   task automatic byte_wait_pass(input int which, input int first, input int qpns[]);
     int push_cycle;
@@ -2061,12 +2062,13 @@ module tb_evpipe;
   task automatic run_byte_wait();
     vg_class_param_t p;
     int first;
+    int line[];
     p = CLASS_PARAM_RESET;
     p.k_us = 4000;
     p.t_us = 4000;
     set_class(0, p);
     first = 1;
-    create_qps(first, BYTE_STREAM_QPS, 0);
+    create_qps(first, BYTE_STREAM_QPS + 2, 0);
 
     // One byte event whose QP gets its first CNP 15 cycles into the stream
     byte_wait_pass(0, first, '{first + 15});
@@ -2074,6 +2076,12 @@ module tb_evpipe;
     // Six in line, the last one's QP getting its first CNP 10 cycles in
     byte_wait_pass(1, first,
                    '{first + 15, first + 14, first + 13, first + 12, first + 11, first + 10});
+
+    // As many in line as the byte counter's queue and the byte input hold, the first two for
+    // QPs outside the stream
+    line = new[BYTE_LINE];
+    foreach (line[k]) line[k] = (k < 2) ? first + BYTE_STREAM_QPS + k : first + BYTE_LINE - 1 - k;
+    byte_wait_pass(2, first, line);
     if (seen_overflow != 0) fail($sformatf("%0d CNPs dropped behind byte events", seen_overflow));
     resolve_all("byte wait");
   endtask
@@ -2247,12 +2255,12 @@ module tb_evpipe;
           TIMER_PATIENT_GAP,
           seen_overflow
       );
-    for (int which = 0; which < 2; which++)
+    for (int which = 0; which < 3; which++)
     if (byte_wait_count[which] > 0)
       $display(
           "MEASURED: evpipe %s byte event sent to leaving the pipeline behind CNPs in every cycle, %s: worst %0d cycles over %0d events",
           label,
-          (which == 0) ? "alone" : "six in line",
+          (which == 0) ? "alone" : (which == 1) ? "six in line" : "18 in line",
           byte_wait_worst[which],
           byte_wait_count[which]
       );
