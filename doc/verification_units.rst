@@ -101,15 +101,18 @@ fails it too.
        8,000 cycles with a timer event always waiting, so the CNP FIFO fills to half: timer
        records must be at most 1,040 cycles apart and no CNP may be dropped.
    * - ``evpipe_byte_wait``
-     - CNPs in every cycle for 16 QPs in turn, for 256 cycles, so each QP gets exactly 16.
+     - First, with issue held until every head is loaded, CNPs of four QPs, then a CNP, a
+       config event and a byte event of a fifth. The byte event is urgent after the four CNPs
+       and must go ahead of its QP's CNP and config event (0, 1, 2, 3, 4, 7, 10). Then CNPs
+       in every cycle for 16 QPs in turn, for 256 cycles, so each QP gets exactly 16.
        A byte event for one of the QPs is queued as the stream starts, then six in line for
        six of them, then 18 in line (as many as the byte counter's queue and the byte input
-       hold), the first two for QPs outside the stream. No byte event may be applied after a CNP of its QP from the stream,
-       and the *k*-th in line must leave the pipeline (a record or a stale count) within
-       9 *k* + 11 cycles of the testbench queueing it: 9 open cycles at issue for each event
-       in line, 4 to reach the head and 7 from issue to the record. It failed on the design
-       without a byte wait limit, where every byte event waited out the stream and was
-       applied after its QP's 16 CNPs.
+       hold), the first two for QPs outside the stream. No byte event may be applied after a
+       CNP of its QP from the stream, and the *k*-th in line must leave the pipeline (a
+       record or a stale count) within 9 *k* + 11 cycles of the testbench queueing it: 9 open
+       cycles at issue for each event in line, 4 to reach the head and 7 from issue to the
+       record. The stream passes failed on the design without a byte wait limit, where every
+       byte event waited out the stream and was applied after its QP's 16 CNPs.
 
 Results
 -------

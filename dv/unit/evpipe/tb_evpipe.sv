@@ -2063,12 +2063,31 @@ module tb_evpipe;
     vg_class_param_t p;
     int first;
     int line[];
+    int qpns[];
+    kind_e kinds[];
+    int offsets[];
     p = CLASS_PARAM_RESET;
     p.k_us = 4000;
     p.t_us = 4000;
     set_class(0, p);
     first = 1;
     create_qps(first, BYTE_STREAM_QPS + 2, 0);
+
+    // After four open cycles behind CNPs of other QPs the byte event goes ahead of the CNP and
+    // config events of its own QP
+    hold_issue(1);
+    for (int i = 1; i <= 4; i++) push_cnp(first + i, 0);
+    push_cnp(first, 0);
+    push_cfg(first, CFG_CTX_READ);
+    push_byte(first, model[first].epoch);
+    steps(8);
+    rec_log.delete();
+    hold_issue(0);
+    settle(20);
+    qpns = '{first + 1, first + 2, first + 3, first + 4, first, first, first};
+    kinds = '{K_CNP, K_CNP, K_CNP, K_CNP, K_BYTE, K_CNP, K_CFG};
+    offsets = '{0, 1, 2, 3, 4, 7, 10};
+    expect_sequence("urgent byte event ahead of its QP's CNP and config", qpns, kinds, offsets);
 
     // One byte event whose QP gets its first CNP 15 cycles into the stream
     byte_wait_pass(0, first, '{first + 15});
