@@ -145,29 +145,6 @@ priority order. Eight cycles is long enough that the priority is unchanged in ev
 the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of a timer
 event).
 
-Byte events have the same problem for a different reason. A byte event carries a 4-bit
-epoch, so one that waits while 16 CNPs of its QP are applied looks current again and its
-increase lands after the cuts. Without a limit, CNPs of other QPs in every cycle keep the
-byte head waiting for as long as they come, and its own QP's CNPs, 16 cycles apart, reach the
-16th in 256 cycles. We therefore also count the open cycles that the byte head has waited
-(``byte_wait_q``). After ``BYTE_URGENT`` (4) of them the head is urgent. It then goes ahead of
-CNP and config heads, and the CNP and config heads of its QP are held back, but an urgent
-timer head still goes first and holds back the byte head of its own QP. An urgent byte head
-therefore waits only for its QP's spacing, at most twice (before and after an urgent timer
-event of that QP), and for urgent timer events. That is asserted as at most 4 open cycles
-without a timer issue. The count counts open cycles rather than cycles outside a drain,
-because only in an open cycle can a CNP be applied. There is no patient mode as for timers,
-because the bound must hold while CNPs arrive in every cycle. Four cycles keep the priority
-when one CNP and one config event of the QP are ahead, as in the example of
-``evpipe_order``.
-
-The bound covers the head. A byte event also waits behind up to 17 others in the byte
-counter's queue and our byte input, 9 open cycles at most for each, and the specification's
-byte counter works out when 16 CNPs can still fall into that wait. With CNPs in every cycle
-for 16 QPs and byte events ahead of them (``evpipe_byte_wait``), a lone byte event leaves
-the pipeline 15 cycles after the testbench queues it, the sixth of six in line after 40, and
-the last of 18 in line after 105.
-
 For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
 from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
 cycle 18, holds back the byte head that would go in cycle 19, and issues in cycle 19.
@@ -178,6 +155,34 @@ receivers hold their inputs back only briefly after the reset sweeps: the wheel'
 most 8 cycles in a row and the notification point's QP controls for one cycle after each, so
 that wait is short too. The specification allows 24 cycles (1,040 with the CNP FIFO half full) per timer
 event here.
+
+Byte events have the same problem for a different reason. A byte event carries a 4-bit
+epoch, so one that waits while 16 CNPs of its QP are applied looks current again and its
+increase lands after the cuts. Without a limit, CNPs of other QPs in every cycle keep the
+byte head waiting for as long as they come, and its own QP's CNPs, 16 cycles apart, reach the
+16th in 256 cycles. We therefore also count the open cycles that the byte head has waited
+(``byte_wait_q``). After ``BYTE_URGENT`` (4) of them the head is urgent. It then goes ahead of
+CNP and config heads, and the CNP and config heads of its QP are held back, but an urgent
+timer head still goes first and holds back the byte head of its own QP. An urgent byte head
+therefore waits only for its QP's spacing, at most twice (before and after an urgent timer
+event of that QP), and for urgent timer events. That is asserted as at most 4 open cycles
+without a timer issue. We count open cycles rather than cycles outside a drain, because a
+CNP can only be applied in an open cycle. There is no patient mode as for timers, because
+the bound must hold while CNPs arrive in every cycle. Such a stream with byte events always
+waiting therefore loses one issue cycle in five and can overflow the CNP FIFO. Four cycles keep the priority when one
+CNP and one config event of the QP are ahead, as in the first case of ``evpipe_order``.
+
+For example, with CNPs of QPs 2 to 5 ahead of a CNP of QP 1, and a config event and a byte
+event of QP 1 at the heads of their inputs, the four CNPs issue in cycles 0 to 3. The byte
+event is then urgent and issues in cycle 4, ahead of the CNP of its QP, which follows in
+cycle 7, and the config event goes in cycle 10.
+
+The bound covers the head. A byte event also waits behind up to 17 others in the byte
+counter's queue and our byte input, 9 open cycles at most for each, and the specification's
+byte counter works out when 16 CNPs can still fall into that wait. With CNPs in every cycle
+for 16 QPs and byte events ahead of them (``evpipe_byte_wait``), a lone byte event leaves
+the pipeline 15 cycles after the testbench queues it, the sixth of six in line after 40, and
+the last of 18 in line after 105.
 
 Event spacing
 =============
