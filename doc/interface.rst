@@ -727,9 +727,10 @@ for urgent timer events. So it is issued at the latest in its 9th open cycle at 
 counting cycles in which an urgent timer event is issued. Four cycles leave the priority
 unchanged when one CNP and one config event of the QP are ahead of the byte event.
 
-Urgent byte events take issue cycles from CNPs. While byte events are waiting, a CNP stream
-in every cycle loses one cycle in five at most and then fills the CNP FIFO, which can
-overflow if the stream lasts.
+Urgent byte events take issue cycles from CNPs. While byte events are always waiting, a CNP
+stream in every cycle loses about one cycle in five (up to three in seven when the byte
+events belong to QPs at the head of the CNP FIFO) and fills the CNP FIFO, which can overflow
+if the stream lasts.
 
 Timer load
 ----------

@@ -169,7 +169,7 @@ event of that QP), and for urgent timer events. That is asserted as at most 4 op
 without a timer issue. We count open cycles rather than cycles outside a drain, because a
 CNP can only be applied in an open cycle. There is no patient mode as for timers, because
 the bound must hold while CNPs arrive in every cycle. Such a stream with byte events always
-waiting therefore loses one issue cycle in five and can overflow the CNP FIFO. Four cycles keep the priority when one
+waiting therefore loses about one issue cycle in five and can overflow the CNP FIFO. Four cycles keep the priority when one
 CNP and one config event of the QP are ahead, as in the first case of ``evpipe_order``.
 
 For example, with CNPs of QPs 2 to 5 ahead of a CNP of QP 1, and a config event and a byte
