@@ -41,6 +41,8 @@ TESTS = [
          plusargs=["+phase=random", "+cycles=8000000"], defines=["VG_TB_PROOF"]),
     Test("evpipe_timer_starve", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",
          seed=1, plusargs=["+phase=timer_starve"], post=[EVPIPE_REPLAY]),
+    Test("evpipe_byte_wait", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",
+         seed=1, plusargs=["+phase=byte_wait"], post=[EVPIPE_REPLAY]),
     Test("twheel_timebase", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
          plusargs=["+phase=timebase"]),
     Test("twheel_random", "unit", top="tb_twheel", filelist="dv/unit/twheel/twheel.f", seed=1,
