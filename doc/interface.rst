@@ -187,11 +187,12 @@ Transmit completions
 --------------------
 
 The transport returns one completion per transmitted packet or message segment, with the
-bytes sent. Completions feed the byte counters (`Byte counter`_). ``cpl_ready_o`` is high
-except while the byte-counter table's one port is taken by epoch writes from the event
-pipeline; at the plan's load (one CNP per QP per 50 us over 8,192 QPs and completions every
-cycle) it stays high. A completion for a QPN out of range or a QP that is not created is
-dropped and counted.
+bytes sent. Completions feed the byte counters (`Byte counter`_). ``cpl_ready_o`` is low
+only while the byte-event queue toward the event pipeline lacks room for one more byte event
+on top of every completion still being counted. That takes 13 byte events waiting for the
+event pipeline at full size, so at the plan's load (one CNP per QP per 50 us over 8,192 QPs
+and completions every cycle) it stays high. A completion for a QPN out of range or a QP that
+is not created is dropped and counted.
 
 Receive metadata
 ----------------

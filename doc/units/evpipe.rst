@@ -141,9 +141,12 @@ storm over every QP (``top_rp_storm``, 16,384 CNPs in 16,385 cycles while timers
 due) drops none.
 
 Drain cycles are not counted, so heads that all waited through a commit drain still go in
-priority order. Eight cycles is long enough that the priority is unchanged in every case of
-the normal load (a same-QP CNP, config and byte event take at most 6 cycles ahead of a timer
-event).
+priority order. Eight cycles covers a same-QP CNP, config and byte event that are already at
+their heads when the timer head arrives (at most 6 cycles ahead of it). A same-QP CNP that
+reaches its head only after the timer head has waited 8 cycles, for example behind a burst of
+CNPs of other QPs, goes after the timer event instead. The timer event then applies its decay
+and increase before the cut, which the interface specification allows under Event spacing, and the two
+orders give different Rc and alpha.
 
 For example, with QP 5's byte head issued in cycle 10 and a timer head for QP 5 present
 from cycle 10, the byte events issue in cycles 10, 13 and 16, the timer head is urgent from
