@@ -75,6 +75,7 @@ module tb_top;
   vg_top_tests tests;
   vg_tx_defect_tests tx_tests;
   vg_rp_defect_tests rp_tests;
+  vg_cov_tests cov_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -125,7 +126,9 @@ module tb_top;
   always @(negedge vif.rst_n) begin
     #50ps;
     if (env != null && env.st.check_reset_outputs && vif.rst_n === 1'b0) begin
-      string names = high_outputs(1'b0);
+      // A static variable's initializer runs once at time zero, so the outputs are read here
+      string names;
+      names = high_outputs(1'b0);
       if (names != "") env.st.error_kind("output after reset", {"high after rst_ni fell:", names});
     end
   end
@@ -166,6 +169,10 @@ module tb_top;
     if (!handled) begin
       rp_tests = new(env);
       rp_tests.run(name, handled);
+    end
+    if (!handled) begin
+      cov_tests = new(env);
+      cov_tests.run_cov(name, handled);
     end
     if (!handled) tests.run(name);
     finish();
