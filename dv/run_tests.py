@@ -165,7 +165,9 @@ def main():
         failed += not ok
         print(f"{name:40s} {'':8s} {'PASS' if ok else 'FAIL'}", flush=True)
     with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
-        futs = [pool.submit(run_test, t, binaries, args.build, 0, args.sim) for t in tests]
+        # The longest tests, which carry the longer time-outs, start first
+        ordered = sorted(tests, key=lambda t: -t.timeout)
+        futs = [pool.submit(run_test, t, binaries, args.build, 0, args.sim) for t in ordered]
         for f in cf.as_completed(futs):
             t, ok, why, secs = f.result()
             if ok:

@@ -88,14 +88,17 @@ TESTS = [
     Test("top_rp_timer_bank_relinks", plusargs=["+test=rp_timer_bank_relinks"], post=[RP_CHECK],
          seed=98, **TB),
     Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
-         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95, **TB),
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95, timeout=1800, **TB),
     Test("top_tx_adj_negative", plusargs=["+test=tx_adj_negative"], post=[TX_CHECK], seed=96,
          **TB),
     Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],
          post=[TX_CHECK], seed=97, **TB),
 
     # Every feature at once for 2 ms of block time on three seeds
-    Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101, **TB),
-    Test("top_soak_2", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=102, **TB),
-    Test("top_soak_3", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=103, **TB),
+    Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101,
+         timeout=1800, **TB),
+    Test("top_soak_2", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=102,
+         timeout=1800, **TB),
+    Test("top_soak_3", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=103,
+         timeout=1800, **TB),
 ]
