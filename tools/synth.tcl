@@ -93,7 +93,13 @@ read_rtl {*}$rtl_options {*}$files
 
 read_sdc $sdc_file
 
-synthesize
+# SYNTH_STAGES keeps the inner stages beside the netlist, which guide the equivalence check
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  file delete -force $out_dir/stages
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 # Reports
 report_results > $out_dir/results.txt

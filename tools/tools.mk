@@ -32,7 +32,8 @@ SYNTH_THREADS ?= 4
 SYNTH_INPUTS = $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(SYNTH_FILELIST) $(SYNTH_SDC) \
   syn/hold_check.tcl tools/synth.tcl tools/tools.mk
 SYNTH_SUMMARIES = $(SYNTH_TOPS:%=$(SYNTH_DIR)/%/summary.txt)
-SYNTH_ENV = TMPDIR=/tmp PLATFORM_DIR=$(SYNTH_PLATFORM) SYNTH_THREADS=$(SYNTH_THREADS)
+SYNTH_ENV = TMPDIR=/tmp PLATFORM_DIR=$(SYNTH_PLATFORM) SYNTH_THREADS=$(SYNTH_THREADS) \
+  SYNTH_STAGES=$(SYNTH_STAGES)
 
 # A top that fails to synthesize still gets a summary, with the first error, so the table
 # shows it and make does not retry it until a source changes. The summary takes the time at
@@ -55,3 +56,14 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_INPUTS)
 
 # Tools the build and CI need on the path
 REQUIRED_TOOLS = verilator slang verible-verilog-format gatesyn poppy make g++
+
+# Layout: the stock flow with laypnr as its OpenROAD, eqcheck on the routed netlist, and Poppy
+# on the synthesized netlist with the platform's cell models, timing checks off
+EQCHECK ?= eqcheck
+PNR_CORES ?= 4
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+PNR_EQUIV = PLATFORM_DIR=$(SYNTH_PLATFORM) EQUIV_THREADS=$(SYNTH_THREADS) tools/pnr_equiv.sh
+GATE_CELLS = $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v) \
+  $(SYNTH_PLATFORM)/verilog/stdcell/empty.v
+GATE_SIM = $(POPPY) sim -nospecify --threads 2

@@ -1,0 +1,64 @@
+#!/bin/sh
+# Proves a netlist of the top equal to its RTL with eqcheck:
+#   tools/pnr_equiv.sh OUT_DIR NETLIST STAGES_DIR FILELIST
+# gatesyn writes the reference; the stages of the synthesis run that built the netlist guide
+# the search. eqcheck refuses inputs in its working folder, so they go one folder below it.
+# Only exit 0 passes.
+set -eu
+out_dir=$1
+netlist=$2
+stages=$3
+file_list=$4
+lib_dir=${PLATFORM_DIR:?}/lib/NLDM
+threads=${EQUIV_THREADS:-2}
+
+rm -rf "$out_dir"
+mkdir -p "$out_dir/in"
+cp "$netlist" "$out_dir/in/net.v"
+cp -r "$stages" "$out_dir/in/stages"
+
+libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+$lib_dir/fakeregfile_128x64.lib"
+
+lib_args=""
+lib_list=""
+for lib in $libs; do
+  lib_args="$lib_args --lib $lib"
+  lib_list="$lib_list${lib_list:+, }'$lib'"
+done
+
+# shellcheck disable=SC2086
+gatesyn ref --top vg_top $lib_args --ignore-assertions --threads "$threads" \
+  --findings "$out_dir/in/findings.txt" -o "$out_dir/in/ref.v" -f "$file_list" \
+  > "$out_dir/ref.log" 2>&1
+
+# An x of the reference (a read past the end of a table) may take any value in the netlist,
+# as synthesis is free to choose it. The pass line then names dont_care.
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$out_dir/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
+cat > "$out_dir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: 'vg_top'
+verilog_design2_top: 'vg_top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+threads: $threads
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+report_json: 'report.json'
+JOB
+
+cd "$out_dir"
+eqcheck --config job.yaml > equiv.log 2>&1
