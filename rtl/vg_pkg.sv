@@ -92,6 +92,22 @@ package vg_pkg;
       ram_macro: 1
   };
 
+  // Layout size: the ASAP7 build with fewer QPs, every other field as at full size
+  localparam vg_cfg_t VG_CFG_LAYOUT = '{
+      num_qp: 512,
+      wheel_slots: 64,
+      wheel_banks: 4,
+      cal_fine_slots: 2048,
+      cal_coarse_slots: 64,
+      sublists: 4,
+      prefetch_depth: 4,
+      cnp_fifo_depth: 64,
+      side_fifo_depth: 16,
+      np_queue_depth: 64,
+      scrub_period: 4096,
+      ram_macro: 1
+  };
+
   localparam vg_cfg_t VG_CFG_PROOF = '{
       num_qp: 4,
       wheel_slots: 8,
@@ -107,7 +123,9 @@ package vg_pkg;
       ram_macro: 0
   };
 
-`ifdef VG_ASAP7
+`ifdef VG_LAYOUT
+  localparam vg_cfg_t VG_CFG_DEFAULT = VG_CFG_LAYOUT;
+`elsif VG_ASAP7
   localparam vg_cfg_t VG_CFG_DEFAULT = VG_CFG_ASAP7;
 `else
   localparam vg_cfg_t VG_CFG_DEFAULT = VG_CFG_FULL;
