@@ -56,3 +56,74 @@ clean:
 .PHONY: synth
 synth: $(SYNTH_SUMMARIES)
 	@$(PYTHON) syn/synth_table.py $(SYNTH_DIR) $(SYNTH_TOPS)
+
+# Layout of the top at the layout size, outside CI; results in build/pnr. Synthesis, the
+# router under the stock flow, the equivalence check of the routed netlist, one top-level test
+# on the synthesized netlist, and the routed netlist leaving reset from unknown state. The
+# table at the end fails the run on any miss.
+PNR_DIR ?= build/pnr
+PNR_FILELIST ?= rtl/vg_top_layout.f
+PNR_SYNTH = $(PNR_DIR)/synth/vg_top
+PNR_WORK = $(abspath $(PNR_DIR))/flow
+PNR_RESULTS = $(PNR_WORK)/results/asap7/vg_top/base
+PNR_ROUTED = $(PNR_RESULTS)/6_final.v
+PNR_TEST ?= +test=cnp_port
+PNR_TEST_SEED ?= 19
+
+.PHONY: pnr pnr-synth pnr-layout pnr-equiv pnr-gate pnr-reset
+pnr:
+	@rm -f $(PNR_DIR)/*/status.txt
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-layout
+	-$(MAKE) pnr-equiv
+	-$(MAKE) pnr-gate
+	-$(MAKE) pnr-reset
+	$(PYTHON) pnr/pnr_table.py $(PNR_DIR)
+
+pnr-synth:
+	$(MAKE) SYNTH_FILELIST=$(PNR_FILELIST) SYNTH_DIR=$(PNR_DIR)/synth SYNTH_STAGES=1 \
+	  $(PNR_SYNTH)/summary.txt
+	@grep -q '^status synthesized' $(PNR_SYNTH)/summary.txt || \
+	  { cat $(PNR_SYNTH)/summary.txt; exit 1; }
+
+pnr-layout: $(PNR_ROUTED)
+
+# The netlist goes in as the flow's synthesis result. The -o options keep the flow from
+# rebuilding it from the sources.
+$(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl
+	@rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_RESULTS)
+	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp -p $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "layout vg_top, log in $(PNR_WORK)/flow.log"
+	@cd $(PNR_WORK) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH)/netlist.v) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	  > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }
+
+pnr-equiv:
+	@echo "equivalence of the routed netlist"
+	@mkdir -p $(PNR_DIR)/equiv
+	@$(PNR_EQUIV) $(PNR_DIR)/equiv/run $(PNR_ROUTED) $(PNR_SYNTH)/stages $(PNR_FILELIST); \
+	  echo "exit $$?" > $(PNR_DIR)/equiv/status.txt
+	@grep -qx 'exit 0' $(PNR_DIR)/equiv/status.txt
+
+# The netlist's top is renamed so that a stand-in vg_top with the RTL's parameters wraps it
+pnr-gate: $(PNR_SYNTH)/netlist.v
+	@echo "top-level test $(PNR_TEST) on the synthesized netlist"
+	@mkdir -p $(PNR_DIR)/gate
+	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_SYNTH)/netlist.v > $(PNR_DIR)/gate/netlist.v
+	@cd $(PNR_DIR)/gate && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) netlist.v \
+	  $(CURDIR)/dv/tb/vg_tb_if.sv $(CURDIR)/dv/tb/vg_tb_pkg.sv $(CURDIR)/dv/tb/tb_top.sv \
+	  --top tb_top --seed $(PNR_TEST_SEED) $(PNR_TEST) +seed=$(PNR_TEST_SEED) +wd=. \
+	  > test.log 2>&1; echo "exit $$?" > status.txt
+	@$(PYTHON) pnr/pnr_table.py --sim $(PNR_DIR)/gate
+
+pnr-reset: $(PNR_ROUTED)
+	@echo "routed netlist from unknown state through reset"
+	@mkdir -p $(PNR_DIR)/reset
+	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_ROUTED) > $(PNR_DIR)/reset/netlist.v
+	@cd $(PNR_DIR)/reset && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) netlist.v \
+	  $(CURDIR)/dv/gate/tb_gate_reset.sv --top tb_gate_reset --seed 1 \
+	  > test.log 2>&1; echo "exit $$?" > status.txt
+	@$(PYTHON) pnr/pnr_table.py --sim $(PNR_DIR)/reset

@@ -1,0 +1,37 @@
+# Layout of vg_top at the layout size for the stock ASAP7 flow
+export PLATFORM = asap7
+export DESIGN_NAME = vg_top
+export DESIGN_NICKNAME = vg_top
+
+# The synthesized netlist comes in through SYNTH_NETLIST_FILES, so the sources are listed
+# only for the flow's bookkeeping.
+export VERILOG_FILES = $(PNR_ROOT)/rtl/vg_top.sv
+export SDC_FILE = $(PNR_ROOT)/syn/vg_top.sdc
+
+# Register-file macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
+
+# The internal reset reaches every register before placement buffers it, so its recovery
+# checks fail by far at the floorplan and its timing repair would work on them alone. We
+# skip that repair and let placement rebuild the buffer trees.
+export REMOVE_ABC_BUFFERS = 1
+
+# Repair every failing endpoint rather than the flow's default share
+export TNS_END_PERCENT = 100
+
+# Per-corner slack report after the final timing
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl
