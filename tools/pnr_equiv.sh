@@ -1,6 +1,6 @@
 #!/bin/sh
 # Proves a netlist of the top equal to its RTL with eqcheck:
-#   tools/pnr_equiv.sh OUT_DIR NETLIST STAGES_DIR FILELIST
+#   tools/pnr_equiv.sh OUT_DIR NETLIST STAGES_DIR FILELIST [TOP]
 # gatesyn writes the reference; the stages of the synthesis run that built the netlist guide
 # the search. eqcheck refuses inputs in its working folder, so they go one folder below it.
 # Only exit 0 passes.
@@ -9,6 +9,7 @@ out_dir=$1
 netlist=$2
 stages=$3
 file_list=$4
+top=${5:-vg_top}
 lib_dir=${PLATFORM_DIR:?}/lib/NLDM
 threads=${EQUIV_THREADS:-2}
 
@@ -32,7 +33,7 @@ for lib in $libs; do
 done
 
 # shellcheck disable=SC2086
-gatesyn ref --top vg_top $lib_args --ignore-assertions --threads "$threads" \
+gatesyn ref --top "$top" $lib_args --ignore-assertions --threads "$threads" \
   --findings "$out_dir/in/findings.txt" -o "$out_dir/in/ref.v" -f "$file_list" \
   > "$out_dir/ref.log" 2>&1
 
@@ -47,8 +48,8 @@ cat > "$out_dir/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'vg_top'
-verilog_design2_top: 'vg_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
 golden_x: $golden_x
