@@ -60,12 +60,14 @@ synth: $(SYNTH_SUMMARIES)
 # Layout of the top at the layout size, outside CI; results in build/pnr. Synthesis, the
 # router under the stock flow, the equivalence check of the routed netlist, one top-level test
 # on the synthesized netlist, and the routed netlist leaving reset from unknown state. The
-# table at the end fails the run on any miss.
+# table at the end fails the run on any miss. PNR_TOP=vg_<unit> lays out one unit at the same
+# size with the same constraints, without the two gate-level runs of the top.
 PNR_DIR ?= build/pnr
 PNR_FILELIST ?= rtl/vg_top_layout.f
-PNR_SYNTH = $(PNR_DIR)/synth/vg_top
+PNR_TOP ?= vg_top
+PNR_SYNTH = $(PNR_DIR)/synth/$(PNR_TOP)
 PNR_WORK = $(abspath $(PNR_DIR))/flow
-PNR_RESULTS = $(PNR_WORK)/results/asap7/vg_top/base
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_ROUTED = $(PNR_RESULTS)/6_final.v
 PNR_TEST ?= +test=cnp_port
 PNR_TEST_SEED ?= 19
@@ -78,7 +80,7 @@ pnr:
 	-$(MAKE) pnr-equiv
 	-$(MAKE) pnr-gate
 	-$(MAKE) pnr-reset
-	$(PYTHON) pnr/pnr_table.py $(PNR_DIR)
+	$(PYTHON) pnr/pnr_table.py $(PNR_DIR) $(PNR_TOP)
 
 pnr-synth:
 	$(MAKE) SYNTH_FILELIST=$(PNR_FILELIST) SYNTH_DIR=$(PNR_DIR)/synth SYNTH_STAGES=1 \
@@ -95,8 +97,9 @@ $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_repor
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp -p $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	@echo "layout vg_top, log in $(PNR_WORK)/flow.log"
+	@echo "layout $(PNR_TOP), log in $(PNR_WORK)/flow.log"
 	@cd $(PNR_WORK) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) \
+	  DESIGN_NAME=$(PNR_TOP) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH)/netlist.v) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 	  > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }
@@ -104,7 +107,8 @@ $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_repor
 pnr-equiv:
 	@echo "equivalence of the routed netlist"
 	@mkdir -p $(PNR_DIR)/equiv
-	@$(PNR_EQUIV) $(PNR_DIR)/equiv/run $(PNR_ROUTED) $(PNR_SYNTH)/stages $(PNR_FILELIST); \
+	@$(PNR_EQUIV) $(PNR_DIR)/equiv/run $(PNR_ROUTED) $(PNR_SYNTH)/stages $(PNR_FILELIST) \
+	  $(PNR_TOP); \
 	  echo "exit $$?" > $(PNR_DIR)/equiv/status.txt
 	@grep -qx 'exit 0' $(PNR_DIR)/equiv/status.txt
 

@@ -1,11 +1,11 @@
-# Layout of vg_top at the layout size for the stock ASAP7 flow
+# Layout of vg_top, or of one unit, at the layout size for the stock ASAP7 flow
 export PLATFORM = asap7
-export DESIGN_NAME = vg_top
-export DESIGN_NICKNAME = vg_top
+export DESIGN_NAME ?= vg_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # The synthesized netlist comes in through SYNTH_NETLIST_FILES, so the sources are listed
 # only for the flow's bookkeeping.
-export VERILOG_FILES = $(PNR_ROOT)/rtl/vg_top.sv
+export VERILOG_FILES = $(PNR_ROOT)/rtl/$(DESIGN_NAME).sv
 export SDC_FILE = $(PNR_ROOT)/syn/vg_top.sdc
 
 # Register-file macros

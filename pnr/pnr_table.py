@@ -34,18 +34,18 @@ def simulation(run_dir):
     return True, "; ".join(measured) or "passed"
 
 
-def synthesis(pnr_dir):
-    summary = read(pnr_dir / "synth/vg_top/summary.txt")
+def synthesis(pnr_dir, top):
+    summary = read(pnr_dir / f"synth/{top}/summary.txt")
     values = dict(line.split(" ", 1) for line in summary.splitlines() if " " in line)
     if values.get("status") != "synthesized":
         raise Miss(f"synthesis status {values.get('status')}")
     return values
 
 
-def layout(pnr_dir):
+def layout(pnr_dir, top):
     base = pnr_dir / "flow"
-    reports = base / "reports/asap7/vg_top/base"
-    logs = base / "logs/asap7/vg_top/base"
+    reports = base / f"reports/asap7/{top}/base"
+    logs = base / f"logs/asap7/{top}/base"
     rows = {}
 
     text = read(reports / "6_layout.rpt")
@@ -90,6 +90,7 @@ def main():
         return 0 if ok else 1
 
     pnr_dir = Path(sys.argv[1])
+    top = sys.argv[2] if len(sys.argv) > 2 else "vg_top"
     failures = []
     lines = []
 
@@ -99,15 +100,15 @@ def main():
             failures.append(item)
 
     try:
-        values = synthesis(pnr_dir)
-        row("cells after synthesis", values.get("cells", "?"))
+        values = synthesis(pnr_dir, top)
+        row(f"{top} cells after synthesis", values.get("cells", "?"))
         row("registers", values.get("registers", "?"))
         row("macros", values.get("macros", "?"))
     except Miss as miss:
         row("synthesis", str(miss), False)
 
     try:
-        rows, nets, drc, paths = layout(pnr_dir)
+        rows, nets, drc, paths = layout(pnr_dir, top)
         for (corner, check), (slack, tns) in rows.items():
             row(f"{corner} {check} slack, tns (ps)", f"{slack:.1f}, {tns:.1f}  "
                 f"{worst_path(paths, corner, check)}", slack >= 0)
@@ -123,6 +124,9 @@ def main():
         row("equivalence, routed netlist", str(miss), False)
 
     for name, label in (("gate", "top-level test, synthesized"), ("reset", "reset from X, routed")):
+        if top != "vg_top":
+            row(label, "not run, the gate-level runs are of the top only")
+            continue
         try:
             ok, note = simulation(pnr_dir / name)
             row(label, f"{'pass' if ok else 'FAIL'} ({note})", ok)
