@@ -304,3 +304,11 @@ and the fifth commit waits for the stream to end. No CNP is lost, as specified.
 
 Each of these runs with ``make test`` or by name, for example
 ``dv/run_tests.py recip_sweep``.
+
+Gate-level runs
+===============
+
+``make pnr`` runs ``top_cnp_port`` on the synthesized netlist of the top at the layout size,
+and ``tb_gate_reset`` (in ``dv/gate``) takes a netlist from unknown state through reset and
+checks that every handshake and the interrupt stay known. Neither is part of ``make test``.
+The Layout document describes both under Gate-level runs, with their results.

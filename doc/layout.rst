@@ -1,0 +1,261 @@
+======
+Layout
+======
+
+``make pnr`` takes the top from RTL to a routed layout in ASAP7 at 333 MHz and then checks
+the result. It runs outside CI. Synthesis builds the netlist, and the router places, builds
+the clock tree, repairs timing and routes it under the stock OpenROAD flow scripts for the
+asap7 platform. The equivalence checker then proves the routed netlist equal to the RTL, one
+top-level test runs on the synthesized netlist, and the routed netlist is taken through reset
+from unknown state. A table at the end reads the flow's reports and fails the run if any
+figure misses. The tools that run each step are listed in ``tools/``.
+
+Layout size
+===========
+
+The full-size top holds about 768,000 cells, far more than the flow can place and route in
+the time a release run may take. We therefore lay out the top at a reduced size from the same
+RTL and the same constraints. The configuration ``VG_CFG_LAYOUT`` in ``vg_pkg`` is the ASAP7
+build with 512 QPs in place of 8,192. Every other field is as at full size, so every unit is
+there with the same banks, wheel and calendar slots, sub-lists, queues and pipelines, and every
+table over 4,096 bits sits on ``fakeregfile_128x64`` macros as in the full build. The build
+list ``rtl/vg_top_layout.f`` defines ``VG_LAYOUT`` on top of the ASAP7 build, which makes
+``VG_CFG_LAYOUT`` the default configuration.
+
+Fewer QPs shrink the per-QP tables, which are mostly on macros, and leave the logic that
+does not scale with the QP count. The layout size therefore still holds 621,058 cells, 123,273
+registers and 154 macros. Most of it is the pacer's class heads and the timing wheel's slot
+lists, whose flop arrays (``list_head_q`` and ``list_tail_q``, 512 entries in each of four
+banks) keep their full count of entries. A smaller QP count would not make the layout much
+smaller, and a unit-by-unit layout would not either, because the pacer and the wheel alone
+hold most of these cells.
+
+Flow
+====
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - what it does
+     - results in ``build/pnr/``
+   * - synthesis
+     - the layout build list at the slow corner, as ``make synth`` does, with the inner
+       stages kept for the equivalence check
+     - ``synth/vg_top/``
+   * - layout
+     - the stock flow on ``pnr/config.mk``, from the synthesized netlist to the final
+       layout, its netlist and its reports
+     - ``flow/`` (``results``, ``reports``, ``logs`` of the flow)
+   * - equivalence
+     - the routed netlist against the RTL, guided by the synthesis stages
+     - ``equiv/``
+   * - top-level test
+     - ``top_cnp_port`` (seed 19) of the top-level testbench on the synthesized netlist
+     - ``gate/``
+   * - reset from X
+     - the routed netlist from unknown state through reset and the reset sweep
+     - ``reset/``
+   * - table
+     - ``pnr/pnr_table.py`` reads the results above
+     - ``summary.txt``
+
+The layout keeps to the flow's own variables. The settings that differ from the flow's
+defaults are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - constraints
+     - ``syn/vg_top.sdc``, shared with synthesis
+     - one clock of 3.0 ns, separate maximum (900 ps) and minimum (50 ps) delays on every
+       data input and output, ``rst_ni`` a false path because it is synchronized inside
+   * - macros
+     - ``fakeregfile_128x64`` through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a halo of
+       2 um, no GDS of their own
+     - the platform's register-file macro, which has one Liberty corner
+   * - corners
+     - ``CORNER = WC``, ``CORNERS = WC BC``
+     - setup and hold are repaired and reported at the slow and the fast corner
+   * - floorplan
+     - 40% core utilization, aspect ratio 1, placement density 0.55
+     - room for the buffers that the resets and wide selects need
+   * - floorplan repair
+     - ``REMOVE_ABC_BUFFERS = 1``
+     - the internal reset drives every register and is unbuffered until placement, so the
+       timing repair before placement would spend its time on recovery checks that fail by
+       far. Placement buffers the net, and repair runs from there on.
+   * - ``TNS_END_PERCENT``
+     - 100
+     - every failing endpoint is repaired, not only the worst share
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``pnr/final_report.tcl``
+     - worst setup and hold slack and total negative slack at each corner with the worst
+       path, and the signal nets with and without wires, in ``6_layout.rpt``
+
+The netlist goes into the flow as its synthesis result, so the flow's own synthesis does not
+run.
+
+The run fails on any of these:
+
+- a failed synthesis, a failed stage of the flow or a missing report, or a line of a report
+  that the table cannot read
+- negative setup or hold slack at either corner
+- a signal net without wires, or a router DRC violation
+- an equivalence check that does not end in a proof (exit 0)
+- a gate-level run that does not exit cleanly with ``TEST PASSED``, or that prints a failure
+- any control output (every valid and ready, ``irq_o`` and ``trace_valid_o``) unknown from
+  1 ns after ``rst_ni`` falls until 4 cycles per QP plus 1,000 cycles after it rises
+
+Gate-level runs
+===============
+
+Both runs use the platform's RVT cell models with timing checks off and our own model of the
+register-file macro (``rtl/macro/fakeregfile_128x64.sv``), because the platform's model has
+one address. The netlist's top module is renamed ``vg_top_netlist``, and
+``dv/gate/vg_top_gate.sv`` wraps it in a ``vg_top`` with the RTL's parameters, so the
+top-level testbench builds unchanged. The wrapper stops if the testbench asks for another
+configuration than the one the netlist was built with.
+
+Everything starts unknown in these runs, the macro contents included. ``tb_gate_reset``
+holds every input idle, drives ``rst_ni`` low 100 ps into the run for 8 cycles and then runs
+on through the reset sweep of every table.
+
+The equivalence check
+=====================
+
+The reference is the RTL as written by synthesis's reader, and the routed netlist is compared
+register by register in replace mode, with the macros compared at their pins. The reference
+has unknown values where ``vg_ram_1r1w`` reads ``row_data`` past its end, which can happen in
+a table of one row of macros when the registered row index is not zero. Synthesis may pick
+any value there, so the job lets an unknown of the reference match any value (``golden_x:
+dont_care``), and the pass says so.
+
+Results
+=======
+
+The layout of the top has not closed. It misses hold at both corners after the clock tree
+is built, and its run did not reach detailed routing in the time available, so no routed
+netlist of the top exists yet and the equivalence check and the reset run of the routed top
+have not run. The run used the settings above on the netlist of ``make pnr-synth``. Slacks
+are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+     - where it was read
+   * - cells, registers, macros after synthesis
+     - 621,058, 123,273, 154 (133,855 um2)
+     - ``make pnr-synth``, ``synth/vg_top/summary.txt``
+   * - worst setup slack of the netlist before layout (SS, ideal clock)
+     - -246.4, in the pacer's class heads
+     - the same
+   * - core area and utilization
+     - 336,730 um2 at 40%
+     - ``2_1_floorplan.log``
+   * - tie cells added at the floorplan
+     - 40,057 high and 2,106 low
+     - ``2_1_floorplan.log``
+   * - worst setup slack after placement (ideal clock)
+     - +138.0, no failing endpoint
+     - ``3_detailed_place.rpt``
+   * - worst setup slack after the clock tree and its repair
+     - +0.2, no failing endpoint
+     - ``4_cts_final.rpt``
+   * - hold after the clock tree
+     - 121,016 failing endpoints before repair; after 144,150 hold buffers (+8.7% area) the
+       repair stopped at its buffer limit with -352.8 worst and -3,982,681 total, worst at
+       ``u_stats.paused_q[0]`` from ``pfc_pause_i``
+     - ``4_1_cts.log``
+   * - global route
+     - 250,916 tracks of overflow at the first pass, 11,266 after 20 of 30 extra passes
+     - ``5_1_grt.log``
+   * - equivalence of the synthesized netlist with the RTL
+     - no answer (exit 2) when its budget of 3,600 s ran out, on 2 threads, 9.9 GB peak
+     - ``tools/pnr_equiv.sh`` on ``synth/vg_top``
+   * - top-level test ``top_cnp_port`` on the synthesized netlist
+     - pass, CNP request 7 cycles after the mark, 2 min 21 s
+     - ``make pnr-gate``
+   * - reset from unknown state, synthesized netlist
+     - pass, 3,055 cycles with every control output known, ready 10 cycles into the run
+     - ``tb_gate_reset`` on ``synth/vg_top``
+   * - reset from unknown state, netlist after the clock tree (with its hold buffers and
+       tie cells)
+     - pass, the same figures, 2 min 22 s
+     - ``tb_gate_reset`` on a netlist written from ``4_cts.odb``
+
+The stages took these wall times on 4 threads of a shared machine: synthesis about 13 min,
+floorplan and macro placement 4 min, global placement 19 min, resizing 6.5 min, detailed
+placement 9 min and the clock tree with its repair 33 min, of which hold repair took 23 min.
+
+The failing hold has two causes in the constraints, and both are left as they are because
+they are the constraints' own figures. The clock uncertainty of 100 ps applies to hold as well
+as setup. At the fast corner nearly every register-to-register path is shorter than that, so
+almost every register needs a hold buffer. The minimum input delay of 50 ps is counted from
+the ideal clock at the port, while the registers see about 345 ps of clock tree, so every
+registered input needs several hundred ps of buffers. The repair hits its limit of buffers
+before it gets there.
+
+A unit layout from the same configuration and constraints, ``make pnr-synth pnr-layout
+pnr-equiv PNR_TOP=vg_rpalu``, ran through every stage in 14 min on 2 threads and shows the same
+hold problem at a size where the other checks complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_rpalu``
+     - WC
+     - BC
+   * - setup slack, tns
+     - +36.9, 0
+     - +1,061.2, 0
+   * - hold slack, tns
+     - -48.0, -7,203.9
+     - -76.9, -18,424.1
+   * - worst hold path
+     - ``stage1_q[0]`` to ``stage2_q[204]``
+     - ``stage1_q[255]`` to ``stage2_q[229]``
+
+Its 8,073 signal nets are all routed with no DRC violation, and its routed netlist is proved
+equal to the RTL (exit 0, registers free, golden unknowns as don't-care).
+
+Open items:
+
+- hold at both corners, which needs a decision on the hold uncertainty and on how the port
+  delays count the clock tree's latency
+- a detailed route, DRC count, routed-net count and final slack of the top
+- equivalence of the top's netlists, which does not end within an hour as one job at this
+  size and would have to be proved unit by unit
+- the reset run on the routed netlist of the top
+
+Running it
+==========
+
+``make pnr`` redoes only the steps whose inputs changed: synthesis when the sources, build
+list, constraints or synthesis scripts change, and the layout when the netlist, the
+constraints, ``pnr/config.mk`` or ``pnr/final_report.tcl`` change. The three checks and the
+table always run. Each step can also be run alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - step
+   * - ``make pnr-synth``
+     - synthesis of the layout size
+   * - ``make pnr-layout``
+     - the layout
+   * - ``make pnr-equiv``
+     - the equivalence check of the routed netlist
+   * - ``make pnr-gate``
+     - the top-level test on the synthesized netlist
+   * - ``make pnr-reset``
+     - the routed netlist through reset from unknown state
+
+``PNR_CORES`` (4 by default) sets the threads of the flow, ``PNR_TEST`` and
+``PNR_TEST_SEED`` the top-level test, and ``PNR_DIR`` the results folder.
