@@ -16,12 +16,14 @@ rtl/vg_evpipe.sv
 rtl/vg_rpalu.sv
 rtl/vg_recip.sv
 rtl/vg_twheel_timebase.sv
+rtl/vg_twheel_tables.sv
 rtl/vg_twheel_bank.sv
 rtl/vg_twheel.sv
 rtl/vg_txacct.sv
 rtl/vg_np.sv
 rtl/vg_txarb.sv
 rtl/vg_pacer_pkg.sv
+rtl/vg_pacer_list.sv
 rtl/vg_pacer_chase.sv
 rtl/vg_pacer_class.sv
 rtl/vg_pacer_coarse.sv

@@ -361,7 +361,10 @@ class ReactionPoint:
 
 
 class ByteCounter:
-    """Per-QP byte counts against B, restarted when the QP's epoch moves."""
+    """Per-QP byte counts against B. Every applied CNP and every create restarts the count,
+    however many come with no completion in between, so the 4-bit epoch value is not what
+    decides. epoch_write says whether the write restarts the count; by default a write that
+    changes the epoch does, and a CNP always does."""
 
     def __init__(self, num_qp=8192):
         self.num_qp = num_qp
@@ -369,9 +372,13 @@ class ByteCounter:
         self.created = [0] * num_qp
         self.tc = [0] * num_qp
         self.count = [0] * num_qp
-        self.count_epoch = [0] * num_qp
+        self.restarts = [0] * num_qp
+        self.count_restarts = [0] * num_qp
 
-    def epoch_write(self, qpn, epoch, created, tc):
+    def epoch_write(self, qpn, epoch, created, tc, restart=None):
+        if restart is None:
+            restart = epoch != self.epoch[qpn]
+        self.restarts[qpn] += int(bool(restart))
         self.epoch[qpn] = epoch
         self.created[qpn] = created
         self.tc[qpn] = tc
@@ -382,9 +389,9 @@ class ByteCounter:
             return "bad_qpn", None
         if not self.created[qpn]:
             return "not_created", None
-        if self.count_epoch[qpn] != self.epoch[qpn]:
+        if self.count_restarts[qpn] != self.restarts[qpn]:
             self.count[qpn] = 0
-            self.count_epoch[qpn] = self.epoch[qpn]
+            self.count_restarts[qpn] = self.restarts[qpn]
         self.count[qpn] += nbytes
         b_bytes = params[self.tc[qpn]].b_bytes
         if self.count[qpn] >= b_bytes:
