@@ -100,6 +100,7 @@ package vg_pkg;
       num_qp: 512,
       wheel_slots: 64,
       wheel_banks: 4,
+      wheel_sublists: 2,
       cal_fine_slots: 2048,
       cal_coarse_slots: 64,
       sublists: 4,
