@@ -23,10 +23,10 @@ list ``rtl/vg_top_layout.f`` defines ``VG_LAYOUT`` on top of the ASAP7 build, wh
 ``VG_CFG_LAYOUT`` the default configuration.
 
 Fewer QPs shrink the per-QP tables, which are mostly on macros, and leave the logic that
-does not scale with the QP count. The layout size therefore still holds 621,058 cells, 123,273
-registers and 154 macros. Most of it is the pacer's class heads and the timing wheel's slot
-lists, whose flop arrays (``list_head_q`` and ``list_tail_q``, 512 entries in each of four
-banks) keep their full count of entries. A smaller QP count would not make the layout much
+does not scale with the QP count. The layout size therefore still holds 493,390 cells, 100,868
+registers and 156 macros (``make pnr-synth``). Most of it is the pacer's class heads and the
+timing wheel's slot lists, whose flop arrays (``list_head_q`` and ``list_tail_q`` in each
+bank) keep their full count of entries. A smaller QP count would not make the layout much
 smaller, and a unit-by-unit layout would not either, because the pacer and the wheel alone
 hold most of these cells.
 
@@ -137,11 +137,14 @@ dont_care``), and the pass says so.
 Results
 =======
 
-The layout of the top has not closed. It misses hold at both corners after the clock tree
-is built, and its run did not reach detailed routing in the time available, so no routed
-netlist of the top exists yet and the equivalence check and the reset run of the routed top
-have not run. The run used the settings above on the netlist of ``make pnr-synth``. Slacks
-are in ps.
+The layout of the top has not closed. It misses hold after the clock tree is built, and its
+run did not finish detailed routing in the time available, so no routed netlist of the top
+exists yet and the equivalence check and the reset run of the routed top have not run. The
+run used the settings above on the netlist of ``make pnr-synth``, built from the RTL before
+the latest rework of the pacer's head loop, the wheel's sub-lists and the arbiter. Synthesis
+of the current RTL at the layout size gives 493,390 cells, 100,868 registers and 156 macros
+(116,158 um2), with a worst setup slack of -61.7 ps at 57 endpoints before layout, from
+``adj_held_amount`` to ``lowered_floor`` in a pacer class head. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -173,16 +176,30 @@ are in ps.
        ``u_stats.paused_q[0]`` from ``pfc_pause_i``
      - ``4_1_cts.log``
    * - global route
-     - 250,916 tracks of overflow at the first pass, 11,266 after 20 of 30 extra passes
+     - 250,916 tracks of overflow at the first pass, and 6,040 tracks on 4,890 edges at the
+       end, all with free tracks, which the router accepts
      - ``5_1_grt.log``
+   * - worst setup slack after the global route and its repair
+     - +124.8, no failing endpoint
+     - ``5_global_route.rpt``
+   * - hold after the global route
+     - 97,277 failing endpoints; after 173,403 more hold buffers (+8.4%) the repair stopped
+       at its limit with -51.3 worst and -2,101,237 total, worst at
+       ``u_evpipe.u_issue.u_cfg_fifo.mem[1][112]``
+     - ``5_1_grt.log``
+   * - reset removal after the global route (BC)
+     - -1.5, ``u_rst_sync.sync_q[1]`` to the set pin of ``u_csr.active_prm_q[442]``
+     - ``5_global_route.rpt``
    * - equivalence of the synthesized netlist with the RTL
      - no answer (exit 2) when its budget of 3,600 s ran out, on 2 threads, 9.9 GB peak
      - ``tools/pnr_equiv.sh`` on ``synth/vg_top``
    * - top-level test ``top_cnp_port`` on the synthesized netlist
-     - pass, CNP request 7 cycles after the mark, 2 min 21 s
+     - pass, CNP request 7 cycles after the mark, 2 min 21 s, and again on the netlist of
+       the current RTL in 1 min 13 s
      - ``make pnr-gate``
    * - reset from unknown state, synthesized netlist
-     - pass, 3,055 cycles with every control output known, ready 10 cycles into the run
+     - pass, 3,055 cycles with every control output known, ready 10 cycles into the run,
+       on the netlists of both RTL versions
      - ``tb_gate_reset`` on ``synth/vg_top``
    * - reset from unknown state, netlist after the clock tree (with its hold buffers and
        tie cells)
