@@ -152,7 +152,7 @@ of the current RTL at the layout size gives 493,390 cells, 100,868 registers and
    * - item
      - figure
      - where it was read
-   * - cells, registers, macros after synthesis
+   * - cells, registers, macros after synthesis of the RTL that was laid out
      - 621,058, 123,273, 154 (133,855 um2)
      - ``make pnr-synth``, ``synth/vg_top/summary.txt``
    * - worst setup slack of the netlist before layout (SS, ideal clock)
@@ -208,7 +208,10 @@ of the current RTL at the layout size gives 493,390 cells, 100,868 registers and
 
 The stages took these wall times on 4 threads of a shared machine: synthesis about 13 min,
 floorplan and macro placement 4 min, global placement 19 min, resizing 6.5 min, detailed
-placement 9 min and the clock tree with its repair 33 min, of which hold repair took 23 min.
+placement 9 min, the clock tree with its repair 33 min (hold repair 23 min of it) and the
+global route with its repair 49 min (15 min of repair). Detailed routing was stopped after
+about 13 min of routing, in its fifth iteration, with 17,145 DRC violations left (118,972
+after the first pass, then 36,081, 22,793, 22,038 and 17,145), read from ``5_2_route.log``.
 
 The failing hold has two causes in the constraints, and both are left as they are because
 they are the constraints' own figures. The clock uncertainty of 100 ps applies to hold as well
@@ -245,7 +248,8 @@ Open items:
 
 - hold at both corners, which needs a decision on the hold uncertainty and on how the port
   delays count the clock tree's latency
-- a detailed route, DRC count, routed-net count and final slack of the top
+- a finished detailed route, DRC count, routed-net count and final slack of the top; a
+  second attempt, for example at a lower utilization, did not fit the time
 - equivalence of the top's netlists, which does not end within an hour as one job at this
   size and would have to be proved unit by unit
 - the reset run on the routed netlist of the top
