@@ -1,31 +1,42 @@
 [tasks]
 prove
+kind
 bmc
 datapath
+reach
 cover
 
 [options]
 prove: mode prove
+kind: mode prove
+kind: depth 16
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 24
 datapath: mode bmc
 datapath: depth 14
+reach: mode bmc
+reach: depth 24
 cover: mode cover
 cover: depth 24
+bmc: aigsmt none
+reach: aigsmt none
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
-cover: smtbmc yices
+kind: smtbmc yices
+bmc: abc bmc3
+reach: abc bmc3
+cover: smtbmc bitwuzla
 datapath: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
+kind: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
 bmc: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
+reach: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH -f files.f --top fv_evpipe
 cover: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
 datapath: read_slang -D FORMAL -f files.f --top fv_evpipe
 prep -top fv_evpipe
-
 [files]
 ../../rtl/vg_pkg.sv
 ../../rtl/vg_fifo.sv

@@ -182,21 +182,13 @@ module fv_evpipe
   );
 `endif
 
-  // Reset in the first cycle, then a cycle count
+  // Reset in the first cycle, then a cycle count from the end of the context sweep
   logic started = 1'b0;
   logic [7:0] cycle;
 
   always_ff @(posedge clk_i) started <= 1'b1;
 
   always_comb assume (rst_ni == started);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle <= '0;
-    end else if (cycle != 8'hff) begin
-      cycle <= cycle + 8'd1;
-    end
-  end
 
   // Input handshakes
   logic cnp_in;
@@ -208,6 +200,27 @@ module fv_evpipe
   assign cfg_in   = cfg_valid_i && cfg_ready;
   assign timer_in = timer_valid_i && timer_ready;
   assign byte_in  = byte_valid_i && byte_ready;
+
+  // Latencies count from acceptance or from the end of the context sweep, whichever is
+  // later, because events accepted in the sweep wait for it. Byte and timer events rank
+  // below CNPs and config at issue, so theirs count only cycles in which no event of a
+  // higher rank is accepted.
+  logic [7:0] byte_cycle;
+  logic [7:0] timer_cycle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle <= '0;
+      byte_cycle <= '0;
+      timer_cycle <= '0;
+    end else if (ctx_init_done) begin
+      if (cycle != 8'hff) cycle <= cycle + 8'd1;
+      if (byte_cycle != 8'hff && !cnp_in && !cfg_in) byte_cycle <= byte_cycle + 8'd1;
+      if (timer_cycle != 8'hff && !cnp_in && !cfg_in && !byte_in) begin
+        timer_cycle <= timer_cycle + 8'd1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (started && $past(rst_ni)) begin
@@ -272,7 +285,9 @@ module fv_evpipe
   assign rec_timer = trace_valid && !trace.cfg && !trace.op.cnp && !trace.op.inc_byte;
 
   // Offered load stays within issue capacity, so every event has a latency bound: at most
-  // one event accepted per cycle, and events of one QP at least RPALU_LAT cycles apart
+  // one event accepted in any two cycles, and events of one QP at least RPALU_LAT cycles
+  // apart. At the proof size the pipeline issues only while fewer than side_fifo_depth (4)
+  // events are in flight, which is about one event every two cycles.
   logic [NQ-1:0][1:0] qp_gap;
   logic [NQ-1:0] qp_accept;
 
@@ -282,6 +297,16 @@ module fv_evpipe
     if (cfg_in) qp_accept[cfg_q] = 1'b1;
     if (timer_in) qp_accept[timer_q] = 1'b1;
     if (byte_in) qp_accept[byte_q] = 1'b1;
+  end
+
+  logic accepted_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_last <= 1'b0;
+    end else begin
+      accepted_last <= cnp_in || cfg_in || timer_in || byte_in;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,6 +323,7 @@ module fv_evpipe
   always_comb begin
     if (rst_ni) begin
       assume (32'(cnp_in) + 32'(cfg_in) + 32'(timer_in) + 32'(byte_in) <= 1);
+      assume (!(accepted_last && (cnp_in || cfg_in || timer_in || byte_in)));
       for (int q = 0; q < NQ; q++) begin
         if (qp_accept[q]) assume (qp_gap[q] == '0);
       end
@@ -374,7 +400,7 @@ module fv_evpipe
   ) u_byte_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cycle_i    (cycle),
+      .cycle_i    (byte_cycle),
       .push_i     (byte_in && byte_applies),
       .push_data_i(byte_q),
       .pop_i      (rec_byte),
@@ -391,7 +417,7 @@ module fv_evpipe
   ) u_timer_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cycle_i    (cycle),
+      .cycle_i    (timer_cycle),
       .push_i     (timer_in && timer_applies),
       .push_data_i(timer_q),
       .pop_i      (rec_timer),
@@ -494,6 +520,7 @@ module fv_evpipe
     end
   end
 
+`ifndef FV_REACH
   // Checks
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -520,16 +547,47 @@ module fv_evpipe
       no_ignored_cnp : assert (!stat_cnp_ignored.valid);
     end
   end
+`endif
 
-  // Reachability
+  // Reachability: a record of each kind matched by the checks and a context read answered,
+  // which the bounded proof must reach, and two corner cases covered separately
+  logic [4:0] goal;
+  logic [1:0] corner;
+
+  assign goal[0] = rec_cnp && !cnp_empty && trace_q == cnp_head;
+  assign goal[1] = rec_cfg && !cfg_empty && trace_q == cfg_rec_head[QW-1:0];
+  assign goal[2] = rec_byte && !byte_empty && trace_q == byte_head;
+  assign goal[3] = rec_timer && !timer_empty && trace_q == timer_head;
+  assign goal[4] = cfg_rsp_valid && !rsp_empty && cfg_rsp.status == ST_OK &&
+                   cfg_rsp.op == CFG_CTX_READ;
+  assign corner[0] = rec_cnp && cnp_open[trace_q] == 4'd1 && cnp_empty == 1'b0;
+  assign corner[1] = stat_byte.valid && byte_empty;
+
+`ifdef FV_REACH
+  // Every goal met at least once in one trace, written as an assertion of its negation so
+  // that the bounded engine reports the cycle by which all of them are met
+  logic [4:0] goal_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) goal_seen <= '0;
+    else goal_seen <= goal_seen | goal;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) reach_every_goal : assert (!((goal_seen | goal) == '1));
+  end
+`else
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover_cnp_record : cover (rec_cnp);
-      cover_byte_record : cover (rec_byte);
-      cover_timer_record : cover (rec_timer && trace.op.alpha_decay == 1'b0);
-      cover_two_cnp_qps : cover (rec_cnp && cnp_open[trace_q] == 4'd1 && cnp_empty == 1'b0);
-      cover_stale_byte : cover (stat_byte.valid && byte_empty);
+      cover_cnp_record : cover (goal[0]);
+      cover_cfg_record : cover (goal[1]);
+      cover_byte_record : cover (goal[2]);
+      cover_timer_record : cover (goal[3]);
+      cover_read_response : cover (goal[4]);
+      cover_two_cnp_qps : cover (corner[0]);
+      cover_stale_byte : cover (corner[1]);
     end
   end
+`endif
 
 endmodule

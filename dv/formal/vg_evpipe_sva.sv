@@ -23,6 +23,7 @@ module vg_evpipe_sva
     input logic byte_valid_i,
     input logic byte_ready_o,
     input vg_byte_ev_t byte_i,
+    input logic [QPN_W:0] sweep_ptr_i,
     input vg_stat_inc_t stat_cnp_ignored_o,
     input vg_stat_inc_t stat_byte_o,
     input logic drop_bad_qpn_o,
@@ -59,6 +60,10 @@ module vg_evpipe_sva
   logic [NQ-1:0][EPOCH_W-1:0] epoch_seen;
   longint unsigned last_cnp[NQ];
   longint unsigned cycle;
+  longint unsigned ready_cycle;
+  longint unsigned byte_cycle;
+  longint unsigned timer_cycle;
+  logic accepted_last;
   int byte_count_open;
   int bad_qpn_open;
   int not_created_open;
@@ -100,6 +105,10 @@ module vg_evpipe_sva
         last_cnp[q]  <= 0;
       end
       cycle <= 64'd1000;
+      ready_cycle <= 64'd1000;
+      accepted_last <= 1'b0;
+      byte_cycle <= 64'd1000;
+      timer_cycle <= 64'd1000;
       byte_count_open <= 0;
       bad_qpn_open <= 0;
       not_created_open <= 0;
@@ -112,7 +121,25 @@ module vg_evpipe_sva
       automatic logic stim = 1'b1;
       automatic logic match = 1'b1;
       automatic logic rsp_ok = 1'b1;
+      automatic int cnp_delta[NQ] = '{default: 0};
+      automatic int byte_delta[NQ] = '{default: 0};
       cycle <= cycle + 1;
+
+      // Latencies count from acceptance or from the end of the context sweep, whichever is
+      // later, because events accepted in the sweep wait for it. Byte and timer events rank
+      // below CNPs and config at issue, so theirs count only cycles in which no event of a
+      // higher rank is accepted.
+      if (32'(sweep_ptr_i) == NQ) begin
+        ready_cycle <= ready_cycle + 1;
+        if (!cnp_in && !cfg_in) byte_cycle <= byte_cycle + 1;
+        if (!cnp_in && !cfg_in && !byte_in) timer_cycle <= timer_cycle + 1;
+      end
+
+      // At most one event accepted in any two cycles, which the proof size's pipeline can
+      // issue
+      stim &= int'(cnp_in) + int'(cfg_in) + int'(timer_in) + int'(byte_in) <= 1;
+      stim &= !(accepted_last && (cnp_in || cfg_in || timer_in || byte_in));
+      accepted_last <= cnp_in || cfg_in || timer_in || byte_in;
 
       // Inputs
       if (cnp_in) begin
@@ -123,8 +150,8 @@ module vg_evpipe_sva
           stim &= byte_open[rx_i.qpn] == 0 && cycle - last_cnp[rx_i.qpn] >= 16;
           last_cnp[rx_i.qpn] <= cycle;
           if (live[rx_i.qpn]) begin
-            cnp_expect.push_back('{rx_i.qpn, cycle});
-            cnp_open[rx_i.qpn] <= cnp_open[rx_i.qpn] + 1;
+            cnp_expect.push_back('{rx_i.qpn, ready_cycle});
+            cnp_delta[rx_i.qpn] += 1;
           end else begin
             not_created_open <= not_created_open + 1;
           end
@@ -134,16 +161,18 @@ module vg_evpipe_sva
         automatic logic ok;
         stim &= cfg_i.qpn < QPN_W'(NQ) && (cfg_i.op == CFG_CREATE || cfg_i.op == CFG_CTX_READ);
         ok = (cfg_i.op == CFG_CREATE) ? !create_sent[cfg_i.qpn] : create_sent[cfg_i.qpn];
-        if (ok) cfg_expect.push_back('{cfg_i.qpn, cycle});
+        if (ok) cfg_expect.push_back('{cfg_i.qpn, ready_cycle});
         rsp_expect.push_back('{cfg_i.op,
                              ok ? ST_OK : (cfg_i.op == CFG_CREATE ? ST_EXISTS : ST_MISSING),
-                             cfg_i.qpn, cycle});
+                             cfg_i.qpn, ready_cycle});
         if (cfg_i.op == CFG_CREATE) create_sent[cfg_i.qpn] <= 1'b1;
       end
       if (timer_in) begin
         stim &= timer_i.qpn < QPN_W'(NQ);
         stim &= live[timer_i.qpn] || !create_sent[timer_i.qpn];
-        if (live[timer_i.qpn] && timer_i.gen == '0) timer_expect.push_back('{timer_i.qpn, cycle});
+        if (live[timer_i.qpn] && timer_i.gen == '0) begin
+          timer_expect.push_back('{timer_i.qpn, timer_cycle});
+        end
       end
       if (byte_in) begin
         stim &= byte_i.qpn < QPN_W'(NQ);
@@ -151,8 +180,8 @@ module vg_evpipe_sva
         stim &= !live[byte_i.qpn] || (cnp_open[byte_i.qpn] == 0 &&
                                       byte_i.epoch <= epoch_seen[byte_i.qpn]);
         if (live[byte_i.qpn] && byte_i.epoch == epoch_seen[byte_i.qpn]) begin
-          byte_expect.push_back('{byte_i.qpn, cycle});
-          byte_open[byte_i.qpn] <= byte_open[byte_i.qpn] + 1;
+          byte_expect.push_back('{byte_i.qpn, byte_cycle});
+          byte_delta[byte_i.qpn] += 1;
         end
       end
 
@@ -164,11 +193,11 @@ module vg_evpipe_sva
         end else if (trace_o.op.cnp) begin
           match = cnp_expect.size() != 0 && cnp_expect[0].qpn == trace_o.qpn;
           if (cnp_expect.size() != 0) void'(cnp_expect.pop_front());
-          if (trace_o.qpn < QPN_W'(NQ)) cnp_open[trace_o.qpn] <= cnp_open[trace_o.qpn] - 1;
+          if (trace_o.qpn < QPN_W'(NQ)) cnp_delta[trace_o.qpn] -= 1;
         end else if (trace_o.op.inc_byte) begin
           match = byte_expect.size() != 0 && byte_expect[0].qpn == trace_o.qpn;
           if (byte_expect.size() != 0) void'(byte_expect.pop_front());
-          if (trace_o.qpn < QPN_W'(NQ)) byte_open[trace_o.qpn] <= byte_open[trace_o.qpn] - 1;
+          if (trace_o.qpn < QPN_W'(NQ)) byte_delta[trace_o.qpn] -= 1;
         end else begin
           match = timer_expect.size() != 0 && timer_expect[0].qpn == trace_o.qpn;
           if (timer_expect.size() != 0) void'(timer_expect.pop_front());
@@ -197,19 +226,25 @@ module vg_evpipe_sva
                    !(drop_not_created_o && not_created_open == 0) &&
                    !drop_overflow_o && !stat_cnp_ignored_o.valid;
 
+      // An event and a record of the same QP can meet in one cycle
+      for (int q = 0; q < NQ; q++) begin
+        cnp_open[q]  <= cnp_open[q] + cnp_delta[q];
+        byte_open[q] <= byte_open[q] + byte_delta[q];
+      end
+
       stimulus_ok <= stim;
       record_matched <= match;
       response_matched <= rsp_ok;
       nothing_late <= !(cnp_expect.size() != 0 && late(
-          cnp_expect[0].cycle, cycle
+          cnp_expect[0].cycle, ready_cycle
       )) && !(cfg_expect.size() != 0 && late(
-          cfg_expect[0].cycle, cycle
+          cfg_expect[0].cycle, ready_cycle
       )) && !(byte_expect.size() != 0 && late(
-          byte_expect[0].cycle, cycle
+          byte_expect[0].cycle, byte_cycle
       )) && !(timer_expect.size() != 0 && late(
-          timer_expect[0].cycle, cycle
+          timer_expect[0].cycle, timer_cycle
       )) && !(rsp_expect.size() != 0 && late(
-          rsp_expect[0].cycle, cycle
+          rsp_expect[0].cycle, ready_cycle
       ));
     end
   end
