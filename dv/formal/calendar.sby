@@ -1,0 +1,60 @@
+[tasks]
+bmc
+reach
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+reach: mode bmc
+reach: depth 20
+prove: mode prove
+
+[engines]
+bmc: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+prove: abc pdr
+
+[script]
+bmc: read_slang -D FORMAL -f files.f --top fv_calendar
+prove: read_slang -D FORMAL -f files.f --top fv_calendar
+reach: read_slang -D FORMAL -D FV_REACH -f files.f --top fv_calendar
+prep -top fv_calendar
+memory_map -formal
+[files]
+../../rtl/vg_pkg.sv
+../../rtl/vg_fifo.sv
+../../rtl/vg_ram_1r1w.sv
+../../rtl/vg_pacer_pkg.sv
+../../rtl/vg_pacer_chase.sv
+../../rtl/vg_pacer_class.sv
+../../rtl/vg_pacer_coarse.sv
+../../rtl/vg_pacer_destroy.sv
+../../rtl/vg_pacer_elig.sv
+../../rtl/vg_pacer_fine.sv
+../../rtl/vg_pacer_head.sv
+../../rtl/vg_pacer_report.sv
+../../rtl/vg_pacer_sched.sv
+../../rtl/vg_pacer.sv
+../../rtl/vg_txarb.sv
+fv_calendar_model.sv
+fv_calendar.sv
+
+[file files.f]
+vg_pkg.sv
+vg_fifo.sv
+vg_ram_1r1w.sv
+vg_pacer_pkg.sv
+vg_pacer_chase.sv
+vg_pacer_class.sv
+vg_pacer_coarse.sv
+vg_pacer_destroy.sv
+vg_pacer_elig.sv
+vg_pacer_fine.sv
+vg_pacer_head.sv
+vg_pacer_report.sv
+vg_pacer_sched.sv
+vg_pacer.sv
+vg_txarb.sv
+fv_calendar_model.sv
+fv_calendar.sv
