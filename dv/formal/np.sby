@@ -1,6 +1,8 @@
 [tasks]
 prove_drain
 prove_spacing
+kind_drain
+kind_spacing
 drain
 spacing
 cover
@@ -8,6 +10,10 @@ cover
 [options]
 prove_drain: mode prove
 prove_spacing: mode prove
+kind_drain: mode prove
+kind_drain: depth 16
+kind_spacing: mode prove
+kind_spacing: depth 16
 drain: mode bmc
 drain: depth 22
 spacing: mode bmc
@@ -18,12 +24,16 @@ cover: depth 26
 [engines]
 prove_drain: abc pdr
 prove_spacing: abc pdr
+kind_drain: smtbmc yices
+kind_spacing: smtbmc yices
 cover: smtbmc yices
 drain: smtbmc yices
 spacing: smtbmc yices
 
 [script]
 prove_spacing: read_slang -D FORMAL -f files.f --top fv_np
+kind_spacing: read_slang -D FORMAL -f files.f --top fv_np
+kind_drain: read_slang -D FORMAL -D FV_NP_DRAIN -f files.f --top fv_np
 prove_drain: read_slang -D FORMAL -D FV_NP_DRAIN -f files.f --top fv_np
 drain: read_slang -D FORMAL -D FV_NP_DRAIN -f files.f --top fv_np
 spacing: read_slang -D FORMAL -f files.f --top fv_np

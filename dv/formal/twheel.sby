@@ -1,11 +1,14 @@
 [tasks]
 prove
+kind
 bmc
 timely
 cover
 
 [options]
 prove: mode prove
+kind: mode prove
+kind: depth 16
 bmc: mode bmc
 bmc: depth 22
 timely: mode bmc
@@ -15,11 +18,13 @@ cover: depth 22
 
 [engines]
 prove: abc pdr
+kind: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 timely: smtbmc yices
 
 [script]
+kind: read_slang -D FORMAL -f files.f --top fv_twheel
 prove: read_slang -D FORMAL -f files.f --top fv_twheel
 bmc: read_slang -D FORMAL -f files.f --top fv_twheel
 timely: read_slang -D FORMAL -D FV_TWHEEL_READY -f files.f --top fv_twheel
