@@ -92,6 +92,14 @@ fails it too.
    * - ``evpipe_proof_random``, ``evpipe_proof_storm``
      - The same at the proof size (4 QPs, CNP FIFO of 8, side queues of 4), with CNPs at
        QPNs out of range.
+   * - ``evpipe_timer_starve``
+     - A timer event for a QP that always has a byte event waiting (issued every third cycle)
+       for 3,000 cycles, then 20 timer events of other QPs while CNPs for 64 QPs come in
+       every cycle for 2,000 cycles. Each timer event's record must follow within 35 cycles
+       of the testbench queueing it: the specification's 24 cycles at issue, 4 to reach the
+       head of the timer input and 7 from issue to the record. Last, CNPs in every cycle for
+       8,000 cycles with a timer event always waiting, so the CNP FIFO fills to half: timer
+       records must be at most 1,040 cycles apart and no CNP may be dropped.
 
 Results
 -------
@@ -133,6 +141,18 @@ Seeds are those of the test list.
      - none
      - 0 cycles idle, 90 cycles with random back-pressure
      - ``evpipe_order``, ``evpipe_random_few``
+   * - timer event at the input to its record, behind a same-QP byte stream
+     - 35 cycles
+     - 19 cycles
+     - ``evpipe_timer_starve``
+   * - the same, behind CNPs in every cycle
+     - 35 cycles
+     - 18 cycles over 20 events
+     - ``evpipe_timer_starve``
+   * - timer records behind CNPs in every cycle for 8,000 cycles, CNP FIFO half full
+     - 1,040 cycles apart, no CNP dropped
+     - 42 records, at most 1,025 cycles apart, no CNP dropped
+     - ``evpipe_timer_starve``
 
 Gaps
 ----
@@ -191,6 +211,14 @@ There a cascade can exceed a bank's microsecond, so it checks only that nothing 
        400 us are measured with ``timer_ready_i`` high and 200 us with it high 9 cycles in 10.
    * - ``twheel_proof_random``
      - ``twheel_random`` at the proof size (4 QPs, 8 slots, one bank).
+   * - ``twheel_flood``
+     - Arms into bank 0 at one per cycle for 200 us, over 512 QPs that are each moved to
+       ``now_us`` + 30 us before they fall due, so their nodes surface and are linked again,
+       while eight other QPs of the bank are armed 3 us ahead every 1,000 cycles. In the
+       second 100 us half of the moves go to 5 to 24 us ahead, which moves many deadlines
+       earlier and makes relinks. Lateness is checked against the walk share's bound,
+       4 us + (12 x 2,048 + 2 x 8,192) cycles, because the bank is above one operation per
+       cycle.
 
 .. list-table::
    :header-rows: 1
@@ -201,34 +229,39 @@ There a cascade can exceed a bank's microsecond, so it checks only that nothing 
      - test
    * - timer lateness at the timer load, ``timer_ready_i`` high
      - at most 4 us
-     - worst 0.68 us, mean 0.35 us over 58,512 events
+     - worst 0.74 us, mean 0.40 us over 58,538 events
      - ``twheel_load``
    * - the same, ``timer_ready_i`` high 9 cycles in 10
      - none
-     - worst 0.73 us, mean 0.38 us
+     - worst 0.78 us, mean 0.42 us
      - ``twheel_load``
+   * - timer lateness with arms into one bank at one per cycle
+     - 127 us (walk share)
+     - worst 3.44 us over 369 events, 0.857 arms taken per cycle
+     - ``twheel_flood``
    * - ``now_us`` exact after a load
      - within 80 cycles
      - 65 cycles
      - ``twheel_timebase``
    * - longest ``arm_ready_o`` low after the sweep
      - 8 cycles
-     - 0 cycles (2 at the proof size)
-     - ``twheel_load``, ``twheel_random``
+     - 1 cycle at the load, 0 random (2 at the proof size), 5 in the flood
+     - ``twheel_load``, ``twheel_random``, ``twheel_flood``
    * - arms taken while ``timer_o`` is held 4,000 cycles
      - arms go on
-     - 550
+     - 482
      - ``twheel_random``
    * - worst lateness at 50 ns a cycle after output stalls
      - none
-     - 48.9 us
+     - 43.5 us
      - ``twheel_random``
 
 Gaps
 ----
 
 The wheel is armed again while an event of the same QP waits only in the directed case at
-the start of ``twheel_random``. The lateness bound is checked only at the timer load.
+the start of ``twheel_random``. The 4 us bound is checked only at the timer load, and the walk
+share's bound only in the flood of one bank, where the measured lateness is far below it.
 
 Pacer
 =====
@@ -341,6 +374,14 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
    * - ``pacer_create_early``
      - ``pacer_rates`` with creates from 24 cycles after reset, as soon as the context
        sweep has passed the QP.
+   * - ``pacer_walk_divert``
+     - 64 QPs of class 0 at 20 Gb/s with 162-byte packets, three times what one grant per
+       cycle serves, so every class 0 QP comes back behind its schedule and skips the
+       calendar. Beside them 32 QPs of class 1 at 2 Gb/s with 4,194-byte packets reach their
+       heads only through the fine calendar's walk. Class 1 is taken whenever it offers a head
+       and class 0 in every other cycle. Lateness is checked on class 1 only, class 1 must
+       get at least 90% of the takes its rate gives, and the two classes together must take
+       a head in 99% of the cycles.
 
 Results
 -------
@@ -370,9 +411,10 @@ Results
      - ``pacer_proof_line_rate``, ``pacer_proof_modes``, ``pacer_rates``
    * - worst lateness, every head taken
      - 256 ns (allowance)
-     - 45 ns (one QP), 138 ns (48 QPs), 212 ns (modes), 251 ns (adj)
+     - 45 ns (one QP), 138 ns (48 QPs), 212 ns (modes), 251 ns (adj), 53 ns (walk beside a
+       skipping stream)
      - ``pacer_proof_line_rate``, ``pacer_rates``, ``pacer_proof_modes``,
-       ``pacer_proof_adj``
+       ``pacer_proof_adj``, ``pacer_walk_divert``
    * - destroy to ``qp_done_o``
      - none
      - at most 72 cycles
@@ -390,3 +432,65 @@ arbiter, like a PFC pause, is 3,000 cycles in the unlink tests. Duplicated list 
 unlimited QP are caught only through the head-register rule and the drain, since unlimited
 takes are not timed. The latencies in the table above are the testbench's, not the
 specification's, and a design slower than them fails here.
+
+
+Byte accounting
+===============
+
+``tb_txacct`` in ``dv/unit/txacct/`` drives ``vg_txacct`` alone at full size with B = 1,000
+bytes in every class. Its model follows the specification's byte counter: every epoch write
+restarts the QP's count, an epoch write goes before a completion accepted in the same cycle,
+and a completion that reaches B gives one event with the QP's epoch and keeps the rest. The
+byte events must come out in the model's order with the model's QPN and epoch, and none may
+be left over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``txacct_advances``
+     - One QP at a time keeps 900 bytes, then takes 16, 20, 100 or 32 epoch writes with no
+       completion, then seven completions of 300 bytes. The 4-bit epoch is back at the kept
+       value after 16 and 32 writes.
+   * - ``txacct_random``
+     - 200,000 cycles of completions in nine cycles in ten over six QPs, with runs of up to
+       40 epoch writes to one QP and none of its completions, single epoch writes that meet
+       completions of the same QP, and the byte events taken three cycles in four.
+
+Both tests failed on the design that compared the 4-bit epoch (the 16th and 32nd writes of
+``txacct_advances`` gave an event one completion early), and pass on the restart tag.
+Removing any one of the tag forwarding paths makes ``txacct_random`` fail.
+
+
+Notification point
+==================
+
+``tb_np`` in ``dv/unit/np/`` drives ``vg_np`` alone at the proof size (4 QPs, a scrub visit
+every 16 cycles) with a timebase of 255 ns per cycle, N = 50 us and the packet builder always
+ready. Every accepted request is checked against the N rule in the testbench's whole time,
+which does not wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``np_proof_wrap``
+     - All four QPs created. One QP, the victim, gets a request, then CE marks for the other
+       three come in every cycle. A victim mark inside N must send nothing. After 2^30 ns
+       plus N/4, where the stamp's low bits fall inside the old window, a victim mark must
+       send a request within 64 cycles. About 4.2 million cycles.
+   * - ``np_proof_random``
+     - 8 million cycles at 2^16 ns per cycle with N = 2^23 ns, so a stamp is old enough for
+       the scrub after 512 cycles. One QP is marked in a quarter of the cycles and the others
+       in bursts of 2 to 40 marks about every 500 cycles. The packet builder is ready in six
+       cycles in ten and stalls for about 100 cycles at a time, so requests wait in the queue
+       while scrub visits meet queueing marks. Only the N rule and the assertions check here,
+       and the test fails if the scrub forgot no time (it forgets about 6,500 and is refused
+       the write port about 70 times).
+
+``np_proof_wrap`` failed on the scrub that used only cycles without a mark, because the
+victim's stamp was never visited and its mark after the wrap found it in its window. It
+passes with the scrub lane. Removing any one of the scrub lane's four forwarding paths makes
+``np_proof_random`` fail on the N rule; at 2 million cycles one of them still passed.
