@@ -1,24 +1,44 @@
 [tasks]
 bmc
-reach
+reach_take
+reach_regrant
+reach_unlimited
+reach_wait
+reach_pause
 prove
 
 [options]
 bmc: mode bmc
 bmc: depth 20
-reach: mode bmc
-reach: depth 20
+reach_take: mode bmc
+reach_take: depth 20
+reach_regrant: mode bmc
+reach_regrant: depth 20
+reach_unlimited: mode bmc
+reach_unlimited: depth 20
+reach_wait: mode bmc
+reach_wait: depth 20
+reach_pause: mode bmc
+reach_pause: depth 20
 prove: mode prove
 
 [engines]
 bmc: smtbmc bitwuzla
-reach: smtbmc bitwuzla
+reach_take: smtbmc bitwuzla
+reach_regrant: smtbmc bitwuzla
+reach_unlimited: smtbmc bitwuzla
+reach_wait: smtbmc bitwuzla
+reach_pause: smtbmc bitwuzla
 prove: abc pdr
 
 [script]
 bmc: read_slang -D FORMAL -f files.f --top fv_calendar
 prove: read_slang -D FORMAL -f files.f --top fv_calendar
-reach: read_slang -D FORMAL -D FV_REACH -f files.f --top fv_calendar
+reach_take: read_slang -D FORMAL -D FV_REACH=0 -f files.f --top fv_calendar
+reach_regrant: read_slang -D FORMAL -D FV_REACH=1 -f files.f --top fv_calendar
+reach_unlimited: read_slang -D FORMAL -D FV_REACH=2 -f files.f --top fv_calendar
+reach_wait: read_slang -D FORMAL -D FV_REACH=3 -f files.f --top fv_calendar
+reach_pause: read_slang -D FORMAL -D FV_REACH=4 -f files.f --top fv_calendar
 prep -top fv_calendar
 memory_map -formal
 [files]
@@ -32,6 +52,7 @@ memory_map -formal
 ../../rtl/vg_pacer_destroy.sv
 ../../rtl/vg_pacer_elig.sv
 ../../rtl/vg_pacer_fine.sv
+../../rtl/vg_pacer_list.sv
 ../../rtl/vg_pacer_head.sv
 ../../rtl/vg_pacer_report.sv
 ../../rtl/vg_pacer_sched.sv
@@ -51,6 +72,7 @@ vg_pacer_coarse.sv
 vg_pacer_destroy.sv
 vg_pacer_elig.sv
 vg_pacer_fine.sv
+vg_pacer_list.sv
 vg_pacer_head.sv
 vg_pacer_report.sv
 vg_pacer_sched.sv

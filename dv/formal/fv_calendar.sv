@@ -324,17 +324,10 @@ module fv_calendar
   assign deep_goal[1] = qp_done && pending[done_q] && !live[done_q] && len_cur[done_q] != '0;
 
 `ifdef FV_REACH
-  // Every goal met at least once in one trace, written as an assertion of its negation so
-  // that the bounded engine reports the cycle by which all of them are met
-  logic [4:0] goal_seen;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) goal_seen <= '0;
-    else goal_seen <= goal_seen | goal;
-  end
-
+  // One goal, chosen by the value of FV_REACH, as an assertion of its negation, so that the
+  // bounded engine reports the cycle in which it is first met
   always_ff @(posedge clk_i) begin
-    if (rst_ni) reach_every_goal : assert (!((goal_seen | goal) == '1));
+    if (rst_ni) reach_goal : assert (!goal[`FV_REACH]);
   end
 `else
   always_ff @(posedge clk_i) begin

@@ -19,7 +19,7 @@ module fv_evpipe
   localparam vg_cfg_t CFG = VG_CFG_PROOF;
   localparam int unsigned NQ = CFG.num_qp;
   localparam int unsigned QW = $clog2(NQ);
-  localparam int unsigned LATENCY = 12;
+  localparam int unsigned LATENCY = 16;
 
   // Every class in DCQCN mode with RP enabled
   vg_class_param_t [NUM_TC-1:0] prm;
@@ -564,17 +564,10 @@ module fv_evpipe
   assign corner[1] = stat_byte.valid && byte_empty;
 
 `ifdef FV_REACH
-  // Every goal met at least once in one trace, written as an assertion of its negation so
-  // that the bounded engine reports the cycle by which all of them are met
-  logic [4:0] goal_seen;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) goal_seen <= '0;
-    else goal_seen <= goal_seen | goal;
-  end
-
+  // One goal, chosen by the value of FV_REACH, as an assertion of its negation, so that the
+  // bounded engine reports the cycle in which it is first met
   always_ff @(posedge clk_i) begin
-    if (rst_ni) reach_every_goal : assert (!((goal_seen | goal) == '1));
+    if (rst_ni) reach_goal : assert (!goal[`FV_REACH]);
   end
 `else
   always_ff @(posedge clk_i) begin

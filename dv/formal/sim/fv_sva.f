@@ -15,6 +15,7 @@ rtl/vg_pacer_coarse.sv
 rtl/vg_pacer_destroy.sv
 rtl/vg_pacer_elig.sv
 rtl/vg_pacer_fine.sv
+rtl/vg_pacer_list.sv
 rtl/vg_pacer_head.sv
 rtl/vg_pacer_report.sv
 rtl/vg_pacer_sched.sv
