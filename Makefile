@@ -35,10 +35,11 @@ elab:
 	  $(ELAB_CHECK) --top vg_top -f $$f > build/elab/$$(basename $$f .f).log 2>&1 || \
 	  { cat build/elab/$$(basename $$f .f).log; exit 1; }; done
 
-# Bounded proofs at the proof size, outside CI; each proof states its depth
+# Proofs at the proof size, with their covers; each bounded proof states its depth
+FORMAL_JOBS ?= 2
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run_formal.py
+	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS)
 
 # One-line faults planted in copies of the tree, each run against the tests in its table row
 mutants:
