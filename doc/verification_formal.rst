@@ -2,8 +2,9 @@
 Formal verification
 =====================
 
-We prove four of the block's rules on the units themselves, at the proof size
-(``VG_CFG_PROOF`` in ``vg_pkg``: 4 QPs, one wheel bank of 8 slots per level, a CNP queue of 4).
+We prove five of the block's rules on the units themselves, at the proof size
+(``VG_CFG_PROOF`` in ``vg_pkg``: 4 QPs, one wheel bank of 8 slots per level, 8 fine and 4
+coarse calendar slots, a CNP queue of 4 and side queues of 4).
 Each proof has a harness in ``dv/formal`` that instantiates the unit with that configuration,
 drives every input it does not fix from the solver, and keeps a small model of the rule
 being proved, written from the interface specification and the unit notes. The harness sees
@@ -11,36 +12,80 @@ only the unit's ports, so a proof checks the design against the rule and never a
 own internals.
 
 The solver reads the design with its SystemVerilog front end and accepts only immediate
-assertions, so every rule is written twice. The harness (``fv_<unit>.sv``) states it as
-immediate assertions on the model's signals. A checker (``vg_<unit>_sva.sv``) states the same
-rule as concurrent assertions with implications, for binding into a unit or top-level
-testbench in simulation, for example:
+assertions and a clocked assertion of one expression, so every rule is written twice. The
+harness (``fv_<unit>.sv``) states it as immediate assertions on the model's signals. A
+checker (``vg_<unit>_sva.sv``) states the same rule as concurrent assertions with
+implications, for binding into a unit or top-level testbench in simulation, for example:
 
 .. code-block:: systemverilog
 
    bind vg_txarb vg_txarb_sva u_txarb_sva (.*);
    bind vg_np vg_np_sva #(.CFG(CFG)) u_np_sva (.*);
 
+The calendar proof and its checker share the per-QP bookkeeping in ``fv_calendar_model``,
+which is built from the ports of the pacer and the arbiter alone.
+
 Running the proofs
 ==================
 
-``dv/formal/run_formal.py`` runs every proof, or the ones named on its command line, and
-prints one line per proof with its result, depth and time. Proofs that the solver does not
-finish here are listed in the script as known issues, with the reason, and run only when
-named or with ``--all``. The work folders go to
-``build/formal/<proof>``, where a failing proof leaves its counterexample trace
-(``engine_0/trace.vcd``). A proof passes only if the solver finishes every step without a
-failed assertion. A time-out (1,800 s by default, ``--timeout``) or an error is a failure.
+``make formal`` runs ``dv/formal/run_formal.py``, which runs the proofs two at a time
+(``FORMAL_JOBS``), the longest first, and prints one line per proof with its kind, result,
+depth and time, then the closing ``N passed, N failed`` line. It runs in CI and counts there
+as one check. A proof passes only if the solver finishes without a failed assertion. A
+time-out (900 s per proof, ``--timeout``), an error or an undecided unbounded proof is a
+failure. The work folders go to ``build/formal/<proof>``.
 
 .. code-block:: none
 
-   /usr/bin/python3 dv/formal/run_formal.py                 # every proof that finishes
-   /usr/bin/python3 dv/formal/run_formal.py txarb_rules     # one proof
+   make formal                                                # the CI set
+   /usr/bin/python3 dv/formal/run_formal.py calendar_rules    # one proof
+   /usr/bin/python3 dv/formal/run_formal.py --all             # also the open ones
+
+Each proof has one of these kinds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - passes when
+     - in CI
+   * - bounded
+     - no assertion fails up to the stated depth
+     - yes
+   * - unbounded
+     - every assertion is proved for every depth
+     - yes
+   * - cover
+     - every cover statement is reached within the stated depth
+     - yes
+   * - reach
+     - a cover goal is met within the stated depth (see below)
+     - yes
+   * - undecided
+     - an unbounded proof the engines leave open; never counted as a pass, and its bounded
+       proof stands in the CI set
+     - no
+   * - known
+     - fails for the reason listed in the script
+     - no
+   * - extra
+     - as cover
+     - no
 
 Each bounded proof starts from reset, which is held low in the first cycle only, and covers
-every input sequence up to its depth in cycles. A cover task of each unit shows that the
-interesting cases (a grant taken, a CNP sent, a second event for a QP and so on) are
-reachable within that depth, so a pass is not vacuous.
+every input sequence up to its depth in cycles. Cover statements show that the checks see
+the interesting cases within that depth, so a pass is not vacuous. The event pipeline and
+the calendar are too large for the cover engine at the depth they need, so their goals run
+as reach tasks instead, one goal per task: with ``FV_REACH`` set to the goal's number, the
+harness drops its checks and asserts that the goal never happens. The bounded engine fails
+that assertion in the first cycle the goal can be met, and the script counts the failure
+as the pass. A reach task that finishes without a failure has not reached its goal within
+the depth, and fails.
+
+The event pipeline's order proof and reach tasks use the bounded engine of ABC, which reports a failure
+without a trace here (``aigsmt none``, because converting its counterexample to a trace
+stops on a signal missing from the witness map). To get a trace, run the same task with
+the ``smtbmc`` engine.
 
 Proofs
 ======
@@ -63,12 +108,16 @@ Proofs
    * - ``np_spacing``
      - ``vg_np``
      - no QP gets two requests closer than N
-   * - ``txarb_rules``
+   * - ``txarb_rules``, ``txarb_prove``
      - ``vg_txarb``
      - no grant to a paused class or without a head, CNP before grants
    * - ``twheel_events``, ``twheel_timely``
      - ``vg_twheel``
      - every armed node gives exactly one event, never early, at most 4 us late
+   * - ``calendar_rules``
+     - ``vg_pacer`` and ``vg_txarb`` together
+     - every QP placed in the calendar leaves once per placement, never early and within
+       a bound, and no grant goes to a paused class or an ineligible QP
 
 Event pipeline
 --------------
@@ -76,20 +125,30 @@ Event pipeline
 The harness keeps one queue of expected trace records per input (CNP, config, byte, timer)
 with the QPN and the cycle each event was accepted. A trace record is sorted by its flags
 (``cfg``, then ``cnp``, then ``inc_byte``, otherwise a timer record) and must match the head
-of its queue. So within each input the records come in acceptance order, none is missing
-or extra, and none comes more than 12 cycles after its event was accepted. Every config
-event must also get one response, in order, with the status the model predicts
-(``OK``, ``EXISTS`` or ``MISSING``). Events that leave no record are counted at their
-outputs: every byte event in ``BYTE_EVENTS``, a CNP out of range as a bad QPN and a CNP for
-a QP never created as not created. No CNP may overflow or be ignored.
+of its queue. So within each input the records come in acceptance order, and none is
+missing or extra. Every config event must also get one response, in order, with the status
+the model predicts (``OK``, ``EXISTS`` or ``MISSING``). Events that leave no record are
+counted at their outputs: every byte event in ``BYTE_EVENTS``, a CNP out of range as a bad
+QPN and a CNP for a QP never created as not created. No CNP may overflow or be ignored.
+
+No record or response may come more than 16 cycles after its event, counted from the
+event's acceptance or from the end of the context sweep, whichever is later, because events
+accepted in the sweep wait for it. Byte and timer events rank below CNPs and config at
+issue, and a stream of those holds them back for as long as it lasts, as the interface
+specification allows, so their 16 cycles count only cycles in which no event of a higher
+rank is accepted (config and CNPs for a byte event, and byte events as well for a timer
+event). The interface specification gives no latency in cycles, so 16 is our figure. At one
+event in two cycles the pipeline runs at its capacity at the proof size and short backlogs
+form, and the longest wait seen in simulation was 15 cycles.
 
 The outcome of an event is only predictable from the ports under these stimulus rules:
 
 * every class is active (DCQCN, ``rp_en`` = 1), the side-effect receivers are always ready,
   no commit drain is requested and ``now_us`` stands still;
-* at most one event is accepted per cycle over the four inputs, and events of one QP are at
-  least ``RPALU_LAT`` cycles apart, so the offered load never exceeds what the pipeline
-  issues and a latency bound exists;
+* at most one event is accepted in any two cycles, and events of one QP are at least
+  ``RPALU_LAT`` cycles apart. At the proof size the pipeline issues only while fewer than
+  ``side_fifo_depth`` (4) events are in flight, which is about one event every two cycles, so
+  a faster stream builds a backlog;
 * config events are creates and context reads, with no destroy and no context write;
 * a QP gets CNP, byte and timer events either before its create is sent or after its create
   response, never in the same cycle as the create (their order is free);
@@ -103,6 +162,12 @@ discarded without a count otherwise. The datapath's results do not steer the eve
 ``evpipe_order`` replaces ``vg_rpalu`` with a free output at the same latency
 (``RPALU_LAT``), which keeps its multipliers out of the solver. ``evpipe_datapath`` runs the
 real datapath to a smaller depth.
+
+The pipeline needs 11 cycles after reset to answer the first create, so a CNP, byte or timer
+record of a created QP appears only some ten cycles later. The reach tasks
+``evpipe_reach_cnp``, ``_cfg``, ``_byte`` and ``_timer`` each require a record of their
+kind to match the head of its queue, and ``evpipe_reach_read`` a context read answered with
+``OK``, within the order proof's depth of 24 (their steps are in the results).
 
 Notification point
 ------------------
@@ -157,17 +222,129 @@ generation and come no earlier than its deadline (``(now_us - deadline) mod 8,19
 more than 4 us after its deadline. ``arm_ready_o`` must never be low for more than 8 cycles
 in a row after the reset sweep.
 
+Calendar
+--------
+
+The calendar proof runs ``vg_pacer`` and ``vg_txarb`` together and reads only their ports,
+so it holds whatever lists and head units the pacer uses inside. From the ports the model
+keeps, per QP: whether a create or destroy is in flight, whether the QP is live, its class
+and interval, the head length in force and the one before it, and a lower bound
+``earliest`` on its departure time. At every take of a QP with length L it sets::
+
+   earliest' = max(earliest, now - allowance) + L x ivl
+
+with the product truncated to the 16-bit fraction, which is the interface specification's
+rule with ``earliest`` in place of *d*. Since the pacer's own *d* is never smaller, a QP
+whose slot has passed for *d* has passed it for ``earliest`` too.
+
+A head is new in the first cycle it is presented after an empty cycle or a take. The
+harness checks, in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``head_owner``
+     - a presented head is a QP below ``num_qp`` that is live (or being destroyed), in the
+       class it is presented for
+   * - ``head_length``
+     - a new head shows a non-zero length, which is the latest report's, or the one before
+       while the latest was accepted less than four cycles ago
+   * - ``head_not_early``
+     - a new head of a paced class shows a QP only after ``now`` has passed the end of the
+       16 ns slot holding ``earliest``
+   * - ``head_held``
+     - a presented head that is not taken stays presented and unchanged, unless its QP is
+       being destroyed
+   * - ``grant_allowed``
+     - a grant goes to a class not paused in the previous cycle, is that class's head and is
+       for a live QP of that class
+   * - ``done_expected``
+     - ``qp_done_o`` only answers a create or destroy in flight, so each completes once
+   * - ``done_in_time``
+     - a create or destroy completes within 32 cycles
+   * - ``due_in_time``
+     - a due QP (live, with a settled non-zero length, and past the slot of ``earliest``
+       in a paced class) is presented within 40 cycles in which its class head moves
+       and no destroy runs
+
+A QP placed in the calendar can therefore only leave it through its class head, never
+early and within the bound. A second copy of a QP would be presented again before the slot
+of its new ``earliest`` has passed, which ``head_not_early`` refuses, so the proof also
+finds a duplicate unless the QP's gap ``L x ivl`` is shorter than the time to the end of
+its slot. A QP that became empty (a settled zero length) or was destroyed is never
+presented again until it is backlogged or created again, which is the requirement that no
+grant goes to an ineligible QP.
+
+The two bounds are our own figures at the proof size, because the interface specification
+gives none in cycles. The due bound counts only cycles in which the QP's class head is
+empty or taken, because an arbiter that holds a class back (pause, another class's turn, a
+waiting grant) holds the QP back too, and stops while a destroy runs, because the destroy
+sequencer stops the walk, the pops and the returns. The longest waits seen in simulation
+are given with the results.
+
+The stimulus rules are:
+
+* the timebase advances 3 ns per cycle from any start below 2^20 ns (the upper bits are
+  held at zero so the solver folds them), with a zero fraction;
+* every class is paced at its QPs' own intervals (DCQCN mode) except class 6, which is
+  unlimited. Class 5 has an allowance of 32 ns and the others none;
+* ``ivl_i`` carries only creates and destroys, one at a time as the command register issues
+  them: the next waits for ``qp_done_o``. A create is for a QP that is not live, at 1, 2 or
+  4 ns per byte; a destroy is for a live QP;
+* reports have any QPN below 8, any class, a length below 64 and no correction. A report for
+  a QP whose create or destroy is in flight is not sent, nor in the cycle of its create or
+  destroy, and reports of one QP are at least four cycles apart, so at most one report of a
+  QP is unsettled at a time. A report is held until it is accepted;
+* pause bits and ``gnt_ready_i`` are free, and no CNP request is made.
+
+Induction
+---------
+
+None of the unbounded proofs of the event pipeline, the notification point, the wheel or the
+calendar is decided, so each is listed as undecided in the script, is not counted, and stands
+on its bounded proof at the depth given in the results. The arbiter's unbounded proof
+passes. On the current design we ran k-induction in the SMT engine (k = 16):
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - outcome
+   * - ``twheel_kind``
+     - base case passes, the induction step fails on ``time_us`` in 11 s
+   * - ``np_spacing_kind``
+     - base case passes, the induction step fails on ``request_has_mark`` and
+       ``window_kept`` in 27 s
+   * - ``evpipe_kind``
+     - stopped after 180 s without an answer
+
+The failing induction steps start from states that reset cannot reach, where the harness's
+own counters disagree with the unit's (for example its microsecond count against the
+timebase's fraction, or its record of marks against the notification point's pending
+bits). Invariants that close them would have to name the units' internal state, which the
+harnesses avoid so that they survive a restructured unit, and we have not written them.
+``np_drain_kind`` and the PDR tasks (``*_prove``) were not run on the current design. An
+earlier design version left PDR undecided on the event pipeline, notification point and
+wheel after 10 to 40 minutes, having proved ``bad_qpn_no_extra`` and ``no_ignored_cnp``
+(event pipeline), ``one_per_two_cycles`` and ``request_fields`` (notification point) and
+``arm_stall``, ``time_ns`` and ``time_us`` (wheel) for every depth.
+
 Checkers in simulation
 ======================
 
-``tb_fv_sva`` (``dv/formal/sim``) runs the arbiter, two notification points and two timing
-wheels at the proof size with random stimulus and binds the checkers into them. One
+``tb_fv_sva`` (``dv/formal/sim``) runs every checker in the simulator at the proof size with
+random stimulus: the arbiter, two notification points and two timing wheels with their
+checkers bound, an event pipeline with its context store and datapath with
+``vg_evpipe_sva`` bound, and a pacer with its own arbiter checked by ``vg_calendar_sva``. One
 notification point and one wheel see an always-ready receiver, so the drain and lateness
-bounds are checked there, and the other two see a random ready. The stimulus keeps to the
-unit protocols (a head stays until it is taken, an arm is held until it is accepted), because
-the units assert those themselves. The test fails if any checker fires or if a unit saw no
-traffic. The event pipeline's checker needs the stimulus rules above and is not in this
-testbench yet.
+bounds are checked there, and the other two see a random ready. The stimulus keeps to each
+proof's stimulus rules, and the event pipeline's checker also asserts them, so a stimulus
+fault there shows as a failure. The calendar stimulus uses the full 3.003 ns timebase
+step with its fraction, any interval mantissa, exponents 22 to 27, lengths up to 200 bytes
+and allowances of 16 ns per class number. The test fails if any checker fires or if a unit
+saw no traffic, and it prints the longest due wait and create or destroy.
 
 .. code-block:: none
 
@@ -177,127 +354,209 @@ testbench yet.
 Results
 =======
 
-Times are wall-clock on a shared 8-core machine with a load average near 30, and the
-solver's own CPU time is given beside them. Depth is in cycles from reset.
+The CI set (``make formal``, 17 proofs) passed in 749 s of wall time with two proofs at a
+time, on the shared 8-core machine with a load average near 28. The longest single proof
+(``evpipe_order``, 562 s) bounds the wall time with more proofs in parallel. Depth is in
+cycles from reset, and a reach step is the first cycle in which the goal can be met.
 
 .. list-table::
    :header-rows: 1
 
    * - proof
+     - kind
      - engine
      - depth
      - result
      - time
-     - solver CPU
    * - ``evpipe_order``
-     - smtbmc, yices
-     - 16
+     - bounded
+     - ABC bmc3
+     - 24
      - pass
-     - 220 s
-     - 146 s
+     - 562 s
    * - ``evpipe_datapath``
+     - bounded
      - smtbmc, yices
      - 14
      - pass
-     - 215 s
-     - 51 s
-   * - ``evpipe_cover``
-     - smtbmc, yices
+     - 42 s
+   * - ``evpipe_reach_cfg``
+     - reach
+     - ABC bmc3
      - 24
-     - pass, every cover by cycle 21
-     - 1,338 s
-     - 819 s
+     - reached in step 11
+     - 12 s
+   * - ``evpipe_reach_read``
+     - reach
+     - ABC bmc3
+     - 24
+     - reached in step 14
+     - 17 s
+   * - ``evpipe_reach_cnp``
+     - reach
+     - ABC bmc3
+     - 24
+     - reached in step 21
+     - 15 s
+   * - ``evpipe_reach_byte``
+     - reach
+     - ABC bmc3
+     - 24
+     - reached in step 21
+     - 22 s
+   * - ``evpipe_reach_timer``
+     - reach
+     - ABC bmc3
+     - 24
+     - reached in step 21
+     - 19 s
    * - ``np_drain``
+     - bounded
      - smtbmc, yices
      - 22
      - pass
-     - 238 s
-     - 165 s
+     - 190 s
    * - ``np_spacing``
+     - bounded
      - smtbmc, yices
      - 19
      - pass
-     - 105 s
-     - 50 s
-   * - ``np_cover``
-     - smtbmc, yices
-     - 26
-     - not finished: three QPs waiting at cycle 15, no second request of one QP by
-       cycle 21
-     -
-     -
+     - 77 s
    * - ``txarb_rules``
+     - bounded
      - smtbmc, bitwuzla
      - 20
      - pass
-     - 72 s
-     - 52 s
+     - 62 s
    * - ``txarb_prove``
-     - abc pdr
      - unbounded
+     - ABC pdr
+     - every depth
      - pass, every assertion
-     - 33 s
-     - 14 s
+     - 22 s
    * - ``txarb_cover``
+     - cover
      - smtbmc, bitwuzla
      - 12
-     - pass
-     - 6 s
-     - 4 s
-   * - ``twheel_events``
-     - smtbmc, yices
-     - 22
-     - pass
-     - 20 s
-     - 19 s
-   * - ``twheel_timely``
-     - smtbmc, yices
-     - 22
-     - pass
-     - 13 s
-     - 12 s
-   * - ``twheel_cover``
-     - smtbmc, yices
-     - 22
-     - pass
+     - every cover by step 4
      - 10 s
-     - 5 s
+   * - ``twheel_events``
+     - bounded
+     - smtbmc, yices
+     - 22
+     - pass
+     - 51 s
+   * - ``twheel_timely``
+     - bounded
+     - smtbmc, yices
+     - 22
+     - pass
+     - 32 s
+   * - ``twheel_cover``
+     - cover
+     - smtbmc, yices
+     - 22
+     - every cover by step 21
+     - 17 s
+   * - ``calendar_rules``
+     - bounded
+     - smtbmc, bitwuzla
+     - 20
+     - pass
+     - 224 s
+   * - ``calendar_reach_wait``
+     - reach
+     - smtbmc, bitwuzla
+     - 20
+     - reached in step 10
+     - 116 s
+   * - ``calendar_reach_take``
+     - known
+     - smtbmc, bitwuzla
+     - 20
+     - first met in step 21 in a run to depth 34
+     - not in CI
+   * - ``calendar_reach_unlimited``
+     - known
+     - smtbmc, bitwuzla
+     - 20
+     - first met in step 22 in a run to depth 34
+     - not in CI
+   * - ``calendar_reach_regrant``
+     - known
+     - smtbmc, bitwuzla
+     - 20
+     - not met by step 21, run stopped
+     - not in CI
+   * - ``calendar_reach_pause``
+     - known
+     - smtbmc, bitwuzla
+     - 20
+     - not met within 20
+     - not in CI
+   * - ``evpipe_cover``
+     - extra
+     - smtbmc, bitwuzla
+     - 24
+     - not run on the current design
+     - not in CI
+   * - ``np_cover``
+     - known
+     - smtbmc, yices
+     - 26
+     - not run on the current design
+     - not in CI
+   * - ``evpipe_prove``, ``np_*_prove``, ``twheel_prove``, ``calendar_prove``
+     - undecided
+     - ABC pdr
+     - none
+     - not run on the current design (see Induction)
+     - not in CI
+   * - ``twheel_kind``, ``np_spacing_kind``, ``evpipe_kind``
+     - undecided
+     - smtbmc, yices
+     - k = 16
+     - induction step fails, or stopped (see Induction)
+     - not in CI
 
 In the unbounded arbiter proof ``take_is_transfer`` is folded away before the engine runs,
-because ``take_o`` is built as the grant handshake itself. The unbounded proofs of the other
-units were run as well and leave the flow properties
-undecided, so they count as failures and are listed as known issues in the script. Before
-we stopped them after 10 to 40 minutes, they had proved these assertions for every depth.
-The wheel's run used arms up to 12 us ahead, which includes the 9 us of the final harness, and
-the pipeline's run used expected-outcome queues of 16 entries instead of 8.
+because ``take_o`` is built as the grant handshake itself.
 
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - proved without a bound
-   * - ``vg_evpipe``
-     - ``bad_qpn_no_extra``, ``no_ignored_cnp``
-   * - ``vg_np``
-     - ``one_per_two_cycles`` (both tasks), ``request_fields`` (spacing task)
-   * - ``vg_twheel``
-     - ``arm_stall``, ``time_ns``, ``time_us``
+``formal_sva`` passed with seed 1 over 50,000 cycles: 29,545 arbiter grants, 7,811 event
+pipeline records, 7,953 calendar grants with 204 destroys, a longest due wait of 22 cycles
+and a longest create or destroy of 23 cycles. Runs of the same testbench with seeds 2 to 8
+over 200,000 cycles each also passed. In seeds 2 to 6 the longest due wait was 27 cycles
+and the longest create or destroy 28 cycles.
 
 Limits
 ======
 
-The depths are short next to the block's own time scales. The event pipeline needs about
-11 cycles before the first create is answered, and the cover task first reaches a CNP, byte
-or timer record of a created QP at cycle 21. At depth 16 the order proof therefore checks
-the config records and responses, the discard and drop counts, and that no unexpected
-record appears, but it matches no CNP, byte or timer record of a created QP yet. The run
-with the real datapath at depth 14 sees only the creates. The drain bound is checked for
-marks that arrive up to cycle 10, one or two cycles after the first QP can take marks.
+The depths are short next to the block's own time scales. In the event pipeline a record
+is checked for loss only when its 16 cycles end within the depth of 24, which holds for
+config events of the first cycles after the sweep but for no CNP, byte or timer event of a
+created QP, since those are accepted from cycle 12 on. Their records are checked for order,
+duplication and extra records at every cycle of the depth, and for loss only in simulation.
+The run with the real datapath at depth 14 sees only the creates.
+
+The calendar is the largest harness. Creating a QP, taking its first report and moving it
+through the schedule pipeline, the calendar, the pop engine and the head register to the
+arbiter takes 21 cycles from reset. The SMT engine finishes depth 20 in about 4 minutes,
+but a run to depth 24 took 10.5 minutes to reach step 21 and was stopped there.
+``calendar_rules`` therefore runs to depth 20 and reaches a due QP waiting (step 10) but no
+head and no grant: within its depth it checks that nothing is presented or granted before
+a QP is due, that creates complete once and in time, and the waiting bound. The goals
+beyond it are listed as known issues. Separate runs at depth 34 first met a paced grant in
+step 21 and an unlimited grant in step 22, a run for a re-grant was stopped in step 22
+without meeting it, and a head held by pause was not met within depth 20.
+The grant, length, departure and re-grant rules are therefore checked in simulation only,
+by ``vg_calendar_sva`` in ``formal_sva``, as are destroys of backlogged QPs, flushes of a
+presented head and departures placed beyond the fine ring (128 ns at the proof size).
 
 The wheel sees about 5 us of time, so only deadlines 1 to 4 us ahead can fire inside the
 proof, and nodes placed on level 1 are only checked for not firing early. The timebase is
 never loaded, so the 8,192 us wrap of the deadlines is not covered.
 
-The stimulus rules leave out destroys, context writes, commit drains, classes that are not
-active, side-effect receivers that are not ready, and re-arms of a node close to its
-deadline.
+The stimulus rules leave out destroys and context writes in the event pipeline, commit
+drains, classes that are not active, side-effect receivers that are not ready, re-arms of a
+node close to its deadline, rate and static interval updates in the calendar, and
+corrections in backlog reports.
