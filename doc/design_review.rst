@@ -51,7 +51,8 @@ The tests named in the last column are in ``make test``.
      - high
      - Units that take the event pipeline's side effects accept them ahead of their own
        work. The wheel walk pauses on a full output, and byte accounting back-pressures
-       completions instead.
+       completions instead. The walk's one turn in four cycles ahead of arms is taken only
+       with room for its event, so it never waits on the output.
      - ``top_rp_storm``, ``evpipe_storm``
    * - 5
      - A QP paused for 1 ms keeps its old departure time and bursts on release, about 11 Gb/s
@@ -98,8 +99,11 @@ The tests named in the last column are in ``make test``.
        and a count restart on every CNP adds 0.49 more.
      - medium
      - The byte epoch has its own table written by the event pipeline. A completion restarts
-       the count when the epochs differ, and stale byte events are dropped by epoch.
-     - ``top_rp_bytes`` (no completion back-pressure, byte events as the model)
+       the count when the QP's restart tag differs from the one its count was kept under,
+       and each epoch write sets the tag against a copy of the kept one, so no number of
+       CNPs aliases. Stale byte events are dropped by epoch.
+     - ``top_rp_bytes`` (no completion back-pressure, byte events as the model),
+       ``top_rp_epoch_alias``, ``txacct_advances``, ``txacct_random``
    * - 11
      - The schedule table records which list holds a QP, but moves from a fine slot to an
        eligible list and coarse-to-fine cascades do not pass through its pipeline. A QP that

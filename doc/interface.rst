@@ -518,6 +518,14 @@ becomes backlogged gets ``d' = max(d, now - allowance)``. A new interval from a 
 applies from the next departure computed for the QP, and reaches a QP held in a head
 register within two cycles of leaving the reciprocal unit.
 
+A negative correction that reaches a QP while it waits in its class head register also
+lowers the floor of its next grant, which then uses ``now - allowance - r`` with ``now`` taken
+one cycle earlier. Here ``r`` is the sum of the negative corrections (``adj`` x ``ivl``) that
+reached the QP in the head register since its previous grant. The floor therefore does not cut
+off the time the report took to arrive. A QP that sits in a calendar slot when a negative
+correction arrives keeps its slot and gets no such credit, so it can leave late by up to the
+corrected amount, and lateness beyond ``allowance_ns`` is lost.
+
 When the arbiter takes the head of a class in every cycle and the QPs due in that class need
 no more than one grant per cycle, a QP is offered no later than ``allowance_ns`` after its
 departure. A QP already placed in the calendar keeps its departure when its class changes
@@ -725,11 +733,14 @@ after ``now_us`` reaches its deadline, and at most
 
    L_low = 4 us + (48 x num_qp + 12 x num_qp / wheel_banks) cycles
 
-if the CNP FIFO stays less than half full meanwhile. At full size (8,192 QPs, four banks)
-L_max is 17,063,936 cycles plus 4 us (51.2 ms at 333 MHz) and L_low is 417,792 cycles plus
-4 us (1,259 us). The bounds allow for every node of a bank surfacing three times at one
-operation in four, and for two events per QP ahead at the event pipeline, each taking at
-most 1,040 cycles there (24 while the CNP FIFO is less than half full). They are approached
+if the CNP FIFO stays less than half full meanwhile. That holds whenever fewer than
+``cnp_fifo_depth / 2`` CNPs are at any time between ``rx_i`` and their outcome (a trace
+record, an ignored or discarded CNP, or a drop), which can be counted at the ports. At full
+size (8,192 QPs, four banks) L_max is 17,063,936 cycles plus 4 us (51.2 ms at 333 MHz) and
+L_low is 417,792 cycles plus 4 us (1,259 us). The bounds allow for every node of a bank
+surfacing three times at one operation in four, and for two events per QP ahead at the event
+pipeline, each taking at most 1,040 cycles there (24 while the CNP FIFO is less than half
+full). They are approached
 only when every QP falls due at once while other events fill every issue cycle.
 
 Both rules take cycles from other events only when the load is above capacity. While timer
@@ -740,6 +751,7 @@ it is not dropped for timer events within its first 32,000 cycles. Arms into one
 at one per cycle, while that bank has nodes to surface, are taken at three in four, and the
 rest back up into the event pipeline, which then holds issue until the wheel takes them.
 There the CNP FIFO can overflow sooner if the CNP stream lasts.
+
 
 Timebase
 ========
