@@ -2,6 +2,7 @@
 prove
 kind
 bmc
+latency
 datapath
 reach_cnp
 reach_cfg
@@ -16,6 +17,9 @@ kind: mode prove
 kind: depth 16
 bmc: mode bmc
 bmc: depth 24
+latency: mode bmc
+latency: depth 24
+latency: aigsmt none
 datapath: mode bmc
 datapath: depth 14
 reach_cnp: mode bmc
@@ -41,6 +45,7 @@ bmc: aigsmt none
 prove: abc pdr
 kind: smtbmc yices
 bmc: abc bmc3
+latency: abc bmc3
 reach_cnp: abc bmc3
 reach_cfg: abc bmc3
 reach_byte: abc bmc3
@@ -52,7 +57,8 @@ datapath: smtbmc yices
 [script]
 prove: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
 kind: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
-bmc: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
+bmc: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_NO_LATENCY -f files.f --top fv_evpipe
+latency: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
 reach_cnp: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH=0 -f files.f --top fv_evpipe
 reach_cfg: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH=1 -f files.f --top fv_evpipe
 reach_byte: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH=2 -f files.f --top fv_evpipe

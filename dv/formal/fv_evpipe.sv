@@ -19,7 +19,7 @@ module fv_evpipe
   localparam vg_cfg_t CFG = VG_CFG_PROOF;
   localparam int unsigned NQ = CFG.num_qp;
   localparam int unsigned QW = $clog2(NQ);
-  localparam int unsigned LATENCY = 16;
+  localparam int unsigned LATENCY = 12;
 
   // Every class in DCQCN mode with RP enabled
   vg_class_param_t [NUM_TC-1:0] prm;
@@ -534,11 +534,13 @@ module fv_evpipe
                                                      {cfg_rsp.op, cfg_rsp.status, rsp_q} == rsp_head &&
                                                      cfg_rsp.qpn < QPN_W'(NQ)));
 
+`ifndef FV_NO_LATENCY
       cnp_not_lost : assert (cnp_age <= 8'(LATENCY));
       byte_not_lost : assert (byte_age <= 8'(LATENCY));
       timer_not_lost : assert (timer_age <= 8'(LATENCY));
       cfg_not_lost : assert (cfg_age <= 8'(LATENCY));
       response_not_lost : assert (rsp_age <= 8'(LATENCY));
+`endif
 
       byte_count_no_extra : assert (!stat_byte.valid || byte_count_open != '0);
       bad_qpn_no_extra : assert (!drop_bad_qpn || bad_qpn_open != '0);

@@ -6,7 +6,7 @@ module vg_evpipe_sva
   import vg_pkg::*;
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
-    parameter int unsigned LATENCY = 16
+    parameter int unsigned LATENCY = 12
 ) (
     input logic clk_i,
     input logic rst_ni,
