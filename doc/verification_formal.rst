@@ -98,7 +98,10 @@ Proofs
      - rule
    * - ``evpipe_order``
      - ``vg_evpipe``, ``vg_ctx``, datapath outputs left free
-     - no event lost, duplicated or reordered
+     - no event duplicated or reordered, no extra record
+   * - ``evpipe_latency``
+     - the same
+     - no event lost: every record within 12 cycles (a known issue)
    * - ``evpipe_datapath``
      - ``vg_evpipe``, ``vg_ctx``, ``vg_rpalu``
      - the same, with the real datapath
@@ -131,15 +134,19 @@ the model predicts (``OK``, ``EXISTS`` or ``MISSING``). Events that leave no rec
 counted at their outputs: every byte event in ``BYTE_EVENTS``, a CNP out of range as a bad
 QPN and a CNP for a QP never created as not created. No CNP may overflow or be ignored.
 
-No record or response may come more than 16 cycles after its event, counted from the
+No record or response may come more than 12 cycles after its event, counted from the
 event's acceptance or from the end of the context sweep, whichever is later, because events
 accepted in the sweep wait for it. Byte and timer events rank below CNPs and config at
 issue, and a stream of those holds them back for as long as it lasts, as the interface
-specification allows, so their 16 cycles count only cycles in which no event of a higher
+specification allows, so their 12 cycles count only cycles in which no event of a higher
 rank is accepted (config and CNPs for a byte event, and byte events as well for a timer
-event). The interface specification gives no latency in cycles, so 16 is our figure. At one
-event in two cycles the pipeline runs at its capacity at the proof size and short backlogs
-form, and the longest wait seen in simulation was 15 cycles.
+event). The interface specification gives no latency in cycles, so 12 is the harness's own
+figure, and it does not hold. At one event in two cycles the pipeline runs at its capacity
+at the proof size and short backlogs form: the bounded engine finds a config event waiting
+longer in step 23, and a long simulation run (seed 6, 200,000 cycles) saw a timer event
+wait 15 such cycles. These latency checks therefore run in their own task,
+``evpipe_latency``, which is listed as a known issue, and ``evpipe_order`` proves every
+other check of the pipeline (order, duplicates, extra records, responses and counts).
 
 The outcome of an event is only predictable from the ports under these stimulus rules:
 
@@ -354,10 +361,13 @@ saw no traffic, and it prints the longest due wait and create or destroy.
 Results
 =======
 
-The CI set (``make formal``, 17 proofs) passed in 749 s of wall time with two proofs at a
-time, on the shared 8-core machine with a load average near 28. The longest single proof
-(``evpipe_order``, 562 s) bounds the wall time with more proofs in parallel. Depth is in
-cycles from reset, and a reach step is the first cycle in which the goal can be met.
+The CI set (``make formal``, 17 proofs) ran in 775 s of wall time with two proofs at a
+time, on the shared 8-core machine with a load average near 28. In that run the latency
+checks were still part of ``evpipe_order``, which failed on them in step 23 after 397 s;
+they were then moved to ``evpipe_latency`` and ``evpipe_order`` was run again alone
+(pass, 391 s). The longest single proof bounds the wall time with more proofs in parallel.
+Depth is in cycles from reset, and a reach step is the first cycle in which the goal can be
+met.
 
 .. list-table::
    :header-rows: 1
@@ -373,25 +383,31 @@ cycles from reset, and a reach step is the first cycle in which the goal can be 
      - ABC bmc3
      - 24
      - pass
-     - 562 s
+     - 391 s
+   * - ``evpipe_latency``
+     - known
+     - ABC bmc3
+     - 24
+     - ``cfg_not_lost`` fails in step 23
+     - 397 s, not in CI
    * - ``evpipe_datapath``
      - bounded
      - smtbmc, yices
      - 14
      - pass
-     - 42 s
+     - 37 s
    * - ``evpipe_reach_cfg``
      - reach
      - ABC bmc3
      - 24
      - reached in step 11
-     - 12 s
+     - 10 s
    * - ``evpipe_reach_read``
      - reach
      - ABC bmc3
      - 24
      - reached in step 14
-     - 17 s
+     - 10 s
    * - ``evpipe_reach_cnp``
      - reach
      - ABC bmc3
@@ -403,73 +419,73 @@ cycles from reset, and a reach step is the first cycle in which the goal can be 
      - ABC bmc3
      - 24
      - reached in step 21
-     - 22 s
+     - 13 s
    * - ``evpipe_reach_timer``
      - reach
      - ABC bmc3
      - 24
      - reached in step 21
-     - 19 s
+     - 13 s
    * - ``np_drain``
      - bounded
      - smtbmc, yices
      - 22
      - pass
-     - 190 s
+     - 194 s
    * - ``np_spacing``
      - bounded
      - smtbmc, yices
      - 19
      - pass
-     - 77 s
+     - 54 s
    * - ``txarb_rules``
      - bounded
      - smtbmc, bitwuzla
      - 20
      - pass
-     - 62 s
+     - 48 s
    * - ``txarb_prove``
      - unbounded
      - ABC pdr
      - every depth
      - pass, every assertion
-     - 22 s
+     - 18 s
    * - ``txarb_cover``
      - cover
      - smtbmc, bitwuzla
      - 12
      - every cover by step 4
-     - 10 s
+     - 8 s
    * - ``twheel_events``
      - bounded
      - smtbmc, yices
      - 22
      - pass
-     - 51 s
+     - 44 s
    * - ``twheel_timely``
      - bounded
      - smtbmc, yices
      - 22
      - pass
-     - 32 s
+     - 24 s
    * - ``twheel_cover``
      - cover
      - smtbmc, yices
      - 22
      - every cover by step 21
-     - 17 s
+     - 13 s
    * - ``calendar_rules``
      - bounded
      - smtbmc, bitwuzla
      - 20
      - pass
-     - 224 s
+     - 471 s
    * - ``calendar_reach_wait``
      - reach
      - smtbmc, bitwuzla
      - 20
      - reached in step 10
-     - 116 s
+     - 181 s
    * - ``calendar_reach_take``
      - known
      - smtbmc, bitwuzla
@@ -523,20 +539,20 @@ In the unbounded arbiter proof ``take_is_transfer`` is folded away before the en
 because ``take_o`` is built as the grant handshake itself.
 
 ``formal_sva`` passed with seed 1 over 50,000 cycles: 29,545 arbiter grants, 7,811 event
-pipeline records, 7,953 calendar grants with 204 destroys, a longest due wait of 22 cycles
-and a longest create or destroy of 23 cycles. Runs of the same testbench with seeds 2 to 8
-over 200,000 cycles each also passed. In seeds 2 to 6 the longest due wait was 27 cycles
-and the longest create or destroy 28 cycles.
+pipeline records, 7,938 calendar grants with 199 destroys, a longest due wait of 18 cycles
+and a longest create or destroy of 26 cycles. Longer runs of the same testbench (200,000
+cycles) passed with seeds 2 to 5 on an earlier merge of the design, with due waits up to
+27 cycles and creates or destroys up to 28 cycles. With seed 6 on the current design
+the calendar saw due waits up to 27 cycles and creates or destroys up to 29, and the event
+pipeline's checker fired twice on the 12-cycle latency described above.
 
 Limits
 ======
 
-The depths are short next to the block's own time scales. In the event pipeline a record
-is checked for loss only when its 16 cycles end within the depth of 24, which holds for
-config events of the first cycles after the sweep but for no CNP, byte or timer event of a
-created QP, since those are accepted from cycle 12 on. Their records are checked for order,
-duplication and extra records at every cycle of the depth, and for loss only in simulation.
-The run with the real datapath at depth 14 sees only the creates.
+The depths are short next to the block's own time scales. In the event pipeline no loss
+is proved: ``evpipe_order`` checks order, duplication and extra records at every cycle of
+its depth, and loss is checked by the latency bound, which fails as described above, and in
+simulation. The run with the real datapath at depth 14 sees only the creates.
 
 The calendar is the largest harness. Creating a QP, taking its first report and moving it
 through the schedule pipeline, the calendar, the pop engine and the head register to the
