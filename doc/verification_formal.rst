@@ -535,6 +535,11 @@ met.
      - induction step fails, or stopped (see Induction)
      - not in CI
 
+After a later change to the pipeline's issue rules (a bounded wait of byte events) and to
+the pacer's class unit, ``evpipe_order`` (328 s) and ``calendar_rules`` (276 s) were run
+again and passed, and ``formal_sva`` passed with the same counts. The other proofs in the
+table were not run again on that version.
+
 In the unbounded arbiter proof ``take_is_transfer`` is folded away before the engine runs,
 because ``take_o`` is built as the grant handshake itself.
 
