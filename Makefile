@@ -44,10 +44,11 @@ coverage:
 	  $(PYTHON) dv/coverage.py --build $(COVERAGE_DIR) --tool "$(VERILATOR_COVERAGE)" || exit 1; \
 	  exit $$tests_rc
 
-# Bounded proofs at the proof size, outside CI; each proof states its depth
+# Proofs at the proof size, with their covers; each bounded proof states its depth
+FORMAL_JOBS ?= 2
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run_formal.py
+	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS)
 
 # One-line faults planted in copies of the tree, each run against the tests in its table row
 mutants:
