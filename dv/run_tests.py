@@ -125,6 +125,8 @@ def main():
     ap.add_argument("--check", action="append", default=[],
                     help="NAME=RC of a check run before the tests, counted with them")
     args = ap.parse_args()
+    # Tests run in their own folders, so the build folder must not be relative
+    args.build = os.path.abspath(args.build)
 
     tests = test_list.TESTS
     if args.names:
