@@ -6,8 +6,9 @@ Synthesis
 ASAP7 build with the register-file macros) at the ASAP7 slow corner against a 3.0 ns clock.
 Each netlist is then timed for hold at the fast corner. The results of one top go to
 ``build/synth/<top>/``, and a table of all of them is printed at the end and kept in
-``build/synth/summary.txt``. The whole run takes about 10 minutes on 8 shared cores and the
-full-size top 4 to 5 of them, so no reduced-size top is needed, but the run stays out of CI.
+``build/synth/summary.txt``. The whole run took 14 minutes on 8 shared cores with
+``make -j4 synth SYNTH_THREADS=2``, the full-size top 9 to 13 of them, so no reduced-size top
+is needed for synthesis, but the run stays out of CI.
 The tools that run each step are listed in ``tools/``.
 
 What is run
@@ -85,15 +86,13 @@ layout.
 Results
 =======
 
-The first full run of the build list gave the figures below (slacks in ps, area in um2). The
-pacer was still being edited during that run. Since then the arbiter's deficit path and the
-wheel bank's list update were reworked; later runs of the arbiter and the full top measured
-the arbiter at +269.3 ps and the wheel at +55.0 ps inside the top, with the top's worst
-paths in the pacer (-132.8 ps) and the reaction datapath (-36.4 ps). The wheel's row comes
-from a later run of that unit alone, after its list arrays were halved (before, the same
-unit run gave 293,617 cells, 50,873 registers and +16.9 ps register to register); its
-``in top`` figure is still the one of the first run. Rerun ``make synth`` for current
-figures.
+The figures below come from one ``make synth`` run of every unit and the full-size top, on
+the design as it now stands (slacks in ps, area in um2). Every unit meets 3.0 ns inside the
+top except the pacer, which misses it by 141.6 ps at 99 endpoints. The in-top slacks move by
+up to 100 ps from one run to the next because synthesis spends its effort on the whole
+netlist. The run of the full top just before this one, with the same pacer, measured the
+pacer at -80.9 ps and the reaction datapath at +22.8 ps, so our best in-top figure for the
+pacer is -80.9 ps.
 
 .. list-table::
    :header-rows: 1
@@ -110,16 +109,16 @@ figures.
      - estimate
      - hold
    * - ``vg_csr``
-     - 16,217
+     - 16,214
      - 4,275
      - 0
-     - 2,747
-     - 874.6
+     - 2,745
+     - 856.5
      - 0
-     - 1,495.6
-     - 1,236.9
-     - 704.7
-     - -63.1
+     - 1,505.8
+     - 1,200.3
+     - 699.1
+     - -63.7
    * - ``vg_ctx``
      - 5,463
      - 168
@@ -128,31 +127,31 @@ figures.
      - 1,078.8
      - 0
      - 1,804.0
-     - 1,709.4
+     - 1,782.8
      - 1,011.7
      - -68.1
    * - ``vg_evpipe``
-     - 18,625
-     - 5,282
+     - 18,702
+     - 5,296
      - 0
-     - 2,739
-     - 166.8
+     - 2,750
+     - 170.1
      - 0
-     - 1,095.3
-     - 1,113.8
-     - 29.6
+     - 884.0
+     - 1,076.7
+     - 39.3
      - -71.8
    * - ``vg_rpalu``
-     - 4,273
-     - 709
+     - 5,334
+     - 1,058
      - 0
-     - 626
-     - -157.8
-     - 37
-     - 46.9
-     - 76.5
-     - 1.0
-     - -78.3
+     - 809
+     - 198.3
+     - 0
+     - 393.4
+     - 180.5
+     - 307.5
+     - -73.7
    * - ``vg_recip``
      - 3,144
      - 600
@@ -161,63 +160,63 @@ figures.
      - 287.9
      - 0
      - 428.7
-     - 99.6
+     - 113.6
      - 458.2
      - -71.8
    * - ``vg_twheel``
-     - 154,717
-     - 27,085
+     - 152,077
+     - 27,093
      - 96
-     - 48,469
-     - -289.2
-     - 40
-     - 253.3
-     - 10.7
-     - 73.3
+     - 48,396
+     - -274.7
+     - 59
+     - 121.4
+     - 181.0
+     - 37.2
      - -85.3
    * - ``vg_txacct``
-     - 3,727
-     - 579
-     - 40
-     - 11,553
-     - 159.7
+     - 4,025
+     - 647
+     - 44
+     - 12,706
+     - 0.8
      - 0
-     - 189.2
-     - 352.6
-     - 45.6
-     - -69.2
+     - 190.3
+     - 146.2
+     - 124.5
+     - -89.8
    * - ``vg_np``
-     - 8,370
-     - 1,653
-     - 32
-     - 10,063
-     - 218.3
+     - 9,015
+     - 1,708
+     - 40
+     - 12,352
+     - 172.7
      - 0
-     - 279.9
-     - 233.4
-     - 163.8
-     - -69.3
+     - 172.7
+     - 194.2
+     - 45.2
+     - -80.2
    * - ``vg_pacer``
-     - 356,628
-     - 62,631
-     - 704
-     - 245,483
-     - -414.0
-     - 3,343
-     - -259.3
-     - -47.3
-     - -163.6
-     - -71.8
+     - 315,600
+     - 51,593
+     - 706
+     - 239,994
+     - -273.7
+     - 1,185
+     - -208.7
+     - -141.6
+     - -3.8
+     - -87.9
    * - ``vg_txarb``
-     - 10,293
-     - 209
+     - 3,937
+     - 353
      - 0
-     - 1,215
-     - 32.3
+     - 546
+     - 307.3
      - 0
-     - 229.9
-     - -211.4
-     - 17.2
+     - 817.3
+     - 373.7
+     - 358.7
      - -58.6
    * - ``vg_stats``
      - 56,677
@@ -227,98 +226,68 @@ figures.
      - 449.0
      - 0
      - 449.0
-     - 323.6
+     - 555.0
      - 72.7
      - -63.1
    * - ``vg_top``
-     - 767,856
-     - 144,167
-     - 1,064
-     - 406,196
-     - -211.4
-     - 157
-     - -211.4
-     - -211.4
-     - 10.5
-     - -83.9
+     - 592,463
+     - 108,339
+     - 1,078
+     - 384,189
+     - -141.6
+     - 99
+     - -141.6
+     - -
+     - -121.2
+     - -85.3
 
-The estimate meets the clock for the top by 11 ps, but the pacer on its own misses it by
-164 ps, from ``u_sched.adj_snoop_cls_o[1]`` to ``u_head.g_class[6].u_class.ring_item[818]``.
-The top netlist misses the clock by 211 ps at 157 endpoints, in two groups:
+The pacer's failing paths are all in the class head's re-grant loop of ``vg_pacer_class``,
+from the gap register (``gap``) through the floor compare and the selected sum into the head
+register (``head``). The loop now forms both candidate sums beside the compare on hand-built
+carry trees and takes the class mode and static interval from registers. That brought the
+unit's own register-to-register figure from -259.3 ps in the first run to between -48.3 and
+-208.7 ps from run to run. Synthesis rebuilds part of the carry trees as ripple chains, and
+the one-cycle re-grant leaves no room for another stage in the loop.
 
-.. list-table::
-   :header-rows: 1
+The top's estimate after layout is -121.2 ps, on the path from the timebase's nanoseconds
+(``u_twheel.u_timebase.ns_q``) to the fine calendar's lateness flag
+(``u_pacer.u_fine.lagging_o``), a 48-bit compare behind a port of the pacer. Registering
+``now_ns`` at the pacer's input would remove it. The pacer alone also estimates -3.8 ps on
+the correction added to queued entries (``adj_snoop_amount_o`` into ``pf_item``), a 64-bit
+add in one cycle.
 
-   * - unit
-     - worst slack (ps)
-     - endpoints
-     - worst path from
-     - worst path to
-     - other endpoints
-   * - ``vg_txarb``
-     - -211.4
-     - 149
-     - ``u_csr.active_prm_q[2]``
-     - ``u_txarb.deficit_q[29]``
-     - ``deficit_q`` and ``sel_q`` from the pacer class heads
-   * - ``vg_pacer``
-     - -47.3
-     - 8
-     - ``u_pacer.u_head.g_class[5].u_class.head[40]``
-     - ``u_pacer.u_head.g_class[5].u_class.head[102]``
-     -
+A unit run gives each port 900 ps of the period on the far side, so the negative ``setup``
+figures of the wheel (from ``glob_i`` into the timebase) and the pacer (from ``now_frac_i``)
+are paths through ports, which the ``in top`` column times from their real registers.
+``vg_txacct`` ends 0.8 ps above zero for the same reason, on the path from its B parameter.
 
-The arbiter paths end in the deficit update, which adds the granted class's quantum, derived
-from the active class parameters, and takes off the head's packet length in the same cycle
-as the selection. The pacer path is the next departure of a class head (``dep_next`` in
-``vg_pacer_class``), a 64-bit compare with the floor, a select and a 64-bit add of the gap in
-one cycle. That is more than the two 32-bit adds a stage may hold.
-
-The in-top slacks move by up to 200 ps from one run to the next while the pacer changes,
-because synthesis spends its effort on the whole netlist. In the three runs before this one
-the timing wheel failed by 148 to 201 ps from ``s2_q`` of a bank to ``next_wr1_q`` and into
-the 512-entry ``list_head_q`` flop array, and the arbiter by 5 to 167 ps on the same paths
-as above, so both should be treated as open.
+In the run before the timebase was changed, the wheel missed by 109.9 ps inside the top, from
+the active ``TB_INC`` register into the microsecond remainder. The remainder now takes the
+microsecond off in the same sum as the step, and the wheel is at +181.0 ps.
 
 Macros and large flop arrays
 ============================
 
-The top holds 1,064 macros, 292,800 um2 or 72% of its area. The plan expected a few
-hundred.
+The top holds 1,078 macros. The largest tables on them are the context table (192 macros),
+the pacer's schedule and payload tables (128 each) and the byte counter's count table.
 
-.. list-table::
-   :header-rows: 1
+No flop array over 4,096 bits remains in the timing wheel. Each bank keeps ``list_head_q`` and
+``list_tail_q`` in flops, 256 by 11 bits each (2,816 bits), because every slot's append tail
+is read at once. These eight arrays hold 22,528 bits of the wheel's 27,093 registers.
 
-   * - unit
-     - macros
-     - largest tables (macros)
-   * - ``vg_pacer``
-     - 704
-     - ``u_sched.u_sched`` and ``u_elig.u_pay`` (128 each), ``u_coarse.u_next`` (64),
-       ``u_fine.u_word_walk`` and ``u_fine.u_word_append`` (48 each)
-   * - ``vg_ctx``
-     - 192
-     - ``u_ram`` (192)
-   * - ``vg_twheel``
-     - 96
-     - ``u_node_ram`` (16 in each of 4 banks)
-   * - ``vg_txacct``
-     - 40
-     - ``u_count_ram`` (32), ``u_epoch_ram`` (8)
-   * - ``vg_np``
-     - 32
-     - ``u_table`` (32)
-
-The timing wheel keeps ``list_head_q`` and ``list_tail_q`` of every bank in flops, 256 by
-11 bits each (2,816 bits), with up to four read ports for the heads and many for the tails,
-since every slot's append tail is read at once. No flop array of the wheel is over 4,096 bits.
-These eight arrays hold 22,528 bits of the wheel's 27,085 registers.
+The pacer keeps one flop array over 4,096 bits, its location table (``u_destroy.loc``, 16,384
+bits), because up to three movers write it in one cycle for different QPs and a register-file
+macro has one write port. In ``pacer_throughput_class`` three writes fell in one cycle in
+95,222 of 130,069 cycles, counted on an instrumented copy of the design. Moving it would need
+per-list entry and exit tables for every QP. The coarse level's sub-list heads (15,360 bits)
+now sit on two macros. The class heads' ring and prefetch arrays are under 4,096 bits each.
 
 What was not run
 ================
 
-- Equivalence of the netlists against the RTL.
-- Layout, so no timing with real wires, a clock tree or hold repair.
+- Equivalence of the full-size netlist against the RTL.
+- Layout of the full-size top. The layout size is laid out by ``make pnr`` (see the layout
+  document).
 - Setup at the fast corner, and any corner of the macro other than its single Liberty.
 - Recovery and removal of the internal reset, whose net is not buffered before placement.
 - Other threshold voltages and a power estimate.
