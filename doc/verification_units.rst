@@ -437,12 +437,12 @@ Results
        ``pacer_proof_adj``, ``pacer_walk_divert``
    * - destroy to ``qp_done_o``
      - none
-     - at most 72 cycles
-     - ``pacer_unlink``, ``pacer_proof_unlink``
+     - at most 86 cycles (full size), 35 (proof size)
+     - ``pacer_unlink``, ``pacer_unlink_slow``, ``pacer_proof_unlink``
 
-``pacer_proof_load_back`` stops on the coarse level's assertion "append behind the cascade
-pointer" in its first 4,000 cycles. ``pacer_create_early`` stops on the report path's
-assertion "create or destroy during the reset sweep". Both are listed as known issues.
+The list module alone measured 49 and 52 cycles in the two full-size tests. The rise to 83 and
+86 came with the class heads' longer return path (a five-stage charge and a deeper return
+FIFO), which we have not traced further. The specification states no bound.
 
 Gaps
 ----
