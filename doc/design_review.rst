@@ -4,7 +4,10 @@ Design review
 
 The architecture was reviewed before design work by reading it against the requirements,
 working concrete cases through it and recomputing its budgets. A second reading of the plan
-later added rows 11 to 14. Each row below is a fault that the plan had, with the case that
+later added rows 11 to 14. The changes that bound the arbiter's deficit, restart the byte count
+by tag, give the notification scrub its own port, bound timer and byte waits at issue and move
+the pacer's coarse heads onto a RAM were read the same way, which added rows 15 to 18. Each
+row below is a fault that the plan had, with the case that
 shows it, how bad it is, what the design does about it, and the test or run that covers it.
 The tests named in the last column are in ``make test``.
 
@@ -139,3 +142,40 @@ The tests named in the last column are in ``make test``.
      - The wheel is split into four banks by low QPN bits, each with its own node tables,
        slot lists, arm FIFO and walk, and the budget counts surfacings and relinks.
      - ``top_rp_load``, ``twheel_load`` (worst lateness 0.74 us)
+   * - 15
+     - CNPs in every cycle to 4,096 QPs in turn for 10 ms keep the CNP FIFO half full, so a
+       due timer event issues only once per 1,025 cycles. From about the 1,333rd such event
+       the wait passes 4,096 us, the 13-bit deadline compare no longer sees the deadline as
+       passed, and the event's decay and increase are skipped until the QP is armed again.
+       The stated bound of 51.2 ms is beyond the compare's range.
+     - high
+     - None yet. A shorter wait at issue makes ``top_rp_storm`` drop CNPs, so the fix is a
+       wider deadline or a due mark carried from the wheel. Listed as a known issue.
+     - none
+   * - 16
+     - CNPs of QP 7 arrive every 16 cycles and CNPs of other QPs in between. A byte event of
+       QP 7 that waits behind them while its 16 CNPs are applied (about 240 cycles, less
+       when the CNP FIFO drains a backlog) finds its 4-bit epoch current again and is
+       applied. The specification gave 256 cycles as the threshold.
+     - medium
+     - A byte head that has waited 4 open cycles goes ahead of CNP and config heads, which
+       bounds the wait far below 240 cycles unless CNPs arrive in nearly every cycle with
+       the byte queue full or commits hold issue for about 66 cycles. Those cases stay a
+       known issue.
+     - ``evpipe_byte_wait``, ``top_rp_epoch_alias``
+   * - 17
+     - CNPs in every cycle keep the byte input from issue while completions arrive every
+       cycle with B = 64. After 13 byte events ``cpl_ready_o`` falls, but the
+       specification said it falls only while epoch writes hold the byte counter's port.
+     - low
+     - The specification now says ``cpl_ready_o`` falls when the byte-event queue lacks room,
+       which is what the byte counter does.
+     - ``top_rp_bytes`` (0 cycles low at the plan's load)
+   * - 18
+     - A timer head waits for QP x while CNPs of eight other QPs issue. A CNP of x reaches
+       its head in the cycle the timer turns urgent, so the timer event goes first and its
+       decay and increase come before the cut. The unit note said the priority is unchanged
+       under the normal load.
+     - low
+     - The unit note now states this order. The specification already allowed it.
+     - none
