@@ -56,7 +56,8 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_INPUTS)
 	@touch -r $(@D)/start.stamp $@
 
 # Tools the build and CI need on the path
-REQUIRED_TOOLS = verilator verilator_coverage slang verible-verilog-format gatesyn poppy make g++
+REQUIRED_TOOLS = verilator verilator_coverage slang verible-verilog-format gatesyn poppy sby yosys \
+  make g++
 
 # Layout: the stock flow with laypnr as its OpenROAD, eqcheck on the routed netlist, and Poppy
 # on the synthesized netlist with the platform's cell models, timing checks off
