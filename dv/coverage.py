@@ -133,7 +133,7 @@ def main():
         path = os.path.join(args.build, "tests", t.name, "coverage.dat")
         if os.path.exists(path):
             data[t.name] = path
-        elif t.known_issue:
+        elif t.known("verilator"):
             print(f"coverage: no data from {t.name}, which is listed as a known issue")
         else:
             problems.append(f"no coverage data from test {t.name}")

@@ -133,7 +133,8 @@ def main():
         tests = [t for t in tests if t.name in args.names or t.group in args.names]
     if args.list:
         for t in tests:
-            print(f"{t.group:8s} {t.name}" + (f"  [known issue: {t.known_issue}]" if t.known_issue else ""))
+            known = t.known(args.sim)
+            print(f"{t.group:8s} {t.name}" + (f"  [known issue: {known}]" if known else ""))
         return 0
     if not tests:
         print("no test selected")
@@ -174,10 +175,12 @@ def main():
             t, ok, why, secs = f.result()
             if ok:
                 passed += 1
-                tag = "PASS" + (" (listed as a known issue, now passing)" if t.known_issue else "")
-            elif t.known_issue:
+                tag = "PASS"
+                if t.known(args.sim):
+                    tag += " (listed as a known issue, now passing)"
+            elif t.known(args.sim):
                 known += 1
-                tag = f"KNOWN ISSUE ({why}): {t.known_issue}"
+                tag = f"KNOWN ISSUE ({why}): {t.known(args.sim)}"
             else:
                 failed += 1
                 tag = f"FAIL ({why}), log in build/tests/{t.name}/run.log"

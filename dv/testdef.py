@@ -4,7 +4,8 @@ import hashlib
 
 class Test:
     def __init__(self, name, group, top=None, filelist=None, plusargs=(), pre=(), post=(),
-                 defines=(), seed=1, timeout=600, random_init=True, known_issue=None):
+                 defines=(), seed=1, timeout=600, random_init=True, known_issue=None,
+                 known_in=None):
         self.name = name
         self.group = group
         self.top = top
@@ -17,7 +18,15 @@ class Test:
         self.timeout = timeout
         self.random_init = random_init
         self.known_issue = known_issue
+        self.known_in = known_in
         self.cov = False
+
+    def known(self, sim):
+        """The known issue of this test in the given simulator, or None. known_in names the
+        simulators it holds in; None means every simulator."""
+        if self.known_issue and (self.known_in is None or sim in self.known_in):
+            return self.known_issue
+        return None
 
     def dut(self):
         """The design module whose state starts random: vg_X under testbench tb_X."""
