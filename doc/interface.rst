@@ -654,24 +654,24 @@ a hundred were applied in between.
 The byte event carries the 4-bit epoch of the context, which the event pipeline compares with
 its own to discard a stale event. A byte event that waits while a multiple of 16 CNPs are
 applied to its QP would therefore not be recognized as stale, so its wait is bounded. At the
-event pipeline a byte event waits at most 8 open cycles at the head of the byte input, plus
-the cycles of urgent timer events (see `Byte event wait`_). It has at most 17 others ahead
-of it in the byte counter's queue and the event pipeline's input, and it joins that queue 3
-cycles after the byte counter reads its epoch, so it is issued at most 3 + 18 x 9 = 165 open
-cycles after the read, plus those timer cycles. An open cycle is one in which neither a
-commit drain nor a full side-effect queue holds issue back.
+event pipeline a byte event waits at most 6 open cycles at the head of the byte input, plus
+the cycles of urgent timer events and of its QP's spacing after them (see `Byte event wait`_).
+It has at most 17 others ahead of it in the byte counter's queue and the event pipeline's
+input, and it joins that queue 3 cycles after the byte counter reads its epoch, so it is
+issued at most 3 + 18 x 7 = 129 open cycles after the read, plus those timer cycles. An open
+cycle is one in which neither a commit drain nor a full side-effect queue holds issue back.
 
 The alias needs 16 CNPs of the QP issued after the epoch read, or up to 9 cycles before it,
 because an issued CNP reaches the byte counter's epoch table 9 cycles later. Sixteen CNPs at
 the rx port's spacing arrive over at least 240 cycles, and the byte event's wait and those 9
-cycles come to at most 174 open cycles. The other 66 cycles must come from the first of the
+cycles come to at most 138 open cycles. The other 102 cycles must come from the first of the
 CNPs waiting in the CNP FIFO, from cycles in which issue is closed and from urgent timer
 events. The alias is therefore still possible in two cases:
 
 * CNPs arrive in nearly every cycle, above what the pipeline issues next to the byte events,
-  so the CNP FIFO holds about 50 entries or more and CNPs are dropped, while byte events fill
+  so the CNP FIFO stays nearly full and CNPs are dropped, while byte events fill
   the byte counter's queue;
-* issue is closed for about 66 cycles in all while the byte event waits, which takes commits
+* issue is closed for about 102 cycles in all while the byte event waits, which takes commits
   written back to back while the byte queue is full, or a receiver that holds a side-effect
   output back far longer than the receivers of this block do.
 
@@ -715,10 +715,13 @@ Byte event wait
 A byte event at the head of the byte input becomes urgent once it has waited 4 open cycles
 there. An urgent byte event is issued ahead of CNP and config events, after an urgent timer
 event, and while it waits no CNP or config event of its QP is issued. It then waits only for
-its QP's event spacing, at most twice (before and after an urgent timer event of its QP), and
-for urgent timer events. So it is issued at the latest in its 9th open cycle at the head, not
-counting cycles in which an urgent timer event is issued. Four cycles leave the priority
-unchanged when one CNP and one config event of the QP are ahead of the byte event.
+urgent timer events and for its QP's event spacing, after the QP's last event before the byte
+event turned urgent and after every urgent timer event of the QP. The timer input can hold
+two timer events of one QP, so the spacing after an urgent timer event can come twice. An
+urgent byte event is therefore issued at the latest in its 7th open cycle at the head, not
+counting cycles in which an urgent timer event is issued or in which its QP waits out the
+spacing after an urgent timer event of its own. Four cycles leave the priority unchanged when
+one CNP and one config event of the QP are ahead of the byte event.
 
 Urgent byte events take issue cycles from CNPs. While byte events are always waiting, a CNP
 stream in every cycle loses about one cycle in five (up to three in seven when the byte

@@ -28,9 +28,7 @@ TESTS = [
          seed=2, plusargs=["+phase=random_many"], post=[EVPIPE_REPLAY]),
     Test("evpipe_proof_random", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",
          seed=3, plusargs=["+phase=random_few"], defines=["VG_TB_PROOF"],
-         post=[EVPIPE_REPLAY + " --num-qp 4"], known_in=("verilator",),
-         known_issue="in the coverage simulator the urgent byte head's wait assertion fires "
-                     "at cycle 152 (waited more than twice its QP's spacing)"),
+         post=[EVPIPE_REPLAY + " --num-qp 4"]),
     Test("evpipe_proof_storm", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",
          seed=4, plusargs=["+phase=storm"], defines=["VG_TB_PROOF"]),
     Test("txacct_advances", "unit", top="tb_txacct", filelist="dv/unit/txacct/txacct.f", seed=1,

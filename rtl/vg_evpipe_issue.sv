@@ -387,15 +387,44 @@ module vg_evpipe_issue
   else $error("vg_evpipe_issue: urgent timer head waited longer than its QP's spacing");
 
   // An urgent byte head waits only for its QP and for urgent timer heads. Its QP can be issued
-  // in that time only by an urgent timer event, so the QP's spacing holds it at most twice.
+  // in that time only by an urgent timer event, and the timer input can hold two of them, so we
+  // leave out the spacing after each of those. What remains is the spacing of the QP's last
+  // event before the head turned urgent.
+  logic [BUSY_N-1:0] urgent_timer_hist_q;
+  logic [BUSY_N-1:0][QPN_W-1:0] urgent_timer_qpn_q;
+  logic byte_timer_spacing;
   logic [BYTE_WAIT_W-1:0] byte_urgent_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_timer_hist_q <= '0;
+      urgent_timer_qpn_q  <= '0;
+    end else begin
+      urgent_timer_hist_q[0] <= head_take[H_TIMER] && timer_urgent;
+      urgent_timer_qpn_q[0]  <= head_qpn[H_TIMER];
+      for (int k = 1; k < BUSY_N; k++) begin
+        urgent_timer_hist_q[k] <= urgent_timer_hist_q[k-1];
+        urgent_timer_qpn_q[k]  <= urgent_timer_qpn_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    byte_timer_spacing = 1'b0;
+    for (int k = 0; k < BUSY_N; k++) begin
+      if (urgent_timer_hist_q[k] && (urgent_timer_qpn_q[k] == head_qpn[H_BYTE])) begin
+        byte_timer_spacing = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       byte_urgent_wait_q <= '0;
     end else if (!byte_urgent || head_take[H_BYTE]) begin
       byte_urgent_wait_q <= '0;
-    end else if (open_i && !head_take[H_TIMER] && byte_urgent_wait_q != '1) begin
+    end else if (open_i && !(head_take[H_TIMER] && timer_urgent) && !byte_timer_spacing &&
+                 byte_urgent_wait_q != '1) begin
       byte_urgent_wait_q <= byte_urgent_wait_q + BYTE_WAIT_W'(1);
     end
   end
@@ -408,10 +437,10 @@ module vg_evpipe_issue
   else $error("vg_evpipe_issue: urgent byte head passed over");
 
   property p_urgent_byte_wait;
-    @(posedge clk_i) disable iff (!rst_ni) byte_urgent_wait_q <= BYTE_WAIT_W'(2 * BUSY_N);
+    @(posedge clk_i) disable iff (!rst_ni) byte_urgent_wait_q <= BYTE_WAIT_W'(BUSY_N);
   endproperty
   assert property (p_urgent_byte_wait)
-  else $error("vg_evpipe_issue: urgent byte head waited longer than its QP's spacing twice");
+  else $error("vg_evpipe_issue: urgent byte head waited longer than its QP's spacing");
 
   property p_timer_qpn;
     @(posedge clk_i) disable iff (!rst_ni)
