@@ -160,7 +160,7 @@ The tests named in the last column are in ``make test``.
      - medium
      - A byte head that has waited 4 open cycles goes ahead of CNP and config heads, which
        bounds the wait far below 240 cycles unless CNPs arrive in nearly every cycle with
-       the byte queue full or commits hold issue for about 66 cycles. Those cases stay a
+       the byte queue full or commits hold issue for about 102 cycles. Those cases stay a
        known issue.
      - ``evpipe_byte_wait``, ``top_rp_epoch_alias``
    * - 17

@@ -181,10 +181,10 @@ weaknesses we know of.
 | setup timing | in synthesis of the full top at the slow corner (before layout) the pacer misses 3.0 ns in the class head's re-grant loop (`gap` to `head` in `vg_pacer_class`), -141.6 ps in the last run and -80.9 ps at best, after two rounds of restructuring; the top's estimate after layout is -121.2 ps on the timebase to fine-calendar lateness compare. Every other unit has positive slack in the top, the reciprocal the least at +113.6 ps |
 | layout | not closed: hold fails at the fast corner after the clock tree (the 100 ps clock uncertainty applies to hold too, and the port minimum delays do not count the clock tree's latency) and the detailed route of the top did not finish; no per-corner slack, routed equivalence or reset run of the routed top yet. Equivalence of the synthesized top gave no answer within an hour; it needs to be run unit by unit |
 | timer lateness under overload | the stated worst case (51.2 ms at full size, with CNPs in every cycle keeping the CNP FIFO half full) exceeds the 4,096 us range of the 13-bit deadline compare, so a timer event applied more than 4,096 us late finds no passed deadline and its decay and increase are skipped until it is armed again. Lowering the wait that protects the CNP FIFO makes `top_rp_storm` drop CNPs, so the fix is a wider deadline or a due mark from the wheel |
-| byte event alias under overload | a byte event is bounded to a short wait at issue, but with CNPs in nearly every cycle and the byte counter's queue full, or with issue held for about 66 cycles by back-to-back commits, it can still wait while 16 CNPs of its QP are applied and then be taken as current |
+| byte event alias under overload | a byte event is bounded to a short wait at issue, but with CNPs in nearly every cycle and the byte counter's queue full, or with issue held for about 102 cycles by back-to-back commits, it can still wait while 16 CNPs of its QP are applied and then be taken as current |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs, so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (16,384 bits) because it takes up to three writes per cycle |
 | pacer correction | a negative `adj` does not move a QP already placed in a calendar slot; the late-report test measures 0.28% at worst, but no test measures many low-rate QPs in one class with large negative corrections |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided; an event-pipeline latency bound of the proof harness fails at step 23 (the specification states no such bound) |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
-| coverage simulator | in the simulator that counts coverage, the soak drives a few completions within 64 cycles of their QP's CNP, which its own byte check refuses, and `evpipe_proof_random` fires the urgent byte head's wait assertion at cycle 152; both pass in the team's simulator and are listed as known issues of the coverage simulator only |
+| coverage simulator | in the simulator that counts coverage, the soak drives a few completions within 64 cycles of their QP's CNP, which its own byte check refuses; the three soak seeds pass in the team's simulator and are listed as known issues of the coverage simulator only |
