@@ -5,8 +5,6 @@ TB = dict(group="top", top="tb_top", filelist="dv/tb/tb_top.f")
 RP_CHECK = "{PY} {ROOT}/dv/tb/rp_check.py {WD}"
 TRACE_CHECK = "{PY} {ROOT}/dv/tb/check_trace.py {WD}/trace.txt {WD}/params.txt"
 TX_CHECK = "{PY} {ROOT}/dv/tb/check_tx.py {WD}"
-SOAK_VERILATOR = ("in the coverage simulator the soak drives some completions within 64 cycles "
-                  "of their QP's CNP, which its byte check refuses")
 
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
@@ -98,9 +96,9 @@ TESTS = [
 
     # Every feature at once for 2 ms of block time on three seeds
     Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101,
-         timeout=1800, known_in=("verilator",), known_issue=SOAK_VERILATOR, **TB),
+         timeout=1800, **TB),
     Test("top_soak_2", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=102,
-         timeout=1800, known_in=("verilator",), known_issue=SOAK_VERILATOR, **TB),
+         timeout=1800, **TB),
     Test("top_soak_3", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=103,
-         timeout=1800, known_in=("verilator",), known_issue=SOAK_VERILATOR, **TB),
+         timeout=1800, **TB),
 ]

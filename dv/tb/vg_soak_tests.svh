@@ -208,7 +208,11 @@ class vg_soak_tests extends vg_rp_tests;
     end
   endfunction
 
+  // A completion presented at this edge counts from the port as well. The transport may
+  // already have taken it off its queue while the monitor has not yet recorded it, and
+  // which process runs first at the edge differs between simulators.
   function bit cpl_pending(int unsigned q);
+    if (vif.cpl_valid && vif.cpl.qpn == q) return 1'b1;
     foreach (env.tp.cpl_q[i]) if (env.tp.cpl_q[i].qpn == q) return 1'b1;
     return 1'b0;
   endfunction
