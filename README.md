@@ -172,9 +172,9 @@ and its routed netlist was proved equal to its RTL. The synthesized top netlist 
 
 ## Known issues
 
-Every test in `make test` passes in the team's simulator, where no test is marked as a known
-issue. The list below holds the targets not yet met, the checks not yet run and the
-weaknesses we know of.
+Every test in `make test` passes in the team's simulator and in the simulator that counts
+coverage, and no test is marked as a known issue. The list below holds the targets not yet
+met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
@@ -187,4 +187,3 @@ weaknesses we know of.
 | pacer correction | a negative `adj` does not move a QP already placed in a calendar slot; the late-report test measures 0.28% at worst, but no test measures many low-rate QPs in one class with large negative corrections |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided; an event-pipeline latency bound of the proof harness fails at step 23 (the specification states no such bound) |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
-| coverage simulator | in the simulator that counts coverage, the soak drives a few completions within 64 cycles of their QP's CNP, which its own byte check refuses; the three soak seeds pass in the team's simulator and are listed as known issues of the coverage simulator only |
