@@ -164,10 +164,8 @@ of a CNP, timer or byte event of that QP may appear, and the transport flags any
 Results
 =======
 
-The figures below come from ``make coverage`` with the whole suite, the tests then listed as
-known issues included. In that run ``top_tx_np_scrub`` ran into the 600 s limit of a test
-under the coverage build and left no data, which the run notes and passes over for a
-known-issue test only.
+The figures below come from ``make coverage`` with the whole suite, run by ``.ci/run``, in
+which every test passed and none is listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +180,8 @@ known-issue test only.
      - 16 of 16
      - 13 of 13
    * - ``vg_evpipe``
-     - 389 of 389
-     - 96 of 96
+     - 407 of 407
+     - 109 of 109
    * - ``vg_rpalu``
      - 135 of 135
      - 50 of 50
@@ -191,17 +189,17 @@ known-issue test only.
      - 312 of 312
      - 268 of 268
    * - ``vg_twheel``
-     - 338 of 338
-     - 112 of 112
+     - 337 of 337
+     - 114 of 114
    * - ``vg_txacct``
-     - 117 of 117
-     - 31 of 32
+     - 136 of 136
+     - 36 of 37
    * - ``vg_np``
-     - 260 of 260
+     - 258 of 258
      - 108 of 108
    * - ``vg_pacer``
-     - 902 of 902
-     - 397 of 397
+     - 997 of 997
+     - 431 of 431
    * - ``vg_txarb``
      - 172 of 172
      - 40 of 40
@@ -209,11 +207,11 @@ known-issue test only.
      - 81 of 81
      - 20 of 20
    * - shared (FIFO, table wrapper and macro model, reset synchronizer)
-     - 53 of 53
-     - 26 of 26
+     - 58 of 58
+     - 28 of 28
    * - all of ``rtl/``
-     - 3,175 of 3,177 (99.9%)
-     - 1,370 of 1,374 (99.7%)
+     - 3,309 of 3,311 (99.9%)
+     - 1,426 of 1,430 (99.7%)
 
 Four branches and two lines are not hit. Each can be reached, so none is excluded:
 
