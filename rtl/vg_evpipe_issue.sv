@@ -92,6 +92,7 @@ module vg_evpipe_issue
   logic [HEADS-1:0][QPN_W-1:0] head_qpn;
   logic [HEADS-1:0] head_ok;
   logic [HEADS-1:0] head_take;
+  logic [HEADS-1:0] head_urgent;
 
   // Input FIFOs
   assign rx_cnp = rx_valid_i && rx_i.cnp;
@@ -233,11 +234,12 @@ module vg_evpipe_issue
     end
   end
 
-  // Head selection. An urgent head is not held back by the higher-priority heads of its QP,
-  // and holds them back instead, so the QP's next issue is the urgent event. An urgent timer
-  // head also holds back an urgent byte head of its QP.
+  // Head selection. A head is held back by a higher-priority head of its QP unless it is
+  // urgent, and by an urgent lower-priority head of its QP, so the QP's next issue is the
+  // urgent event. An urgent timer head therefore also holds back an urgent byte head.
   assign head_valid = {timer_head_valid, byte_head_valid, cfg_head_valid, cnp_head_valid};
-  assign head_qpn   = {timer_head.qpn, byte_head.qpn, cfg_head.qpn, cnp_head};
+  assign head_qpn = {timer_head.qpn, byte_head.qpn, cfg_head.qpn, cnp_head};
+  assign head_urgent = {timer_urgent, byte_urgent, 2'b00};
 
   always_comb begin
     for (int h = 0; h < HEADS; h++) begin
@@ -247,31 +249,9 @@ module vg_evpipe_issue
           head_ok[h] = 1'b0;
         end
       end
-      if (h == H_TIMER) begin
-        for (int j = 0; j < h; j++) begin
-          if (!timer_urgent && head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
-            head_ok[h] = 1'b0;
-          end
-        end
-      end else if (h == H_BYTE) begin
-        for (int j = 0; j < h; j++) begin
-          if (!byte_urgent && head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
-            head_ok[h] = 1'b0;
-          end
-        end
-        if (timer_urgent && (head_qpn[H_TIMER] == head_qpn[h])) begin
-          head_ok[h] = 1'b0;
-        end
-      end else begin
-        for (int j = 0; j < h; j++) begin
-          if (head_valid[j] && (head_qpn[j] == head_qpn[h])) begin
-            head_ok[h] = 1'b0;
-          end
-        end
-        if (byte_urgent && (head_qpn[H_BYTE] == head_qpn[h])) begin
-          head_ok[h] = 1'b0;
-        end
-        if (timer_urgent && (head_qpn[H_TIMER] == head_qpn[h])) begin
+      for (int j = 0; j < HEADS; j++) begin
+        if (head_valid[j] && (head_qpn[j] == head_qpn[h]) &&
+            (((j < h) && !head_urgent[h]) || ((j > h) && head_urgent[j]))) begin
           head_ok[h] = 1'b0;
         end
       end
