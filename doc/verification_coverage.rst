@@ -180,8 +180,8 @@ which every test passed and none is listed as a known issue.
      - 16 of 16
      - 13 of 13
    * - ``vg_evpipe``
-     - 407 of 407
-     - 109 of 109
+     - 393 of 393
+     - 96 of 96
    * - ``vg_rpalu``
      - 135 of 135
      - 50 of 50
@@ -210,8 +210,8 @@ which every test passed and none is listed as a known issue.
      - 58 of 58
      - 28 of 28
    * - all of ``rtl/``
-     - 3,309 of 3,311 (99.9%)
-     - 1,426 of 1,430 (99.7%)
+     - 3,295 of 3,297 (99.9%)
+     - 1,413 of 1,417 (99.7%)
 
 Four branches and two lines are not hit. Each can be reached, so none is excluded:
 

@@ -144,10 +144,10 @@ target named. The targets are the requirements' figures.
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
 | mutants of the 30-row table | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
-| line and branch coverage of rtl/, whole suite | 99.9% of lines (3,309 of 3,311), 99.7% of branches (1,426 of 1,430) | 90% each | `make coverage` |
+| line and branch coverage of rtl/, whole suite | 99.9% of lines (3,295 of 3,297), 99.7% of branches (1,413 of 1,417) | 90% each | `make coverage` |
 | cover points of the test plan | 49 of 49 hit | every point hit | `make coverage` |
 | proofs at the proof size | 17 pass: 8 bounded (depth 14 to 24), 1 unbounded (arbiter), 2 cover runs and 6 reach goals | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | 21 min 41 s, with proofs beside the mutants and coverage | half an hour (aim) | `.ci/run` from a clean clone |
+| CI wall time on 8 cores | 19 min 31 s, with proofs beside the mutants and coverage | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`.
