@@ -67,30 +67,39 @@ clean:
 synth: $(SYNTH_SUMMARIES)
 	@$(PYTHON) syn/synth_table.py $(SYNTH_DIR) $(SYNTH_TOPS)
 
-# Layout of the top at the layout size, outside CI; results in build/pnr. Synthesis, the
-# router under the stock flow, the equivalence check of the routed netlist, one top-level test
-# on the synthesized netlist, and the routed netlist leaving reset from unknown state. The
-# table at the end fails the run on any miss. PNR_TOP=vg_<unit> lays out one unit at the same
-# size with the same constraints, without the two gate-level runs of the top.
+# Layout at the layout size, unit by unit, outside CI; results in build/pnr. For each unit:
+# synthesis, the router under the stock flow and the equivalence check of the routed netlist.
+# For the top: synthesis, one top-level test on its netlist and the netlist leaving reset from
+# unknown state. The table at the end fails the run on any miss. make -jN pnr lays out N units
+# at once; PNR_TOP=vg_<unit> with the pnr-* step targets runs one unit alone.
 PNR_DIR ?= build/pnr
 PNR_FILELIST ?= rtl/vg_top_layout.f
+PNR_UNITS ?= $(SYNTH_UNITS)
 PNR_TOP ?= vg_top
 PNR_SYNTH = $(PNR_DIR)/synth/$(PNR_TOP)
-PNR_WORK = $(abspath $(PNR_DIR))/flow
+PNR_TOP_SYNTH = $(PNR_DIR)/synth/vg_top
+PNR_WORK = $(abspath $(PNR_DIR))/flow/$(PNR_TOP)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_ROUTED = $(PNR_RESULTS)/6_final.v
+PNR_EQUIV_DIR = $(PNR_DIR)/equiv/$(PNR_TOP)
 PNR_TEST ?= +test=cnp_port
 PNR_TEST_SEED ?= 19
 
-.PHONY: pnr pnr-synth pnr-layout pnr-equiv pnr-gate pnr-reset
-pnr:
-	@rm -f $(PNR_DIR)/*/status.txt
-	$(MAKE) pnr-synth
-	$(MAKE) pnr-layout
-	-$(MAKE) pnr-equiv
+.PHONY: pnr pnr-synth pnr-layout pnr-equiv pnr-gate pnr-reset pnr-top
+
+pnr: $(PNR_UNITS:%=pnr-unit-%) pnr-top
+	$(PYTHON) pnr/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+# A failed step ends that unit's run; the table reports it
+pnr-unit-%:
+	@rm -f $(PNR_DIR)/equiv/$*/status.txt
+	-$(MAKE) PNR_TOP=$* pnr-synth pnr-layout pnr-equiv
+
+pnr-top:
+	@rm -f $(PNR_DIR)/gate/status.txt $(PNR_DIR)/reset/status.txt
+	-$(MAKE) PNR_TOP=vg_top pnr-synth
 	-$(MAKE) pnr-gate
 	-$(MAKE) pnr-reset
-	$(PYTHON) pnr/pnr_table.py $(PNR_DIR) $(PNR_TOP)
 
 pnr-synth:
 	$(MAKE) SYNTH_FILELIST=$(PNR_FILELIST) SYNTH_DIR=$(PNR_DIR)/synth SYNTH_STAGES=1 \
@@ -102,7 +111,8 @@ pnr-layout: $(PNR_ROUTED)
 
 # The netlist goes in as the flow's synthesis result. The -o options keep the flow from
 # rebuilding it from the sources.
-$(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl
+$(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl \
+  pnr/hold_repair.tcl
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
@@ -115,28 +125,28 @@ $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_repor
 	  > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }
 
 pnr-equiv:
-	@echo "equivalence of the routed netlist"
-	@mkdir -p $(PNR_DIR)/equiv
-	@$(PNR_EQUIV) $(PNR_DIR)/equiv/run $(PNR_ROUTED) $(PNR_SYNTH)/stages $(PNR_FILELIST) \
+	@echo "equivalence of the routed netlist of $(PNR_TOP)"
+	@mkdir -p $(PNR_EQUIV_DIR)
+	@$(PNR_EQUIV) $(PNR_EQUIV_DIR)/run $(PNR_ROUTED) $(PNR_SYNTH)/stages $(PNR_FILELIST) \
 	  $(PNR_TOP); \
-	  echo "exit $$?" > $(PNR_DIR)/equiv/status.txt
-	@grep -qx 'exit 0' $(PNR_DIR)/equiv/status.txt
+	  echo "exit $$?" > $(PNR_EQUIV_DIR)/status.txt
+	@grep -qx 'exit 0' $(PNR_EQUIV_DIR)/status.txt
 
 # The netlist's top is renamed so that a stand-in vg_top with the RTL's parameters wraps it
-pnr-gate: $(PNR_SYNTH)/netlist.v
+pnr-gate: $(PNR_TOP_SYNTH)/netlist.v
 	@echo "top-level test $(PNR_TEST) on the synthesized netlist"
 	@mkdir -p $(PNR_DIR)/gate
-	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_SYNTH)/netlist.v > $(PNR_DIR)/gate/netlist.v
+	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_TOP_SYNTH)/netlist.v > $(PNR_DIR)/gate/netlist.v
 	@cd $(PNR_DIR)/gate && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) netlist.v \
 	  $(CURDIR)/dv/tb/vg_tb_if.sv $(CURDIR)/dv/tb/vg_tb_pkg.sv $(CURDIR)/dv/tb/tb_top.sv \
 	  --top tb_top --seed $(PNR_TEST_SEED) $(PNR_TEST) +seed=$(PNR_TEST_SEED) +wd=. \
 	  > test.log 2>&1; echo "exit $$?" > status.txt
 	@$(PYTHON) pnr/pnr_table.py --sim $(PNR_DIR)/gate
 
-pnr-reset: $(PNR_ROUTED)
-	@echo "routed netlist from unknown state through reset"
+pnr-reset: $(PNR_TOP_SYNTH)/netlist.v
+	@echo "synthesized netlist from unknown state through reset"
 	@mkdir -p $(PNR_DIR)/reset
-	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_ROUTED) > $(PNR_DIR)/reset/netlist.v
+	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_TOP_SYNTH)/netlist.v > $(PNR_DIR)/reset/netlist.v
 	@cd $(PNR_DIR)/reset && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) netlist.v \
 	  $(CURDIR)/dv/gate/tb_gate_reset.sv --top tb_gate_reset --seed 1 \
 	  > test.log 2>&1; echo "exit $$?" > status.txt

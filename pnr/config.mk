@@ -33,5 +33,8 @@ export REMOVE_ABC_BUFFERS = 1
 # Repair every failing endpoint rather than the flow's default share
 export TNS_END_PERCENT = 100
 
+# Hold repair past the flow's buffer limit after the clock tree
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl
+
 # Per-corner slack report after the final timing
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl

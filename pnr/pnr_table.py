@@ -43,7 +43,7 @@ def synthesis(pnr_dir, top):
 
 
 def layout(pnr_dir, top):
-    base = pnr_dir / "flow"
+    base = pnr_dir / "flow" / top
     reports = base / f"reports/asap7/{top}/base"
     logs = base / f"logs/asap7/{top}/base"
     rows = {}
@@ -82,6 +82,51 @@ def worst_path(paths, corner, check):
     return "?"
 
 
+def unit_row(pnr_dir, top, failures, notes):
+    """One table row for a unit laid out alone; every miss goes into failures."""
+    cells = []
+
+    def miss(what):
+        failures.append(f"{top} {what}")
+
+    try:
+        values = synthesis(pnr_dir, top)
+        cells.append(values.get("cells", "?"))
+    except Miss as error:
+        cells.append("no netlist")
+        miss(str(error))
+
+    try:
+        rows, nets, drc, paths = layout(pnr_dir, top)
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                slack, tns = rows[(corner, check)]
+                cells.append(f"{slack:.1f}")
+                if slack < 0:
+                    miss(f"{corner} {check} slack {slack:.1f}, tns {tns:.1f}")
+                notes.append(f"{top} {corner} {check} {slack:.1f} ps, tns {tns:.1f}: "
+                             f"{worst_path(paths, corner, check)}")
+        cells.append(f"{nets[0]}, {nets[1]}")
+        if nets[1] != 0 or nets[0] == 0:
+            miss(f"nets routed {nets[0]}, unrouted {nets[1]}")
+        cells.append(str(drc))
+        if drc != 0:
+            miss(f"{drc} router DRC violations")
+    except (Miss, ValueError) as error:
+        cells.extend(["-"] * 6)
+        miss(f"layout: {error}")
+
+    try:
+        status = read(pnr_dir / f"equiv/{top}/status.txt").strip()
+        cells.append("proved" if status == "exit 0" else status)
+        if status != "exit 0":
+            miss(f"equivalence {status}")
+    except Miss as error:
+        cells.append("not run")
+        miss(f"equivalence: {error}")
+    return cells
+
+
 def main():
     if sys.argv[1] == "--sim":
         run_dir = Path(sys.argv[2])
@@ -90,54 +135,42 @@ def main():
         return 0 if ok else 1
 
     pnr_dir = Path(sys.argv[1])
-    top = sys.argv[2] if len(sys.argv) > 2 else "vg_top"
+    units = sys.argv[2:]
     failures = []
-    lines = []
+    notes = []
+    header = ["unit", "cells", "WC setup", "WC hold", "BC setup", "BC hold",
+              "nets routed, unrouted", "DRC", "equivalence"]
+    lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
+    for top in units:
+        lines.append("| " + " | ".join([top] + unit_row(pnr_dir, top, failures, notes)) + " |")
 
-    def row(item, value, ok=True):
-        lines.append(f"| {item:<34} | {value}")
-        if not ok:
-            failures.append(item)
-
+    lines.append("")
     try:
-        values = synthesis(pnr_dir, top)
-        row(f"{top} cells after synthesis", values.get("cells", "?"))
-        row("registers", values.get("registers", "?"))
-        row("macros", values.get("macros", "?"))
-    except Miss as miss:
-        row("synthesis", str(miss), False)
-
-    try:
-        rows, nets, drc, paths = layout(pnr_dir, top)
-        for (corner, check), (slack, tns) in rows.items():
-            row(f"{corner} {check} slack, tns (ps)", f"{slack:.1f}, {tns:.1f}  "
-                f"{worst_path(paths, corner, check)}", slack >= 0)
-        row("nets routed, unrouted", f"{nets[0]}, {nets[1]}", nets[1] == 0 and nets[0] > 0)
-        row("router DRC violations", str(drc), drc == 0)
-    except (Miss, ValueError) as miss:
-        row("layout", str(miss), False)
-
-    try:
-        status = read(pnr_dir / "equiv/status.txt").strip()
-        row("equivalence, routed netlist", status, status == "exit 0")
-    except Miss as miss:
-        row("equivalence, routed netlist", str(miss), False)
-
-    for name, label in (("gate", "top-level test, synthesized"), ("reset", "reset from X, routed")):
-        if top != "vg_top":
-            row(label, "not run, the gate-level runs are of the top only")
-            continue
+        values = synthesis(pnr_dir, "vg_top")
+        lines.append(f"vg_top after synthesis: {values.get('cells', '?')} cells, "
+                     f"{values.get('registers', '?')} registers, {values.get('macros', '?')} macros")
+    except Miss as error:
+        lines.append(f"vg_top synthesis: {error}")
+        failures.append(f"vg_top synthesis: {error}")
+    for name, label in (("gate", "top-level test on the synthesized top"),
+                        ("reset", "synthesized top from unknown state through reset")):
         try:
             ok, note = simulation(pnr_dir / name)
-            row(label, f"{'pass' if ok else 'FAIL'} ({note})", ok)
-        except Miss as miss:
-            row(label, str(miss), False)
+            lines.append(f"{label}: {'pass' if ok else 'FAIL'} ({note})")
+            if not ok:
+                failures.append(f"{label}: {note}")
+        except Miss as error:
+            lines.append(f"{label}: {error}")
+            failures.append(f"{label}: {error}")
 
+    lines.append("")
+    lines.append("Worst paths (ps):")
+    lines.extend(notes)
     table = "\n".join(lines)
     (pnr_dir / "summary.txt").write_text(table + "\n")
     print(table)
     if failures:
-        print("make pnr failed: " + ", ".join(failures))
+        print("make pnr failed:\n  " + "\n  ".join(failures))
         return 1
     return 0
 
