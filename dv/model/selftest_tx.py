@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
 """Self-test of the notification-point and pacing parts of the reference model."""
 import os
+import random
 import sys
 from fractions import Fraction
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from vgmodel.notify import CnpRateCap, NotificationPoint, PortReplay  # noqa: E402
-from vgmodel.pacing import (cycle_ns, gbps, interval_exact, jain_index,  # noqa: E402
-                            next_departure, sliding_window_rates, window_rate)
+from vgmodel.pacing import (cycle_ns, every_window_rates, gbps, interval_exact,  # noqa: E402
+                            jain_index, next_departure, sliding_window_rates, window_rate)
 from vgmodel.rp import reset_params  # noqa: E402
 
 failures = 0
@@ -95,6 +96,27 @@ def pacing_cases():
                                  step_ns=1000, last=1000)
     check("late grant", rates[0][1], Fraction(10_000 * 256_000, 880))
     check("too few grants", sliding_window_rates([0], [100], Fraction(1)), [])
+
+    # Every placement: the runs held by starts a quarter cycle apart, found by brute force
+    rng = random.Random(5)
+    cycles = sorted(rng.sample(range(2000), 120))
+    lengths = [rng.choice((162, 1122, 4194)) for _ in cycles]
+    first, last, window = 100, 1900, 250
+    runs = set()
+    for k in range(4 * first, 4 * (last - window) + 1):
+        start = Fraction(k, 4)
+        held = [i for i, c in enumerate(cycles) if start <= c < start + window]
+        if len(held) >= 2:
+            runs.add((held[0], held[-1]))
+    want = {Fraction(sum(lengths[i:j]) * 256_000, cycles[j] - cycles[i]) for i, j in runs}
+    got = every_window_rates(cycles, lengths, Fraction(1), window_ns=window, first=first,
+                             last=last)
+    check("every placement, same rates as the brute force", {r for _, r, _ in got} == want, True)
+    check("every placement, one entry a run", len(got), len(runs))
+    check("every placement holds the grid's windows",
+          {r for _, r, _ in sliding_window_rates(cycles, lengths, Fraction(1), window_ns=window,
+                                                 step_ns=50, first=first, last=last)} <= want,
+          True)
 
     check("Jain equal", jain_index([5, 5, 5, 5]), 1.0)
     check("Jain one of two", jain_index([7, 0]), 0.5)

@@ -9,7 +9,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from vgmodel.notify import PortReplay, spacing_violations  # noqa: E402
-from vgmodel.pacing import cycle_ns, gbps, jain_index, sliding_window_rates  # noqa: E402
+from vgmodel.pacing import cycle_ns, every_window_rates, gbps, jain_index  # noqa: E402
 
 TOLERANCE = Fraction(5, 1000)
 QUEUE_DEPTH = 64
@@ -63,7 +63,7 @@ class Checker:
         keep = [k for k, (cycle, _) in enumerate(grants) if first <= cycle <= last]
         cycles = [grants[k][0] for k in keep]
         lengths = [lengths[k] for k in keep]
-        windows = sliding_window_rates(cycles, lengths, self.ns_per_cycle, first=first, last=last)
+        windows = every_window_rates(cycles, lengths, self.ns_per_cycle, first=first, last=last)
         if not windows:
             self.fail(f"{label}: no 100 us window with two grants of QP {qpn} between cycles "
                       f"{first} and {last}")
@@ -72,7 +72,8 @@ class Checker:
         worst, start, seen = max(errors)
         low = min(r for _, r, _ in windows)
         high = max(r for _, r, _ in windows)
-        print(f"MEASURED: window rate {label}: QP {qpn}, {len(windows)} windows of 100 us, "
+        print(f"MEASURED: window rate {label}: QP {qpn}, every placement of a 100 us window "
+              f"({len(windows)} distinct sets of grants), "
               f"{gbps(low):.4f} to {gbps(high):.4f} Gb/s against {gbps(rate):.4f}, worst error "
               f"{float(worst) * 100:.4f}% (limit 0.5%)")
         if worst > TOLERANCE:

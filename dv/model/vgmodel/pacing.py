@@ -205,6 +205,49 @@ def sliding_window_rates(cycles, lengths, ns_per_cycle, window_ns=100_000, step_
     return out
 
 
+def every_window_rates(cycles, lengths, ns_per_cycle, window_ns=100_000, first=None, last=None):
+    """Window rate of one QP over every placement of a `window_ns` window inside [first, last]
+    (cycles). A placement is told apart only by the grants it holds, a run i..j with i the
+    first grant at or after its start and j the last before its end, so each run that some
+    placement holds is returned once as (start_cycle, rate, grants), where start_cycle is the
+    latest start that holds it. cycles must be sorted; runs of fewer than two grants, or with
+    no time between the first and the last, are left out."""
+    if not cycles:
+        return []
+    first = cycles[0] if first is None else first
+    last = cycles[-1] if last is None else last
+    window = Fraction(window_ns) / ns_per_cycle
+    latest_start = Fraction(last) - window
+    prefix = [0]
+    for length in lengths:
+        prefix.append(prefix[-1] + length)
+    n = len(cycles)
+    out = []
+    j_low = j_high = 0
+    for i in range(n):
+        # Starts that make grant i the first held: after grant i - 1, at or before grant i
+        start_high = min(Fraction(cycles[i]), latest_start)
+        if i > 0 and start_high <= cycles[i - 1]:
+            continue
+        if start_high < first:
+            continue
+        start_low = max(Fraction(first), Fraction(cycles[i - 1]) if i > 0 else Fraction(first))
+        open_low = i > 0 and start_low == cycles[i - 1]
+
+        # The last grant held ranges from that of the earliest start to that of the latest
+        while j_low < n and (cycles[j_low] <= start_low + window if open_low
+                             else cycles[j_low] < start_low + window):
+            j_low += 1
+        while j_high < n and cycles[j_high] < start_high + window:
+            j_high += 1
+        for j in range(max(j_low - 1, i + 1), j_high):
+            if cycles[j] > cycles[i]:
+                span = (cycles[j] - cycles[i]) * ns_per_cycle
+                sent = prefix[j] - prefix[i]
+                out.append((start_high, Fraction(sent) * BYTES_PER_NS_LSB / span, j - i + 1))
+    return out
+
+
 def jain_index(values):
     """Jain's fairness index (sum x)^2 / (n sum x^2); 1.0 when every share is equal."""
     values = [float(v) for v in values]
