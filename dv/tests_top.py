@@ -94,6 +94,29 @@ TESTS = [
     Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],
          post=[TX_CHECK], seed=97, **TB),
 
+    # Pacing corners: corrections in a loaded class, CNP effect under load, per-QP rates at
+    # full backlog
+    Test("top_tx_adj_slow_class", plusargs=["+test=tx_adj_slow_class"], post=[TX_CHECK],
+         seed=111, known_issue="a negative adj does not move a QP already in a calendar slot; "
+         "every QP falls to about 4% of Rc", **TB),
+    Test("top_tx_adj_slow_class_late", plusargs=["+test=tx_adj_slow_class",
+                                                 "+report_delay=40"], post=[TX_CHECK], seed=112,
+         known_issue="a negative adj does not move a QP already in a calendar slot; every QP "
+         "falls to about 4% of Rc", **TB),
+    Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded"], seed=113, **TB),
+    Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK], seed=116,
+         **TB),
+    Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK], seed=117,
+         known_issue="a positive adj does not move a QP already in a calendar slot, so its next "
+         "grant comes early; 0.83% at 40 Gb/s", **TB),
+    Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
+         seed=114, known_issue="with packet lengths mixed in every QP the reports never catch up "
+         "after the start, every grant needs a correction and about 0.73 grants per cycle are "
+         "left", **TB),
+    Test("top_tx_throughput_dcqcn_settled", plusargs=["+test=tx_throughput_dcqcn", "+settle"],
+         post=[TX_CHECK], seed=115, known_issue="with packet lengths mixed in every QP about 0.95 "
+         "grants per cycle, with reports in time and no correction", **TB),
+
     # Every feature at once for 2 ms of block time on three seeds
     Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101,
          timeout=1800, **TB),
