@@ -373,10 +373,15 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
     idle_wait(120_000);
     $display("MEASURED: grants charged a length other than the packet sent: %0d", env.tp.adjusted);
     if (env.tp.adjusted == 0) st.error("every head was reported in time, so adj was never used");
-    foreach (probes[i])
-      expect_rate(
-          $sformatf("%0dG_162_4194_alternating_%s", gbps[i%4], i < 4 ? "alone" : "with_7_QPs_at_1G"
-          ), probes[i], gbps[i%4] * GBPS, first, vif.cycle, $sformatf("%0d,%0d", WIRE_64, WIRE_4K));
+    foreach (probes[i]) begin
+      string company;
+
+      // Assigned apart, since two string literals of a conditional are padded to one width
+      if (i < 4) company = "alone";
+      else company = "with_7_QPs_at_1G";
+      expect_rate($sformatf("%0dG_162_4194_alternating_%s", gbps[i%4], company), probes[i],
+                  gbps[i%4] * GBPS, first, vif.cycle, $sformatf("%0d,%0d", WIRE_64, WIRE_4K));
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
