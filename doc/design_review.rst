@@ -124,7 +124,9 @@ The tests named in the last column are in ``make test``.
      - The backlog report carries a signed adjustment, the difference between the bytes
        sent and the bytes charged for an earlier grant, and the pacer moves the QP's
        departure by that many bytes at its interval.
-     - ``top_tx_adj_mix`` (worst window 0.16%), ``pacer_proof_adj``
+     - ``top_tx_adj_mix`` (worst window 0.17%), ``pacer_proof_adj``. Open: a QP already in a
+       calendar slot keeps it, which ``top_tx_adj_slow_class`` and ``top_tx_adj_positive``
+       show (known issues)
    * - 13
      - One class holds a QP at 300 Gb/s and 81 QPs at 1 Gb/s. A slow QP becomes eligible
        every 16 ns and displaces the fast one from the head register, which needs at least
@@ -132,7 +134,7 @@ The tests named in the last column are in ``make test``.
      - high
      - Each class keeps a small ring in flops for displaced QPs that are due again within the
        loop time, with their departure and gap, taken in turn with the eligible list.
-     - ``top_tx_fast_slow`` (fast QP within 0.09%), ``pacer_head_rule``
+     - ``top_tx_fast_slow`` (fast QP within 0.11%), ``pacer_head_rule``
    * - 14
      - At K = T = 55 us and a CNP every 56 us on 8,192 QPs, a lazily re-armed node surfaces
        twice per period, so the wheel needs two arms and two surfacings per QP per 56 us,

@@ -277,11 +277,11 @@ reason, so it runs in ``make test`` without failing it.
        classes (7,670 against 17,887 at weight 17). Over unpaused time the weight-255
        classes get 0.358 and 0.365 of the bytes against a weight share of 0.352.
    * - ``top_tx_adj_negative``
-     - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
+     - passes, worst window error 0.0048%, 0.018%, 0.037% and 0.062% at 1, 25, 100 and
        400 Gb/s
    * - ``top_tx_adj_negative_late``
-     - fails (known issue): 1.099% at 100 Gb/s (0.0042%, 0.164% and 0.049% at 1, 25 and
-       400 Gb/s)
+     - passes, worst window error 0.0058%, 0.176%, 0.279% and 0.025% at 1, 25, 100 and
+       400 Gb/s
    * - ``top_tx_np_scrub``
      - passes: both probes get their request, and the replay of 4,198,404 marks finds no
        two requests for one QP closer than N
@@ -298,6 +298,164 @@ reason, so it runs in ``make test`` without failing it.
 Under pause the byte shares are printed, not checked. A class that is paused while others
 run loses its share of those cycles, so the shares depend on the pause pattern, and a share
 check would need the pause trace replayed through the model cycle by cycle.
+
+Pacing accuracy and throughput
+------------------------------
+
+Requirement 2 of the customer's requirements holds the pacer to three figures: one grant
+per cycle with all 8,192 contexts backlogged, a delivered rate within 0.5% of Rc over every
+100 us window for rates of 1 to 400 Gb/s and payloads of 64 bytes to 4 KB, and a CNP that
+takes effect at the pacer within 32 cycles. The table shows which tests measure each of them
+and what none of them measures yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - tests
+     - not measured
+   * - one grant per cycle, every QP backlogged
+     - ``top_tx_throughput_one_64``, ``_one_4k``, ``_spread_64`` and ``_spread_4k`` (static
+       mode, one packet length per run), ``top_tx_throughput_dcqcn_settled`` and
+       ``top_tx_throughput_dcqcn`` (DCQCN mode at 32 rates, lengths mixed in every QP)
+     - unlimited classes, class weights other than 1, and grant back-pressure with every QP
+       backlogged
+   * - window rate, 1 to 400 Gb/s, 64 B to 4 KB
+     - ``top_tx_window_alone``, ``top_tx_window_mix``, ``top_tx_window_sweep``,
+       ``top_tx_fast_slow``, ``top_tx_pause_release``, ``top_tx_mode_change``,
+       ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
+       ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``
+     - windows beyond the few hundred microseconds that each test measures, a QP in a class
+       loaded to one grant per cycle (``top_tx_fast_slow`` reaches about 0.9), and head
+       lengths charged above 4,194 bytes (``adj`` down to -16,383)
+   * - CNP to the pacer within 32 cycles
+     - ``top_tx_cnp_effect`` (one QP at 10 Gb/s), ``top_tx_cnp_effect_loaded`` (QPs of a
+       loaded class and a lone QP at 400 Gb/s)
+     - a CNP to a QP whose class is not in DCQCN mode, where the specification promises
+       nothing, and a CNP while other events wait, which the specification leaves out
+
+``check_tx.py`` takes the window rate of section Window rate of the interface specification
+over every placement of a 100 us window between the test's first and last measured cycle.
+Two placements that hold the same grants give the same rate, so each run of grants that some
+placement holds is evaluated once. For each grant the checker takes the starts that make it
+the first grant held, and every last grant that those starts reach. A QP paced evenly gives
+about one run per grant. The bytes are the granted lengths, or the bytes sent where the test
+names the transport's packet pattern. The checker used to take windows starting every 10 us
+only, and the worst errors of the older tests rose a little with the new check, for example
+from 0.050% to 0.074% in ``top_tx_window_mix``. ``model_selftest_tx`` compares the runs
+with those found by moving a window start in quarter cycles over random grants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``
+     - 120 QPs in class 0 at 1, 2, 5 and 10 Gb/s (64, 32, 16 and 8 QPs). Every QP sends
+       162-byte packets (64-byte payloads) while its heads are reported at 4,194 bytes (4 KB
+       payloads), so every grant is charged 4,194 bytes and the report after it carries
+       ``adj`` = -4,032. That is the largest correction between packets of the specified
+       payload range, and the lowest rates make it the largest in time (32 us at 1 Gb/s).
+       The reports leave at once, or 40 cycles after the grant, once the QP is back in the
+       calendar. ``+charged=N`` changes the reported length.
+     - Window rate of sent bytes within 0.5% of Rc for every QP, and at least one
+       corrected grant.
+   * - ``top_tx_adj_positive``
+     - QPs at 40, 50, 60 and 80 Gb/s alternate 162- and 4,194-byte packets with reports sent
+       at once. The gap after a short packet is 5 to 11 cycles, so a long packet is now
+       and then granted at 162 bytes and corrected by +4,032. Classes 0 to 3 hold one such
+       QP each. Classes 4 to 7 hold the same rates with seven 1 Gb/s QPs beside each, so the
+       QP leaves its class head register between grants.
+     - Window rate of sent bytes within 0.5% of Rc for the eight QPs.
+   * - ``top_tx_window_sweep``
+     - One QP alone at 400 Gb/s with 64-byte payloads in DCQCN mode. Then 24 QPs, three per
+       class, at random rates from 1 to 400 Gb/s (even in log) with three random payloads
+       of 64 to 4,096 bytes each, sent in turn, with the rates scaled down together (never
+       below 1 Gb/s) until they need at most 0.85 grants per cycle.
+     - Window rate of sent bytes within 0.5% of Rc for every QP.
+   * - ``top_tx_cnp_effect_loaded``
+     - 64 QPs at 4 Gb/s with 162-byte packets in class 0, one QP at 400 Gb/s with
+       1,122-byte packets alone in class 1, both classes with allowance 0 and timers and B
+       out of reach, completions off. 200 CNPs, three in four to a random QP of class 0,
+       each at a random phase, with Rc restored by a context write after each.
+     - With allowance 0 the next departure is at least ``now + L x ivl``, so a grant's
+       spacing to the next shows the interval it was computed with. Every grant from 32
+       cycles after the CNP at ``rx_i`` must be followed no sooner than its length times the
+       new interval (from the CNP's trace record) allows, less 2^-14 of it and 0.01 ns. At
+       least 10 such spacings must start within 8 cycles of the limit.
+   * - ``top_tx_throughput_dcqcn_settled``
+     - Every QP in DCQCN mode, spread over the 8 classes, created in four rounds with the
+       class ``MAX_RATE`` changed before each, so the 32 rates run from 2.1 to 3.65 times the
+       fair share (1.04 to 1.80 Gb/s). Grants are held until every first report is taken,
+       then every QP sends 1,122-byte packets (20,000 cycles measured), then each QP cycles
+       through 162, 1,122, 4,194 and 600 bytes (60,000 cycles measured).
+     - A grant in every cycle with the transport ready and no CNP request, every QP granted.
+       In the longest run without a grant the test counts the QPs whose departure had
+       passed by the specification's rule, taken from each QP's last grant.
+   * - ``top_tx_throughput_dcqcn``
+     - The same QPs and rates with the mixed lengths from the start, so the first reports
+       and those after the first grants queue together.
+     - As above, and the reports waiting in the transport.
+
+The results below are those of the team's simulator, with the run time of each test on a
+machine with a load average of about 25 on eight cores. The coverage simulator gives the same
+figures except where noted, since its random numbers differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - time
+   * - ``top_tx_adj_slow_class``
+     - fails (known issue): in its worst window every QP delivers between 3.9% and 38% of
+       Rc, worst error 96.1% (1 Gb/s)
+     - 12 s
+   * - ``top_tx_adj_slow_class_late``
+     - fails (known issue): in its worst window every QP delivers between 3.9% and 6.3% of
+       Rc, worst error 96.1%
+     - 13 s
+   * - ``top_tx_adj_positive``
+     - fails (known issue): the QPs beside others at 0.825%, 0.664%, 0.553% and 0.410% at
+       40, 50, 60 and 80 Gb/s, the lone QPs at 0.016% to 0.024%
+     - 20 s
+   * - ``top_tx_window_sweep``
+     - passes: 400 Gb/s alone 0.0090%, the sweep at worst 0.406% (71.5 Gb/s with 2,524-,
+       188- and 3,312-byte packets) with 0.358 grants per cycle needed. The coverage
+       simulator draws other rates: worst 0.226% (371.8 Gb/s), 0.340 grants per cycle
+     - 22 s
+   * - ``top_tx_cnp_effect_loaded``
+     - passes: the latest grant at the old spacing came 19 cycles after the CNP (18 in the
+       coverage simulator), 200 spacings checked from the limit on, 18 (16) within 8 cycles
+       of it
+     - 13 s
+   * - ``top_tx_throughput_dcqcn_settled``
+     - fails (known issue): 1.0000 grants per cycle at 1,122 bytes, 0.9529 with mixed
+       lengths, in 573 single missed cycles and about ten runs of 79 or more cycles with no
+       grant at all. The longest run is 524 cycles (500 in the coverage simulator), and
+       5,648 QPs (5,623) were eligible by the departure rule in it
+     - 27 s
+   * - ``top_tx_throughput_dcqcn``
+     - fails (known issue): 0.7325 grants per cycle, 13 QPs (12) without a grant. The
+       waiting reports grow from 23,684 to 43,897 in the window and 33,987 of 43,950
+       grants are charged a stale length
+     - 28 s
+
+A QP placed in a calendar slot keeps that slot when a correction arrives, which is on the
+known issues list. A negative correction therefore leaves the QP waiting out the full charged
+gap, which is why every QP of ``top_tx_adj_slow_class`` runs at about 162/4,194 of its rate.
+A positive one lets the QP go early by the correction's time, so a window of a QP in
+``top_tx_adj_positive`` is off by about 4,032 x 8 / Rc ns in 100 us (0.81% at 40 Gb/s). The
+same effect stays under the limit in ``top_tx_window_sweep``. Lone QPs pass because a QP
+alone in its class stays in its class head register, where corrections are applied.
+
+In ``top_tx_throughput_dcqcn`` the transport makes one report per grant and the report port
+takes at most one a cycle, so the reports that wait behind the 8,192 activations never drain.
+Head lengths go stale, nearly every report becomes a correction and takes one schedule slot
+in four, and the grant rate settles near 0.73. The transport model sends one report per head
+change, as section Backlog reports describes, and a transport that merges the waiting reports
+of a QP would avoid this. The specification needs a rule here.
 
 Soak test
 ---------
