@@ -88,6 +88,7 @@ TESTS = [
     Test("pacer_share", seed=16, plusargs=["+phase=share", "+cycles=20000"], **PACER),
     Test("pacer_walk_divert", seed=17, plusargs=["+phase=walk_divert", "+cycles=60000"],
          **PACER),
+    Test("pacer_adj_pop", seed=19, plusargs=["+phase=adj_pop", "+cycles=48"], **PACER),
     Test("pacer_create_early", seed=15,
          plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
          **PACER),

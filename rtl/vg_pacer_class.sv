@@ -635,13 +635,15 @@ module vg_pacer_class
         ring_item[index].ahead <= ring_item[index].ahead - AHEAD_W'(1);
       end
     end
+
+    // The pop engine has already added a correction that arrives in the push cycle
     if (pf_push_i) begin
       pf_item[pf_wr] <= patch(
           pf_new,
           len_snoop_i,
           len_upd_i.qpn,
           len_upd_i.len,
-          adj_snoop_i,
+          1'b0,
           adj_qpn_i,
           adj_amount_i,
           ivl_snoop_i,

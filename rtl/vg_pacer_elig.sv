@@ -352,6 +352,8 @@ module vg_pacer_elig
     pop_new.last = pop_last;
   end
 
+  // A correction is snooped one cycle after its departure-copy write, which a pop issued in
+  // that cycle already reads, so the issue stage takes no correction
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_stage <= '0;
@@ -361,7 +363,7 @@ module vg_pacer_elig
           snoop_valid_i,
           snoop_i.qpn,
           snoop_i.len,
-          adj_snoop_valid_i,
+          1'b0,
           adj_snoop_qpn_i,
           adj_snoop_amount_i,
           ivl_snoop_valid_i,

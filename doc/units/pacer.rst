@@ -374,7 +374,11 @@ Hazards
    * - a length, correction or interval update arrives while the QP is being popped or sits in
        a prefetch queue or ring
      - the update is patched into every pop stage and queued entry, and the queued gap is
-       marked stale, so the head works it out again
+       marked stale, so the head works it out again. A correction is patched in exactly once.
+       It is sent one cycle after its departure-copy write, so a pop issued in that cycle
+       already reads it from the table and its issue stage skips it, and the prefetch queue
+       skips the correction of the push cycle because the pop engine has added it to the
+       pushed entry (``pacer_adj_pop``).
    * - a length update for a presented head
      - held as pending and applied at the take, because ``head_o`` must not change while
        presented. The take still charges the old length. A length of zero is never presented

@@ -1285,6 +1285,34 @@ module tb_pacer;
     drain(50_000);
   endtask
 
+  // A correction that reaches the pop engine while the QP is being popped. Each trial activates a
+  // fresh QP alone in its class and sends a correction a few cycles later, so that across the
+  // trials the correction meets the QP at every stage from the schedule pipeline to the head.
+  // The QP then stays in its head register, and every later take is checked for lateness.
+  task automatic phase_adj_pop(input int trials);
+    int q, len, correction;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    len = 1000;
+    correction = 2000;
+    late_on = 1'b1;
+    lost_on = 1'b1;
+    lost_ns = 2_000;
+    take_pct = 100;
+    for (int trial = 0; trial < trials; trial++) begin
+      q = trial % NUM_QP;
+      if (!created[q]) create_one(q, 0, 320_000);
+      arrive(q, len);
+      arrive(q, len);
+      arrive(q, len);
+      wait_cycles(trial % 24);
+      push_report(q, 0, len, correction);
+      wait_cycles(3_000);
+    end
+    late_on = 1'b0;
+    drain(50_000);
+  endtask
+
   // Many QPs in one class or spread over classes, every head taken
   task automatic phase_throughput(input int classes, input int rate, input int len,
                                   input int warmup, input int cycles);
@@ -1630,6 +1658,10 @@ module tb_pacer;
       "adj": begin
         cycle_limit = cycles + 100_000;
         phase_adj(cycles);
+      end
+      "adj_pop": begin
+        cycle_limit = cycles * 3_000 + 100_000;
+        phase_adj_pop(cycles);
       end
       "throughput_class": begin
         cycle_limit = cycles + 600_000;
