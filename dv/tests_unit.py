@@ -89,6 +89,7 @@ TESTS = [
     Test("pacer_walk_divert", seed=17, plusargs=["+phase=walk_divert", "+cycles=60000"],
          **PACER),
     Test("pacer_adj_pop", seed=19, plusargs=["+phase=adj_pop", "+cycles=48"], **PACER),
+    Test("pacer_reload", seed=20, plusargs=["+phase=reload", "+cycles=20000"], **PACER),
     Test("pacer_create_early", seed=15,
          plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
          **PACER),

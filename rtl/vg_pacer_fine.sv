@@ -126,13 +126,17 @@ module vg_pacer_fine
       .wr_data_i(word_wr_data)
   );
 
-  // Slot words written since reset. A word that was never written reads as empty, so the
-  // ring needs no sweep and takes inserts from the first cycle.
+  // Slot words written since reset or since the last pointer snap. A word that was never
+  // written reads as empty, so the ring needs no sweep and takes inserts from the first cycle.
+  // The walk leaves the words it has read in place, and a snap finds the calendar empty, so
+  // we drop every mark at a snap. Otherwise a timebase load back in time would replay the
+  // stale sub-lists of words whose tags come round again.
   logic [SLOTS-1:0] word_written;
   logic [2:1] word_a_fresh;
   logic [2:1] word_b_fresh;
   word_t word_a_data;
   word_t word_b_data;
+  logic snap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +144,9 @@ module vg_pacer_fine
       word_a_fresh <= '0;
       word_b_fresh <= '0;
     end else begin
-      if (word_wr_en) begin
+      if (snap) begin
+        word_written <= '0;
+      end else if (word_wr_en) begin
         word_written[word_wr_addr] <= 1'b1;
       end
       if (word_a_rd_en) begin
@@ -324,7 +330,6 @@ module vg_pacer_fine
   fetched_t fetched;
   logic chase_busy;
   logic fine_empty;
-  logic snap;
   logic [2:0] words_pending;
 
   assign claim_ahead = claim_slot - now_slot_i;
@@ -628,6 +633,12 @@ module vg_pacer_fine
   endproperty
   assert property (p_unlink_frozen)
   else $error("vg_pacer_fine: unlink while the calendar moves");
+
+  property p_snap_quiet;
+    @(posedge clk_i) disable iff (!rst_ni) snap |-> !word_wr_en && fine_empty;
+  endproperty
+  assert property (p_snap_quiet)
+  else $error("vg_pacer_fine: pointer snap while a slot word is written or an entry is queued");
 
   property p_count_known;
     @(posedge clk_i) disable iff (!rst_ni) walk_pop |-> fine_count != '0;

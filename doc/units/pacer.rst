@@ -424,9 +424,14 @@ Hazards
        backward. The cascade pointer otherwise sits at the claim pointer's coarse slot plus
        two, and any other value with an empty coarse level is taken as a load. The timebase
        can only be loaded while no QP exists.
+   * - slot words left behind by the walk, after a load back in time
+     - the walk does not clear the words it reads, and after a backward load their tags come
+       round again. Every jump of the claim pointer finds the calendar empty and clears the
+       written flags below, so those words read as empty (``pacer_reload``)
    * - slot words after reset
-     - a flop per slot records whether its word was written since reset, and a word never
-       written reads as empty, so the calendar works from the first cycle
+     - a flop per slot records whether its word was written since reset or since the last
+       jump of the claim pointer, and a word not written since then reads as empty, so the
+       calendar works from the first cycle
    * - the schedule and head-length tables after reset
      - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
        and repeats its entry in the next cycle. A report for a QP the sweep has not reached

@@ -1313,6 +1313,39 @@ module tb_pacer;
     drain(50_000);
   endtask
 
+  // Traffic, a destroy of every QP, a timebase load back to the start of the traffic and the
+  // same traffic again, so the calendar revisits slots it used before the load
+  task automatic phase_reload(input int cycles);
+    int nq;
+    logic [TS_W-1:0] start;
+    nq = (NUM_QP < 16) ? NUM_QP : 16;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    fixed_len = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 0; q < nq; q++) create_one(q, q % 4, random_rate(RATE_1G * 10, RATE_400G / 4));
+      start = now_ns;
+      refill = 1'b1;
+      lost_on = 1'b1;
+      lost_ns = 20_000;
+      take_pct = 100;
+      for (int q = 0; q < nq; q++) begin
+        arrive(q, refill_len[q]);
+        arrive(q, refill_len[q]);
+      end
+      wait_cycles(cycles);
+      drain(100_000);
+      for (int q = 0; q < nq; q++) begin
+        destroy_outstanding = q;
+        send_ivl(RU_DESTROY, q, qp_tc[q], qp_rate[q]);
+        while (destroy_outstanding >= 0) @(negedge clk);
+      end
+      wait_cycles(64);
+      timebase <= {start, 24'd0};
+      wait_cycles(200);
+    end
+  endtask
+
   // Many QPs in one class or spread over classes, every head taken
   task automatic phase_throughput(input int classes, input int rate, input int len,
                                   input int warmup, input int cycles);
@@ -1662,6 +1695,10 @@ module tb_pacer;
       "adj_pop": begin
         cycle_limit = cycles * 3_000 + 100_000;
         phase_adj_pop(cycles);
+      end
+      "reload": begin
+        cycle_limit = cycles * 3 + 1_000_000;
+        phase_reload(cycles);
       end
       "throughput_class": begin
         cycle_limit = cycles + 600_000;
