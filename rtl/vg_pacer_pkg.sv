@@ -8,8 +8,10 @@ package vg_pacer_pkg;
   localparam int unsigned SLOT_LSB = DEP_FRAC_W + 4;
   localparam int unsigned SLOT_W = DEP_W - SLOT_LSB;
 
-  // Corrections not yet folded into a departure, in departure units
-  localparam int unsigned PEND_W = 40;
+  // Corrections not yet folded into a departure, in departure units. One correction at the
+  // longest interval (16,383 bytes at 31.25 kb/s, about 4.3 s) needs 49 bits with its sign, and
+  // the rest leaves room for many of them to add up while the QP is queued.
+  localparam int unsigned PEND_W = 56;
 
   // Where a QP is linked
   typedef enum logic [1:0] {

@@ -89,6 +89,12 @@ the cycle. The head presents nothing new while it holds a correction. A QP that 
 held correction carries it unseen, so the fold applies it, and such a QP does not go to the
 ring.
 
+The pending total and every amount sent on are 56-bit signed departure units. A single
+correction can be as large as 16,383 bytes at the longest interval (31.25 kb/s), about 4.3 s
+or 2^48 units. A 40-bit total holds only 8.4 ms, which a correction of 16,383 bytes passes at
+any rate below about 15.6 Mb/s, and the wrapped amount moves the QP the wrong way
+(``pacer_adj_slow``).
+
 Calendar
 --------
 
@@ -235,7 +241,7 @@ are written together. Every family of linked lists keeps its next and prev table
      - per grant
      - per event
    * - schedule
-     - 109: created, class, linked, *d* (64), pending correction (40)
+     - 125: created, class, linked, *d* (64), pending correction (56)
      - schedule pipeline
      - schedule pipeline
      - 1 read, 1 write at the return
@@ -259,7 +265,7 @@ are written together. Every family of linked lists keeps its next and prev table
      - B 1 read at the return, C 1 read at the pop
      - report, create, destroy: A 1 read, all 1 write
    * - departure copy
-     - 104: *d* with the pending corrections (64), pending total (40)
+     - 120: *d* with the pending corrections (64), pending total (56)
      - schedule pipeline
      - pop engine
      - 1 write at the insert, 1 read at the pop

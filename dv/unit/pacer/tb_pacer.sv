@@ -1346,6 +1346,38 @@ module tb_pacer;
     end
   endtask
 
+  // Large corrections for queued QPs at low rates. A QP at 1 Mb/s waits in its head register
+  // for its next departure when a correction of 16,383 bytes (131 ms at that rate) arrives; a
+  // second QP at 10 Mb/s waits in the calendar behind a busy QP of its class when it gets one.
+  // Neither may be taken before its moved departure.
+  task automatic phase_adj_slow(input int cycles);
+    int start_takes;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    refill_len[0] = 100;
+    refill_len[1] = 1000;
+    refill_len[2] = LEN_SMALL;
+    create_one(0, 0, 32);
+    create_one(1, 1, 320);
+    create_one(2, 1, RATE_400G / 8);
+    refill   = 1'b1;
+    take_pct = 100;
+    for (int q = 0; q < 3; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+    wait_cycles(2_000);
+    if (qp_takes[0] == 0 || qp_takes[1] == 0) fail("the slow QPs were not taken at their start");
+    push_report(0, 0, refill_len[0], 16_383);
+    push_report(1, 1, refill_len[1], 16_383);
+    start_takes = qp_takes[0];
+    wait_cycles(cycles);
+    if (qp_takes[0] != start_takes)
+      fail($sformatf(
+           "QP 0 taken %0d times within 131 ms of its correction", qp_takes[0] - start_takes));
+    refill = 1'b0;
+  endtask
+
   // Many QPs in one class or spread over classes, every head taken
   task automatic phase_throughput(input int classes, input int rate, input int len,
                                   input int warmup, input int cycles);
@@ -1699,6 +1731,10 @@ module tb_pacer;
       "reload": begin
         cycle_limit = cycles * 3 + 1_000_000;
         phase_reload(cycles);
+      end
+      "adj_slow": begin
+        cycle_limit = cycles + 100_000;
+        phase_adj_slow(cycles);
       end
       "throughput_class": begin
         cycle_limit = cycles + 600_000;
