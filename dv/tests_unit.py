@@ -91,6 +91,8 @@ TESTS = [
     Test("pacer_adj_pop", seed=19, plusargs=["+phase=adj_pop", "+cycles=48"], **PACER),
     Test("pacer_reload", seed=20, plusargs=["+phase=reload", "+cycles=20000"], **PACER),
     Test("pacer_adj_slow", seed=21, plusargs=["+phase=adj_slow", "+cycles=400000"], **PACER),
+    Test("pacer_sweep_drops", seed=22, plusargs=["+phase=adj", "+sweep_drops", "+cycles=20000"],
+         **PACER),
     Test("pacer_create_early", seed=15,
          plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
          **PACER),

@@ -316,15 +316,21 @@ module vg_pacer_report
   end
 
   // Drops
+  // A report dropped at issue ahead of the sweep is counted two cycles later, in the cycle in
+  // which it would have reached the check, so that it never meets the drop of an earlier report
+  // there in one pulse
+  logic [2:1] unswept_drop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      unswept_drop <= '0;
       drop_bad_qpn_o <= 1'b0;
       drop_not_created_o <= 1'b0;
       drop_bad_class_o <= 1'b0;
     end else begin
+      unswept_drop <= {unswept_drop[1], issue_report && in_range && unswept};
       drop_bad_qpn_o <= issue_report && !in_range;
-      drop_not_created_o <= (issue_report && in_range && unswept) ||
-                            (op_s2.valid && !op_s2.ctl && !cur.created);
+      drop_not_created_o <= unswept_drop[2] || (op_s2.valid && !op_s2.ctl && !cur.created);
       drop_bad_class_o <= op_s2.valid && !op_s2.ctl && cur.created && (cur.cls != op_s2.cls);
     end
   end
@@ -348,6 +354,12 @@ module vg_pacer_report
   endproperty
   assert property (p_in_room)
   else $error("vg_pacer_report: input queue overflow");
+
+  property p_one_drop;
+    @(posedge clk_i) disable iff (!rst_ni) unswept_drop[2] |-> !op_s2.valid;
+  endproperty
+  assert property (p_one_drop)
+  else $error("vg_pacer_report: two not-created drops in one cycle");
 
   property p_bl_stable;
     @(posedge clk_i) disable iff (!rst_ni) bl_valid_i && !bl_ready_o |=> bl_valid_i && $stable(

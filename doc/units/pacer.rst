@@ -441,7 +441,9 @@ Hazards
    * - the schedule and head-length tables after reset
      - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
        and repeats its entry in the next cycle. A report for a QP the sweep has not reached
-       is dropped as not created. A create or destroy for such a QP waits in a four-entry
+       is dropped as not created at issue, and its drop is signalled two cycles later, when a
+       report dropped by the table check would be, so two drops never share one pulse
+       (``pacer_sweep_drops``). A create or destroy for such a QP waits in a four-entry
        hold queue in ``vg_pacer``, and later ones wait behind it, so none is lost or
        reordered. Its interval is written at once.
    * - creates and destroys share the report path's table port with reports

@@ -1683,6 +1683,16 @@ module tb_pacer;
     push_report(1, 0, 100, 0);
     push_report(2, 3, 200, 0);
 
+    // +sweep_drops: a report for a swept QP that was never created, then two for QPs the sweep
+    // has not reached, on consecutive cycles, so that drops from both ends of the report path
+    // fall in one cycle
+    if ($test$plusargs("sweep_drops") && NUM_QP > 256) begin
+      wait_cycles(64);
+      push_report(5, 0, 100, 0);
+      push_report(NUM_QP - 1, 0, 100, 0);
+      push_report(NUM_QP - 2, 0, 100, 0);
+    end
+
     // The pacer sweeps its tables after reset like the context store. The system lets a create
     // through as soon as that sweep has passed the QP, which +sweep_wait=24 imitates.
     if (!$value$plusargs("sweep_wait=%d", sweep_wait)) sweep_wait = NUM_QP + 32;
