@@ -152,6 +152,12 @@ module vg_pacer_sched
   // Activations get every fourth issue slot while they wait, so grants cannot starve them
   assign rep_turn = (share_count == '0);
 
+  // The class of a correction is read a stage ahead of the write forwarding, so a report does
+  // not issue right behind a create, whose class it could miss
+  logic create_ahead;
+
+  assign create_ahead = op_s1.valid && (op_s1.kind == OP_CREATE);
+
   always_comb begin
     op_s0 = '0;
     ctl_pop = 1'b0;
@@ -164,7 +170,7 @@ module vg_pacer_sched
         op_s0.kind = ctl_head.create ? OP_CREATE : OP_DESTROY;
         op_s0.qpn = ctl_head.qpn;
         op_s0.cls = ctl_head.cls;
-      end else if (rep_valid_i && (rep_turn || !ret_valid_i)) begin
+      end else if (rep_valid_i && (rep_turn || !ret_valid_i) && !create_ahead) begin
         rep_ready_o = 1'b1;
         op_s0.valid = 1'b1;
         op_s0.kind = OP_REP;

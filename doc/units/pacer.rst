@@ -369,6 +369,10 @@ Hazards
        cycle
      - writes of the last three (schedule) or two (head length, slot word) cycles are
        forwarded, newest first
+   * - the class of a correction, which picks its interval, read in schedule stage 2 before
+       the newest write is known
+     - stage 2 forwards only the two older writes, so a report does not issue in the cycle
+       after a create, whose class it would miss (``pacer_create_adj``)
    * - an insert reads a slot word while the walk claims that slot
      - the walk claims a slot one cycle before it reads the word, and the insert checks the
        claim pointer and ``now`` again at its write stage. An insert that lost the race goes

@@ -1378,6 +1378,50 @@ module tb_pacer;
     refill = 1'b0;
   endtask
 
+  // A create that the schedule pipeline takes late, right before a correction of the new QP.
+  // QP 0 is parked in the coarse calendar, so its destroy holds the schedule pipeline for an
+  // unlink, while QP 1 is created in a static class and reported with a correction. The
+  // correction must be worked out at the class's static interval. Lateness is not measured
+  // here: the new QP departs from the time its create reaches the schedule pipeline, which the
+  // destroy delays, and the model only knows the time of the report.
+  task automatic phase_create_adj(input int cycles);
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_STATIC, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, (k == 2) ? 320_000 : RATE_400G);
+    take_pct = 100;
+    lost_on  = 1'b1;
+    lost_ns  = 2_000;
+    for (int trial = 0; trial < 8; trial++) begin
+      refill_len[0] = 4000;
+      refill_len[1] = 1000;
+      refill_len[2] = LEN_SMALL;
+      create_one(0, 0, RATE_1G);
+      if (!created[2]) create_one(2, 0, RATE_400G);
+      refill = 1'b1;
+      arrive(0, 4000);
+      arrive(0, 4000);
+      arrive(2, LEN_SMALL);
+      arrive(2, LEN_SMALL);
+      wait_cycles(2_000);
+      destroy_outstanding = 0;
+      send_ivl(RU_DESTROY, 0, 0, RATE_1G);
+      qp_rate[1] = RATE_400G;
+      send_ivl(RU_CREATE, 1, 2, RATE_400G);
+      while (!created[1]) @(negedge clk);
+      wait_cycles(trial);
+      adj_acc[1] = 2000;
+      arrive(1, 1000);
+      arrive(1, 1000);
+      arrive(1, 1000);
+      while (destroy_outstanding >= 0) @(negedge clk);
+      wait_cycles(cycles);
+      refill = 1'b0;
+      drain(50_000);
+      destroy_outstanding = 1;
+      send_ivl(RU_DESTROY, 1, 2, RATE_400G);
+      while (destroy_outstanding >= 0) @(negedge clk);
+    end
+  endtask
+
   // Many QPs in one class or spread over classes, every head taken
   task automatic phase_throughput(input int classes, input int rate, input int len,
                                   input int warmup, input int cycles);
@@ -1745,6 +1789,10 @@ module tb_pacer;
       "adj_slow": begin
         cycle_limit = cycles + 100_000;
         phase_adj_slow(cycles);
+      end
+      "create_adj": begin
+        cycle_limit = cycles * 8 + 1_000_000;
+        phase_create_adj(cycles);
       end
       "throughput_class": begin
         cycle_limit = cycles + 600_000;
