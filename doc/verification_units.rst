@@ -402,6 +402,28 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
        and class 0 in every other cycle. Lateness is checked on class 1 only, class 1 must
        get at least 90% of the takes its rate gives, and the two classes together must take
        a head in 99% of the cycles.
+   * - ``pacer_adj_pop``
+     - 48 trials, each a fresh QP at 10 Gb/s alone in class 0, activated with three packets
+       of 1,000 bytes and corrected by +2,000 bytes 0 to 23 cycles later, so the correction
+       meets the QP in every stage from the schedule pipeline to its head register.
+       Lateness is checked on every take.
+   * - ``pacer_adj_slow``
+     - A QP at 1 Mb/s waiting in its head register and one at 10 Mb/s waiting in the
+       calendar each get a correction of +16,383 bytes. Neither may be taken early, and the
+       first may not be taken again in the rest of the run.
+   * - ``pacer_create_adj``
+     - Eight rounds in which the destroy of a QP parked in the coarse calendar holds the
+       schedule pipeline while a QP is created in a static class and reported with a
+       correction of +2,000 bytes 0 to 7 cycles later. The correction must use the static
+       interval, so no take may come early.
+   * - ``pacer_reload``
+     - Three rounds of 16 QPs at 10 to 100 Gb/s for 20,000 cycles, a drain, a destroy of
+       every QP and a timebase load back to the start of the round, so the fine calendar
+       revisits the slots of the round before.
+   * - ``pacer_sweep_drops``
+     - ``pacer_proof_adj`` at full size, with three reports right after reset: one for a
+       swept QP that was never created, then two for QPs the sweep has not reached, so that
+       both kinds of not-created drop fall in one cycle. Every drop must be counted.
 
 Results
 -------
