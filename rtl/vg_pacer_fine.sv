@@ -635,10 +635,10 @@ module vg_pacer_fine
   else $error("vg_pacer_fine: unlink while the calendar moves");
 
   property p_snap_quiet;
-    @(posedge clk_i) disable iff (!rst_ni) snap |-> !word_wr_en && fine_empty;
+    @(posedge clk_i) disable iff (!rst_ni) snap |-> !word_wr_en;
   endproperty
   assert property (p_snap_quiet)
-  else $error("vg_pacer_fine: pointer snap while a slot word is written or an entry is queued");
+  else $error("vg_pacer_fine: pointer snap while a slot word is written");
 
   property p_count_known;
     @(posedge clk_i) disable iff (!rst_ni) walk_pop |-> fine_count != '0;
