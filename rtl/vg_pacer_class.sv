@@ -77,51 +77,6 @@ module vg_pacer_class
     return !age[SLOT_W-1] && (age != '0);
   endfunction
 
-  // Departure sums with a prefix carry tree
-  // Synthesis builds a plain 64-bit add as a ripple chain, which takes the whole cycle at the
-  // slow corner, and it merges a carry-select split back into one chain. The departure adds
-  // and compares of the take path therefore build their carries by hand, as a Brent-Kung
-  // tree of about ten levels. A compare is the sign of a - b.
-  function automatic logic [DEP_W-1:0] tree_add(input logic [DEP_W-1:0] a,
-                                                input logic [DEP_W-1:0] b, input logic carry_in);
-    logic [DEP_W-1:0] propagate;
-    logic [DEP_W-1:0] group_generate;
-    logic [DEP_W-1:0] group_propagate;
-    logic [DEP_W-1:0] carry;
-
-    propagate = a ^ b;
-    group_generate = a & b;
-    group_generate[0] = group_generate[0] | (propagate[0] & carry_in);
-    group_propagate = propagate;
-
-    // Up-sweep
-    for (int span = 1; span < DEP_W; span = span * 2) begin
-      for (int bit_index = 2 * span - 1; bit_index < DEP_W; bit_index += 2 * span) begin
-        group_generate[bit_index] = group_generate[bit_index] |
-            (group_propagate[bit_index] & group_generate[bit_index-span]);
-        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
-      end
-    end
-
-    // Down-sweep
-    for (int span = DEP_W / 4; span >= 1; span = span / 2) begin
-      for (int bit_index = 3 * span - 1; bit_index < DEP_W; bit_index += 2 * span) begin
-        group_generate[bit_index] = group_generate[bit_index] |
-            (group_propagate[bit_index] & group_generate[bit_index-span]);
-        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
-      end
-    end
-
-    carry = {group_generate[DEP_W-2:0], carry_in};
-    return propagate ^ carry;
-  endfunction
-
-  function automatic logic tree_below(input logic [DEP_W-1:0] a, input logic [DEP_W-1:0] b);
-    logic [DEP_W-1:0] difference;
-    difference = tree_add(a, ~b, 1'b1);
-    return difference[DEP_W-1];
-  endfunction
-
   // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
   // granted again in the next cycle
   typedef struct packed {
@@ -149,7 +104,7 @@ module vg_pacer_class
     end
     if (adj_hit && item.entry.qpn == adj_qpn) begin
       result.entry.dep  = item.entry.dep + widen(adj_amount);
-      result.entry.seen = item.entry.seen + adj_amount;
+      result.entry.seen = pend_add(item.entry.seen, adj_amount);
     end
     if (ivl_hit && item.entry.qpn == ivl_qpn) begin
       result.entry.ivl = ivl;
@@ -454,7 +409,9 @@ module vg_pacer_class
         adj_held <= 1'b0;
       end else if (adj_hit) begin
         adj_held <= 1'b1;
-        adj_held_amount <= (adj_held && !apply_adj) ? adj_held_amount + adj_amount_i : adj_amount_i;
+        adj_held_amount <= (adj_held && !apply_adj) ? pend_add(
+            adj_held_amount, adj_amount_i
+        ) : adj_amount_i;
       end else if (apply_adj) begin
         adj_held <= 1'b0;
       end
@@ -509,7 +466,7 @@ module vg_pacer_class
         end
       end else if (apply_adj) begin
         head.dep  <= tree_add(head.dep, widen(adj_held_amount), 1'b0);
-        head.seen <= head.seen + adj_held_amount;
+        head.seen <= pend_add(head.seen, adj_held_amount);
       end else if (apply_gap) begin
         head.dep <= own_sum;
       end else if (apply_len) begin

@@ -331,7 +331,7 @@ module vg_pacer_elig
       result.len = len;
     end
     if (adj_hit && entry.valid && entry.qpn == adj_qpn) begin
-      result.amount = entry.amount + adj_amount;
+      result.amount = pend_add(entry.amount, adj_amount);
     end
     if (ivl_hit && entry.valid && entry.qpn == ivl_qpn) begin
       result.ivl_set = 1'b1;
@@ -404,7 +404,7 @@ module vg_pacer_elig
     pf_entry_o.len = push_patched.len_set ? push_patched.len : rd_hlen.len;
     pf_entry_o.ivl = push_patched.ivl_set ? push_patched.ivl : rd_ivl;
     pf_entry_o.dep = rd_dep + widen(push_patched.amount);
-    pf_entry_o.seen = rd_pend + push_patched.amount;
+    pf_entry_o.seen = pend_add(rd_pend, push_patched.amount);
     pf_push_o = '0;
     pf_push_o[pop_stage[2].cls] = pop_stage[2].valid;
   end

@@ -103,4 +103,56 @@ package vg_pacer_pkg;
     return {{(DEP_W - PEND_W) {amount[PEND_W-1]}}, amount};
   endfunction
 
+  // Departure sums with a prefix carry tree
+  // Synthesis builds a plain 64-bit add as a ripple chain, which takes the whole cycle at the
+  // slow corner, and it merges a carry-select split back into one chain. The departure adds
+  // and compares of the take path, and the correction totals beside them, therefore build
+  // their carries by hand, as a Brent-Kung tree of about ten levels. A compare is the sign
+  // of a - b.
+  function automatic logic [DEP_W-1:0] tree_add(input logic [DEP_W-1:0] a,
+                                                input logic [DEP_W-1:0] b, input logic carry_in);
+    logic [DEP_W-1:0] propagate;
+    logic [DEP_W-1:0] group_generate;
+    logic [DEP_W-1:0] group_propagate;
+    logic [DEP_W-1:0] carry;
+
+    propagate = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry_in);
+    group_propagate = propagate;
+
+    // Up-sweep
+    for (int span = 1; span < DEP_W; span = span * 2) begin
+      for (int bit_index = 2 * span - 1; bit_index < DEP_W; bit_index += 2 * span) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+
+    // Down-sweep
+    for (int span = DEP_W / 4; span >= 1; span = span / 2) begin
+      for (int bit_index = 3 * span - 1; bit_index < DEP_W; bit_index += 2 * span) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+
+    carry = {group_generate[DEP_W-2:0], carry_in};
+    return propagate ^ carry;
+  endfunction
+
+  function automatic logic tree_below(input logic [DEP_W-1:0] a, input logic [DEP_W-1:0] b);
+    logic [DEP_W-1:0] difference;
+    difference = tree_add(a, ~b, 1'b1);
+    return difference[DEP_W-1];
+  endfunction
+
+  // Sum of two correction totals, on the carry tree
+  function automatic logic signed [PEND_W-1:0] pend_add(input logic signed [PEND_W-1:0] a,
+                                                        input logic signed [PEND_W-1:0] b);
+    return PEND_W'(tree_add(widen(a), widen(b), 1'b0));
+  endfunction
+
 endpackage
