@@ -449,22 +449,24 @@ Results
      - ``pacer_proof_line_rate``
    * - worst window rate error
      - 0.5%
-     - 0.003% (400 Gb/s), 0.022% (static 50 Gb/s), 0.060% (48 QPs)
+     - 0.003% (400 Gb/s), 0.018% (static 5 Gb/s), 0.063% (48 QPs)
      - ``pacer_proof_line_rate``, ``pacer_proof_modes``, ``pacer_rates``
    * - worst lateness, every head taken
      - 256 ns (allowance)
-     - 45 ns (one QP), 138 ns (48 QPs), 212 ns (modes), 251 ns (adj), 53 ns (walk beside a
-       skipping stream)
+     - 45 ns (one QP), 180 ns (48 QPs), 212 ns (modes), 223 ns (adj), 57 ns (walk beside a
+       skipping stream), 225 ns (a correction at every stage)
      - ``pacer_proof_line_rate``, ``pacer_rates``, ``pacer_proof_modes``,
-       ``pacer_proof_adj``, ``pacer_walk_divert``
+       ``pacer_proof_adj``, ``pacer_walk_divert``, ``pacer_adj_pop``
    * - destroy to ``qp_done_o``
      - none
-     - at most 86 cycles (full size), 35 (proof size)
+     - at most 93 cycles (full size), 32 (proof size)
      - ``pacer_unlink``, ``pacer_unlink_slow``, ``pacer_proof_unlink``
 
 The list module alone measured 49 and 52 cycles in the two full-size tests. The rise to 83 and
 86 came with the class heads' longer return path (a five-stage charge and a deeper return
-FIFO), which we have not traced further. The specification states no bound.
+FIFO), which we have not traced further. With the fixes to corrections and creates the same
+tests measure 93 (``pacer_unlink``) and 77 (``pacer_unlink_slow``), which we have not traced
+either. The specification states no bound.
 
 Gaps
 ----
