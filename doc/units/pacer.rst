@@ -469,9 +469,10 @@ Timing
 ======
 
 ``make synth SYNTH_TOPS=vg_pacer`` at the ASAP7 slow corner against 3.0 ns puts the worst
-register-to-register path of the pacer on its own at -48.3 ps, against -146.3 ps before the
-head loop and the return charge were restructured (both runs of the same target). The
-remaining paths below zero all end in the class head units:
+register-to-register path of the pacer on its own at -213.2 ps in the last run, with 147
+failing endpoints, all in the class head units. Runs of the same target on nearby versions
+of the RTL gave -208.7 ps and -129.2 ps on the same take-loop path, and an older one -48.3 ps,
+so the figure moves by 100 ps and more between runs. The paths below zero in the last run:
 
 .. list-table::
    :header-rows: 1
@@ -481,19 +482,22 @@ remaining paths below zero all end in the class head units:
      - worst slack (ps)
    * - ``gap``
      - ``head`` (departure, take loop)
-     - -48.3
-   * - ``u_sched.adj_snoop_amount_o``
-     - ``ring_item`` (correction added to a queued entry)
-     - -30.8
+     - -213.2
+   * - ``gap``
+     - ``ring_item`` (departure of a QP sent to the ring)
+     - -177.6
    * - ``head``
      - ``head``
-     - -23.6
-   * - ``u_sched.adj_snoop_amount_o``
-     - ``pf_item``
-     - -10.0
+     - -112.6
    * - ``head``
      - ``ring_item``
-     - -7.7
+     - -102.4
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``ring_item`` (correction added to a queued entry)
+     - -49.6
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``pf_item``
+     - -23.9
 
 The worst path still runs through chains of full adders, so synthesis rebuilds part of each
 hand-built carry tree as a ripple chain. These paths are open, and layout will add to them.
