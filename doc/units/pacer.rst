@@ -89,6 +89,12 @@ the cycle. The head presents nothing new while it holds a correction. A QP that 
 held correction carries it unseen, so the fold applies it, and such a QP does not go to the
 ring.
 
+The pending total and every amount sent on are 56-bit signed departure units. A single
+correction can be as large as 16,383 bytes at the longest interval (31.25 kb/s), about 4.3 s
+or 2^48 units. A 40-bit total holds only 8.4 ms, which a correction of 16,383 bytes passes at
+any rate below about 15.6 Mb/s, and the wrapped amount moves the QP the wrong way
+(``pacer_adj_slow``).
+
 Calendar
 --------
 
@@ -235,7 +241,7 @@ are written together. Every family of linked lists keeps its next and prev table
      - per grant
      - per event
    * - schedule
-     - 109: created, class, linked, *d* (64), pending correction (40)
+     - 125: created, class, linked, *d* (64), pending correction (56)
      - schedule pipeline
      - schedule pipeline
      - 1 read, 1 write at the return
@@ -259,7 +265,7 @@ are written together. Every family of linked lists keeps its next and prev table
      - B 1 read at the return, C 1 read at the pop
      - report, create, destroy: A 1 read, all 1 write
    * - departure copy
-     - 104: *d* with the pending corrections (64), pending total (40)
+     - 120: *d* with the pending corrections (64), pending total (56)
      - schedule pipeline
      - pop engine
      - 1 write at the insert, 1 read at the pop
@@ -363,6 +369,10 @@ Hazards
        cycle
      - writes of the last three (schedule) or two (head length, slot word) cycles are
        forwarded, newest first
+   * - the class of a correction, which picks its interval, read in schedule stage 2 before
+       the newest write is known
+     - stage 2 forwards only the two older writes, so a report does not issue in the cycle
+       after a create, whose class it would miss (``pacer_create_adj``)
    * - an insert reads a slot word while the walk claims that slot
      - the walk claims a slot one cycle before it reads the word, and the insert checks the
        claim pointer and ``now`` again at its write stage. An insert that lost the race goes
@@ -374,7 +384,11 @@ Hazards
    * - a length, correction or interval update arrives while the QP is being popped or sits in
        a prefetch queue or ring
      - the update is patched into every pop stage and queued entry, and the queued gap is
-       marked stale, so the head works it out again
+       marked stale, so the head works it out again. A correction is patched in exactly once.
+       It is sent one cycle after its departure-copy write, so a pop issued in that cycle
+       already reads it from the table and its issue stage skips it, and the prefetch queue
+       skips the correction of the push cycle because the pop engine has added it to the
+       pushed entry (``pacer_adj_pop``).
    * - a length update for a presented head
      - held as pending and applied at the take, because ``head_o`` must not change while
        presented. The take still charges the old length. A length of zero is never presented
@@ -420,13 +434,20 @@ Hazards
        backward. The cascade pointer otherwise sits at the claim pointer's coarse slot plus
        two, and any other value with an empty coarse level is taken as a load. The timebase
        can only be loaded while no QP exists.
+   * - slot words left behind by the walk, after a load back in time
+     - the walk does not clear the words it reads, and after a backward load their tags come
+       round again. Every jump of the claim pointer finds the calendar empty and clears the
+       written flags below, so those words read as empty (``pacer_reload``)
    * - slot words after reset
-     - a flop per slot records whether its word was written since reset, and a word never
-       written reads as empty, so the calendar works from the first cycle
+     - a flop per slot records whether its word was written since reset or since the last
+       jump of the claim pointer, and a word not written since then reads as empty, so the
+       calendar works from the first cycle
    * - the schedule and head-length tables after reset
      - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
        and repeats its entry in the next cycle. A report for a QP the sweep has not reached
-       is dropped as not created. A create or destroy for such a QP waits in a four-entry
+       is dropped as not created at issue, and its drop is signalled two cycles later, when a
+       report dropped by the table check would be, so two drops never share one pulse
+       (``pacer_sweep_drops``). A create or destroy for such a QP waits in a four-entry
        hold queue in ``vg_pacer``, and later ones wait behind it, so none is lost or
        reordered. Its interval is written at once.
    * - creates and destroys share the report path's table port with reports
@@ -448,9 +469,10 @@ Timing
 ======
 
 ``make synth SYNTH_TOPS=vg_pacer`` at the ASAP7 slow corner against 3.0 ns puts the worst
-register-to-register path of the pacer on its own at -48.3 ps, against -146.3 ps before the
-head loop and the return charge were restructured (both runs of the same target). The
-remaining paths below zero all end in the class head units:
+register-to-register path of the pacer on its own at -213.2 ps in the last run, with 147
+failing endpoints, all in the class head units. Runs of the same target on nearby versions
+of the RTL gave -208.7 ps and -129.2 ps on the same take-loop path, and an older one -48.3 ps,
+so the figure moves by 100 ps and more between runs. The paths below zero in the last run:
 
 .. list-table::
    :header-rows: 1
@@ -460,19 +482,22 @@ remaining paths below zero all end in the class head units:
      - worst slack (ps)
    * - ``gap``
      - ``head`` (departure, take loop)
-     - -48.3
-   * - ``u_sched.adj_snoop_amount_o``
-     - ``ring_item`` (correction added to a queued entry)
-     - -30.8
+     - -213.2
+   * - ``gap``
+     - ``ring_item`` (departure of a QP sent to the ring)
+     - -177.6
    * - ``head``
      - ``head``
-     - -23.6
-   * - ``u_sched.adj_snoop_amount_o``
-     - ``pf_item``
-     - -10.0
+     - -112.6
    * - ``head``
      - ``ring_item``
-     - -7.7
+     - -102.4
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``ring_item`` (correction added to a queued entry)
+     - -49.6
+   * - ``u_sched.adj_snoop_amount_o``
+     - ``pf_item``
+     - -23.9
 
 The worst path still runs through chains of full adders, so synthesis rebuilds part of each
 hand-built carry tree as a ripple chain. These paths are open, and layout will add to them.
