@@ -194,6 +194,9 @@ module vg_pacer
   vg_pc_snoop_t len_upd;
   logic [1:0] len_flight_valid;
   vg_pc_snoop_t [1:0] len_flight;
+  logic [LATER_SLOTS-1:0] later_valid;
+  vg_pc_later_t [LATER_SLOTS-1:0] later;
+  logic later_done;
   logic create_issued;
   logic [QPN_W-1:0] create_issued_qpn;
 
@@ -225,6 +228,9 @@ module vg_pacer
       .snoop_o           (len_upd),
       .flight_valid_o    (len_flight_valid),
       .flight_o          (len_flight),
+      .later_valid_o     (later_valid),
+      .later_o           (later),
+      .later_done_i      (later_done),
       .drop_bad_qpn_o    (drop_bad_qpn_o),
       .drop_not_created_o(drop_not_created_o),
       .drop_bad_class_o  (drop_bad_class_o)
@@ -287,7 +293,8 @@ module vg_pacer
       .adj_snoop_valid_o (adj_snoop),
       .adj_snoop_qpn_o   (adj_snoop_qpn),
       .adj_snoop_cls_o   (adj_snoop_cls),
-      .adj_snoop_amount_o(adj_snoop_amount)
+      .adj_snoop_amount_o(adj_snoop_amount),
+      .later_done_o      (later_done)
   );
 
   // Calendar
@@ -448,6 +455,8 @@ module vg_pacer
       .len_upd_i     (len_upd),
       .flight_valid_i(len_flight_valid),
       .flight_i      (len_flight),
+      .later_valid_i (later_valid),
+      .later_i       (later),
       .adj_snoop_i   (adj_snoop),
       .adj_qpn_i     (adj_snoop_qpn),
       .adj_amount_i  (adj_snoop_amount),

@@ -35,16 +35,18 @@ module vg_pacer_class
     input  logic  take_i,
 
     // Updates, already filtered to this class
-    input logic                      len_snoop_i,
-    input vg_pc_snoop_t              len_upd_i,
-    input logic         [       1:0] flight_valid_i,
-    input vg_pc_snoop_t [       1:0] flight_i,
-    input logic                      adj_snoop_i,
-    input logic         [ QPN_W-1:0] adj_qpn_i,
-    input logic signed  [PEND_W-1:0] adj_amount_i,
-    input logic                      ivl_snoop_i,
-    input logic         [ QPN_W-1:0] ivl_qpn_i,
-    input vg_ivl_t                   ivl_upd_i,
+    input logic                           len_snoop_i,
+    input vg_pc_snoop_t                   len_upd_i,
+    input logic         [            1:0] flight_valid_i,
+    input vg_pc_snoop_t [            1:0] flight_i,
+    input logic         [LATER_SLOTS-1:0] later_valid_i,
+    input vg_pc_later_t [LATER_SLOTS-1:0] later_i,
+    input logic                           adj_snoop_i,
+    input logic         [      QPN_W-1:0] adj_qpn_i,
+    input logic signed  [     PEND_W-1:0] adj_amount_i,
+    input logic                           ivl_snoop_i,
+    input logic         [      QPN_W-1:0] ivl_qpn_i,
+    input vg_ivl_t                        ivl_upd_i,
 
     // Destroy flush
     input logic             flush_i,
@@ -223,7 +225,20 @@ module vg_pacer_class
     end
   end
 
+  // A positive correction on its way moves the departure later, so the head waits for it
+  logic later_ahead;
+
+  always_comb begin
+    later_ahead = 1'b0;
+    for (int slot = 0; slot < LATER_SLOTS; slot++) begin
+      if (later_valid_i[slot] && later_i[slot].qpn == head.qpn) begin
+        later_ahead = 1'b1;
+      end
+    end
+  end
+
   assign due = head_full && !add_pending && !adj_held && (head.len != '0) && !len_change &&
+               !later_ahead &&
                ((mode_q == MODE_UNLIMITED) || slot_passed(
       head.dep[DEP_W-1:SLOT_LSB], now_slot_i
   ));
@@ -634,8 +649,16 @@ module vg_pacer_class
 
   // The head unit has already filtered updates by class
   logic unused_bits;
+  logic unused_later;
 
   assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls, load_patched.ahead};
+
+  always_comb begin
+    unused_later = 1'b0;
+    for (int slot = 0; slot < LATER_SLOTS; slot++) begin
+      unused_later ^= ^later_i[slot].cls;
+    end
+  end
 
   // Checks
 `ifndef SYNTHESIS

@@ -32,18 +32,20 @@ module vg_pacer_head
     input  logic  [  TC_W-1:0] take_tc_i,
 
     // Updates
-    input logic                      len_snoop_i,
-    input vg_pc_snoop_t              len_upd_i,
-    input logic         [       1:0] flight_valid_i,
-    input vg_pc_snoop_t [       1:0] flight_i,
-    input logic                      adj_snoop_i,
-    input logic         [ QPN_W-1:0] adj_qpn_i,
-    input logic signed  [PEND_W-1:0] adj_amount_i,
-    input logic         [  TC_W-1:0] adj_cls_i,
-    input logic                      ivl_snoop_i,
-    input logic         [ QPN_W-1:0] ivl_qpn_i,
-    input logic         [  TC_W-1:0] ivl_cls_i,
-    input vg_ivl_t                   ivl_upd_i,
+    input logic                           len_snoop_i,
+    input vg_pc_snoop_t                   len_upd_i,
+    input logic         [            1:0] flight_valid_i,
+    input vg_pc_snoop_t [            1:0] flight_i,
+    input logic         [LATER_SLOTS-1:0] later_valid_i,
+    input vg_pc_later_t [LATER_SLOTS-1:0] later_i,
+    input logic                           adj_snoop_i,
+    input logic         [      QPN_W-1:0] adj_qpn_i,
+    input logic signed  [     PEND_W-1:0] adj_amount_i,
+    input logic         [       TC_W-1:0] adj_cls_i,
+    input logic                           ivl_snoop_i,
+    input logic         [      QPN_W-1:0] ivl_qpn_i,
+    input logic         [       TC_W-1:0] ivl_cls_i,
+    input vg_ivl_t                        ivl_upd_i,
 
     // Destroy flush
     input  logic             flush_i,
@@ -74,6 +76,17 @@ module vg_pacer_head
   rel_t [NUM_TC-1:0] rel_reg;
   logic [NUM_TC-1:0] rel_pick;
 
+  // Positive corrections ahead, sorted by class
+  logic [NUM_TC-1:0][LATER_SLOTS-1:0] later_class;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      for (int slot = 0; slot < LATER_SLOTS; slot++) begin
+        later_class[cls][slot] = (later_i[slot].cls == TC_W'(cls));
+      end
+    end
+  end
+
   // Classes
   for (genvar cls = 0; cls < NUM_TC; cls++) begin : g_class
     vg_pacer_class #(
@@ -98,6 +111,8 @@ module vg_pacer_head
         .len_upd_i(len_upd_i),
         .flight_valid_i(flight_valid_i & {flight_i[1].cls == TC_W'(cls), flight_i[0].cls == TC_W'(cls)}),
         .flight_i(flight_i),
+        .later_valid_i(later_valid_i & later_class[cls]),
+        .later_i(later_i),
         .adj_snoop_i(adj_snoop_i && adj_cls_i == TC_W'(cls)),
         .adj_qpn_i(adj_qpn_i),
         .adj_amount_i(adj_amount_i),

@@ -59,6 +59,16 @@ package vg_pacer_pkg;
     logic [LEN_W-1:0] len;
   } vg_pc_snoop_t;
 
+  // Positive corrections on their way to the schedule pipeline: a ring of those past the
+  // report check and the two report stages ahead of it
+  localparam int unsigned LATER_RING = 16;
+  localparam int unsigned LATER_SLOTS = LATER_RING + 2;
+
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [TC_W-1:0]  cls;
+  } vg_pc_later_t;
+
   // Interval in force for a class mode
   function automatic vg_ivl_t mode_ivl(input vg_mode_e mode, input vg_ivl_t qp_ivl,
                                        input vg_ivl_t class_ivl);

@@ -50,6 +50,12 @@ module vg_pacer_report
     output logic         [1:0] flight_valid_o,
     output vg_pc_snoop_t [1:0] flight_o,
 
+    // Positive corrections not yet applied, released in order as the schedule pipeline
+    // applies them
+    output logic         [LATER_SLOTS-1:0] later_valid_o,
+    output vg_pc_later_t [LATER_SLOTS-1:0] later_o,
+    input  logic                           later_done_i,
+
     output logic drop_bad_qpn_o,
     output logic drop_not_created_o,
     output logic drop_bad_class_o
@@ -300,6 +306,55 @@ module vg_pacer_report
   assign flight_valid_o[1] = op_s2.valid && !op_s2.ctl;
   assign flight_o[1] = '{qpn: op_s2.qpn, cls: op_s2.cls, len: op_s2.len};
 
+  // Positive corrections ahead of the schedule pipeline
+  // A head register must not grant a QP whose departure such a correction is about to move
+  // later, so every one is listed from issue until the schedule pipeline has applied it.
+  // They reach the schedule pipeline in the order they pass the check, so the ring frees its
+  // oldest entry each time.
+  localparam int unsigned LATER_PTR_W = $clog2(LATER_RING);
+
+  logic [LATER_RING-1:0] later_live;
+  vg_pc_later_t [LATER_RING-1:0] later_item;
+  logic [LATER_PTR_W-1:0] later_wr;
+  logic [LATER_PTR_W-1:0] later_rd;
+  logic later_push;
+
+  assign later_push = rep_push && rep_data.adjust && !op_s2.adj[ADJ_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      later_live <= '0;
+      later_wr   <= '0;
+      later_rd   <= '0;
+    end else begin
+      if (later_done_i) begin
+        later_live[later_rd] <= 1'b0;
+        later_rd <= later_rd + LATER_PTR_W'(1);
+      end
+      if (later_push) begin
+        later_live[later_wr] <= 1'b1;
+        later_wr <= later_wr + LATER_PTR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (later_push) begin
+      later_item[later_wr] <= '{qpn: op_s2.qpn, cls: op_s2.cls};
+    end
+  end
+
+  assign later_valid_o = {
+    later_live,
+    op_s2.valid && !op_s2.ctl && !op_s2.adj[ADJ_W-1] && (op_s2.adj != '0),
+    op_s1.valid && !op_s1.ctl && !op_s1.adj[ADJ_W-1] && (op_s1.adj != '0)
+  };
+  assign later_o = {
+    later_item,
+    vg_pc_later_t'{qpn: op_s2.qpn, cls: op_s2.cls},
+    vg_pc_later_t'{qpn: op_s1.qpn, cls: op_s1.cls}
+  };
+
   // Updates for entries already past the table read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,6 +397,18 @@ module vg_pacer_report
   endproperty
   assert property (p_rep_room)
   else $error("vg_pacer_report: activation FIFO overflow");
+
+  property p_later_room;
+    @(posedge clk_i) disable iff (!rst_ni) later_push |-> !later_live[later_wr];
+  endproperty
+  assert property (p_later_room)
+  else $error("vg_pacer_report: ring of positive corrections overflow");
+
+  property p_later_order;
+    @(posedge clk_i) disable iff (!rst_ni) later_done_i |-> later_live[later_rd];
+  endproperty
+  assert property (p_later_order)
+  else $error("vg_pacer_report: positive correction applied that was never listed");
 
   property p_ctl_swept;
     @(posedge clk_i) disable iff (!rst_ni) ctl_valid_i && sweep_i |-> ctl_qpn_i[QI-1:0] < sweep_qpn_i;

@@ -64,7 +64,10 @@ module vg_pacer_sched
     output logic                     adj_snoop_valid_o,
     output logic        [ QPN_W-1:0] adj_snoop_qpn_o,
     output logic        [  TC_W-1:0] adj_snoop_cls_o,
-    output logic signed [PEND_W-1:0] adj_snoop_amount_o
+    output logic signed [PEND_W-1:0] adj_snoop_amount_o,
+
+    // A positive correction has been applied and its snoop sent
+    output logic later_done_o
 );
 
   localparam int unsigned INS_DEPTH = 8;
@@ -419,11 +422,15 @@ module vg_pacer_sched
       pend_sum
   )} : {PEND_W'(0), next_entry.dep};
 
+  // The head register sees the snoop one cycle after it is sent, so the report path keeps a
+  // positive correction listed until then
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adj_snoop_valid_o <= 1'b0;
+      later_done_o <= 1'b0;
     end else begin
       adj_snoop_valid_o <= adj_queued;
+      later_done_o <= op_s3.valid && (op_s3.kind == OP_REP) && op_s3.adjust && !op_s3.adj[ADJ_W-1];
     end
   end
 
@@ -435,7 +442,7 @@ module vg_pacer_sched
 
   logic unused_bits;
 
-  assign unused_bits = ^{op_s3.adj, op_s3.activate && op_s3.adjust, s3_hlen.created, s3_hlen.cls};
+  assign unused_bits = ^{op_s3.adj[ADJ_W-2:0], op_s3.activate && op_s3.adjust, s3_hlen.created, s3_hlen.cls};
 
   assign idle_o = !op_s1.valid && !op_s2.valid && !op_s3.valid && !ins_valid_o;
 
