@@ -161,11 +161,22 @@ the report until it is accepted. Reports, creates and destroys wait in one queue
 order, and ``bl_ready_o`` is low while three or more entries wait, which happens only while
 reports wait behind earlier activations. A new head length applies to every grant presented from four cycles after the
 report is accepted. A grant already presented keeps the length it shows until it is taken
-and is charged that length. A correction moves the QP's departure when the pacer's schedule
-pipeline applies it, about eight cycles after the report is accepted. The pacer's schedule pipeline
-takes one operation per cycle. While QPs returning from their class head registers and
-activations or corrections both wait, it gives activations and corrections one issue slot in
-four and the returning QPs the other three. A report for a QPN at or above ``num_qp``, for a QP that is
+and is charged that length. The pacer's schedule pipeline takes one operation per cycle. While
+QPs returning from their class head registers and activations or corrections both wait, it
+gives activations and corrections one issue slot in four and the returning QPs the other
+three.
+
+A correction moves the QP's departure when the schedule pipeline applies it. Activations and
+corrections reach it in the order their reports were accepted, and at most ten wait ahead of
+a report when it is accepted. A correction is therefore applied about eight cycles after its
+report is accepted when nothing waits ahead of it, and never more than 52 cycles after,
+not counting cycles in which the schedule pipeline issues nothing or takes a create or
+destroy. A QP held in a class head register takes the correction two cycles after the
+schedule pipeline. A negative correction that arrives after the QP's next grant was taken
+moves the departure that follows that grant. From the cycle after a report with a positive
+``adj`` leaves the input queue until the correction has reached the QP's departure, the QP is
+not newly presented, so no later grant overtakes a correction that moves the departure later.
+A report for a QPN at or above ``num_qp``, for a QP that is
 not created, or whose ``tc`` differs from the QP's class is dropped and counted (`Port drop
 counters`_).
 

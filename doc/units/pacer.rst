@@ -26,7 +26,7 @@ Structure
    * - ``vg_pacer_report``
      - input queue of reports, creates and destroys, head-length read-modify-write, drops,
        activations and corrections toward the schedule pipeline, length updates toward
-       queued entries
+       queued entries, the list of positive corrections not yet applied
    * - ``vg_pacer_sched``
      - schedule pipeline, sole owner of the schedule table
    * - ``vg_pacer_fine``
@@ -88,6 +88,19 @@ because the take loop has no room for a third operand and the snooped amount arr
 the cycle. The head presents nothing new while it holds a correction. A QP that leaves with a
 held correction carries it unseen, so the fold applies it, and such a QP does not go to the
 ring.
+
+A correction can wait behind other activations and corrections for the time the interface
+specification gives under Backlog reports, and a QP that sends short packets can be due again
+well inside that time. For a negative
+correction that only costs the QP the chance of an earlier grant. A positive one would be
+overtaken by a grant that comes too early, which is one whole packet early in the window rate
+(0.8% at 40 Gb/s with 162- and 4,194-byte packets, ``top_tx_adj_positive``). So the report
+path lists every positive correction from report stage 1 until one cycle after the schedule
+pipeline has sent it on, in a ring of 16 entries plus the two report stages, and a head
+register does not present its QP while the QP is on the list. The corrections leave the
+schedule pipeline in the order they entered the ring, so the ring frees its oldest entry
+each time. The hold ends in the cycle the head takes the snooped amount into its hold
+register, which blocks presentation by itself from then on.
 
 The pending total and every amount sent on are 56-bit signed departure units. A single
 correction can be as large as 16,383 bytes at the longest interval (31.25 kb/s), about 4.3 s
@@ -403,6 +416,9 @@ Hazards
      - the schedule pipeline ignores an activation of a linked QP. The report writes the head
        length before it queues the activation, and a returning QP reads head-length copy B, so
        whichever of the two comes second sees the other.
+   * - a positive correction still on its way while the QP is due in its head register
+     - the head compares its QP with the list of positive corrections and presents nothing
+       new until the correction is in its hold register
    * - a correction for a QP that is queued, popped, held in a head register or on its way
        back
      - added in place through the departure copy and the update path, and the rest folded in
@@ -456,6 +472,29 @@ Hazards
        queue, so ``bl_ready_o`` does not fall for it. ``bl_ready_o`` is low while three or
        more entries wait, which happens only while reports wait for room in the activation
        FIFO. A create is complete one cycle after it leaves the queue.
+
+Open issues
+===========
+
+A negative correction for a QP that already sits in a fine or coarse calendar slot lowers its
+*d* in the departure copy, but the QP stays in its slot and is only offered when that slot has
+passed. By then the corrected *d* is in the past and the floor at the next take absorbs the
+correction. A QP charged 4,194 bytes per packet that sends 162 therefore gets about 4% of
+its rate once it shares its class (``top_tx_adj_slow_class``). Placing the QP again at its
+corrected slot and dropping the old placement when it surfaces does not work here, because
+the next and prev tables are indexed by QPN. A second placement in the same family of lists
+overwrites the links that the old one still needs. A fix needs an unlink from a fine or
+coarse sub-list that runs beside the walk and the appends, with its own read of the next
+table, and has not been built.
+
+Runs of up to 524 cycles without a grant with 8,192 QPs and mixed packet lengths
+(``top_tx_throughput_dcqcn_settled``) come from the fine level's insert port. It serves the
+cascade ahead of the schedule pipeline's inserts, so while a coarse slot of a few hundred
+entries cascades, the insert queue fills, the schedule pipeline stops taking returns, and
+every class head keeps a QP it has just granted whose next departure lies 18 us to 31 us
+ahead. The heads then stay not due until the cascade ends. At one grant per cycle the port
+has no spare cycle for the cascade, so every QP that passes through the coarse level costs a
+grant.
 
 Configuration limits
 ====================
