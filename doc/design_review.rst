@@ -124,9 +124,10 @@ The tests named in the last column are in ``make test``.
      - The backlog report carries a signed adjustment, the difference between the bytes
        sent and the bytes charged for an earlier grant, and the pacer moves the QP's
        departure by that many bytes at its interval.
-     - ``top_tx_adj_mix`` (worst window 0.17%), ``pacer_proof_adj``. Open: a QP already in a
-       calendar slot keeps it, which ``top_tx_adj_slow_class`` and ``top_tx_adj_positive``
-       show (known issues)
+     - ``top_tx_adj_mix`` (worst window 0.17%), ``pacer_proof_adj``, ``top_tx_adj_positive``
+       (a head register holds a QP while a positive correction for it is on its way). Open:
+       a QP already in a calendar slot keeps it after a negative correction, which
+       ``top_tx_adj_slow_class`` shows (known issue)
    * - 13
      - One class holds a QP at 300 Gb/s and 81 QPs at 1 Gb/s. A slow QP becomes eligible
        every 16 ns and displaces the fast one from the head register, which needs at least

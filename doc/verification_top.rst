@@ -417,9 +417,9 @@ figures except where noted, since its random numbers differ.
        Rc, worst error 96.1%
      - 13 s
    * - ``top_tx_adj_positive``
-     - fails (known issue): the QPs beside others at 0.825%, 0.664%, 0.553% and 0.410% at
-       40, 50, 60 and 80 Gb/s, the lone QPs at 0.016% to 0.024%
-     - 20 s
+     - passes: the QPs beside others at 0.075%, 0.056%, 0.063% and 0.105% at 40, 50, 60
+       and 80 Gb/s, the lone QPs at 0.016% to 0.024%
+     - 36 s
    * - ``top_tx_window_sweep``
      - passes: 400 Gb/s alone 0.0090%, the sweep at worst 0.406% (71.5 Gb/s with 2,524-,
        188- and 3,312-byte packets) with 0.358 grants per cycle needed. The coverage
@@ -445,10 +445,14 @@ figures except where noted, since its random numbers differ.
 A QP placed in a calendar slot keeps that slot when a correction arrives, which is on the
 known issues list. A negative correction therefore leaves the QP waiting out the full charged
 gap, which is why every QP of ``top_tx_adj_slow_class`` runs at about 162/4,194 of its rate.
-A positive one lets the QP go early by the correction's time, so a window of a QP in
-``top_tx_adj_positive`` is off by about 4,032 x 8 / Rc ns in 100 us (0.81% at 40 Gb/s). The
-same effect stays under the limit in ``top_tx_window_sweep``. Lone QPs pass because a QP
-alone in its class stays in its class head register, where corrections are applied.
+
+``top_tx_adj_positive`` failed for another reason. A QP that shares its class falls behind
+its schedule while the slow QPs take their turns, and then is granted on two consecutive
+cycles. The second grant is charged 162 bytes for a 4,194-byte packet, and the QP was granted
+again 7 to 12 cycles later, before its +4,032 correction had passed the schedule pipeline.
+That grant was early by the correction's time, about 4,032 x 8 / Rc ns in 100 us (0.81% at
+40 Gb/s). The head register now holds a QP while a positive correction for it is on its way
+(interface specification, Backlog reports), and the test passes.
 
 In ``top_tx_throughput_dcqcn`` the transport makes one report per grant and the report port
 takes at most one a cycle, so the reports that wait behind the 8,192 activations never drain.

@@ -107,8 +107,7 @@ TESTS = [
     Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK], seed=116,
          **TB),
     Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK], seed=117,
-         known_issue="a positive adj does not move a QP already in a calendar slot, so its next "
-         "grant comes early; 0.83% at 40 Gb/s", **TB),
+         **TB),
     Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
          seed=114, known_issue="with packet lengths mixed in every QP the reports never catch up "
          "after the start, every grant needs a correction and about 0.73 grants per cycle are "
