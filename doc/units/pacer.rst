@@ -487,6 +487,11 @@ overwrites the links that the old one still needs. A fix needs an unlink from a 
 coarse sub-list that runs beside the walk and the appends, with its own read of the next
 table, and has not been built.
 
+That test would not pass on the move alone. Its 120 QPs need 0.67 grants per cycle, and each
+grant costs the schedule pipeline two operations, the return of the QP and the correction
+in the report that follows. At one operation per cycle that is at most 0.5 grants per cycle,
+so corrections to queued QPs would also have to bypass the schedule pipeline's issue slot.
+
 Runs of up to 524 cycles without a grant with 8,192 QPs and mixed packet lengths
 (``top_tx_throughput_dcqcn_settled``) come from the fine level's insert port. It serves the
 cascade ahead of the schedule pipeline's inserts, so while a coarse slot of a few hundred
