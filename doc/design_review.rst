@@ -158,11 +158,14 @@ The tests named in the last column are in ``make test``.
        when the CNP FIFO drains a backlog) finds its 4-bit epoch current again and is
        applied. The specification gave 256 cycles as the threshold.
      - medium
-     - A byte head that has waited 4 open cycles goes ahead of CNP and config heads, which
-       bounds the wait far below 240 cycles unless CNPs arrive in nearly every cycle with
-       the byte queue full or commits hold issue for about 102 cycles. Those cases stay a
-       known issue.
-     - ``evpipe_byte_wait``, ``top_rp_epoch_alias``
+     - A byte head that has waited 4 open cycles goes ahead of CNP and config heads, and while
+       it waits no CNP or config event of any QP is issued. The epoch is 8 bits wide. A byte
+       event then misses at most 110 CNPs and creates of its QP between its epoch read and its
+       issue (specification, section "Byte counter"), so the epoch cannot come round under any
+       load, commit or receiver stall. Holding back only the byte event's own QP, with a 4-bit
+       epoch, still let a byte event behind 17 others see 16 CNPs of its QP and be applied.
+     - ``evpipe_byte_wait`` (a byte event behind 17 others while its QP gets 16 CNPs, applied
+       before and discarded now), ``top_rp_epoch_alias``
    * - 17
      - CNPs in every cycle keep the byte input from issue while completions arrive every
        cycle with B = 64. After 13 byte events ``cpl_ready_o`` falls, but the

@@ -128,7 +128,7 @@ accepted.
      - interrupt, level, high while an enabled ``IRQ_STATUS`` bit is set
    * - ``trace_valid_o``, ``trace_o``
      - out
-     - 196
+     - 200
      - event trace, one record per event applied by the event pipeline (see
        `Event trace`_). It has no ready and can be left open.
 
@@ -354,8 +354,8 @@ Each QP has a reaction-point context with these fields (``vg_rp_ctx_t``):
      - 4
      - generation, incremented on destroy
    * - ``epoch``
-     - 4
-     - byte epoch, incremented on every CNP that is applied
+     - 8
+     - byte epoch, incremented on every CNP that is applied and on create
 
 The update rules are those of the DCQCN paper (Zhu et al., *Congestion Control for
 Large-Scale RDMA Deployments*, SIGCOMM 2015, section 3.1 "The DCQCN algorithm", reaction
@@ -386,7 +386,7 @@ counted at the port if the QP does not exist).
    R'       = max(R - ((R * alpha + 2^24) >> 25), min_rate * 2^8)
    alpha'   = min(alpha - (alpha >> n) + (2^24 >> n), 2^24)
    tstage'  = 0,  bstage' = 0,  inc_flag' = 0
-   epoch'   = epoch + 1 (mod 16)
+   epoch'   = epoch + 1 (mod 256)
    K, T     armed, k_deadline = now_us + k_us, t_deadline = now_us + t_us
 
 ``R * alpha`` is the exact 57-bit product, so ``R'`` is ``R (1 - alpha/2)`` with the cut
@@ -651,32 +651,44 @@ at its 1,024th completion after a create. If a CNP is applied after the 1,000th,
 restarts and the next event comes at the 1,024th completion after the CNP, whether one CNP or
 a hundred were applied in between.
 
-The byte event carries the 4-bit epoch of the context, which the event pipeline compares with
-its own to discard a stale event. A byte event that waits while a multiple of 16 CNPs are
-applied to its QP would therefore not be recognized as stale, so its wait is bounded. At the
-event pipeline a byte event waits at most 6 open cycles at the head of the byte input, plus
-the cycles of urgent timer events and of its QP's spacing after them (see `Byte event wait`_).
-It has at most 17 others ahead of it in the byte counter's queue and the event pipeline's
-input, and it joins that queue 3 cycles after the byte counter reads its epoch, so it is
-issued at most 3 + 18 x 7 = 129 open cycles after the read, plus those timer cycles. An open
-cycle is one in which neither a commit drain nor a full side-effect queue holds issue back.
+The byte event carries the 8-bit epoch of the context, which the event pipeline compares with
+its own to discard a stale event. A byte event would not be recognized as stale if its QP's
+epoch moved by a multiple of 256 while it waited, and the event pipeline's issue rule makes
+that impossible. Take the byte counter's epoch read for the event in cycle *r*, and let *D* be
+the number of CNPs and creates of its QP that are applied after that read sees the epoch. The
+event pipeline takes the event as current exactly when *D* is zero, provided that *D* stays
+below 256.
 
-The alias needs 16 CNPs of the QP issued after the epoch read, or up to 9 cycles before it,
-because an issued CNP reaches the byte counter's epoch table 9 cycles later. Sixteen CNPs at
-the rx port's spacing arrive over at least 240 cycles, and the byte event's wait and those 9
-cycles come to at most 138 open cycles. The other 102 cycles must come from the first of the
-CNPs waiting in the CNP FIFO, from cycles in which issue is closed and from urgent timer
-events. The alias is therefore still possible in two cases:
+The event pipeline issues an event only while every side-effect queue has room for it and
+for every event in flight, so at most ``side_fifo_depth`` (16) issued events have not yet had
+their epoch write taken by the byte counter when it reads the epoch. Every other CNP or create
+counted in *D* is issued after cycle *r*, and before the byte event itself. CNPs and config
+events are issued only in open cycles in which the head of the byte input is missing or not
+yet urgent (see `Byte event wait`_), one event per cycle. We count those cycles together
+with the events still owing their epoch write:
 
-* CNPs arrive in nearly every cycle, above what the pipeline issues next to the byte events,
-  so the CNP FIFO stays nearly full and CNPs are dropped, while byte events fill
-  the byte counter's queue;
-* issue is closed for about 102 cycles in all while the byte event waits, which takes commits
-  written back to back while the byte queue is full, or a receiver that holds a side-effect
-  output back far longer than the receivers of this block do.
+.. list-table::
+   :header-rows: 1
 
-Below the pipeline's capacity, with the receivers of this block and commits that are not
-written back to back, neither case occurs.
+   * - part
+     - at most
+   * - issued events whose epoch write the byte counter has not taken in cycle *r*
+     - 16
+   * - the byte counter's stages after the read, before the event can reach the byte input
+     - 4
+   * - the head of the byte input not yet urgent, for the event and each of the 17 or fewer
+       ahead of it in the byte counter's queue and the byte input
+     - 4 each, 72
+   * - the byte input empty while the event waits in the byte counter's queue, once for each
+       of those events
+     - 1 each, 18
+   * - total
+     - 110
+
+*D* is therefore at most 110 and never reaches 256, whatever the traffic at the ports, the
+commits and the receivers' ready signals. Cycles in which issue is closed and cycles in which
+an urgent byte event waits do not count, because no CNP or config event is issued in them,
+however long they last.
 
 
 Event pipeline
@@ -714,7 +726,8 @@ Byte event wait
 
 A byte event at the head of the byte input becomes urgent once it has waited 4 open cycles
 there. An urgent byte event is issued ahead of CNP and config events, after an urgent timer
-event, and while it waits no CNP or config event of its QP is issued. It then waits only for
+event, and while it waits no CNP or config event of any QP is issued, which bounds the epoch
+changes that a byte event can miss (see `Byte counter`_). It then waits only for
 urgent timer events and for its QP's event spacing, after the QP's last event before the byte
 event turned urgent and after every urgent timer event of the QP. The timer input can hold
 two timer events of one QP, so the spacing after an urgent timer event can come twice. An
@@ -724,9 +737,9 @@ spacing after an urgent timer event of its own. Four cycles leave the priority u
 one CNP and one config event of the QP are ahead of the byte event.
 
 Urgent byte events take issue cycles from CNPs. While byte events are always waiting, a CNP
-stream in every cycle loses about one cycle in five (up to three in seven when the byte
-events belong to QPs at the head of the CNP FIFO) and fills the CNP FIFO, which can overflow
-if the stream lasts.
+stream in every cycle loses about one cycle in five, and up to three in seven when each byte
+event's QP had a CNP issued just before the event turned urgent, since the CNPs then wait out
+that QP's spacing too. The CNP FIFO fills and can overflow if the stream lasts.
 
 Timer load
 ----------
@@ -849,7 +862,7 @@ show the previous command. ``COMMIT_STATUS`` [3:0] likewise changes when a commi
 in one cycle, the bit stays set. ``irq_o`` changes at the same edge as the ``IRQ_STATUS`` or
 ``IRQ_ENABLE`` bit that causes it.
 
-A context read that succeeds writes all of ``CMD_DATA``, with bits 159 to 146 zero. A
+A context read that succeeds writes all of ``CMD_DATA``, with bits 159 to 150 zero. A
 command with an error leaves ``CMD_DATA`` unchanged. Every successful commit converts the
 static rate of all eight classes, in class order, whether or not it changed. The statistics
 snapshot is taken at one clock edge, two cycles after the ``CMD`` write is performed, and the
@@ -926,7 +939,7 @@ has not yet reached the statistics unit at that edge appears in the next snapsho
      - RW
      - 0
      - 160-bit data word, ``CMD_DATA0`` least significant. Context read and write use the
-       packed ``vg_rp_ctx_t`` (146 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
+       packed ``vg_rp_ctx_t`` (150 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
        ``CMD_DATA1[15:0]`` as ns [47:32].
    * - 0x0080
      - ``COMMIT``

@@ -112,7 +112,12 @@ fails it too.
        record or a stale count) within 9 *k* + 11 cycles of the testbench queueing it: 9 open
        cycles at issue for each event in line, 4 to reach the head and 7 from issue to the
        record. The stream passes failed on the design without a byte wait limit, where every
-       byte event waited out the stream and was applied after its QP's 16 CNPs.
+       byte event waited out the stream and was applied after its QP's 16 CNPs. Last, with
+       issue held, 17 byte events of other QPs and then one of QP 19, while QP 19 gets 16
+       CNPs 16 cycles apart with CNPs of two other QPs after each. All 16 CNPs must be
+       applied, and the byte event of QP 19 must not be applied after any of them. This case
+       failed with the 4-bit epoch and a byte wait that held back only the byte event's own
+       QP: the event was applied after all 16 CNPs.
 
 Results
 -------
@@ -168,7 +173,11 @@ Seeds are those of the test list.
      - ``evpipe_timer_starve``
    * - byte event queued to leaving the pipeline, behind CNPs in every cycle
      - 20 cycles alone, 65 for the sixth in line, 173 for the 18th
-     - 15 cycles alone, 40 for the sixth, 105 for the 18th
+     - 15 cycles alone, 40 for the sixth, 97 for the 18th
+     - ``evpipe_byte_wait``
+   * - byte event behind 17 others while its QP gets 16 CNPs
+     - discarded as stale
+     - discarded, all 16 CNPs applied before it
      - ``evpipe_byte_wait``
 
 Gaps

@@ -4,7 +4,8 @@
 // to the same QP, and a lower-priority head of another QP can go past it. A timer head that
 // has waited TIMER_URGENT cycles outside a drain, or TIMER_PATIENT while the CNP FIFO is at
 // least half full, turns urgent and goes ahead of every other head. A byte head that has
-// waited BYTE_URGENT open cycles turns urgent too and goes next, ahead of CNP and config heads.
+// waited BYTE_URGENT open cycles turns urgent too and goes next, and while it waits no CNP or
+// config event is issued.
 module vg_evpipe_issue
   import vg_pkg::*;
 #(
@@ -217,8 +218,9 @@ module vg_evpipe_issue
     end
   end
 
-  // Byte head age, in open cycles. The byte event's 4-bit epoch must not see 16 CNPs of its QP
-  // while it waits, so the wait is bounded whatever the CNP load.
+  // Byte head age, in open cycles. CNPs and creates go only while the byte head is missing or
+  // not yet urgent, which bounds the epoch changes that a waiting byte event can miss whatever
+  // the load and the stalls.
   logic [BYTE_WAIT_W-1:0] byte_wait_q;
   logic byte_urgent;
 
@@ -236,7 +238,8 @@ module vg_evpipe_issue
 
   // Head selection. A head is held back by a higher-priority head of its QP unless it is
   // urgent, and by an urgent lower-priority head of its QP, so the QP's next issue is the
-  // urgent event. An urgent timer head therefore also holds back an urgent byte head.
+  // urgent event. An urgent timer head therefore also holds back an urgent byte head. An
+  // urgent byte head holds back the CNP and config heads of every QP.
   assign head_valid = {timer_head_valid, byte_head_valid, cfg_head_valid, cnp_head_valid};
   assign head_qpn = {timer_head.qpn, byte_head.qpn, cfg_head.qpn, cnp_head};
   assign head_urgent = {timer_urgent, byte_urgent, 2'b00};
@@ -254,6 +257,9 @@ module vg_evpipe_issue
             (((j < h) && !head_urgent[h]) || ((j > h) && head_urgent[j]))) begin
           head_ok[h] = 1'b0;
         end
+      end
+      if (byte_urgent && (h < H_BYTE)) begin
+        head_ok[h] = 1'b0;
       end
     end
   end
@@ -415,6 +421,12 @@ module vg_evpipe_issue
   endproperty
   assert property (p_urgent_byte_first)
   else $error("vg_evpipe_issue: urgent byte head passed over");
+
+  property p_urgent_byte_holds;
+    @(posedge clk_i) disable iff (!rst_ni) byte_urgent |-> !head_take[H_CNP] && !head_take[H_CFG];
+  endproperty
+  assert property (p_urgent_byte_holds)
+  else $error("vg_evpipe_issue: CNP or config event issued past an urgent byte head");
 
   property p_urgent_byte_wait;
     @(posedge clk_i) disable iff (!rst_ni) byte_urgent_wait_q <= BYTE_WAIT_W'(BUSY_N);

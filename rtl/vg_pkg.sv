@@ -18,7 +18,7 @@ package vg_pkg;
   localparam int unsigned STAGE_W = 8;
   localparam int unsigned GSHIFT_W = 4;
   localparam int unsigned GEN_W = 4;
-  localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned EPOCH_W = 8;
   localparam logic [RATE_W-1:0] RATE_400G = RATE_W'(12_800_000);
 
   // Time formats

@@ -159,40 +159,51 @@ most 8 cycles in a row and the notification point's QP controls for one cycle af
 that wait is short too. The specification allows 24 cycles (1,040 with the CNP FIFO half full) per timer
 event here.
 
-Byte events have the same problem for a different reason. A byte event carries a 4-bit epoch,
-so one that waits while 16 CNPs of its QP are applied looks current again and its increase
-lands after the cuts. Without a limit, CNPs of other QPs in every cycle keep the byte head
-waiting for as long as they come, and its own QP's CNPs, 16 cycles apart, reach the 16th in 256
-cycles. We therefore also count the open cycles that the byte head has waited
-(``byte_wait_q``). After ``BYTE_URGENT`` (4) of them the head is urgent. It then goes ahead of
-CNP and config heads, and the CNP and config heads of its QP are held back, but an urgent timer
-head still goes first and holds back the byte head of its own QP. An urgent byte head therefore
-waits only for urgent timer events and for its QP's spacing, after the QP's last event before
-the head turned urgent and after each urgent timer event of that QP. The timer FIFO can hold
-two timer events of one QP, so the byte head can sit out that spacing after both of them. The
-assertion counts the open cycles in which no urgent timer event is issued and the QP is not
-spaced after an urgent timer event of its own, and allows at most 2 of them. Leaving out those
-cycles, the head is issued at the latest in its 7th open cycle. For example, a byte head of QP
-3 that turns urgent just after a CNP of QP 3 is issued waits 2 cycles for that CNP, then for an
-urgent timer event of QP 3 and its spacing, and then for a second urgent timer event of QP 3,
-which aged while issue was closed, and its spacing. We count open cycles rather than cycles
-outside a drain, because a CNP can only be applied in an open cycle. There is no patient mode
-as for timers, because the bound must hold while CNPs arrive in every cycle. Such a stream with
-byte events always waiting therefore loses about one issue cycle in five and can overflow the
-CNP FIFO. Four cycles keep the priority when one CNP and one config event of the QP are ahead,
-as in the first case of ``evpipe_order``.
+Byte events need a bound for a different reason. A byte event carries the QP's 8-bit epoch, so
+one that waited while 256 CNPs of its QP were applied would look current again and its increase
+would land after the cuts. Without a limit, CNPs of other QPs in every cycle keep the byte head
+waiting for as long as they come. We therefore also count the open cycles that the byte head
+has waited (``byte_wait_q``). After ``BYTE_URGENT`` (4) of them the head is urgent. It then
+goes ahead of CNP and config heads, and the CNP and config heads of every QP are held back
+until it is issued, but an urgent timer head still goes first and holds back the byte head of
+its own QP. An urgent byte head therefore waits only for urgent timer events and for its QP's
+spacing, after the QP's last event before the head turned urgent and after each urgent timer
+event of that QP. The timer FIFO can hold two timer events of one QP, so the byte head can sit
+out that spacing after both of them. The assertion counts the open cycles in which no urgent
+timer event is issued and the QP is not spaced after an urgent timer event of its own, and
+allows at most 2 of them. Leaving out those cycles, the head is issued at the latest in its 7th
+open cycle. For example, a byte head of QP 3 that turns urgent just after a CNP of QP 3 is
+issued waits 2 cycles for that CNP, then for an urgent timer event of QP 3 and its spacing, and
+then for a second urgent timer event of QP 3, which aged while issue was closed, and its
+spacing. We count open cycles rather than cycles outside a drain, because a CNP can only be
+applied in an open cycle. There is no patient mode as for timers, because the bound must hold
+while CNPs arrive in every cycle. Such a stream with byte events always waiting therefore loses
+about one issue cycle in five and can overflow the CNP FIFO. Four cycles keep the priority when
+one CNP and one config event of the QP are ahead, as in the first case of ``evpipe_order``.
 
 For example, with CNPs of QPs 2 to 5 ahead of a CNP of QP 1, and a config event and a byte
 event of QP 1 at the heads of their inputs, the four CNPs issue in cycles 0 to 3. The byte
 event is then urgent and issues in cycle 4, ahead of the CNP of its QP, which follows in
 cycle 7, and the config event goes in cycle 10.
 
-The bound covers the head. A byte event also waits behind up to 17 others in the byte
-counter's queue and our byte input, 7 open cycles at most for each, and the specification's
-byte counter works out when 16 CNPs can still fall into that wait. With CNPs in every cycle
-for 16 QPs and byte events ahead of them (``evpipe_byte_wait``), a lone byte event leaves
-the pipeline 15 cycles after the testbench queues it, the sixth of six in line after 40, and
-the last of 18 in line after 105.
+Holding back every CNP and config head, not only those of the byte event's QP, is what makes
+the epoch safe. A byte event also waits behind up to 17 others in the byte counter's queue and
+our byte input, and while any of them is urgent its own QP gets no CNP either. CNPs and creates
+therefore go only in open cycles in which the byte head is missing or not yet urgent, and there
+are at most 4 such cycles per byte head, plus one per event for the byte input running empty.
+Urgent timer events, commit drains and receivers that hold issue back only add cycles that do
+not count. The specification's byte counter section adds this up, with the epoch writes still
+on their way to the byte counter at the read, to at most 110 epoch changes of the QP that a
+byte event can miss, well short of 256. A long stall of issue does not change that, because it
+stops CNPs too.
+
+For example, ``evpipe_byte_wait`` holds issue while 17 byte events of other QPs and then one of
+QP 19 are queued, and QP 19 gets 16 CNPs 16 cycles apart with CNPs of two other QPs between
+them. When issue opens, the CNPs go in every cycle that no urgent byte head takes, QP 19's 16
+CNPs are all applied before its byte event, and the event is discarded as stale. With CNPs in
+every cycle for 16 QPs and byte events ahead of them, a lone byte event leaves the pipeline 15
+cycles after the testbench queues it, the sixth of six in line after 40, and the last of 18 in
+line after 97.
 
 Event spacing
 =============

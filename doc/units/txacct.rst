@@ -31,7 +31,7 @@ Four per-QP tables are kept apart so that each has one writer and one reader:
      - epoch writes
      - a copy of the count's tag
    * - epoch
-     - 8
+     - 12
      - epoch writes
      - completions
      - created, class, current epoch
@@ -48,9 +48,10 @@ completion keeps its count under the QP's tag, and a completion that finds the t
 starts from zero. An epoch write reads the kept tag and writes its complement as the QP's tag,
 so after it the tags differ whatever they were before, and the next completion restarts.
 
-We first compared the 4-bit epoch itself, which came back to the count's epoch after 16 epoch
-writes with no completion between them, so an old count carried on. A tag written blind could
-alias in the same way at any width, which is why the epoch write reads the count side. The
+We first compared the epoch itself, then 4 bits wide, which came back to the count's epoch
+after 16 epoch writes with no completion between them, so an old count carried on. A tag
+written blind could alias in the same way at any width, which is why the epoch write reads the
+count side. The
 kept-tag copy gives it a read port of its own, because completions use the count table's read
 port in every cycle.
 
@@ -168,7 +169,7 @@ Hazards
    * - any number of epoch writes with no completion in between
      - each one leaves the QP's tag the complement of the kept tag, so the next completion
        restarts the count
-   * - a byte event waits while a multiple of 16 CNPs are applied to its QP
-     - the 4-bit epoch it carries matches again and the event pipeline applies it; the event
-       pipeline bounds the wait, and the specification, section "Byte counter", gives the
-       overload cases in which this can still happen
+   * - a byte event waits while CNPs are applied to its QP
+     - its epoch no longer matches and the event pipeline discards it; the event can miss
+       at most 110 CNPs and creates of the QP between the epoch read and its issue, so the
+       8-bit epoch cannot come round (specification, section "Byte counter")

@@ -5,8 +5,8 @@ import sys
 from dataclasses import replace
 from fractions import Fraction
 
-from vgmodel import (ALPHA_ONE, RATE_400G, ByteCounter, ClassParam, Context, DeficitRoundRobin,
-                     FloatState, NotificationPoint, Op, ReactionPoint, TraceChecker,
+from vgmodel import (ALPHA_ONE, EPOCH_MOD, RATE_400G, ByteCounter, ClassParam, Context,
+                     DeficitRoundRobin, FloatState, NotificationPoint, Op, ReactionPoint, TraceChecker,
                      TraceRecord, apply_ops, apply_ops_float, deadline_at, interval_error,
                      interval_nearest, interval_ok, interval_value, next_departure, service_bound,
                      parse_trace_line, passed, reset_params, spacing_violations, window_rate,
@@ -212,14 +212,14 @@ def byte_counter_cases():
     bc.epoch_write(0, 2, 1, 0)
     check("new epoch restarts the count", bc.completion(0, 900, params), ("counted", None))
 
-    # Sixteen CNPs bring the 4-bit epoch back to its old value and still restart the count
+    # A run of CNPs that brings the epoch back to its old value still restarts the count
     bc = ByteCounter(num_qp=4)
     bc.epoch_write(0, 2, 1, 0)
     bc.completion(0, 900, params)
-    for k in range(16):
-        bc.epoch_write(0, (3 + k) % 16, 1, 0, restart=True)
-    check("16 CNPs restart the count", bc.completion(0, 200, params), ("counted", None))
-    check("count after 16 CNPs", bc.count[0], 200)
+    for k in range(EPOCH_MOD):
+        bc.epoch_write(0, (3 + k) % EPOCH_MOD, 1, 0, restart=True)
+    check("a full turn of CNPs restarts the count", bc.completion(0, 200, params), ("counted", None))
+    check("count after a full turn of CNPs", bc.count[0], 200)
 
 
 def trace_cases():
@@ -271,7 +271,7 @@ def trace_cases():
     parsed = [parse_trace_line(line) for line in lines]
     check("trace lines round trip", all(parsed[2 * i] == r and parsed[2 * i + 1] == r
                                         for i, r in enumerate(records)), True)
-    check("trace width", TRACE.width, 196)
+    check("trace width", TRACE.width, 200)
 
     checker = TraceChecker(params, num_qp=16)
     problems = [p for r in records for p in checker.check(r)]

@@ -4,6 +4,7 @@ import sys
 
 ONE = 1 << 24
 WRAP = 8192
+EPOCH_MOD = 256
 
 CNP, ALPHA_DECAY, INC_TIMER, INC_BYTE = 8, 4, 2, 1
 FIELDS = ["rc", "rt", "rc_frac", "rt_frac", "alpha", "tstage", "bstage", "inc_flag", "k_armed", "t_armed",
@@ -66,7 +67,7 @@ def apply(prev, op, now, p):
             s["T"] = s["R"]
         s["R"] = max(s["R"] - ((s["R"] * s["alpha"] + ONE) >> 25), p["min_rate"] << 8)
         s["alpha"] = min(s["alpha"] - (s["alpha"] >> n) + (ONE >> n), ONE)
-        s.update(tstage=0, bstage=0, inc_flag=0, epoch=(s["epoch"] + 1) % 16, k_armed=1,
+        s.update(tstage=0, bstage=0, inc_flag=0, epoch=(s["epoch"] + 1) % EPOCH_MOD, k_armed=1,
                  t_armed=1, k_deadline=(now + p["k_us"]) % WRAP,
                  t_deadline=(now + p["t_us"]) % WRAP)
     else:

@@ -9,6 +9,8 @@ STAGE_MAX = 255
 FRAC_BITS = 8
 FRAC_MASK = (1 << FRAC_BITS) - 1
 DEADLINE_MOD = 1 << 13
+EPOCH_MOD = 1 << RP_CTX.widths["epoch"]
+GEN_MOD = 1 << RP_CTX.widths["gen"]
 MODE_DCQCN, MODE_STATIC, MODE_UNLIMITED = 0, 1, 2
 
 
@@ -226,11 +228,11 @@ def create(ctx, tc, prm):
     return replace(ctx, rc=prm.max_rate, rt=prm.max_rate, rc_frac=0, rt_frac=0,
                    alpha=ALPHA_ONE, tstage=0, bstage=0,
                    inc_flag=1, k_armed=0, t_armed=0, tc=tc, created=1,
-                   epoch=(ctx.epoch + 1) % 16)
+                   epoch=(ctx.epoch + 1) % EPOCH_MOD)
 
 
 def destroy(ctx):
-    return replace(ctx, created=0, gen=(ctx.gen + 1) % 16, k_armed=0, t_armed=0)
+    return replace(ctx, created=0, gen=(ctx.gen + 1) % GEN_MOD, k_armed=0, t_armed=0)
 
 
 def write(ctx, rc, rt, alpha, tstage, bstage, rc_frac=0, rt_frac=0):
@@ -244,7 +246,7 @@ def disarm(ctx):
 
 def apply_cnp(ctx, prm, now_us):
     new, _ = apply_ops(ctx, Op(cnp=1), prm)
-    return replace(new, epoch=(ctx.epoch + 1) % 16, k_armed=1, t_armed=1,
+    return replace(new, epoch=(ctx.epoch + 1) % EPOCH_MOD, k_armed=1, t_armed=1,
                    k_deadline=deadline_at(now_us, prm.k_us),
                    t_deadline=deadline_at(now_us, prm.t_us))
 

@@ -31,7 +31,7 @@ class TraceRecord:
 def parse_trace_line(line, skip=0):
     """One record from a line of hex numbers, after `skip` leading columns.
 
-    Accepted forms: the whole 196-bit record; op, cfg, qpn, now_us and the packed context;
+    Accepted forms: the whole 200-bit record; op, cfg, qpn, now_us and the packed context;
     op, cfg, qpn, now_us and the 16 context fields; or the same with the 4 op flags apart.
     Returns None for a blank or '#' line."""
     text = line.split("#", 1)[0].strip()

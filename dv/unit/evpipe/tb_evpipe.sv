@@ -1999,6 +1999,7 @@ module tb_evpipe;
   localparam int BYTE_WAIT_LIMIT = 4 + READ_TO_WRITE;
   localparam int BYTE_STREAM_QPS = 16;
   localparam int BYTE_LINE = 18;
+  localparam int BYTE_ALIAS_CNPS = 16;
   int byte_wait_worst[3] = '{-1, -1, -1};
   int byte_wait_count[3] = '{0, 0, 0};
 
@@ -2059,6 +2060,56 @@ module tb_evpipe;
     end
   endtask
 
+  // A byte event at the end of a full line while its QP's CNPs, queued behind a held issue,
+  // are applied. Each CNP moves the QP's epoch, so the event must be discarded, never applied
+  // after them.
+  task automatic byte_alias_pass(input int first);
+    int target;
+    int cnps;
+    int bytes;
+    int cnps_before;
+    target = first + BYTE_LINE;
+    hold_issue(1);
+    rec_log.delete();
+    for (int k = 0; k < BYTE_LINE - 1; k++) push_byte(first + k, model[first+k].epoch);
+    push_byte(target, model[target].epoch);
+    for (int i = 0; i < BYTE_ALIAS_CNPS * RX_SPACING; i++) begin
+      case (i % RX_SPACING)
+        0: push_cnp(target, 0);
+        1: push_cnp(target + 1, 0);
+        2: push_cnp(target + 2, 0);
+        default: ;
+      endcase
+      step();
+    end
+    hold_issue(0);
+    settle(40);
+
+    cnps = 0;
+    bytes = 0;
+    cnps_before = 0;
+    foreach (rec_log[i]) begin
+      if (int'(rec_log[i].qpn) != target) continue;
+      if (rec_log[i].kind == K_CNP) cnps++;
+      if (rec_log[i].kind == K_BYTE) begin
+        bytes++;
+        cnps_before = cnps;
+      end
+    end
+    if (cnps != BYTE_ALIAS_CNPS)
+      fail($sformatf("QP %0d got %0d of its %0d CNPs", target, cnps, BYTE_ALIAS_CNPS));
+    if (bytes > 0 && cnps_before > 0)
+      fail($sformatf("byte event of QP %0d applied after %0d CNPs of its QP", target, cnps_before));
+    else
+      $display(
+          "byte event of QP %0d behind %0d others: %0d records, %0d CNPs of its QP before it",
+          target,
+          BYTE_LINE - 1,
+          bytes,
+          cnps_before
+      );
+  endtask
+
   task automatic run_byte_wait();
     vg_class_param_t p;
     int first;
@@ -2101,6 +2152,10 @@ module tb_evpipe;
     line = new[BYTE_LINE];
     foreach (line[k]) line[k] = (k < 2) ? first + BYTE_STREAM_QPS + k : first + BYTE_LINE - 1 - k;
     byte_wait_pass(2, first, line);
+
+    // A full line ahead of a byte event whose QP gets 16 CNPs meanwhile
+    create_qps(first + BYTE_LINE, 3, 0);
+    byte_alias_pass(first);
     if (seen_overflow != 0) fail($sformatf("%0d CNPs dropped behind byte events", seen_overflow));
     resolve_all("byte wait");
   endtask
