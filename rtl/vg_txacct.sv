@@ -60,6 +60,11 @@ module vg_txacct
   } epoch_entry_t;
 
   typedef struct packed {
+    logic created;
+    logic [TC_W-1:0] tc;
+  } class_entry_t;
+
+  typedef struct packed {
     logic valid;
     logic [QPN_W-1:0] qpn;
     logic [BYTES_W-1:0] bytes;
@@ -176,6 +181,9 @@ module vg_txacct
   logic [ADDR_W-1:0] count_wr_addr;
   count_entry_t count_wr_data;
   epoch_entry_t epoch_rd;
+  class_entry_t class_rd;
+  class_entry_t class_wr_data;
+  logic [EPOCH_W-1:0] epoch_value_rd;
   logic epoch_wr_en;
   logic [ADDR_W-1:0] epoch_wr_addr;
   epoch_entry_t epoch_wr_data;
@@ -226,19 +234,40 @@ module vg_txacct
       .wr_data_i(count_wr_data)
   );
 
+  assign class_wr_data = '{created: epoch_wr_data.created, tc: epoch_wr_data.tc};
+
+  // The epoch entry is kept in two tables. Created and class feed the B select and the add in
+  // cycle 2, and a narrow table keeps their read mux shallow. The epoch itself only rides along
+  // to the byte event.
   vg_ram_1r1w #(
       .DEPTH    (NUM_QP),
-      .WIDTH    ($bits(epoch_entry_t)),
+      .WIDTH    ($bits(class_entry_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_class_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (count_rd_en),
+      .rd_addr_i(ADDR_W'(op0.qpn)),
+      .rd_data_o(class_rd),
+      .wr_en_i  (epoch_wr_en),
+      .wr_addr_i(epoch_wr_addr),
+      .wr_data_i(class_wr_data)
+  );
+
+  vg_ram_1r1w #(
+      .DEPTH    (NUM_QP),
+      .WIDTH    (EPOCH_W),
       .RAM_MACRO(CFG.ram_macro != 0)
   ) u_epoch_ram (
       .clk_i    (clk_i),
       .rd_en_i  (count_rd_en),
       .rd_addr_i(ADDR_W'(op0.qpn)),
-      .rd_data_o(epoch_rd),
+      .rd_data_o(epoch_value_rd),
       .wr_en_i  (epoch_wr_en),
       .wr_addr_i(epoch_wr_addr),
-      .wr_data_i(epoch_wr_data)
+      .wr_data_i(epoch_wr_data.epoch)
   );
+
+  assign epoch_rd = '{created: class_rd.created, tc: class_rd.tc, epoch: epoch_value_rd};
 
   // Copy of the count's tag for the epoch writes, written with the count
   vg_ram_1r1w #(

@@ -10,7 +10,7 @@ takes one completion per cycle, including back-to-back completions of one QP.
 Tables
 ======
 
-Four per-QP tables are kept apart so that each has one writer and one reader:
+Five per-QP tables are kept apart so that each has one writer and one reader:
 
 .. list-table::
    :header-rows: 1
@@ -30,11 +30,16 @@ Four per-QP tables are kept apart so that each has one writer and one reader:
      - completions, with the count
      - epoch writes
      - a copy of the count's tag
-   * - epoch
-     - 12
+   * - class
+     - 4
      - epoch writes
      - completions
-     - created, class, current epoch
+     - created and class
+   * - epoch
+     - 8
+     - epoch writes
+     - completions
+     - current epoch
    * - tag
      - 1
      - epoch writes
@@ -42,20 +47,24 @@ Four per-QP tables are kept apart so that each has one writer and one reader:
      - the QP's restart tag
 
 The event pipeline sends an epoch write on create, destroy and every applied CNP. It goes into
-the epoch table in the cycle it is accepted and never touches the count table, so an epoch
-write never takes a completion slot. The count is restarted lazily instead, through the tag. A
-completion keeps its count under the QP's tag, and a completion that finds the tags different
-starts from zero. An epoch write reads the kept tag and writes its complement as the QP's tag,
-so after it the tags differ whatever they were before, and the next completion restarts.
+the class and epoch tables in the cycle it is accepted and never touches the count table, so an
+epoch write never takes a completion slot. The count is restarted lazily instead, through the
+tag. A completion keeps its count under the QP's tag, and a completion that finds the tags
+different starts from zero. An epoch write reads the kept tag and writes its complement as the
+QP's tag, so after it the tags differ whatever they were before, and the next completion
+restarts.
 
 We first compared the epoch itself, then 4 bits wide, which came back to the count's epoch
 after 16 epoch writes with no completion between them, so an old count carried on. A tag
 written blind could alias in the same way at any width, which is why the epoch write reads the
-count side. The
-kept-tag copy gives it a read port of its own, because completions use the count table's read
-port in every cycle.
+count side. The kept-tag copy gives it a read port of its own, because completions use the
+count table's read port in every cycle.
 
-After reset both tables are swept to zero at one entry per cycle (``num_qp`` cycles). Epoch
+Created and class feed the B select and the add in cycle 2, so they sit in a narrow table of
+their own, whose read mux over the macros is shallower than that of a table with the epoch
+beside them. The epoch only rides along to the byte event.
+
+After reset every table is swept to zero at one entry per cycle (``num_qp`` cycles). Epoch
 writes wait until the sweep ends (``epoch_ready_o`` is low), and completions during the sweep
 see their QP as not created.
 
@@ -123,11 +132,11 @@ reach.
    * - count and kept tag
      - 1 each
      - 1 each (none if dropped)
-   * - epoch and tag
+   * - class, epoch and tag
      - 1 each
      - 0
 
-Each epoch write is one read of the kept tag and one write each of the epoch and tag
+Each epoch write is one read of the kept tag and one write each of the class, epoch and tag
 tables. At line rate with 64-byte
 payloads (0.93 completions per cycle) and a CNP per QP every 50 us on 8,192 QPs (0.49 epoch
 writes per cycle), each table stays within one read and one write per cycle.
