@@ -94,6 +94,11 @@ TESTS = [
     Test("top_tx_adj_negative_late", plusargs=["+test=tx_adj_negative", "+report_delay=40"],
          post=[TX_CHECK], seed=97, **TB),
 
+    # Timer and byte events held back by overload at the ports
+    Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=111,
+         known_issue="a timer event applied more than 4,096 us after its deadline finds no "
+                     "passed deadline and skips its decay and increase", **TB),
+
     # Every feature at once for 2 ms of block time on three seeds
     Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101,
          timeout=1800, **TB),

@@ -9,7 +9,6 @@ from dataclasses import replace
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 from vgmodel import ByteCounter, ClassParam, TraceChecker, parse_trace_line, reset_params  # noqa: E402
 from vgmodel.fields import CLASS_PARAM  # noqa: E402
-from vgmodel.rp import DEADLINE_MOD, passed  # noqa: E402
 
 NS_PER_CYCLE = 50_381_707 / (1 << 24)
 US_MOD = 1 << 32
@@ -66,14 +65,6 @@ def read_stimulus(path):
     return cnps, completions
 
 
-def due_lateness(prior, now_us):
-    """Microseconds since the oldest armed deadline that has passed, or None."""
-    late = [(now_us - d) % DEADLINE_MOD for armed, d in
-            ((prior.k_armed, prior.k_deadline), (prior.t_armed, prior.t_deadline))
-            if armed and passed(now_us, d)]
-    return max(late) if late else None
-
-
 def loose_equal(expected, seen):
     """Contexts equal apart from the deadline of a timer that the model has not armed."""
     for armed, name in (("k_armed", "k_deadline"), ("t_armed", "t_deadline")):
@@ -108,15 +99,18 @@ def replay(records, phases, commits, options, loads):
         current = chosen
 
         prior = checker.state(rec.qpn)
-        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer)
-        if timer:
-            late = due_lateness(prior, rec.now_us)
+        # An empty record of a DCQCN class is a timer event too, and counts when a deadline
+        # had passed, however long ago
+        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer or (
+            not rec.op and prior.created and phases[current][prior.tc].dcqcn))
+        late = checker.lateness(rec.qpn, prior, rec.now_us) if timer else None
+        if timer and (rec.op or late is not None):
             if late is not None:
                 lateness.append((cycle, late))
                 if late_limit is not None and cycle >= settle and late > late_limit:
                     error(f"cycle {cycle}: QP {rec.qpn} timer applied {late} us after its "
                           f"deadline (limit {late_limit})")
-        elif not rec.cfg and not rec.op and prior.created and phases[current][prior.tc].dcqcn:
+        elif timer:
             early += 1
 
         if any(last_cycle < c <= cycle for c, _ in loads):
@@ -144,7 +138,7 @@ def replay(records, phases, commits, options, loads):
         for qpn, ctx in checker.ctx.items():
             if not ctx.created:
                 continue
-            late = due_lateness(ctx, last_now)
+            late = checker.lateness(qpn, ctx, last_now)
             if late is not None and late > late_limit:
                 error(f"QP {qpn}: armed deadline {late} us behind the last record, no timer event")
     if loose:
@@ -307,6 +301,14 @@ def main():
               f"mean {sum(late) / len(late):.2f} us, by us "
               + " ".join(f"{k}{'+' if k == 10 else ''}:{v}" for k, v in sorted(histogram.items())))
     print(f"MEASURED: {early} timer events found no passed deadline")
+
+    # A test of late timer events must have made some that late
+    if "late_over" in options:
+        limit, needed = options["late_over"]
+        over = sum(1 for _, t in lateness if t > limit)
+        print(f"MEASURED: {over} timer events more than {limit} us after their deadline")
+        if over < needed:
+            error(f"{over} timer events more than {limit} us late, the test needs {needed}")
 
     if "accuracy" in options:
         compared = sum(1 for _, r in events if r.op)

@@ -15,6 +15,7 @@ package vg_tb_pkg;
   `include "vg_rp_tests.svh"
   `include "vg_tx_defect_tests.svh"
   `include "vg_rp_defect_tests.svh"
+  `include "vg_rp_overload_tests.svh"
   `include "vg_soak_tests.svh"
   `include "vg_cov_tests.svh"
 endpackage

@@ -2,8 +2,12 @@
 from dataclasses import dataclass
 
 from .fields import RP_CTX, RP_OP, TRACE
-from .rp import (Context, FloatState, Op, apply_cnp, apply_ops, apply_ops_float,
-                 apply_timer, create, destroy, disarm, due_ops, reset_params, write)
+from .rp import (DEADLINE_MOD, Context, FloatState, Op, apply_cnp, apply_ops,
+                 apply_ops_float, apply_timer, create, destroy, disarm, passed, reset_params,
+                 write)
+
+TIMERS = (("k", "k_armed", "k_deadline", "alpha_decay"), ("t", "t_armed", "t_deadline",
+                                                          "inc_timer"))
 
 
 @dataclass
@@ -65,13 +69,18 @@ def read_trace(path, skip=0):
 class TraceChecker:
     """Replays trace records in order and compares every context field after every event.
     The event kind is taken from the record (op flags, cfg and the change of `created`);
-    the model decides which timer deadlines had passed and checks the flags against it."""
+    the model decides which timer deadlines had passed and checks the flags against it.
+
+    The context holds deadlines modulo 8,192 us, but the lateness rules apply a timer event
+    however late it comes, so the checker also keeps each armed deadline in whole
+    microseconds of the record's now_us and decides from those whether it has passed."""
 
     def __init__(self, params=None, num_qp=8192, strict_deadlines=True):
         self.params = params if params is not None else reset_params()
         self.strict_deadlines = strict_deadlines
         self.num_qp = num_qp
         self.ctx = {}
+        self.deadline_us = {}
         self.float_state = {}
         self.records = 0
         self.worst_excess = 0.0
@@ -81,6 +90,48 @@ class TraceChecker:
 
     def state(self, qpn):
         return self.ctx.get(qpn, Context())
+
+    def _deadline(self, qpn, ctx, name):
+        """Armed deadline `name` (k or t) of ctx in unwrapped microseconds, or None."""
+        for key, armed, _, _ in TIMERS:
+            if key == name and getattr(ctx, armed):
+                return self.deadline_us.get(qpn, {}).get(name)
+        return None
+
+    def due(self, qpn, ctx, now_us):
+        """Flags of a timer event of qpn applied at now_us on the context ctx."""
+        flags = {}
+        for key, armed, field, flag in TIMERS:
+            at = self._deadline(qpn, ctx, key)
+            if at is not None:
+                flags[flag] = int(now_us >= at)
+            else:
+                flags[flag] = int(bool(getattr(ctx, armed)
+                                       and passed(now_us, getattr(ctx, field))))
+        return Op(**flags)
+
+    def lateness(self, qpn, ctx, now_us):
+        """Microseconds since the oldest armed deadline of ctx that has passed, or None."""
+        late = []
+        for key, armed, field, _ in TIMERS:
+            at = self._deadline(qpn, ctx, key)
+            if at is not None:
+                if now_us >= at:
+                    late.append(now_us - at)
+            elif getattr(ctx, armed) and passed(now_us, getattr(ctx, field)):
+                late.append((now_us - getattr(ctx, field)) % DEADLINE_MOD)
+        return max(late) if late else None
+
+    def _track_deadlines(self, rec, expected):
+        """Unwrapped deadlines after rec. A CNP arms both timers and a timer event re-arms
+        the ones it applied; every other record keeps what was armed."""
+        kept = self.deadline_us.setdefault(rec.qpn, {})
+        for key, armed, field, flag in TIMERS:
+            if not getattr(expected, armed):
+                kept.pop(key, None)
+                continue
+            if not rec.cfg and (rec.op.cnp or getattr(rec.op, flag)) or key not in kept:
+                kept[key] = rec.now_us + (getattr(expected, field) - rec.now_us) % DEADLINE_MOD
 
     def expect(self, rec, params=None):
         """Expected context after rec, with every rule broken. Changes nothing."""
@@ -115,9 +166,11 @@ class TraceChecker:
         if not op:
             if not prm.dcqcn:
                 return disarm(prior), problems
-            due = due_ops(prior, rec.now_us)
+            due = self.due(rec.qpn, prior, rec.now_us)
             if due:
-                problems.append(f"empty timer record although {due} was due")
+                late = self.lateness(rec.qpn, prior, rec.now_us)
+                problems.append(f"empty timer record although {due} was due, its deadline "
+                                f"{late} us before")
             return prior, problems
 
         if not prm.dcqcn:
@@ -134,9 +187,11 @@ class TraceChecker:
             expected, _ = apply_ops(prior, Op(inc_byte=1), prm)
             return expected, problems
 
-        due = due_ops(prior, rec.now_us)
+        due = self.due(rec.qpn, prior, rec.now_us)
         if due != op:
-            problems.append(f"timer flags {op}, model has {due} due at {rec.now_us % 8192} us")
+            late = self.lateness(rec.qpn, prior, rec.now_us)
+            problems.append(f"timer flags {op}, model has {due} due at {rec.now_us % 8192} us"
+                            + (f", {late} us after the deadline" if late is not None else ""))
         if not due:
             return prior, problems
         return apply_timer(prior, prm, rec.now_us, due), problems
@@ -153,6 +208,7 @@ class TraceChecker:
                     continue
             problems.append(f"{name}: expected {want:#x}, seen {seen:#x}")
         self._track_float(rec, prior, expected, params)
+        self._track_deadlines(rec, expected)
         self.ctx[rec.qpn] = expected
         self.records += 1
         where = f"record {self.records - 1} qpn {rec.qpn} op {rec.op} cfg {rec.cfg} " \
