@@ -98,6 +98,8 @@ TESTS = [
     Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=111,
          known_issue="a timer event applied more than 4,096 us after its deadline finds no "
                      "passed deadline and skips its decay and increase", **TB),
+    Test("top_rp_byte_alias_overload", plusargs=["+test=rp_byte_alias_overload"],
+         post=[RP_CHECK], seed=112, **TB),
 
     # Every feature at once for 2 ms of block time on three seeds
     Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101,

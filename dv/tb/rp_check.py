@@ -255,6 +255,56 @@ def check_bytes(records, cnps, completions, phases, guard, modes=None):
     return total
 
 
+def check_byte_stale(records, completions, margin):
+    """A byte event still waiting when a CNP of its QP is applied is stale and must leave no
+    record. The event of a record comes from a completion accepted no later than the QP's
+    last one before the record, and its epoch is read within `margin` cycles of that, so a
+    CNP record of the QP after that point and before the byte record shows a stale event
+    applied. Sixteen of them are the epoch alias."""
+    accepted = defaultdict(list)
+    for cycle, qpn, _ in completions:
+        accepted[qpn].append(cycle)
+    cnp_at = defaultdict(list)
+    byte_at = defaultdict(list)
+    for cycle, rec in records:
+        if rec.cfg:
+            continue
+        if rec.op.cnp:
+            cnp_at[rec.qpn].append(cycle)
+        elif rec.op.inc_byte:
+            byte_at[rec.qpn].append(cycle)
+    stale = Counter()
+    waits = []
+    for qpn, cycles in byte_at.items():
+        for r in cycles:
+            before = accepted[qpn][:bisect.bisect_left(accepted[qpn], r)]
+            if not before:
+                error(f"QP {qpn}: byte record at cycle {r} with no completion before it")
+                continue
+            start = before[-1] + margin
+            cuts = bisect.bisect_left(cnp_at[qpn], r) - bisect.bisect_right(cnp_at[qpn], start)
+            if cuts > 0:
+                stale[min(cuts, 16)] += 1
+                error(f"QP {qpn}: byte event applied at cycle {r} after {cuts} CNPs of its QP "
+                      f"were applied while it waited (its last completion before it at cycle "
+                      f"{before[-1]})")
+        # Without CNPs every completion of B bytes gives one event, in order
+        if not cnp_at[qpn] and len(cycles) == len(accepted[qpn]):
+            waits += [r - c for c, r in zip(accepted[qpn], cycles)]
+    targets = [q for q in accepted if cnp_at[q]]
+    applied = sum(len(byte_at[q]) for q in targets)
+    print(f"MEASURED: {applied} byte events applied of {len(targets)} QPs with CNPs and "
+          f"completions, {sum(stale.values())} applied after a CNP of their QP"
+          + (f" (16 or more CNPs: {stale[16]})" if stale else ""))
+    if waits:
+        waits.sort()
+        print(f"MEASURED: byte events of QPs without CNPs, completion to record: "
+              f"{len(waits)} events, median {waits[len(waits) // 2]} cycles, "
+              f"longest {waits[-1]} cycles")
+    if not targets:
+        error("no QP with both CNPs and completions, the byte stale rule is not exercised")
+
+
 def main():
     wd = sys.argv[1] if len(sys.argv) > 1 else "."
     trace_path = os.path.join(wd, "rp_trace.txt")
@@ -364,6 +414,9 @@ def main():
         print(f"MEASURED: now_us of {checked} records follows the loaded timebase")
         if checked == 0:
             error("no record after the timebase load")
+
+    if "byte_stale" in options:
+        check_byte_stale(records, completions, options["byte_stale"][0])
 
     if "bytes" in options:
         modes = (phases, commits) if "bytes_modes" in options else None
