@@ -135,10 +135,17 @@ class vg_tx_defect_tests extends vg_tx_tests;
     foreach (qpns[i]) keep_pattern[qpns[i]] = '{WIRE_4K};
     env.wait_cycles(2000);
     for (int c = 0; c < 8; c++) bytes[c] = 0;
+    grant_tc.delete();
+    grant_len.delete();
     repeat (32_000) begin
       @(posedge vif.clk);
-      if (vif.gnt_valid && vif.gnt_ready) bytes[vif.gnt.tc] += vif.gnt.len;
+      if (vif.gnt_valid && vif.gnt_ready) begin
+        bytes[vif.gnt.tc] += vif.gnt.len;
+        grant_tc.push_back(vif.gnt.tc);
+        grant_len.push_back(vif.gnt.len);
+      end
     end
+    check_round_shares(weights);
     begin
       longint unsigned total = 0;
       real rounds;
@@ -160,6 +167,57 @@ class vg_tx_defect_tests extends vg_tx_tests;
       end
     end
   endtask
+
+  // Accepted grants of the unpaused phase, in order
+  int unsigned grant_tc [$];
+  int unsigned grant_len[$];
+
+  // Byte shares over whole rounds with every class backlogged and none paused. A run of
+  // grants of one class is a visit, and the span from the first whole visit of the heaviest
+  // class to its last visit holds whole rounds, one per visit of that class. Over R rounds
+  // each class must get R x weight x 4,096 bytes within one 16 KB packet per round.
+  function void check_round_shares(int unsigned weights[8]);
+    longint unsigned span_bytes[8];
+    int unsigned first = 0, last = 0, rounds = 0;
+    int unsigned lead;
+    if (grant_tc.size() == 0) begin
+      st.error("no grant in the unpaused phase");
+      return;
+    end
+    // The heaviest class is served on every one of its visits, so its runs count the rounds
+    lead = 0;
+    for (int c = 1; c < 8; c++) if (weights[c] > weights[lead]) lead = c;
+    for (int unsigned i = 1; i < grant_tc.size(); i++)
+    if (grant_tc[i] == lead && grant_tc[i-1] != lead) begin
+      if (rounds == 0) first = i;
+      last = i;
+      rounds++;
+    end
+    rounds = rounds == 0 ? 0 : rounds - 1;
+    if (rounds < 10) begin
+      st.error($sformatf("only %0d whole rounds of class %0d in the unpaused phase", rounds, lead));
+      return;
+    end
+    foreach (span_bytes[c]) span_bytes[c] = 0;
+    for (int unsigned i = first; i < last; i++) span_bytes[grant_tc[i]] += grant_len[i];
+    for (int c = 0; c < 8; c++) begin
+      longint expected = longint'(rounds) * weights[c] * 4096;
+      longint slack = longint'(rounds) * ROUND_SLACK_BYTES;
+      longint error_bytes = longint'(span_bytes[c]) - expected;
+      $display(
+          "MEASURED: unpaused, %0d whole rounds: class %0d weight %0d got %0d bytes against %0d, off by %0d (tolerance %0d)",
+          rounds, c, weights[c], span_bytes[c], expected, error_bytes, slack);
+      if (error_bytes > slack || -error_bytes > slack)
+        st.error($sformatf(
+                 "class %0d got %0d bytes in %0d whole rounds, its weight gives %0d within %0d",
+                 c,
+                 span_bytes[c],
+                 rounds,
+                 expected,
+                 slack
+                 ));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Every head reported at 4,194 bytes while the packets sent are shorter, so each report
