@@ -87,6 +87,16 @@ class vg_soak_tests extends vg_rp_tests;
   longint unsigned shared_deep;
   bit shared_last_missed;
 
+  // Lower bound of each static QP's departure time, in nanoseconds of the cycle count, and
+  // the cycle its pending grant was first presented
+  real departure_low[int];
+  real adj_pending[int];
+  longint unsigned adj_since[int];
+  longint unsigned presented_at[int];
+  longint unsigned departure_checked;
+  longint unsigned departure_early;
+  real departure_margin_min = 1.0e30;
+
   // Expected counts
   longint unsigned cnps_to_created[8];
   longint unsigned cnp_rec_class[8];
@@ -281,6 +291,7 @@ class vg_soak_tests extends vg_rp_tests;
       end
 
       check_grant_cycle();
+      check_departure();
       for (int c = 0; c < 8; c++) begin
         ring[vif.cycle%RING][0][c] = env.tp.grants[c];
         ring[vif.cycle%RING][1][c] = env.tp.grant_bytes[c];
@@ -366,6 +377,81 @@ class vg_soak_tests extends vg_rp_tests;
         grant_missed_twice++;
         st.error_kind("soak grant missing", $sformatf(
                       "no grant in two cycles while an unpaused unlimited class is loaded"));
+      end
+    end
+  endfunction
+
+  // A QP of a static class is eligible only once the timebase has passed its departure d,
+  // which each grant of length L moves to max(d, now - allowance) + L x ivl. We keep a lower
+  // bound of d for every such QP and require each grant to be first presented at or after it.
+  // The bound takes now as four cycles before the grant's first presentation, an interval
+  // 2^-14 short of 256,000 / static_rate, and a positive adj never. A negative adj gives the
+  // lowest d when it lands after every max, so it is held apart and taken off at each check
+  // until the QP's first grant SCHEDULE_SETTLE cycles after the report, which folds it in.
+  // The bound starts again at a create and after every commit, and grants first presented
+  // while a commit's parameters may still be on their way are not counted.
+  localparam real NS_PER_CYCLE = 50_381_707.0 / 16_777_216.0;
+  localparam int unsigned NOW_LAG = 4;
+
+  function real static_interval(int unsigned c, real shortfall);
+    vg_pkg::vg_class_param_t p = regs.class_params(c);
+    return 256_000.0 / real'(p.static_rate) * (1.0 - shortfall);
+  endfunction
+
+  function void check_departure();
+    bit settled = !commit_active && vif.cycle >= commit_end + SETTLE;
+    if (!settled) begin
+      departure_low.delete();
+      adj_pending.delete();
+    end
+
+    // Negative corrections pull the departure in
+    if (vif.bl_valid && vif.bl_ready && departure_low.exists(vif.bl.qpn)) begin
+      int unsigned q = vif.bl.qpn;
+      int adj = $signed(vif.bl.adj);
+      if (adj < 0) begin
+        if (!adj_pending.exists(q)) adj_pending[q] = 0.0;
+        adj_pending[q] += real'(adj) * static_interval(st.qp_tc[q], -1.0 / 16384.0);
+        adj_since[q] = vif.cycle;
+      end
+    end
+
+    if (!vif.gnt_valid) return;
+    if (!presented_at.exists(vif.gnt.qpn)) presented_at[vif.gnt.qpn] = vif.cycle;
+    if (!vif.gnt_ready) return;
+    begin
+      int unsigned q = vif.gnt.qpn;
+      int unsigned c = vif.gnt.tc;
+      longint unsigned first = presented_at[q];
+      vg_pkg::vg_class_param_t p = regs.class_params(c);
+      real shown = real'(first) * NS_PER_CYCLE;
+      real now_low = real'(first - NOW_LAG) * NS_PER_CYCLE - real'(p.allowance_ns);
+      presented_at.delete(q);
+      if (!settled || first < commit_end + SETTLE || p.mode != vg_pkg::MODE_STATIC) begin
+        departure_low.delete(q);
+        adj_pending.delete(q);
+        return;
+      end
+      if (departure_low.exists(q)) begin
+        real low = departure_low[q] + (adj_pending.exists(q) ? adj_pending[q] : 0.0);
+        departure_checked++;
+        if (shown - low < departure_margin_min) departure_margin_min = shown - low;
+        if (shown < low) begin
+          departure_early++;
+          st.error_kind("soak early grant", $sformatf(
+                        "QP %0d of static class %0d first presented at cycle %0d, %0.1f ns before its departure's lower bound",
+                        q,
+                        c,
+                        first,
+                        low - shown
+                        ));
+        end
+      end else departure_low[q] = now_low;
+      if (departure_low[q] < now_low) departure_low[q] = now_low;
+      departure_low[q] += real'(vif.gnt.len) * static_interval(c, 1.0 / 16384.0);
+      if (adj_pending.exists(q) && first >= adj_since[q] + SCHEDULE_SETTLE) begin
+        departure_low[q] += adj_pending[q];
+        adj_pending.delete(q);
       end
     end
   endfunction
@@ -505,6 +591,9 @@ class vg_soak_tests extends vg_rp_tests;
       int unsigned q = candidates[$urandom_range(candidates.size()-1, 0)];
       cmd_active = 1'b1;
       env.create(q, $urandom_range(7, 0));
+      departure_low.delete(q);
+      adj_pending.delete(q);
+      presented_at.delete(q);
       cmd_active = 1'b0;
       cmd_end = vif.cycle;
       set_view(q, 1'b0);
@@ -862,7 +951,11 @@ class vg_soak_tests extends vg_rp_tests;
         "MEASURED: soak %0d loaded cycles near an activation or correction, %0d without a grant, %0d of them after another (not checked)",
         shared_checked, shared_missed, shared_missed_twice);
     $display("MEASURED: soak %0d of them in deep phases", shared_deep);
+    $display(
+        "MEASURED: soak departure check %0d grants of static classes, %0d before the bound, least margin %0.1f ns",
+        departure_checked, departure_early, departure_margin_min);
     if (grant_checked == 0) st.error("the grant check counted no cycle");
+    if (departure_checked == 0) st.error("the departure check counted no grant");
     if (n_commits == 0 || n_destroys == 0 || n_quiet_checks == 0)
       st.error("the soak missed a control action");
     option("late_limit 5");
