@@ -301,6 +301,13 @@ def check_byte_stale(records, completions, margin):
         print(f"MEASURED: byte events of QPs without CNPs, completion to record: "
               f"{len(waits)} events, median {waits[len(waits) // 2]} cycles, "
               f"longest {waits[-1]} cycles")
+        # How near the alias came: CNPs of a QP applied within that longest wait after one
+        # of its completions
+        nearest = max((bisect.bisect_right(cnp_at[q], c + margin + waits[-1])
+                       - bisect.bisect_right(cnp_at[q], c + margin), q, c)
+                      for q in targets for c in accepted[q]) if targets else (0, None, None)
+        print(f"MEASURED: at most {nearest[0]} CNPs of one QP applied within {waits[-1]} "
+              f"cycles of one of its completions (QP {nearest[1]}, cycle {nearest[2]})")
     if not targets:
         error("no QP with both CNPs and completions, the byte stale rule is not exercised")
 
