@@ -52,7 +52,12 @@ returns a list of problems (empty when the record matches). The event kind is re
 record. Config records are told apart by ``created``: a create when it rises, a destroy when
 it falls, and otherwise a context read or write, whose written fields are taken from the
 record. For a timer record the model decides which deadlines had passed at the record's
-``now_us`` and checks the op flags against that. Every context field is compared after
+``now_us`` and checks the op flags against that. The context holds deadlines modulo
+8,192 us, but the checker also keeps every armed deadline in whole microseconds of
+``now_us`` and decides from those. Within 4,096 us of a deadline the two agree. Beyond it
+the 13-bit compare would see the deadline as still ahead, while the lateness rules of the
+interface specification apply a late timer event however late it comes, so the checker
+expects the decay and the increase. Every context field is compared after
 every record, and the checker also runs the float64 rules so that a test can read the worst
 Rc error afterwards (``worst_excess`` is the error as a fraction of 0.1% + 1 LSB).
 
@@ -159,7 +164,10 @@ compared in that choice, because the specification does not fix it. On top of th
   record at most 5 us after its oldest passed deadline (4 us to the event pipeline and the
   microsecond the record's ``now_us`` can move on in the pipeline),
 * no armed deadline left behind the last record by more than that, so a lost timer fails,
-* ``now_us`` never going back, except at a timebase load.
+* ``now_us`` never going back, except at a timebase load,
+* in the tests that ask for it, no byte record after a CNP record of its QP that comes more
+  than 16 cycles after the QP's last completion before the byte record, since the byte
+  event was then still waiting when the CNP was applied.
 
 .. list-table::
    :header-rows: 1

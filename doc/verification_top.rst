@@ -225,7 +225,11 @@ reason, so it runs in ``make test`` without failing it.
        bound of the interface specification), counting cycles with its pause bit low in the
        cycle and the one before, the transport ready and no CNP request presented. Byte
        shares over unpaused time are printed against the weight shares. Without pause every
-       class gets its weight share within one quantum plus 16,383 bytes.
+       class gets its weight share within one quantum plus 16,383 bytes. Over the whole
+       rounds of that phase, counted by the visits of the heaviest class (a visit is a run of
+       grants of one class), each class gets R x weight x 4,096 bytes within R x 16,383,
+       one 16 KB packet per round as section Arbitration of the interface specification
+       states for continuous backlog.
    * - ``top_tx_adj_negative``, ``top_tx_adj_negative_late``
      - QPs at 1, 25, 100 and 400 Gb/s, one per class. The transport reports every head as
        4,194 bytes and sends shorter packets, so every report carries a negative ``adj``.
@@ -258,6 +262,31 @@ reason, so it runs in ``make test`` without failing it.
        the stream's first 32,000 cycles (a snapshot about 30,000 cycles in), and every timer
        record within ``L_max`` (51.2 ms at full size) plus one microsecond, because the
        CNP event FIFO fills.
+   * - ``top_rp_timer_late``
+     - ``TB_INC`` at 255 ns per cycle, so 4,096 us pass in about 16,000 cycles. Twenty probe
+       QPs with 20 us timers get one CNP each, then a CNP comes in every cycle for 30,000
+       cycles over 64 QPs with 4,095 us timers. The CNP event FIFO stays at least half
+       full, so a due timer event is issued only once in 1,025 cycles and each probe waits
+       for the others, about 5 ms.
+     - Trace replay with every armed deadline kept in whole microseconds, so a timer event
+       more than 4,096 us after its deadline must still apply its decay and its increase
+       (sections Timer lateness and Combined timer events). At least five timer events must
+       come that late, every CNP not counted as an overflow must be applied, and timers are
+       held to ``L_max`` at this timebase.
+   * - ``top_rp_byte_alias_overload``
+     - B = 64, and 32 filler QPs send a 64-byte completion whenever the port has taken the
+       last, so the byte counter's queue stays full. Commits are written back to back
+       throughout. In each of 48 rounds a CNP comes in nearly every cycle for 700 cycles,
+       which fills the CNP event FIFO, then in 35% of cycles for 300 and in none for 500.
+       The stream goes to half of the fillers. A target QP takes a CNP every 16 cycles from
+       320 cycles before the end of the fill to 320 after, and sends one completion at a
+       point that moves by 5 cycles a round from the end of the fill.
+     - No byte record after a CNP record of its QP that follows the QP's last completion
+       before the byte record by more than 16 cycles (section Byte counter: a byte event
+       still waiting when a CNP of its QP is applied is discarded, and 16 such CNPs would
+       alias its epoch). CNPs must be dropped, so the FIFO did fill, and every CNP not
+       counted as an overflow must be applied. The longest wait of a filler's byte event
+       without CNPs is printed.
    * - ``top_rp_timer_bank_relinks``
      - 2,040 QPs of bank 0 take a CNP every other cycle. Their class switches three times
        from 2,000 us to 50 us timers, and after each switch every CNP moves its QP's
@@ -273,9 +302,11 @@ reason, so it runs in ``make test`` without failing it.
    * - test
      - result
    * - ``top_tx_arb_pause``
-     - passes: longest counted wait 11,350 cycles against ``W_c`` = 11,869 for the weight-255
-       classes (7,670 against 17,887 at weight 17). Over unpaused time the weight-255
-       classes get 0.358 and 0.365 of the bytes against a weight share of 0.352.
+     - passes: longest counted wait 10,381 cycles against ``W_c`` = 11,869 for the weight-255
+       classes (10,545 against 15,080 at weight 128). Over unpaused time the weight-255
+       classes get 0.306 and 0.399 of the bytes against a weight share of 0.352. Over 44
+       whole rounds without pause every class is within 3,682 bytes of R x weight x 4,096
+       (tolerance 720,852).
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
        400 Gb/s
@@ -294,10 +325,23 @@ reason, so it runs in ``make test`` without failing it.
        cycles into the stream
    * - ``top_rp_timer_bank_relinks``
      - passes: timers at most 1 us late over 1,652 timer events
+   * - ``top_rp_timer_late``
+     - fails (known issue): from 16,772 cycles into the stream, 18 probe timer events come
+       4,160 to 5,208 us after their deadlines as empty records, with no decay and no
+       increase. The same probes apply them 8,194 us after the deadline, one compare wrap
+       later. No CNP is dropped.
+   * - ``top_rp_byte_alias_overload``
+     - passes: 5,112 byte events of QPs with CNPs applied, none after a CNP of their QP,
+       and 2,568 of 36,736 CNPs dropped. The longest byte event wait is 189 cycles, and at
+       most 14 CNPs of one QP were applied within 189 cycles of one of its completions, so
+       the stimulus does not reach the 16 the alias needs.
 
-Under pause the byte shares are printed, not checked. A class that is paused while others
-run loses its share of those cycles, so the shares depend on the pause pattern, and a share
-check would need the pause trace replayed through the model cycle by cycle.
+The interface specification gives a byte share figure only under continuous backlog
+(within one 16 KB packet per round, section Arbitration), and ``top_tx_arb_pause`` holds the
+unpaused phase to it. For shares under pause it gives none. A paused class keeps its
+deficit and a class that is paused while others run loses its share of those cycles, so
+the shares over unpaused time are printed, not checked. Note that the figure per round is
+loose for small weights (16,383 bytes against a quantum of 4,096 at weight 1).
 
 Soak test
 ---------
@@ -396,6 +440,18 @@ Checks
        and at it.
    * - one grant per cycle
      - See below.
+   * - departures of static classes
+     - A QP of a static class is eligible only once the timebase has passed its departure
+       *d*, and each grant of length L moves *d* to max(*d*, now - ``allowance_ns``) + L x
+       ``ivl`` (section Pacer of the interface specification), so no grant comes before *d*.
+       The test keeps a lower bound of *d* for each QP of a static class: now is taken four
+       cycles before the grant was first presented, ``ivl`` 2^-14 short of 256,000 /
+       ``static_rate`` ns, and a positive ``adj`` is left out. A negative ``adj`` gives the
+       lowest *d* when it lands after every max, so it is kept apart and taken off the
+       bound at each check, and folded in at the QP's first grant 40 cycles or more after
+       its report. Every grant must be first presented at or after the bound. The bound
+       starts again at a create and after every commit, and grants first presented within
+       64 cycles of a commit are not counted.
    * - drain
      - After the traffic stops, with no pause and no back-pressure, every send queue, report
        and completion must empty within 300,000 cycles, no created QP may be backlogged in
@@ -493,6 +549,10 @@ about 24 on eight cores.
      - 216,786, 13
      - 199,366, 15
      - 242,874, 16
+   * - grants of static classes held to their departure bound, least margin
+     - 134,269, 13.0 ns
+     - 64,503, 13.2 ns
+     - 90,061, 13.3 ns
    * - probe marks after the drain, requests
      - 27, 27
      - 21, 21
@@ -506,8 +566,21 @@ The soak leaves some things unchecked. Two cycles in a row without a grant do ha
 an unlimited class is loaded and reports activate, empty or correct QPs (13 to 16 times per
 run), and we do not know whether the schedule pipeline's share rule accounts for all of
 them, because the specification gives no grant rate there. The grant check does not cover
-DCQCN or static classes. A grant in the few cycles between ``CMD_BUSY`` falling at a
-destroy and the testbench reading it is let through by the transport's monitor. Under
-traffic only the seven port counts of a snapshot are bounded. The CNP queue never fills,
-timers are never late at this load, and neither ``B_BYTES`` nor ``N_NS`` changes during a
-run.
+DCQCN or static classes, since the specification promises them a grant in every cycle only
+with every QP backlogged, and their departures are not seen at the ports. For static classes
+the departure check holds every grant to the rule that no grant comes before its
+departure. It catches a grant more than about 12 ns before its departure. A pacer that runs
+fast shows this only where a QP is granted at its departures several times in a row,
+because a grant held back by pause or back-pressure restarts the bound from its own time,
+so small rate errors go unseen. With the interval taken 2% long the first 60,000 cycles of
+seed 101 give no early grant, and with it taken 20% long they give 9. DCQCN classes are not
+covered, because their interval changes with every rate update. The specification places
+a correction only at about eight cycles after its report. With each negative ``adj``
+taken off the bound at once, seed 101 gave 43 grants before the bound. The two we traced
+(QPs 2604 and 4019 near cycle 315,600) fit a correction that reached the departure 29 or
+more cycles after its report, and with corrections allowed to land until the QP's first
+grant 40 cycles after the report, no grant of the three seeds comes before the bound. A
+grant in the few cycles between ``CMD_BUSY`` falling at a destroy and the testbench reading
+it is let through by the transport's monitor. Under traffic only the seven port counts of a
+snapshot are bounded. The CNP queue never fills, timers are never late at this load, and
+neither ``B_BYTES`` nor ``N_NS`` changes during a run.
