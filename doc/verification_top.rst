@@ -326,15 +326,19 @@ reason, so it runs in ``make test`` without failing it.
    * - ``top_rp_timer_bank_relinks``
      - passes: timers at most 1 us late over 1,652 timer events
    * - ``top_rp_timer_late``
-     - fails (known issue): from 16,772 cycles into the stream, 18 probe timer events come
-       4,160 to 5,208 us after their deadlines as empty records, with no decay and no
-       increase. The same probes apply them 8,194 us after the deadline, one compare wrap
-       later. No CNP is dropped.
+     - fails (known issue) in both simulators: from 16,772 cycles into the stream, 18 probe
+       timer events come 4,160 to 5,208 us after their deadlines as empty records, with no
+       decay and no increase. The same probes apply them 8,194 us after the deadline, one
+       compare wrap later. No CNP is dropped.
    * - ``top_rp_byte_alias_overload``
      - passes: 5,112 byte events of QPs with CNPs applied, none after a CNP of their QP,
        and 2,568 of 36,736 CNPs dropped. The longest byte event wait is 189 cycles, and at
        most 14 CNPs of one QP were applied within 189 cycles of one of its completions, so
-       the stimulus does not reach the 16 the alias needs.
+       the stimulus does not reach the 16 the alias needs. The simulator that counts
+       coverage gives 5,069 such events, none stale, with at most 15 CNPs within 191
+       cycles. Variants with the stream thinned to 10 to 20% and the completion later in
+       the round came to 16 or 17 CNPs within the longest wait of another QP's byte event,
+       but no target's own byte event was applied.
 
 The interface specification gives a byte share figure only under continuous backlog
 (within one 16 KB packet per round, section Arbitration), and ``top_tx_arb_pause`` holds the
