@@ -331,7 +331,7 @@ module vg_pacer_elig
       result.len = len;
     end
     if (adj_hit && entry.valid && entry.qpn == adj_qpn) begin
-      result.amount = entry.amount + adj_amount;
+      result.amount = pend_add(entry.amount, adj_amount);
     end
     if (ivl_hit && entry.valid && entry.qpn == ivl_qpn) begin
       result.ivl_set = 1'b1;
@@ -352,6 +352,8 @@ module vg_pacer_elig
     pop_new.last = pop_last;
   end
 
+  // A correction is snooped one cycle after its departure-copy write, which a pop issued in
+  // that cycle already reads, so the issue stage takes no correction
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_stage <= '0;
@@ -361,7 +363,7 @@ module vg_pacer_elig
           snoop_valid_i,
           snoop_i.qpn,
           snoop_i.len,
-          adj_snoop_valid_i,
+          1'b0,
           adj_snoop_qpn_i,
           adj_snoop_amount_i,
           ivl_snoop_valid_i,
@@ -402,7 +404,7 @@ module vg_pacer_elig
     pf_entry_o.len = push_patched.len_set ? push_patched.len : rd_hlen.len;
     pf_entry_o.ivl = push_patched.ivl_set ? push_patched.ivl : rd_ivl;
     pf_entry_o.dep = rd_dep + widen(push_patched.amount);
-    pf_entry_o.seen = rd_pend + push_patched.amount;
+    pf_entry_o.seen = pend_add(rd_pend, push_patched.amount);
     pf_push_o = '0;
     pf_push_o[pop_stage[2].cls] = pop_stage[2].valid;
   end

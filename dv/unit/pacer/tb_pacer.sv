@@ -1285,6 +1285,143 @@ module tb_pacer;
     drain(50_000);
   endtask
 
+  // A correction that reaches the pop engine while the QP is being popped. Each trial activates a
+  // fresh QP alone in its class and sends a correction a few cycles later, so that across the
+  // trials the correction meets the QP at every stage from the schedule pipeline to the head.
+  // The QP then stays in its head register, and every later take is checked for lateness.
+  task automatic phase_adj_pop(input int trials);
+    int q, len, correction;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    len = 1000;
+    correction = 2000;
+    late_on = 1'b1;
+    lost_on = 1'b1;
+    lost_ns = 2_000;
+    take_pct = 100;
+    for (int trial = 0; trial < trials; trial++) begin
+      q = trial % NUM_QP;
+      if (!created[q]) create_one(q, 0, 320_000);
+      arrive(q, len);
+      arrive(q, len);
+      arrive(q, len);
+      wait_cycles(trial % 24);
+      push_report(q, 0, len, correction);
+      wait_cycles(3_000);
+    end
+    late_on = 1'b0;
+    drain(50_000);
+  endtask
+
+  // Traffic, a destroy of every QP, a timebase load back to the start of the traffic and the
+  // same traffic again, so the calendar revisits slots it used before the load
+  task automatic phase_reload(input int cycles);
+    int nq;
+    logic [TS_W-1:0] start;
+    nq = (NUM_QP < 16) ? NUM_QP : 16;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    fixed_len = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 0; q < nq; q++) create_one(q, q % 4, random_rate(RATE_1G * 10, RATE_400G / 4));
+      start = now_ns;
+      refill = 1'b1;
+      lost_on = 1'b1;
+      lost_ns = 20_000;
+      take_pct = 100;
+      for (int q = 0; q < nq; q++) begin
+        arrive(q, refill_len[q]);
+        arrive(q, refill_len[q]);
+      end
+      wait_cycles(cycles);
+      drain(100_000);
+      for (int q = 0; q < nq; q++) begin
+        destroy_outstanding = q;
+        send_ivl(RU_DESTROY, q, qp_tc[q], qp_rate[q]);
+        while (destroy_outstanding >= 0) @(negedge clk);
+      end
+      wait_cycles(64);
+      timebase <= {start, 24'd0};
+      wait_cycles(200);
+    end
+  endtask
+
+  // Large corrections for queued QPs at low rates. A QP at 1 Mb/s waits in its head register
+  // for its next departure when a correction of 16,383 bytes (131 ms at that rate) arrives; a
+  // second QP at 10 Mb/s waits in the calendar behind a busy QP of its class when it gets one.
+  // Neither may be taken before its moved departure.
+  task automatic phase_adj_slow(input int cycles);
+    int start_takes;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    refill_len[0] = 100;
+    refill_len[1] = 1000;
+    refill_len[2] = LEN_SMALL;
+    create_one(0, 0, 32);
+    create_one(1, 1, 320);
+    create_one(2, 1, RATE_400G / 8);
+    refill   = 1'b1;
+    take_pct = 100;
+    for (int q = 0; q < 3; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+    wait_cycles(2_000);
+    if (qp_takes[0] == 0 || qp_takes[1] == 0) fail("the slow QPs were not taken at their start");
+    push_report(0, 0, refill_len[0], 16_383);
+    push_report(1, 1, refill_len[1], 16_383);
+    start_takes = qp_takes[0];
+    wait_cycles(cycles);
+    if (qp_takes[0] != start_takes)
+      fail($sformatf(
+           "QP 0 taken %0d times within 131 ms of its correction", qp_takes[0] - start_takes));
+    refill = 1'b0;
+  endtask
+
+  // A create that the schedule pipeline takes late, right before a correction of the new QP.
+  // QP 0 is parked in the coarse calendar, so its destroy holds the schedule pipeline for an
+  // unlink, while QP 1 is created in a static class and reported with a correction. The
+  // correction must be worked out at the class's static interval. Lateness is not measured
+  // here: the new QP departs from the time its create reaches the schedule pipeline, which the
+  // destroy delays, and the model only knows the time of the report.
+  task automatic phase_create_adj(input int cycles);
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_STATIC, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, (k == 2) ? 320_000 : RATE_400G);
+    take_pct = 100;
+    lost_on  = 1'b1;
+    lost_ns  = 2_000;
+    for (int trial = 0; trial < 8; trial++) begin
+      refill_len[0] = 4000;
+      refill_len[1] = 1000;
+      refill_len[2] = LEN_SMALL;
+      create_one(0, 0, RATE_1G);
+      if (!created[2]) create_one(2, 0, RATE_400G);
+      refill = 1'b1;
+      arrive(0, 4000);
+      arrive(0, 4000);
+      arrive(2, LEN_SMALL);
+      arrive(2, LEN_SMALL);
+      wait_cycles(2_000);
+      destroy_outstanding = 0;
+      send_ivl(RU_DESTROY, 0, 0, RATE_1G);
+      qp_rate[1] = RATE_400G;
+      send_ivl(RU_CREATE, 1, 2, RATE_400G);
+      while (!created[1]) @(negedge clk);
+      wait_cycles(trial);
+      adj_acc[1] = 2000;
+      arrive(1, 1000);
+      arrive(1, 1000);
+      arrive(1, 1000);
+      while (destroy_outstanding >= 0) @(negedge clk);
+      wait_cycles(cycles);
+      refill = 1'b0;
+      drain(50_000);
+      destroy_outstanding = 1;
+      send_ivl(RU_DESTROY, 1, 2, RATE_400G);
+      while (destroy_outstanding >= 0) @(negedge clk);
+    end
+  endtask
+
   // Many QPs in one class or spread over classes, every head taken
   task automatic phase_throughput(input int classes, input int rate, input int len,
                                   input int warmup, input int cycles);
@@ -1590,6 +1727,16 @@ module tb_pacer;
     push_report(1, 0, 100, 0);
     push_report(2, 3, 200, 0);
 
+    // +sweep_drops: a report for a swept QP that was never created, then two for QPs the sweep
+    // has not reached, on consecutive cycles, so that drops from both ends of the report path
+    // fall in one cycle
+    if ($test$plusargs("sweep_drops") && NUM_QP > 256) begin
+      wait_cycles(64);
+      push_report(5, 0, 100, 0);
+      push_report(NUM_QP - 1, 0, 100, 0);
+      push_report(NUM_QP - 2, 0, 100, 0);
+    end
+
     // The pacer sweeps its tables after reset like the context store. The system lets a create
     // through as soon as that sweep has passed the QP, which +sweep_wait=24 imitates.
     if (!$value$plusargs("sweep_wait=%d", sweep_wait)) sweep_wait = NUM_QP + 32;
@@ -1630,6 +1777,22 @@ module tb_pacer;
       "adj": begin
         cycle_limit = cycles + 100_000;
         phase_adj(cycles);
+      end
+      "adj_pop": begin
+        cycle_limit = cycles * 3_000 + 100_000;
+        phase_adj_pop(cycles);
+      end
+      "reload": begin
+        cycle_limit = cycles * 3 + 1_000_000;
+        phase_reload(cycles);
+      end
+      "adj_slow": begin
+        cycle_limit = cycles + 100_000;
+        phase_adj_slow(cycles);
+      end
+      "create_adj": begin
+        cycle_limit = cycles * 8 + 1_000_000;
+        phase_create_adj(cycles);
       end
       "throughput_class": begin
         cycle_limit = cycles + 600_000;
