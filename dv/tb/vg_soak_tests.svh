@@ -388,33 +388,38 @@ class vg_soak_tests extends vg_rp_tests;
   // 2^-14 short of 256,000 / static_rate, and a positive adj never. A negative adj gives the
   // lowest d when it lands after every max, so it is held apart and taken off at each check
   // until the QP's first grant SCHEDULE_SETTLE cycles after the report, which folds it in.
+  // Corrections reported before a commit or create are held the same way.
   // The bound starts again at a create and after every commit, and grants first presented
   // while a commit's parameters may still be on their way are not counted.
   localparam real NS_PER_CYCLE = 50_381_707.0 / 16_777_216.0;
   localparam int unsigned NOW_LAG = 4;
+
+  // No rate the soak sets (minimum, static or written Rc) is below this
+  localparam int unsigned SLOWEST_RATE = 32_000;
 
   function real static_interval(int unsigned c, real shortfall);
     vg_pkg::vg_class_param_t p = regs.class_params(c);
     return 256_000.0 / real'(p.static_rate) * (1.0 - shortfall);
   endfunction
 
+  // Negative corrections pull the departure in, also one reported before the bound starts
+  // again. Outside a settled static class the interval is taken at the slowest rate.
+  function void hold_correction(int unsigned q, int adj, bit settled);
+    real interval = 256_000.0 / real'(SLOWEST_RATE);
+    if (adj >= 0) return;
+    if (settled && regs.class_params(st.qp_tc[q]).mode == vg_pkg::MODE_STATIC)
+      interval = static_interval(st.qp_tc[q], -1.0 / 16384.0);
+    if (!adj_pending.exists(q)) adj_pending[q] = 0.0;
+    adj_pending[q] += real'(adj) * interval;
+    adj_since[q] = vif.cycle;
+  endfunction
+
   function void check_departure();
     bit settled = !commit_active && vif.cycle >= commit_end + SETTLE;
-    if (!settled) begin
-      departure_low.delete();
-      adj_pending.delete();
-    end
+    if (!settled) departure_low.delete();
 
-    // Negative corrections pull the departure in
-    if (vif.bl_valid && vif.bl_ready && departure_low.exists(vif.bl.qpn)) begin
-      int unsigned q = vif.bl.qpn;
-      int adj = $signed(vif.bl.adj);
-      if (adj < 0) begin
-        if (!adj_pending.exists(q)) adj_pending[q] = 0.0;
-        adj_pending[q] += real'(adj) * static_interval(st.qp_tc[q], -1.0 / 16384.0);
-        adj_since[q] = vif.cycle;
-      end
-    end
+    if (vif.bl_valid && vif.bl_ready && st.qp_tc.exists(vif.bl.qpn))
+      hold_correction(vif.bl.qpn, $signed(vif.bl.adj), settled);
 
     if (!vif.gnt_valid) return;
     if (!presented_at.exists(vif.gnt.qpn)) presented_at[vif.gnt.qpn] = vif.cycle;
@@ -429,7 +434,7 @@ class vg_soak_tests extends vg_rp_tests;
       presented_at.delete(q);
       if (!settled || first < commit_end + SETTLE || p.mode != vg_pkg::MODE_STATIC) begin
         departure_low.delete(q);
-        adj_pending.delete(q);
+        if (adj_pending.exists(q) && first >= adj_since[q] + SCHEDULE_SETTLE) adj_pending.delete(q);
         return;
       end
       if (departure_low.exists(q)) begin
