@@ -306,7 +306,8 @@ reason, so it runs in ``make test`` without failing it.
        classes (10,545 against 15,080 at weight 128). Over unpaused time the weight-255
        classes get 0.306 and 0.399 of the bytes against a weight share of 0.352. Over 44
        whole rounds without pause every class is within 3,682 bytes of R x weight x 4,096
-       (tolerance 720,852).
+       (tolerance 720,852). In the simulator that counts coverage the longest wait is
+       10,061 against 11,869 and the whole-round error at most 3,520 bytes.
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.018%, 0.037% and 0.062% at 1, 25, 100 and
        400 Gb/s
@@ -331,14 +332,14 @@ reason, so it runs in ``make test`` without failing it.
        decay and no increase. The same probes apply them 8,194 us after the deadline, one
        compare wrap later. No CNP is dropped.
    * - ``top_rp_byte_alias_overload``
-     - passes: 5,112 byte events of QPs with CNPs applied, none after a CNP of their QP,
-       and 2,568 of 36,736 CNPs dropped. The longest byte event wait is 189 cycles, and at
-       most 14 CNPs of one QP were applied within 189 cycles of one of its completions, so
-       the stimulus does not reach the 16 the alias needs. The simulator that counts
-       coverage gives 5,069 such events, none stale, with at most 15 CNPs within 191
-       cycles. Variants with the stream thinned to 10 to 20% and the completion later in
-       the round came to 16 or 17 CNPs within the longest wait of another QP's byte event,
-       but no target's own byte event was applied.
+     - passes: 5,062 byte events of QPs with CNPs applied, none after a CNP of their QP.
+       The longest byte event wait is 192 cycles, and at most 14 CNPs of one QP were
+       applied within 192 cycles of one of its completions, so the stimulus does not reach
+       the 16 the alias needs. The simulator that counts coverage gives 5,130 such
+       events, none stale, with at most 14 CNPs within 187 cycles. Variants with the
+       stream thinned to 10 to 20% and the completion later in the round came to 16 or 17
+       CNPs within the longest wait of another QP's byte event, but no target's own byte
+       event was applied.
 
 The interface specification gives a byte share figure only under continuous backlog
 (within one 16 KB packet per round, section Arbitration), and ``top_tx_arb_pause`` holds the
@@ -611,9 +612,11 @@ Checks
        ``static_rate`` ns, and a positive ``adj`` is left out. A negative ``adj`` gives the
        lowest *d* when it lands after every max, so it is kept apart and taken off the
        bound at each check, and folded in at the QP's first grant 40 cycles or more after
-       its report. Every grant must be first presented at or after the bound. The bound
-       starts again at a create and after every commit, and grants first presented within
-       64 cycles of a commit are not counted.
+       its report. One reported outside a settled static class is taken at the slowest
+       rate the soak sets (32,000 LSB), and is kept across the commit that restarts the
+       bound. Every grant must be first presented at or after the bound. The bound starts
+       again at a create and after every commit, and grants first presented within 64
+       cycles of a commit are not counted.
    * - drain
      - After the traffic stops, with no pause and no back-pressure, every send queue, report
        and completion must empty within 300,000 cycles, no created QP may be backlogged in
@@ -712,9 +715,9 @@ about 24 on eight cores.
      - 199,366, 15
      - 242,874, 16
    * - grants of static classes held to their departure bound, least margin
-     - 134,269, 13.0 ns
-     - 64,503, 13.2 ns
-     - 90,061, 13.3 ns
+     - 136,514, 14.9 ns
+     - 63,544, 13.8 ns
+     - 136,843, 12.4 ns
    * - probe marks after the drain, requests
      - 27, 27
      - 21, 21
@@ -737,8 +740,9 @@ because a grant held back by pause or back-pressure restarts the bound from its 
 so small rate errors go unseen. With the interval taken 2% long the first 60,000 cycles of
 seed 101 give no early grant, and with it taken 20% long they give 9. DCQCN classes are not
 covered, because their interval changes with every rate update. The specification places
-a correction only at about eight cycles after its report. With each negative ``adj``
-taken off the bound at once, seed 101 gave 43 grants before the bound. The two we traced
+a correction only at about eight cycles after its report. An earlier form of the check,
+which took each negative ``adj`` off the bound at once, gave 43 grants before the bound on
+seed 101, on the design before its latest pacer changes. The two we traced
 (QPs 2604 and 4019 near cycle 315,600) fit a correction that reached the departure 29 or
 more cycles after its report, and with corrections allowed to land until the QP's first
 grant 40 cycles after the report, no grant of the three seeds comes before the bound. A
