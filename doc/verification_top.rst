@@ -470,10 +470,12 @@ figures except where noted, since its random numbers differ.
        and 80 Gb/s, the lone QPs at 0.016% to 0.024%
      - 36 s
    * - ``top_tx_window_sweep``
-     - passes: 400 Gb/s alone 0.0090%, the sweep at worst 0.406% (71.5 Gb/s with 2,524-,
-       188- and 3,312-byte packets) with 0.358 grants per cycle needed. The coverage
-       simulator draws other rates: worst 0.226% (371.8 Gb/s), 0.340 grants per cycle
-     - 22 s
+     - passes: 400 Gb/s alone 0.0090%, the sweep at worst 0.112% (394.0 Gb/s with 4,150-,
+       1,795- and 1,904-byte packets) with 0.358 grants per cycle needed. The 71.5 Gb/s QP
+       with 2,524-, 188- and 3,312-byte packets, at 0.406% before the head register waited
+       for positive corrections, is at 0.055%. The coverage simulator draws other rates:
+       worst 0.226% (371.8 Gb/s), 0.340 grants per cycle, in a run before that change
+     - 41 s
    * - ``top_tx_cnp_effect_loaded``
      - passes: the latest grant at the old spacing came 19 cycles after the CNP (18 in the
        coverage simulator), 200 spacings checked from the limit on, 18 (16) within 8 cycles
@@ -486,7 +488,8 @@ figures except where noted, since its random numbers differ.
        5,648 QPs (5,623) were eligible by the departure rule in it
      - 27 s
    * - ``top_tx_throughput_dcqcn``
-     - fails (known issue): 0.7325 grants per cycle, 13 QPs (12) without a grant. The
+     - fails (known issue): 0.7318 grants per cycle, 11 QPs without a grant (0.7325 and 13,
+       12 in the coverage simulator, before the wait for positive corrections). The
        waiting reports grow from 23,684 to 43,897 in the window and 33,987 of 43,950
        grants are charged a stale length
      - 28 s

@@ -513,10 +513,13 @@ Timing
 ======
 
 ``make synth SYNTH_TOPS=vg_pacer`` at the ASAP7 slow corner against 3.0 ns puts the worst
-register-to-register path of the pacer on its own at -213.2 ps in the last run, with 147
-failing endpoints, all in the class head units. Runs of the same target on nearby versions
-of the RTL gave -208.7 ps and -129.2 ps on the same take-loop path, and an older one -48.3 ps,
-so the figure moves by 100 ps and more between runs. The paths below zero in the last run:
+register-to-register path of the pacer on its own at -89.7 ps in the last run, with 54
+failing endpoints, all in the class head units. Earlier runs of the same target on nearby
+versions of the RTL gave -213.2 ps, -208.7 ps, -129.2 ps and -48.3 ps on the same take-loop
+paths, so the figure moves by 100 ps and more between runs. In the same run
+``make synth SYNTH_TOPS=vg_top`` put the worst path of the pacer inside the top at -125.3 ps
+(schedule pipeline, write forwarding into the correction multiply). The paths below zero in
+the unit run:
 
 .. list-table::
    :header-rows: 1
@@ -524,24 +527,27 @@ so the figure moves by 100 ps and more between runs. The paths below zero in the
    * - from
      - to
      - worst slack (ps)
-   * - ``gap``
+   * - ``head``
      - ``head`` (departure, take loop)
-     - -213.2
-   * - ``gap``
-     - ``ring_item`` (departure of a QP sent to the ring)
-     - -177.6
-   * - ``head``
-     - ``head``
-     - -112.6
-   * - ``head``
-     - ``ring_item``
-     - -102.4
+     - -89.7
    * - ``u_sched.adj_snoop_amount_o``
      - ``ring_item`` (correction added to a queued entry)
-     - -49.6
+     - -82.3
+   * - ``head``
+     - ``ring_item`` (departure of a QP sent to the ring)
+     - -81.5
    * - ``u_sched.adj_snoop_amount_o``
      - ``pf_item``
-     - -23.9
+     - -44.5
+   * - ``gap``
+     - ``head``
+     - -36.4
+   * - ``adj_held_amount``
+     - ``head``
+     - -26.7
+   * - ``gap``
+     - ``ring_item``
+     - -15.3
 
 The worst path still runs through chains of full adders, so synthesis rebuilds part of each
 hand-built carry tree as a ripple chain. These paths are open, and layout will add to them.
