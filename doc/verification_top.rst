@@ -467,8 +467,8 @@ figures except where noted, since its random numbers differ.
      - 13 s
    * - ``top_tx_adj_positive``
      - passes: the QPs beside others at 0.075%, 0.056%, 0.063% and 0.105% at 40, 50, 60
-       and 80 Gb/s, the lone QPs at 0.016% to 0.024%
-     - 36 s
+       and 80 Gb/s, the lone QPs at 0.016% to 0.024%, the same in both simulators
+     - 32 s
    * - ``top_tx_window_sweep``
      - passes: 400 Gb/s alone 0.0090%, the sweep at worst 0.112% (394.0 Gb/s with 4,150-,
        1,795- and 1,904-byte packets) with 0.358 grants per cycle needed. The 71.5 Gb/s QP
