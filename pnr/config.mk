@@ -39,8 +39,9 @@ export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl
 # Per-corner slack report after the final timing
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl
 
-# vg_txarb has 2,293 ports on a core that its 3,900 cells make small, more than its edges
-# hold at the default pin spacing of two tracks, so its pins take every track.
-ifeq ($(DESIGN_NAME),vg_txarb)
+# vg_txarb (2,293 ports, 3,900 cells) and vg_evpipe (3,526 ports) have more ports than the
+# edges of their cores hold at the default pin spacing of two tracks, so their pins take
+# every track.
+ifneq ($(filter $(DESIGN_NAME),vg_txarb vg_evpipe),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
