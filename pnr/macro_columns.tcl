@@ -11,7 +11,7 @@ set row_gap 2.16
 # Positions snap to 2.16 um, a multiple of the row height and of the M4 and M5 track
 # pitches, so that every pin sits on an M4 track. Each macro then moves right by half an M5
 # pitch. With the pins right under M5 tracks the router dropped vias onto them whose M4 ends
-# ran into the macro's supply stripes, and it left 289 violations on vg_np; half a track off,
+# ran into the macro's supply stripes, and it left 688 violations on vg_np; half a track off,
 # it leads each pin out along M4 first and none were left.
 set grid 2.16
 set track_offset 0.024
