@@ -112,7 +112,7 @@ pnr-layout: $(PNR_ROUTED)
 # The netlist goes in as the flow's synthesis result. The -o options keep the flow from
 # rebuilding it from the sources.
 $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl \
-  pnr/hold_repair.tcl pnr/macro_columns.tcl
+  pnr/hold_repair.tcl pnr/macro_columns.tcl pnr/reroute.tcl
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v

@@ -49,10 +49,12 @@ endif
 # The macro placer left pin edges of the register-file macros a few um from each other or
 # from another macro, where the router could not reach every pin. In these units we place
 # the macros in columns ourselves, each with a wide channel on its pin side. vg_ctx has 12
-# macros and few cells, so it needs a larger core for those channels.
+# macros and few cells, so it needs a larger core for those channels, and its route closes
+# only in a second call of the router.
 ifneq ($(filter $(DESIGN_NAME),vg_ctx vg_np),)
   export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/pnr/macro_columns.tcl
 endif
 ifeq ($(DESIGN_NAME),vg_ctx)
   export CORE_UTILIZATION = 25
+  export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
 endif
