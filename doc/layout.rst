@@ -2,13 +2,14 @@
 Layout
 ======
 
-``make pnr`` takes the top from RTL to a routed layout in ASAP7 at 333 MHz and then checks
-the result. It runs outside CI. Synthesis builds the netlist, and the router places, builds
-the clock tree, repairs timing and routes it under the stock OpenROAD flow scripts for the
-asap7 platform. The equivalence checker then proves the routed netlist equal to the RTL, one
-top-level test runs on the synthesized netlist, and the routed netlist is taken through reset
-from unknown state. A table at the end reads the flow's reports and fails the run if any
-figure misses. The tools that run each step are listed in ``tools/``.
+``make pnr`` takes every unit of the top from RTL to a routed layout in ASAP7 at 333 MHz and
+then checks the result. It runs outside CI. For each unit, synthesis builds the netlist, and
+the router places, builds the clock tree, repairs timing and routes it under the stock
+OpenROAD flow scripts for the asap7 platform. The equivalence checker then proves each routed
+netlist equal to its RTL. The top is synthesized whole, one top-level test runs on its
+netlist, and the same netlist is taken through reset from unknown state. A table at the end
+reads the reports and fails the run if any figure misses. The tools that run each step are
+listed in ``tools/``.
 
 Layout size
 ===========
@@ -23,12 +24,13 @@ list ``rtl/vg_top_layout.f`` defines ``VG_LAYOUT`` on top of the ASAP7 build, wh
 ``VG_CFG_LAYOUT`` the default configuration.
 
 Fewer QPs shrink the per-QP tables, which are mostly on macros, and leave the logic that
-does not scale with the QP count. The layout size therefore still holds 493,390 cells, 100,868
-registers and 156 macros (``make pnr-synth``). Most of it is the pacer's class heads and the
+does not scale with the QP count. The layout size therefore still holds 500,811 cells, 101,877
+registers and 156 macros (``make pnr-top``). Most of it is the pacer's class heads and the
 timing wheel's slot lists, whose flop arrays (``list_head_q`` and ``list_tail_q`` in each
-bank) keep their full count of entries. A smaller QP count would not make the layout much
-smaller, and a unit-by-unit layout would not either, because the pacer and the wheel alone
-hold most of these cells.
+bank) keep their full count of entries, so a smaller QP count would not make the layout much
+smaller. The whole top did not fit one layout run (see the first attempt under Results), so
+each unit is laid out alone, from the same configuration, the same constraints and one
+``pnr/config.mk``.
 
 Flow
 ====
@@ -40,21 +42,22 @@ Flow
      - what it does
      - results in ``build/pnr/``
    * - synthesis
-     - the layout build list at the slow corner, as ``make synth`` does, with the inner
-       stages kept for the equivalence check
-     - ``synth/vg_top/``
+     - each unit and the top from the layout build list at the slow corner, as ``make
+       synth`` does, with the inner stages kept for the equivalence check
+     - ``synth/<unit>/``
    * - layout
-     - the stock flow on ``pnr/config.mk``, from the synthesized netlist to the final
-       layout, its netlist and its reports
-     - ``flow/`` (``results``, ``reports``, ``logs`` of the flow)
+     - the stock flow on ``pnr/config.mk`` for each unit, from its synthesized netlist to
+       the final layout, its netlist and its reports
+     - ``flow/<unit>/`` (``flow.log``, and ``results``, ``reports`` and ``logs`` of the
+       flow)
    * - equivalence
-     - the routed netlist against the RTL, guided by the synthesis stages
-     - ``equiv/``
+     - each routed netlist against its RTL, guided by the synthesis stages
+     - ``equiv/<unit>/``
    * - top-level test
-     - ``top_cnp_port`` (seed 19) of the top-level testbench on the synthesized netlist
+     - ``top_cnp_port`` (seed 19) of the top-level testbench on the synthesized top
      - ``gate/``
    * - reset from X
-     - the routed netlist from unknown state through reset and the reset sweep
+     - the synthesized top from unknown state through reset and the reset sweep
      - ``reset/``
    * - table
      - ``pnr/pnr_table.py`` reads the results above
@@ -71,8 +74,11 @@ defaults are these:
      - reason
    * - constraints
      - ``syn/vg_top.sdc``, shared with synthesis
-     - one clock of 3.0 ns, separate maximum (900 ps) and minimum (50 ps) delays on every
-       data input and output, ``rst_ni`` a false path because it is synchronized inside
+     - one clock of 3.0 ns with 100 ps of uncertainty for setup and hold, separate maximum
+       (900 ps) and minimum (50 ps) delays on every data input and output, ``rst_ni`` a false
+       path because it is synchronized inside. The port delays are taken against a port
+       clock whose latency (50 ps fast, 100 ps slow) stands for the clock tree of the flops
+       beyond the ports.
    * - macros
      - ``fakeregfile_128x64`` through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a halo of
        2 um, no GDS of their own
@@ -91,6 +97,27 @@ defaults are these:
    * - ``TNS_END_PERCENT``
      - 100
      - every failing endpoint is repaired, not only the worst share
+   * - ``POST_CTS_TCL``
+     - ``pnr/hold_repair.tcl``
+     - a second hold repair after the clock tree with no buffer limit short of the instance
+       count. The 100 ps uncertainty applies to hold, so at the fast corner nearly every
+       register-to-register path needs delay cells, and the flow's own repair stops at a
+       fifth of the instance count.
+   * - ``PLACE_PINS_ARGS`` for ``vg_txarb`` and ``vg_evpipe``
+     - ``-min_distance 1 -min_distance_in_tracks``, pins on every track
+     - these units have more ports than the edges of their cores hold at the default spacing
+       of two tracks (2,293 ports for 1,560 places on ``vg_txarb``, 3,526 for 3,464 on
+       ``vg_evpipe``)
+   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx`` and ``vg_np``
+     - ``pnr/macro_columns.tcl``
+     - see Macro placement below
+   * - ``CORE_UTILIZATION`` for ``vg_ctx``
+     - 25%
+     - room for a wide channel beside each of its 12 macros, as it has few cells
+   * - ``POST_DETAIL_ROUTE_TCL`` for ``vg_ctx``
+     - ``pnr/reroute.tcl``, a second call of the router from the wires of the first
+     - the first call stops with about 40 violations at the macro pins, and the second
+       clears them
    * - ``POST_FINAL_REPORT_TCL``
      - ``pnr/final_report.tcl``
      - worst setup and hold slack and total negative slack at each corner with the worst
@@ -110,6 +137,27 @@ The run fails on any of these:
 - any control output (every valid and ready, ``irq_o`` and ``trace_valid_o``) unknown from
   1 ns after ``rst_ni`` falls until 4 cycles per QP plus 1,000 cycles after it rises
 
+Macro placement
+---------------
+
+The register-file macro has every signal pin on one edge, on every third M4 track, and its
+own M4 supply stripes end just inside that edge. The macro placer turned some of these edges
+towards another macro's edge or back a few um away, and there the router could not reach
+every pin: ``vg_ctx`` kept 771 violations and ``vg_np`` 314, all at pin edges. For these
+two units ``pnr/macro_columns.tcl`` places the macros itself. Every macro keeps its pins to
+the left, and the macros go in rows from the bottom of the core, in as few rows as leave
+each macro a channel of standard-cell rows at least 15 um wide on its pin side. Positions
+snap to 2.16 um, so the pins sit on M4 tracks, and then move half an M5 pitch (24 nm) to the
+right. With the pins right under M5 tracks the router put vias onto them whose M4 ends ran
+into the supply stripes; half a track off, it leads every pin out along M4 first.
+
+That closed ``vg_np``. On ``vg_ctx``, with two or three macros stacked in each column, the
+router's first call still stopped with 38 to 89 violations next to the pins, with channels
+of 7 to 25 um, a quarter-track offset, staggered columns, a wider gap in the supply straps
+or wires off the tracks. A second call from its wires cleared them. The placer's own result
+was kept for ``vg_txacct``, the only other of these units with macros, where the router
+closed.
+
 Gate-level runs
 ===============
 
@@ -128,19 +176,170 @@ The equivalence check
 =====================
 
 The reference is the RTL as written by synthesis's reader, and the routed netlist is compared
-register by register in replace mode, with the macros compared at their pins. The reference
-has unknown values where ``vg_ram_1r1w`` reads ``row_data`` past its end, which can happen in
-a table of one row of macros when the registered row index is not zero. Synthesis may pick
-any value there, so the job lets an unknown of the reference match any value (``golden_x:
-dont_care``), and the pass says so.
+register by register in replace mode, with the macros compared at their pins. Where the
+reader reports an unknown value in the reference, synthesis may pick any value there, so the
+job lets that unknown match any value (``golden_x: dont_care``), and the pass says so. In the
+last unit runs this applied to ``vg_csr``, ``vg_evpipe``, ``vg_np`` and ``vg_txacct`` (an
+unknown constant) and ``vg_stats`` (an unknown from an index). In ``vg_np`` it is the
+default arm of the select in front of ``ctl_valid_q``, which the register's load enable
+never passes. The others have not been traced yet. ``vg_rpalu``, ``vg_recip``, ``vg_txarb``
+and ``vg_ctx`` are proved without it.
 
 Results
 =======
 
-The layout of the top has not closed. It misses hold after the clock tree is built, and its
-run did not finish detailed routing in the time available, so no routed netlist of the top
-exists yet and the equivalence check and the reset run of the routed top have not run. The
-run used the settings above on the netlist of ``make pnr-synth``, built from the RTL before
+Units
+-----
+
+Each unit below was laid out alone with the settings above. Slacks are in ps, and the wall
+time covers synthesis, layout and the equivalence check of one unit on 2 threads of a shared
+machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_table.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells after synthesis
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - signal nets, all routed
+     - hold buffers
+     - utilization
+     - wall time
+   * - ``vg_rpalu``
+     - 5,336
+     - +266.4
+     - +44.2
+     - +1,097.4
+     - +5.0
+     - 11,365
+     - 4,305
+     - 60%
+     - 2 min 33 s
+   * - ``vg_recip``
+     - 3,144
+     - +897.5
+     - +48.3
+     - +977.1
+     - +4.8
+     - 6,858
+     - 2,928
+     - 64%
+     - 1 min 38 s
+   * - ``vg_txarb``
+     - 3,917
+     - +424.5
+     - +44.9
+     - +796.7
+     - +2.5
+     - 6,302
+     - 1,175
+     - 51%
+     - 1 min 56 s
+   * - ``vg_ctx``
+     - 852 and 12 macros
+     - +1,121.3
+     - +88.3
+     - +1,531.8
+     - +0.7
+     - 4,333
+     - 1,338
+     - 27%
+     - 3 min 20 s
+   * - ``vg_csr``
+     - 16,200
+     - +923.1
+     - +70.0
+     - +1,440.0
+     - +3.3
+     - 40,235
+     - 19,546
+     - 68%
+     - 10 min 9 s
+   * - ``vg_evpipe``
+     - 18,467
+     - +152.5
+     - +57.9
+     - +601.4
+     - +2.6
+     - 53,678
+     - 29,100
+     - 82%
+     - 3 min 57 s
+   * - ``vg_np``
+     - 21,260 and 2 macros
+     - +445.6
+     - +45.9
+     - +1,205.4
+     - +8.6
+     - 46,616
+     - 23,530
+     - 66%
+     - 9 min 59 s
+   * - ``vg_txacct``
+     - 23,533 and 2 macros
+     - +208.4
+     - +42.7
+     - +1,099.7
+     - +8.3
+     - 52,380
+     - 27,090
+     - 66%
+     - 5 min 46 s
+   * - ``vg_stats``
+     - 56,653
+     - +730.7
+     - +107.9
+     - +1,430.2
+     - +1.8
+     - 139,633
+     - 76,341
+     - 67%
+     - 16 min 17 s
+
+Every one of these units closes. Setup and hold are met at both corners (no negative slack,
+so no total negative slack), every signal net is routed, the router leaves no DRC violation,
+and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The
+figures come from runs started at commits dcb9059 to 65498c2, and ``vg_np`` at def4d19. The
+commits between them changed only a comment and the settings of ``vg_ctx``, so every unit
+ran with its final settings. Utilization is after the hold repair, and the hold buffers are
+those of all hold repairs together.
+
+Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
+register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
+(``vg_txarb``) and 1.6 (``vg_evpipe``, ``vg_ctx``) hold buffers for every cell of the
+netlist, for example 76,341 on the 56,653 cells of ``vg_stats``, and cores that start at 40%
+end 51% to 82% full. The worst hold slacks at BC are small (+0.7 ps on ``vg_ctx``, from
+``sweep_ptr[12]`` to ``sweep_ptr[13]``, and +1.8 ps on ``vg_stats``), because the repair
+stops once each path is just met.
+
+The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_np``, ``vg_txacct`` and
+``vg_stats`` let unknowns of the reference match any value (see The equivalence check).
+
+The top itself is synthesized whole at the layout size (``make pnr-top``, 20 min 36 s on 2
+threads): 500,811 cells, 101,877 registers and 156 macros, with a worst setup slack of -20.0
+ps at one endpoint before layout, in the pacer's class head (``head[57]`` to ``head[118]``
+of class 2). ``top_cnp_port`` passes on its netlist (CNP request 7 cycles after the mark),
+and the netlist leaves reset from unknown state with every control output known over 3,055
+cycles, ready 10 cycles into the run.
+
+Open items:
+
+- ``vg_twheel`` and ``vg_pacer`` are laid out on their own and are not in this table
+- the pacer's class head misses setup by 20.0 ps in the synthesis of the whole top
+- the unknowns in the references of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and
+  ``vg_stats`` have not been traced to their source
+
+First attempt: the whole top
+----------------------------
+
+The first attempt laid the top out whole, before the port clock, the second hold repair and
+the per-unit settings were in place. It did not close. It missed hold after the clock tree
+was built, and its run did not finish detailed routing in the time available, so no routed
+netlist of the whole top exists. The run used the netlist of ``make pnr-synth``, built from
+the RTL before
 the latest rework of the pacer's head loop, the wheel's sub-lists and the arbiter. Synthesis
 of the current RTL at the layout size gives 493,390 cells, 100,868 registers and 156 macros
 (116,158 um2), with a worst setup slack of -61.7 ps at 57 endpoints before layout, from
@@ -244,39 +443,34 @@ hold problem at a size where the other checks complete.
 Its 8,073 signal nets are all routed with no DRC violation, and its routed netlist is proved
 equal to the RTL (exit 0, registers free, golden unknowns as don't-care).
 
-Open items:
-
-- hold at both corners, which needs a decision on the hold uncertainty and on how the port
-  delays count the clock tree's latency
-- a finished detailed route, DRC count, routed-net count and final slack of the top; a
-  second attempt, for example at a lower utilization, did not fit the time
-- equivalence of the top's netlists, which does not end within an hour as one job at this
-  size and would have to be proved unit by unit
-- the reset run on the routed netlist of the top
-
 Running it
 ==========
 
 ``make pnr`` redoes only the steps whose inputs changed: synthesis when the sources, build
-list, constraints or synthesis scripts change, and the layout when the netlist, the
-constraints, ``pnr/config.mk`` or ``pnr/final_report.tcl`` change. The three checks and the
-table always run. Each step can also be run alone:
+list, constraints or synthesis scripts change, and a unit's layout when its netlist, the
+constraints, ``pnr/config.mk`` or a hook in ``pnr/`` change. The checks and the table always
+run. Each step can also be run alone, for one unit with ``PNR_TOP=<unit>``:
 
 .. list-table::
    :header-rows: 1
 
    * - target
      - step
+   * - ``make pnr-unit-<unit>``
+     - synthesis, layout and equivalence of one unit
+   * - ``make pnr-top``
+     - synthesis of the top, the top-level test and the reset run on its netlist
    * - ``make pnr-synth``
-     - synthesis of the layout size
+     - synthesis of ``PNR_TOP`` at the layout size
    * - ``make pnr-layout``
-     - the layout
+     - the layout of ``PNR_TOP``
    * - ``make pnr-equiv``
-     - the equivalence check of the routed netlist
+     - the equivalence check of the routed netlist of ``PNR_TOP``
    * - ``make pnr-gate``
-     - the top-level test on the synthesized netlist
+     - the top-level test on the synthesized top
    * - ``make pnr-reset``
-     - the routed netlist through reset from unknown state
+     - the synthesized top through reset from unknown state
 
 ``PNR_CORES`` (4 by default) sets the threads of the flow, ``PNR_TEST`` and
-``PNR_TEST_SEED`` the top-level test, and ``PNR_DIR`` the results folder.
+``PNR_TEST_SEED`` the top-level test, and ``PNR_DIR`` the results folder. ``make -jN pnr``
+lays out N units at once.
