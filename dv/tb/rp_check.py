@@ -9,7 +9,6 @@ from dataclasses import replace
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 from vgmodel import ByteCounter, ClassParam, TraceChecker, parse_trace_line, reset_params  # noqa: E402
 from vgmodel.fields import CLASS_PARAM  # noqa: E402
-from vgmodel.rp import DEADLINE_MOD, passed  # noqa: E402
 
 NS_PER_CYCLE = 50_381_707 / (1 << 24)
 US_MOD = 1 << 32
@@ -66,14 +65,6 @@ def read_stimulus(path):
     return cnps, completions
 
 
-def due_lateness(prior, now_us):
-    """Microseconds since the oldest armed deadline that has passed, or None."""
-    late = [(now_us - d) % DEADLINE_MOD for armed, d in
-            ((prior.k_armed, prior.k_deadline), (prior.t_armed, prior.t_deadline))
-            if armed and passed(now_us, d)]
-    return max(late) if late else None
-
-
 def loose_equal(expected, seen):
     """Contexts equal apart from the deadline of a timer that the model has not armed."""
     for armed, name in (("k_armed", "k_deadline"), ("t_armed", "t_deadline")):
@@ -108,15 +99,18 @@ def replay(records, phases, commits, options, loads):
         current = chosen
 
         prior = checker.state(rec.qpn)
-        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer)
-        if timer:
-            late = due_lateness(prior, rec.now_us)
+        # An empty record of a DCQCN class is a timer event too, and counts when a deadline
+        # had passed, however long ago
+        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer or (
+            not rec.op and prior.created and phases[current][prior.tc].dcqcn))
+        late = checker.lateness(rec.qpn, prior, rec.now_us) if timer else None
+        if timer and (rec.op or late is not None):
             if late is not None:
                 lateness.append((cycle, late))
                 if late_limit is not None and cycle >= settle and late > late_limit:
                     error(f"cycle {cycle}: QP {rec.qpn} timer applied {late} us after its "
                           f"deadline (limit {late_limit})")
-        elif not rec.cfg and not rec.op and prior.created and phases[current][prior.tc].dcqcn:
+        elif timer:
             early += 1
 
         if any(last_cycle < c <= cycle for c, _ in loads):
@@ -144,7 +138,7 @@ def replay(records, phases, commits, options, loads):
         for qpn, ctx in checker.ctx.items():
             if not ctx.created:
                 continue
-            late = due_lateness(ctx, last_now)
+            late = checker.lateness(qpn, ctx, last_now)
             if late is not None and late > late_limit:
                 error(f"QP {qpn}: armed deadline {late} us behind the last record, no timer event")
     if loose:
@@ -261,6 +255,63 @@ def check_bytes(records, cnps, completions, phases, guard, modes=None):
     return total
 
 
+def check_byte_stale(records, completions, margin):
+    """A byte event still waiting when a CNP of its QP is applied is stale and must leave no
+    record. The event of a record comes from a completion accepted no later than the QP's
+    last one before the record, and its epoch is read within `margin` cycles of that, so a
+    CNP record of the QP after that point and before the byte record shows a stale event
+    applied. Sixteen of them are the epoch alias."""
+    accepted = defaultdict(list)
+    for cycle, qpn, _ in completions:
+        accepted[qpn].append(cycle)
+    cnp_at = defaultdict(list)
+    byte_at = defaultdict(list)
+    for cycle, rec in records:
+        if rec.cfg:
+            continue
+        if rec.op.cnp:
+            cnp_at[rec.qpn].append(cycle)
+        elif rec.op.inc_byte:
+            byte_at[rec.qpn].append(cycle)
+    stale = Counter()
+    waits = []
+    for qpn, cycles in byte_at.items():
+        for r in cycles:
+            before = accepted[qpn][:bisect.bisect_left(accepted[qpn], r)]
+            if not before:
+                error(f"QP {qpn}: byte record at cycle {r} with no completion before it")
+                continue
+            start = before[-1] + margin
+            cuts = bisect.bisect_left(cnp_at[qpn], r) - bisect.bisect_right(cnp_at[qpn], start)
+            if cuts > 0:
+                stale[min(cuts, 16)] += 1
+                error(f"QP {qpn}: byte event applied at cycle {r} after {cuts} CNPs of its QP "
+                      f"were applied while it waited (its last completion before it at cycle "
+                      f"{before[-1]})")
+        # Without CNPs every completion of B bytes gives one event, in order
+        if not cnp_at[qpn] and len(cycles) == len(accepted[qpn]):
+            waits += [r - c for c, r in zip(accepted[qpn], cycles)]
+    targets = [q for q in accepted if cnp_at[q]]
+    applied = sum(len(byte_at[q]) for q in targets)
+    print(f"MEASURED: {applied} byte events applied of {len(targets)} QPs with CNPs and "
+          f"completions, {sum(stale.values())} applied after a CNP of their QP"
+          + (f" (16 or more CNPs: {stale[16]})" if stale else ""))
+    if waits:
+        waits.sort()
+        print(f"MEASURED: byte events of QPs without CNPs, completion to record: "
+              f"{len(waits)} events, median {waits[len(waits) // 2]} cycles, "
+              f"longest {waits[-1]} cycles")
+        # How near the alias came: CNPs of a QP applied within that longest wait after one
+        # of its completions
+        nearest = max((bisect.bisect_right(cnp_at[q], c + margin + waits[-1])
+                       - bisect.bisect_right(cnp_at[q], c + margin), q, c)
+                      for q in targets for c in accepted[q]) if targets else (0, None, None)
+        print(f"MEASURED: at most {nearest[0]} CNPs of one QP applied within {waits[-1]} "
+              f"cycles of one of its completions (QP {nearest[1]}, cycle {nearest[2]})")
+    if not targets:
+        error("no QP with both CNPs and completions, the byte stale rule is not exercised")
+
+
 def main():
     wd = sys.argv[1] if len(sys.argv) > 1 else "."
     trace_path = os.path.join(wd, "rp_trace.txt")
@@ -307,6 +358,14 @@ def main():
               f"mean {sum(late) / len(late):.2f} us, by us "
               + " ".join(f"{k}{'+' if k == 10 else ''}:{v}" for k, v in sorted(histogram.items())))
     print(f"MEASURED: {early} timer events found no passed deadline")
+
+    # A test of late timer events must have made some that late
+    if "late_over" in options:
+        limit, needed = options["late_over"]
+        over = sum(1 for _, t in lateness if t > limit)
+        print(f"MEASURED: {over} timer events more than {limit} us after their deadline")
+        if over < needed:
+            error(f"{over} timer events more than {limit} us late, the test needs {needed}")
 
     if "accuracy" in options:
         compared = sum(1 for _, r in events if r.op)
@@ -362,6 +421,9 @@ def main():
         print(f"MEASURED: now_us of {checked} records follows the loaded timebase")
         if checked == 0:
             error("no record after the timebase load")
+
+    if "byte_stale" in options:
+        check_byte_stale(records, completions, options["byte_stale"][0])
 
     if "bytes" in options:
         modes = (phases, commits) if "bytes_modes" in options else None
