@@ -58,3 +58,10 @@ ifeq ($(DESIGN_NAME),vg_ctx)
   export CORE_UTILIZATION = 25
   export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
 endif
+
+# The hold repairs work on estimated wires, and after the detailed route vg_evpipe missed
+# hold at BC by 1.4 ps on extracted ones. The small units therefore repair hold to 5 ps.
+ifneq ($(filter $(DESIGN_NAME),vg_csr vg_ctx vg_evpipe vg_rpalu vg_recip vg_txacct vg_np \
+  vg_txarb vg_stats),)
+  export HOLD_SLACK_MARGIN = 5
+endif

@@ -3,7 +3,11 @@
 # The 100 ps clock uncertainty applies to hold as well, so at the fast corner nearly every
 # short register-to-register path needs a delay cell. The flow's own repair stops at a fifth
 # of the instance count in buffers, which these blocks pass, so we repair again with room for
-# that many.
-repair_timing -hold -max_buffer_percent 100 -verbose
+# that many, keeping the flow's hold margin where one is set.
+set margin {}
+if {[info exists ::env(HOLD_SLACK_MARGIN)]} {
+  set margin [list -hold_margin $::env(HOLD_SLACK_MARGIN)]
+}
+repair_timing -hold -max_buffer_percent 100 {*}$margin -verbose
 detailed_placement
 check_placement -verbose
