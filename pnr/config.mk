@@ -60,8 +60,13 @@ ifeq ($(DESIGN_NAME),vg_ctx)
 endif
 
 # The hold repairs work on estimated wires, and after the detailed route vg_evpipe missed
-# hold at BC by 1.4 ps on extracted ones. The small units therefore repair hold to 5 ps.
-ifneq ($(filter $(DESIGN_NAME),vg_csr vg_ctx vg_evpipe vg_rpalu vg_recip vg_txacct vg_np \
-  vg_txarb vg_stats),)
+# hold at BC by 1.4 ps on extracted ones. The small units therefore repair hold to 5 ps, and
+# vg_evpipe, which still missed by 1.2 ps at 5 ps, to 9 ps. At 15 ps the second repair ran
+# out of buffers on vg_evpipe.
+ifneq ($(filter $(DESIGN_NAME),vg_csr vg_ctx vg_rpalu vg_recip vg_txacct vg_np vg_txarb \
+  vg_stats),)
   export HOLD_SLACK_MARGIN = 5
+endif
+ifeq ($(DESIGN_NAME),vg_evpipe)
+  export HOLD_SLACK_MARGIN = 9
 endif
