@@ -51,7 +51,7 @@ endif
 # the macros in columns ourselves, each with a wide channel on its pin side. vg_ctx has 12
 # macros and few cells, so it needs a larger core for those channels, and its route closes
 # only in a second call of the router.
-ifneq ($(filter $(DESIGN_NAME),vg_ctx vg_np),)
+ifneq ($(filter $(DESIGN_NAME),vg_ctx vg_np vg_txacct),)
   export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/pnr/macro_columns.tcl
 endif
 ifeq ($(DESIGN_NAME),vg_ctx)
