@@ -24,7 +24,7 @@ list ``rtl/vg_top_layout.f`` defines ``VG_LAYOUT`` on top of the ASAP7 build, wh
 ``VG_CFG_LAYOUT`` the default configuration.
 
 Fewer QPs shrink the per-QP tables, which are mostly on macros, and leave the logic that
-does not scale with the QP count. The layout size therefore still holds 500,811 cells, 101,877
+does not scale with the QP count. The layout size therefore still holds 511,166 cells, 104,105
 registers and 156 macros (``make pnr-top``). Most of it is the pacer's class heads and the
 timing wheel's slot lists, whose flop arrays (``list_head_q`` and ``list_tail_q`` in each
 bank) keep their full count of entries, so a smaller QP count would not make the layout much
@@ -103,12 +103,17 @@ defaults are these:
        count. The 100 ps uncertainty applies to hold, so at the fast corner nearly every
        register-to-register path needs delay cells, and the flow's own repair stops at a
        fifth of the instance count.
+   * - ``HOLD_SLACK_MARGIN`` for the units in the Results table
+     - 5 ps for every hold repair, 9 ps in ``vg_evpipe``
+     - the repairs work on estimated wires. On the extracted wires after the route
+       ``vg_evpipe`` missed hold at BC by 1.4 ps without a margin and by 1.2 ps with 5 ps,
+       and at 15 ps its second repair ran out of buffers.
    * - ``PLACE_PINS_ARGS`` for ``vg_txarb`` and ``vg_evpipe``
      - ``-min_distance 1 -min_distance_in_tracks``, pins on every track
      - these units have more ports than the edges of their cores hold at the default spacing
        of two tracks (2,293 ports for 1,560 places on ``vg_txarb``, 3,526 for 3,464 on
        ``vg_evpipe``)
-   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx`` and ``vg_np``
+   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx``, ``vg_np`` and ``vg_txacct``
      - ``pnr/macro_columns.tcl``
      - see Macro placement below
    * - ``CORE_UTILIZATION`` for ``vg_ctx``
@@ -143,8 +148,8 @@ Macro placement
 The register-file macro has every signal pin on one edge, on every third M4 track, and its
 own M4 supply stripes end just inside that edge. The macro placer turned some of these edges
 towards another macro's edge or back a few um away, and there the router could not reach
-every pin: ``vg_ctx`` kept 771 violations and ``vg_np`` 314, all at pin edges. For these
-two units ``pnr/macro_columns.tcl`` places the macros itself. Every macro keeps its pins to
+every pin: ``vg_ctx`` kept 771 violations, ``vg_np`` 314 and ``vg_txacct`` 300, all at pin
+edges. For these units ``pnr/macro_columns.tcl`` places the macros itself. Every macro keeps its pins to
 the left, and the macros go in rows from the bottom of the core, in as few rows as leave
 each macro a channel of standard-cell rows at least 15 um wide on its pin side. Positions
 snap to 2.16 um, so the pins sit on M4 tracks, and then move half an M5 pitch (24 nm) to the
@@ -154,9 +159,10 @@ into the supply stripes; half a track off, it leads every pin out along M4 first
 That closed ``vg_np``. On ``vg_ctx``, with two or three macros stacked in each column, the
 router's first call still stopped with 38 to 89 violations next to the pins, with channels
 of 7 to 25 um, a quarter-track offset, staggered columns, a wider gap in the supply straps
-or wires off the tracks. A second call from its wires cleared them. The placer's own result
-was kept for ``vg_txacct``, the only other of these units with macros, where the router
-closed.
+or wires off the tracks. A second call from its wires cleared them. ``vg_txacct`` had
+closed with the placer's own result at 23,533 cells. Once the wider epoch grew it to 31,013
+cells, the placer left two pin edges 4 um apart, facing each other, so it takes the columns
+too.
 
 Gate-level runs
 ===============
@@ -205,130 +211,149 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - BC setup
      - BC hold
      - signal nets, all routed
+     - DRC
+     - equivalence
      - hold buffers
      - utilization
      - wall time
    * - ``vg_rpalu``
      - 5,336
-     - +266.4
-     - +44.2
-     - +1,097.4
-     - +5.0
-     - 11,365
-     - 4,305
-     - 60%
-     - 2 min 33 s
+     - +323.8
+     - +43.0
+     - +1,129.3
+     - +3.7
+     - 11,394
+     - 0
+     - proved
+     - 4,334
+     - 61%
+     - 3 min 19 s
    * - ``vg_recip``
      - 3,144
-     - +897.5
-     - +48.3
-     - +977.1
-     - +4.8
-     - 6,858
-     - 2,928
+     - +890.8
+     - +47.3
+     - +973.9
+     - +5.1
+     - 6,832
+     - 0
+     - proved
+     - 2,902
      - 64%
-     - 1 min 38 s
+     - 2 min 56 s
    * - ``vg_txarb``
      - 3,917
-     - +424.5
-     - +44.9
-     - +796.7
-     - +2.5
-     - 6,302
-     - 1,175
+     - +426.3
+     - +47.6
+     - +797.8
+     - +6.3
+     - 6,295
+     - 0
+     - proved
+     - 1,168
      - 51%
-     - 1 min 56 s
+     - 4 min 0 s
    * - ``vg_ctx``
-     - 852 and 12 macros
-     - +1,121.3
-     - +88.3
-     - +1,531.8
-     - +0.7
-     - 4,333
-     - 1,338
+     - 873 and 12 macros
+     - +1,215.3
+     - +124.9
+     - +1,560.2
+     - +8.2
+     - 4,808
+     - 0
+     - proved
+     - 1,785
      - 27%
-     - 3 min 20 s
+     - 6 min 43 s
    * - ``vg_csr``
-     - 16,200
-     - +923.1
-     - +70.0
-     - +1,440.0
-     - +3.3
-     - 40,235
-     - 19,546
-     - 68%
-     - 10 min 9 s
+     - 16,217
+     - +930.3
+     - +59.1
+     - +1,441.5
+     - +6.0
+     - 40,503
+     - 0
+     - proved
+     - 19,787
+     - 69%
+     - 6 min 13 s
    * - ``vg_evpipe``
-     - 18,467
-     - +152.5
-     - +57.9
-     - +601.4
-     - +2.6
-     - 53,678
-     - 29,100
-     - 82%
-     - 3 min 57 s
+     - 19,221
+     - +190.9
+     - +62.4
+     - +636.7
+     - +1.7
+     - 55,264
+     - 0
+     - proved
+     - 29,835
+     - 81%
+     - 3 min 9 s
    * - ``vg_np``
      - 21,260 and 2 macros
-     - +445.6
-     - +45.9
-     - +1,205.4
-     - +8.6
-     - 46,616
-     - 23,530
+     - +473.7
+     - +41.0
+     - +1,218.8
+     - +8.1
+     - 47,420
+     - 0
+     - proved
+     - 24,334
      - 66%
-     - 9 min 59 s
+     - 5 min 30 s
    * - ``vg_txacct``
-     - 23,533 and 2 macros
-     - +208.4
-     - +42.7
-     - +1,099.7
-     - +8.3
-     - 52,380
-     - 27,090
-     - 66%
-     - 5 min 46 s
+     - 31,013 and 2 macros
+     - +181.4
+     - +55.5
+     - +1,091.8
+     - +7.4
+     - 69,995
+     - 0
+     - proved
+     - 36,899
+     - 68%
+     - 3 min 55 s
    * - ``vg_stats``
      - 56,653
-     - +730.7
-     - +107.9
-     - +1,430.2
-     - +1.8
-     - 139,633
-     - 76,341
+     - +763.7
+     - +106.2
+     - +1,432.5
+     - +2.1
+     - 139,250
+     - 0
+     - proved
+     - 75,958
      - 67%
-     - 16 min 17 s
+     - 14 min 29 s
 
 Every one of these units closes. Setup and hold are met at both corners (no negative slack,
 so no total negative slack), every signal net is routed, the router leaves no DRC violation,
-and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The
-figures come from runs started at commits dcb9059 to 65498c2, and ``vg_np`` at def4d19. The
-commits between them changed only a comment and the settings of ``vg_ctx``, so every unit
-ran with its final settings. Utilization is after the hold repair, and the hold buffers are
-those of all hold repairs together.
+and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The runs
+started at commits b51ae1b to f7ccc71, on the RTL with an 8-bit epoch (``EPOCH_W``). The
+commits between them changed only the settings of ``vg_evpipe`` and ``vg_txacct``, which
+were run again at their final settings, so every unit ran with its final settings. Those two
+reruns took their netlists from the first run, so their wall times leave out synthesis.
+Utilization is after the hold repair, and the hold buffers are those of all hold repairs
+together.
 
 Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
 register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
-(``vg_txarb``) and 1.6 (``vg_evpipe``, ``vg_ctx``) hold buffers for every cell of the
-netlist, for example 76,341 on the 56,653 cells of ``vg_stats``, and cores that start at 40%
-end 51% to 82% full. The worst hold slacks at BC are small (+0.7 ps on ``vg_ctx``, from
-``sweep_ptr[12]`` to ``sweep_ptr[13]``, and +1.8 ps on ``vg_stats``), because the repair
-stops once each path is just met.
+(``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
+75,958 on the 56,653 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
+The worst hold slacks at BC stay small even with the margin (a few ps), because the repair
+stops once each path meets it on estimated wires.
 
 The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_np``, ``vg_txacct`` and
 ``vg_stats`` let unknowns of the reference match any value (see The equivalence check).
 
-The top itself is synthesized whole at the layout size (``make pnr-top``, 20 min 36 s on 2
-threads): 500,811 cells, 101,877 registers and 156 macros, with a worst setup slack of -20.0
-ps at one endpoint before layout, in the pacer's class head (``head[57]`` to ``head[118]``
-of class 2). ``top_cnp_port`` passes on its netlist (CNP request 7 cycles after the mark),
-and the netlist leaves reset from unknown state with every control output known over 3,055
-cycles, ready 10 cycles into the run.
+The top itself is synthesized whole at the layout size (``make pnr-top``, 15 min 23 s on 2
+threads): 511,166 cells, 104,105 registers and 156 macros, with a worst setup slack of +14.2
+ps before layout, from the pacer's scheduler into a class head. ``top_cnp_port`` passes on
+its netlist (CNP request 7 cycles after the mark), and the netlist leaves reset from unknown
+state with every control output known over 3,055 cycles, ready 10 cycles into the run.
 
 Open items:
 
 - ``vg_twheel`` and ``vg_pacer`` are laid out on their own and are not in this table
-- the pacer's class head misses setup by 20.0 ps in the synthesis of the whole top
 - the unknowns in the references of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and
   ``vg_stats`` have not been traced to their source
 
