@@ -38,3 +38,35 @@ export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl
 
 # Per-corner slack report after the final timing
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl
+
+# vg_txarb (2,293 ports, 3,900 cells) and vg_evpipe (3,526 ports) have more ports than the
+# edges of their cores hold at the default pin spacing of two tracks, so their pins take
+# every track.
+ifneq ($(filter $(DESIGN_NAME),vg_txarb vg_evpipe),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The macro placer left pin edges of the register-file macros a few um from each other or
+# from another macro, where the router could not reach every pin. In these units we place
+# the macros in columns ourselves, each with a wide channel on its pin side. vg_ctx has 12
+# macros and few cells, so it needs a larger core for those channels, and its route closes
+# only in a second call of the router.
+ifneq ($(filter $(DESIGN_NAME),vg_ctx vg_np vg_txacct),)
+  export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/pnr/macro_columns.tcl
+endif
+ifeq ($(DESIGN_NAME),vg_ctx)
+  export CORE_UTILIZATION = 25
+  export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
+endif
+
+# The hold repairs work on estimated wires, and after the detailed route vg_evpipe missed
+# hold at BC by 1.4 ps on extracted ones. The small units therefore repair hold to 5 ps, and
+# vg_evpipe, which still missed by 1.2 ps at 5 ps, to 9 ps. At 15 ps the second repair ran
+# out of buffers on vg_evpipe.
+ifneq ($(filter $(DESIGN_NAME),vg_csr vg_ctx vg_rpalu vg_recip vg_txacct vg_np vg_txarb \
+  vg_stats),)
+  export HOLD_SLACK_MARGIN = 5
+endif
+ifeq ($(DESIGN_NAME),vg_evpipe)
+  export HOLD_SLACK_MARGIN = 9
+endif
