@@ -25,7 +25,8 @@ package vg_pkg;
   localparam int unsigned TS_W = 48;
   localparam int unsigned TS_FRAC_W = 24;
   localparam int unsigned US_W = 32;
-  localparam int unsigned DL_W = 13;
+  // Timer deadlines in microseconds. Half the range must exceed the worst timer lateness.
+  localparam int unsigned DL_W = 18;
   localparam int unsigned TMR_W = 12;
   localparam int unsigned NP_TS_W = 30;
   localparam int unsigned NWIN_W = 24;

@@ -87,7 +87,7 @@ module vg_twheel_bank
     idx_t data;
   } ptr_wr_t;
 
-  // Deadline tests, modulo 8,192 us
+  // Deadline tests, modulo the deadline range
   function automatic logic passed(input logic [DL_W-1:0] deadline, input logic [DL_W-1:0] now);
     logic [DL_W-1:0] diff;
     diff = now - deadline;

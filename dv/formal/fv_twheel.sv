@@ -16,6 +16,7 @@ module fv_twheel
   localparam int unsigned MAX_AHEAD_US = 9;
   localparam int unsigned REARM_MARGIN_US = 3;
   localparam int unsigned LATE_US = 4;
+  localparam logic [DL_W-1:0] DL_HALF = DL_W'(1) << (DL_W - 1);
 `ifdef FV_TWHEEL_READY
   localparam bit READY = 1'b1;
 `else
@@ -111,7 +112,7 @@ module fv_twheel
   assign old_ahead = deadline[arm_q] - now_dl;
 
   function automatic logic passed(input logic [DL_W-1:0] dl, input logic [DL_W-1:0] now);
-    return DL_W'(now - dl) < DL_W'(4096);
+    return DL_W'(now - dl) < DL_HALF;
   endfunction
 
   // At most one arm in four cycles, one per microsecond, to keep the proof tractable
@@ -129,7 +130,7 @@ module fv_twheel
     if (arm_gap != '0) assume (!arm_valid_i);
     if (arm_take) begin
       if (!arm_i.disarm) assume (new_ahead >= DL_W'(1) && new_ahead <= DL_W'(MAX_AHEAD_US));
-      if (armed[arm_q]) assume (old_ahead >= DL_W'(REARM_MARGIN_US) && old_ahead < DL_W'(4096));
+      if (armed[arm_q]) assume (old_ahead >= DL_W'(REARM_MARGIN_US) && old_ahead < DL_HALF);
     end
   end
 

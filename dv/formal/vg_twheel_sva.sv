@@ -18,6 +18,7 @@ module vg_twheel_sva
 );
 
   localparam int unsigned NQ = CFG.num_qp;
+  localparam logic [DL_W-1:0] DL_HALF = DL_W'(1) << (DL_W - 1);
 
   // Node model from the arms and the events taken. A node armed again while it may already
   // have fired is marked unsure, and its next event is not checked for lateness or timing.
@@ -34,7 +35,7 @@ module vg_twheel_sva
   assign now_dl = now_us_o[DL_W-1:0];
 
   function automatic logic passed(input logic [DL_W-1:0] dl, input logic [DL_W-1:0] now);
-    return DL_W'(now - dl) < DL_W'(4096);
+    return DL_W'(now - dl) < DL_HALF;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -11,6 +11,7 @@ from vgmodel import (ALPHA_ONE, RATE_400G, ByteCounter, ClassParam, Context, Def
                      interval_nearest, interval_ok, interval_value, next_departure, service_bound,
                      parse_trace_line, passed, reset_params, spacing_violations, window_rate,
                      within_accuracy, RPALU_IN, TRACE)
+from vgmodel.rp import DEADLINE_MOD
 
 failures = 0
 
@@ -145,11 +146,13 @@ def rule_cases():
 
 
 def timer_cases():
-    check("deadline wraps", deadline_at(8_190, 55), 53)
-    check("not passed before wrap", passed(8_191, 53), False)
-    check("passed at deadline", passed(8_245 % 8_192, 53), True)
-    check("passed 4,095 us late", passed((53 + 4_095) % 8_192, 53), True)
-    check("4,096 us late reads as early", passed((53 + 4_096) % 8_192, 53), False)
+    top = DEADLINE_MOD
+    check("deadline wraps", deadline_at(top - 2, 55), 53)
+    check("not passed before wrap", passed(top - 1, 53), False)
+    check("passed at deadline", passed((top + 53) % top, 53), True)
+    check("passed 4,096 us late", passed(53 + 4_096, 53), True)
+    check("passed 51.2 ms late", passed(53 + 51_244, 53), True)
+    check("half the range late reads as early", passed((53 + top // 2) % top, 53), False)
 
     rp = ReactionPoint(num_qp=4)
     check("create", rp.create(1, 2)[0], "OK")
@@ -158,13 +161,16 @@ def timer_cases():
     check("create context", (c.rc, c.rt, c.rc_frac, c.rt_frac, c.alpha, c.inc_flag, c.k_armed,
                              c.epoch),
           (RATE_400G, RATE_400G, 0, 0, ALPHA_ONE, 1, 0, 1))
-    _, rec = rp.cnp(1, 8_190)
+    _, rec = rp.cnp(1, top - 2)
     check("cnp arms", (rec.ctx.k_armed, rec.ctx.t_armed, rec.ctx.k_deadline, rec.ctx.epoch),
           (1, 1, 53, 2))
-    check("timer too early", rp.timer(1, 0, 8_191)[0], "early")
+    check("timer too early", rp.timer(1, 0, top - 1)[0], "early")
     out, rec = rp.timer(1, 0, 53)
     check("combined timer", (out, str(rec.op), rec.ctx.rc, rec.ctx.t_deadline),
           ("applied", "alpha_decay+inc_timer", 9_600_000, 108))
+    out, rec = rp.timer(1, 0, 108 + 5_000)
+    check("timer 5,000 us late", (out, str(rec.op), rec.ctx.k_deadline),
+          ("applied", "alpha_decay+inc_timer", 108 + 5_055))
     check("stale generation", rp.timer(1, 1, 200)[0], "stale")
     check("stale epoch", rp.byte(1, 1)[0], "stale")
     check("byte event", rp.byte(1, 2)[0], "applied")
@@ -271,7 +277,7 @@ def trace_cases():
     parsed = [parse_trace_line(line) for line in lines]
     check("trace lines round trip", all(parsed[2 * i] == r and parsed[2 * i + 1] == r
                                         for i, r in enumerate(records)), True)
-    check("trace width", TRACE.width, 196)
+    check("trace width", TRACE.width, 206)
 
     checker = TraceChecker(params, num_qp=16)
     problems = [p for r in records for p in checker.check(r)]

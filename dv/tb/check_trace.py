@@ -3,7 +3,7 @@
 import sys
 
 ONE = 1 << 24
-WRAP = 8192
+WRAP = 1 << 18  # deadline range in us
 
 CNP, ALPHA_DECAY, INC_TIMER, INC_BYTE = 8, 4, 2, 1
 FIELDS = ["rc", "rt", "rc_frac", "rt_frac", "alpha", "tstage", "bstage", "inc_flag", "k_armed", "t_armed",

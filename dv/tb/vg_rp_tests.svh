@@ -659,7 +659,7 @@ class vg_rp_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Timebase loaded near the 8,192 us deadline wrap and near the 2^48 ns wrap
+  // Timebase loaded near the deadline wrap (2^18 us) and near the 2^48 ns wrap
   task automatic tb_load(longint unsigned ns, vg_pkg::vg_status_e expected);
     vg_pkg::vg_status_e status;
     axi.write(regs.CMD_DATA0, ns[31:0]);
@@ -703,8 +703,8 @@ class vg_rp_tests;
     tb_load(64'd1_000_000, vg_pkg::ST_QPS_EXIST);
     env.destroy(1);
 
-    // now_us reaches a multiple of 8,192 about 40 us after the load
-    ns = (64'd8192 * 1000 - 40) * 1000;
+    // now_us reaches a multiple of the deadline range about 40 us after the load
+    ns = ((64'd1 << vg_pkg::DL_W) * 1000 - 40) * 1000;
     tb_load(ns, vg_pkg::ST_OK);
     load_cycle = env.cmd_start;
     env.wait_cycles(100);

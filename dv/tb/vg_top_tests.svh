@@ -665,7 +665,7 @@ class vg_top_tests;
     written.bstage = 8'd200;
     written.inc_flag = !ctx.inc_flag;
     written.k_armed = 1'b1;
-    written.k_deadline = 13'h1555;
+    written.k_deadline = 18'h2_5555;
     written.tc = 3'd1;
     written.created = 1'b0;
     written.gen = ~ctx.gen;

@@ -5,6 +5,7 @@ module tb_fv_sva;
   localparam vg_cfg_t CFG = VG_CFG_PROOF;
   localparam int unsigned NQ = CFG.num_qp;
   localparam int unsigned QW = $clog2(NQ);
+  localparam logic [DL_W-1:0] DL_HALF = DL_W'(1) << (DL_W - 1);
 
   bind vg_txarb vg_txarb_sva u_txarb_sva (.*);
   bind vg_np vg_np_sva #(.CFG(CFG)) u_np_sva (.*);
@@ -275,7 +276,7 @@ module tb_fv_sva;
           arm_wait[w] <= arm_wait[w] - 1;
         end else begin
           ok = !wheel_armed[w][q] || DL_W'(wheel_deadline[w][q] - now_dl) >= DL_W'(4) &&
-               DL_W'(wheel_deadline[w][q] - now_dl) < DL_W'(4096);
+               DL_W'(wheel_deadline[w][q] - now_dl) < DL_HALF;
           if (ok && chance(50)) begin
             arm_valid[w] <= 1'b1;
             arm[w] <= '{

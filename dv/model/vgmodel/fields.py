@@ -45,7 +45,7 @@ CLASS_PARAM = Layout([
 
 RP_CTX = Layout([
     ("rc", 24), ("rt", 24), ("rc_frac", 8), ("rt_frac", 8), ("alpha", 25), ("tstage", 8), ("bstage", 8), ("inc_flag", 1),
-    ("k_armed", 1), ("t_armed", 1), ("k_deadline", 13), ("t_deadline", 13), ("tc", 3),
+    ("k_armed", 1), ("t_armed", 1), ("k_deadline", 18), ("t_deadline", 18), ("tc", 3),
     ("created", 1), ("gen", 4), ("epoch", 4),
 ])
 

@@ -8,7 +8,8 @@ RATE_400G = 12_800_000
 STAGE_MAX = 255
 FRAC_BITS = 8
 FRAC_MASK = (1 << FRAC_BITS) - 1
-DEADLINE_MOD = 1 << 13
+DEADLINE_BITS = 18
+DEADLINE_MOD = 1 << DEADLINE_BITS
 MODE_DCQCN, MODE_STATIC, MODE_UNLIMITED = 0, 1, 2
 
 
@@ -198,7 +199,7 @@ def apply_ops(ctx, op, prm):
     return new, int(new.rc != ctx.rc)
 
 
-# Timer deadlines, modulo 8,192 us
+# Timer deadlines, modulo 2^18 us
 
 def deadline_at(now_us, delay_us):
     return (now_us + delay_us) % DEADLINE_MOD
