@@ -87,6 +87,7 @@ TESTS = [
          seed=94, **TB),
     Test("top_rp_timer_bank_relinks", plusargs=["+test=rp_timer_bank_relinks"], post=[RP_CHECK],
          seed=98, **TB),
+    Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=99, **TB),
     Test("top_tx_np_scrub", plusargs=["+test=tx_np_scrub", "+max_cycles=6000000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=95, timeout=1800, **TB),
     Test("top_tx_adj_negative", plusargs=["+test=tx_adj_negative"], post=[TX_CHECK], seed=96,

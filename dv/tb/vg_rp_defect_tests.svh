@@ -1,5 +1,5 @@
 // Reaction-point tests for byte epochs over many CNPs and for timers under same-QP and
-// single-bank streams
+// single-bank streams and under a CNP stream that holds them back for milliseconds
 
 class vg_rp_defect_tests extends vg_rp_tests;
 
@@ -35,6 +35,7 @@ class vg_rp_defect_tests extends vg_rp_tests;
       "rp_timer_same_qp": test_timer_same_qp();
       "rp_timer_bank_arms": test_timer_bank_arms();
       "rp_timer_bank_relinks": test_timer_bank_relinks();
+      "rp_timer_late": test_timer_late();
       default: super.run_extra(name);
     endcase
   endtask
@@ -239,5 +240,53 @@ class vg_rp_defect_tests extends vg_rp_tests;
     option($sformatf("late_limit %0d", timer_late_max_us(LATE_CYCLES_PER_QP_LOW) + RECORD_SLACK_US
            ));
     option("min_records 30000");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // The timebase at its largest increment (about 256 ns per cycle) and 24 QPs whose 20 us K
+  // and T timers fall due together, while a CNP in every cycle for QPs of a class with RP off
+  // keeps the CNP event FIFO half full. Timer events then issue once per 1,025 cycles, so each
+  // waits behind the other QPs' events and the later ones are applied more than 4,096 us after
+  // their deadline. Each must still apply its decay and its increase, once.
+  task automatic test_timer_late();
+    localparam logic [31:0] FAST_TB_INC = 32'hFFFF_FFFF;
+    localparam int unsigned TIMER_QPS = 24;
+    localparam int unsigned FLOOD_QPS = 32;
+    localparam int unsigned FLOOD_CYCLES = 26_000;
+    localparam int unsigned LATE_US = 4096;
+    localparam int unsigned LATE_EVENTS = 4;
+    int unsigned timers[$], flood[$];
+    real ns_per_cycle = real'(FAST_TB_INC) / 16_777_216.0;
+    longint unsigned bound_cycles = longint'(LATE_CYCLES_PER_QP + 12) * TIMER_QPS;
+    int unsigned late_max = TIMER_LATE_US + int'($ceil(real'(bound_cycles) * ns_per_cycle / 1000.0));
+    vg_pkg::vg_class_param_t p = params(20, 20);
+    p.g_shift = 4;
+    bring_up();
+    env.write_shadow(regs.TB_INC, FAST_TB_INC);
+    set_class(1, p);
+    p = params(20, 20);
+    p.rp_en = 1'b0;
+    set_class(2, p);
+    commit();
+    create_qps(100, TIMER_QPS, 1, timers);
+    create_qps(200, FLOOD_QPS, 2, flood);
+    env.wait_cycles(200);
+
+    foreach (timers[i]) send_cnp(timers[i]);
+    wait_rx_drained();
+    for (int unsigned i = 0; i < FLOOD_CYCLES; i++) begin
+      @(posedge vif.clk);
+      send_cnp(flood[i%FLOOD_QPS]);
+    end
+    wait_rx_drained();
+
+    // The timers run on until alpha reaches zero and Rc its maximum, and any timer left
+    // overdue at the end was lost
+    idle(2 * bound_cycles);
+    check_no_overflow();
+    expect_value("cnp_records", TIMER_QPS);
+    option($sformatf("late_limit %0d", late_max + RECORD_SLACK_US));
+    option($sformatf("late_over %0d %0d", LATE_US, LATE_EVENTS));
+    option("min_records 2000");
   endtask
 endclass

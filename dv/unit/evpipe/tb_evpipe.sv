@@ -20,6 +20,9 @@ module tb_evpipe;
   localparam int NOW_HISTORY = 16;
   localparam int GAP_BINS = 16;
   localparam int READ_TO_WRITE = 4 + SPACING;
+  localparam logic [DL_W-1:0] DL_HALF = DL_W'(1) << (DL_W - 1);
+  // L_max of the interface specification at full size and 333 MHz, in microseconds
+  localparam int TIMER_LATE_MAX_US = 51_246;
 
   typedef enum logic [1:0] {
     K_CNP,
@@ -315,6 +318,7 @@ module tb_evpipe;
   kind_e record_kind;
   bit record_seen;
   log_entry_t rec_log[$];
+  vg_rp_op_t last_op[int];
   int quiet = 0;
   int watch_qpn = -1;
   int watch_rx_cycle = -1;
@@ -326,7 +330,7 @@ module tb_evpipe;
     /*verilator no_inline_task*/
     logic [DL_W-1:0] diff;
     diff = DL_W'(now) - deadline;
-    return diff < DL_W'(4096);
+    return diff < DL_HALF;
   endfunction
 
   function automatic bit is_active(input vg_class_param_t p);
@@ -536,7 +540,7 @@ module tb_evpipe;
     a.qpn = qpn;
     a.gen = c.gen;
     if (c.k_armed && c.t_armed)
-      a.deadline = (DL_W'(c.t_deadline - c.k_deadline) < DL_W'(4096)) ? c.k_deadline : c.t_deadline;
+      a.deadline = (DL_W'(c.t_deadline - c.k_deadline) < DL_HALF) ? c.k_deadline : c.t_deadline;
     else if (c.k_armed) a.deadline = c.k_deadline;
     else if (c.t_armed) a.deadline = c.t_deadline;
     else a.disarm = 1'b1;
@@ -852,6 +856,7 @@ module tb_evpipe;
     records++;
     kind_records[kind_of_record(rec)]++;
     rec_log.push_back({32'(cycle), rec.qpn, kind_of_record(rec)});
+    if (!rec.cfg) last_op[qpn] = rec.op;
     if (trace_fd != 0)
       $fdisplay(trace_fd, "R %h %h %h %h %h", rec.op, rec.cfg, rec.qpn, rec.now_us, rec.ctx);
     if (verbose)
@@ -1581,6 +1586,38 @@ module tb_evpipe;
   endtask
 
   // Directed issue order, spacing, latency, room and stall cases
+  // A CNP arms both timers of the QP, time moves on to the given lateness after the K
+  // deadline and stands still while a timer event of the QP is applied
+  task automatic late_timer(input int qpn, input int late, input bit due);
+    int saved_step;
+    int saved_jump;
+    vg_rp_op_t op;
+    push_cnp(qpn);
+    settle(20);
+    saved_step = now_step;
+    saved_jump = p_jump;
+    now_step = 0;
+    p_jump = 0;
+    step();
+    now_us = now_us + US_W'(DL_W'(model[qpn].k_deadline - DL_W'(now_us))) + US_W'(late);
+    steps(NOW_HISTORY);
+    last_op.delete(qpn);
+    push_timer(qpn, model[qpn].gen);
+    settle(20);
+    op = last_op.exists(qpn) ? last_op[qpn] : '0;
+    if (!last_op.exists(qpn)) fail($sformatf("no record of the timer event of QP %0d", qpn));
+    else if ((op.alpha_decay && op.inc_timer) != due || op.cnp || op.inc_byte)
+      fail($sformatf(
+           "timer event of QP %0d %0d us after its deadline applied op %b, expected %s",
+           qpn,
+           late,
+           op,
+           due ? "decay and increase" : "nothing"
+           ));
+    now_step = saved_step;
+    p_jump   = saved_jump;
+  endtask
+
   task automatic run_order();
     int first;
     int qpns[];
@@ -1666,6 +1703,14 @@ module tb_evpipe;
     kinds = '{K_TIMER, K_TIMER, K_TIMER};
     offsets = '{0, 3, 6};
     expect_sequence("timer events of one QP", qpns, kinds, offsets);
+
+    // Timer events applied long after their deadline: past 4,096 us, at the full-size
+    // lateness bound and just short of half the deadline range the decay and increase still
+    // apply, and at half the range the deadline no longer reads as passed
+    late_timer(first + 56, 5_000, 1'b1);
+    late_timer(first + 57, TIMER_LATE_MAX_US, 1'b1);
+    late_timer(first + 58, int'(DL_HALF) - 1, 1'b1);
+    late_timer(first + 59, int'(DL_HALF), 1'b0);
 
     // CNP at rx to rate_o
     for (int i = 0; i < 8; i++) begin
