@@ -149,9 +149,16 @@ The tests named in the last column are in ``make test``.
        passed, and the event's decay and increase are skipped until the QP is armed again.
        The stated bound of 51.2 ms is beyond the compare's range.
      - high
-     - None yet. A shorter wait at issue makes ``top_rp_storm`` drop CNPs, so the fix is a
-       wider deadline or a due mark carried from the wheel. Listed as a known issue.
-     - none
+     - Deadlines are 18-bit microseconds in the context, the arms and the wheel, and
+       compare modulo 2^18, so a deadline reads as passed for 131,072 us, 2.56 times the
+       bound at 333 MHz (and for any ``TB_INC`` below 7.68 ns). A shorter wait at issue was
+       not taken, because it makes ``top_rp_storm`` drop CNPs. A due mark carried from the
+       wheel was not taken either: the wheel's own walk trails ``now_us`` by as much in this
+       case, and a mark cannot tell a re-arm from the deadline it surfaced for without a
+       count that can wrap just the same. The context grows from 146 to 156 bits and stays
+       on its 192 macros and within ``CMD_DATA``.
+     - ``top_rp_timer_late`` (18 events up to 6,278 us late, each with its decay and
+       increase), ``model_selftest``
    * - 16
      - CNPs of QP 7 arrive every 16 cycles and CNPs of other QPs in between. A byte event of
        QP 7 that waits behind them while its 16 CNPs are applied (about 240 cycles, less

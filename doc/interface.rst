@@ -342,8 +342,8 @@ Each QP has a reaction-point context with these fields (``vg_rp_ctx_t``):
      - 1 each
      - the alpha timer (K) and the rate timer (T) are running
    * - ``k_deadline``, ``t_deadline``
-     - 13 each
-     - deadlines in microseconds of the timebase, modulo 8,192
+     - 18 each
+     - deadlines in microseconds of the timebase, modulo 2^18 (262,144)
    * - ``tc``
      - 3
      - traffic class, fixed at create
@@ -439,9 +439,12 @@ decay first, then the rate increase. A timer event that finds no passed deadline
 re-armed later meanwhile) changes nothing except re-arming the node at the nearer deadline.
 A timer event whose generation differs from the context's is stale and is discarded.
 
-Deadlines compare modulo 8,192 us: a deadline has passed when ``(now_us - deadline) mod
-8,192`` is below 4,096. The deadline field of a timer that is not armed has no meaning; its
-value after an event that disarms the timer is not specified.
+Deadlines compare modulo 2^18 us: a deadline has passed when ``(now_us - deadline) mod
+2^18`` is below 2^17 (131,072 us). An armed deadline is at most 4,095 us ahead when it is
+set, so it is never taken as passed early, and a timer event applied up to 131,071 us after
+its deadline still finds it passed. `Timer lateness`_ compares that range with the bound on
+how late a timer event can be applied. The deadline field of a timer that is not armed
+has no meaning; its value after an event that disarms the timer is not specified.
 
 Create, destroy and class modes
 -------------------------------
@@ -741,8 +744,11 @@ timer events are applied late, never lost; lateness is reported by the load test
 Timer lateness
 --------------
 
-A timer event is never applied before its deadline. A QP armed again while its event waits
-gets a second event later, and the first then finds no passed deadline.
+A timer event is never applied before its deadline, and however late it is applied within
+the bounds below, it applies every deadline of its QP that has passed by then. A QP armed
+again while its event waits gets a second event later. The first then finds no passed
+deadline, unless the new deadline has passed too by the time it is applied, in which case
+the first applies it and the second finds none.
 
 With the event pipeline taking timer events and no bank of the timing wheel busier than one
 operation per cycle in any microsecond, a timer event reaches the event pipeline at most
@@ -777,6 +783,14 @@ surfacing three times at one operation in four, and for two events per QP ahead 
 pipeline, each taking at most 1,040 cycles there (24 while the CNP FIFO is less than half
 full). They are approached
 only when every QP falls due at once while other events fill every issue cycle.
+
+Both bounds are counted in cycles, so in microseconds they grow with ``TB_INC``. The
+deadline compare of `Combined timer events`_ sees a deadline as passed for 131,072 us after
+it, which is 2.56 times L_max at 333 MHz (51,246 us). L_max stays inside that range for any
+``TB_INC`` below 7.68 ns per cycle, and at 333 MHz commit drains can add about 26 million
+cycles of waiting on top of L_max before it is left. A timer event applied later than that
+finds no passed deadline, and its decay and increase are skipped until the QP is armed
+again.
 
 Both rules take cycles from other events only when the load is above capacity. While timer
 events are due and CNPs arrive in every cycle, a timer event takes one issue cycle in nine
@@ -849,7 +863,7 @@ show the previous command. ``COMMIT_STATUS`` [3:0] likewise changes when a commi
 in one cycle, the bit stays set. ``irq_o`` changes at the same edge as the ``IRQ_STATUS`` or
 ``IRQ_ENABLE`` bit that causes it.
 
-A context read that succeeds writes all of ``CMD_DATA``, with bits 159 to 146 zero. A
+A context read that succeeds writes all of ``CMD_DATA``, with bits 159 to 156 zero. A
 command with an error leaves ``CMD_DATA`` unchanged. Every successful commit converts the
 static rate of all eight classes, in class order, whether or not it changed. The statistics
 snapshot is taken at one clock edge, two cycles after the ``CMD`` write is performed, and the
@@ -926,7 +940,7 @@ has not yet reached the statistics unit at that edge appears in the next snapsho
      - RW
      - 0
      - 160-bit data word, ``CMD_DATA0`` least significant. Context read and write use the
-       packed ``vg_rp_ctx_t`` (146 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
+       packed ``vg_rp_ctx_t`` (156 bits); timebase load uses ``CMD_DATA0`` as ns [31:0] and
        ``CMD_DATA1[15:0]`` as ns [47:32].
    * - 0x0080
      - ``COMMIT``

@@ -22,7 +22,7 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
        updates, most significant field first as in ``vg_pkg``
    * - ``rp``
      - class parameters with their reset values and commit range check, the context, the
-       update rules with their rounding, deadlines modulo 8,192 us, create, destroy,
+       update rules with their rounding, deadlines modulo 2^18 us, create, destroy,
        context read and write, the event-level ``ReactionPoint``, the byte counter with its
        restart on every CNP and create, and the same rules in float64 without rounding
    * - ``trace``
@@ -92,7 +92,8 @@ is a question to settle in the specification, and the tests change with the answ
 The model's own test, ``model_selftest``, runs hand-worked cases of every rule (for
 example a CNP at 400 Gb/s with alpha = 1.0 gives Rc = 6,400,000 and leaves alpha at 2^24,
 and R = 769 with alpha = 1.0 gives a cut of 384.5, rounded up to 385), ties of the cut and
-the average, carries between fraction and integer part, deadlines across the 8,192 us wrap,
+the average, carries between fraction and integer part, deadlines across the 2^18 us wrap
+and up to 51.2 ms late,
 a replay of 3,000 random events through ``TraceChecker`` with each kind of corrupted field
 caught, and the helpers. It needs no simulator.
 

@@ -266,6 +266,16 @@ reason, so it runs in ``make test`` without failing it.
      - Trace replay, no CNP overflow, and timer lateness within ``L_low`` (1,259 us at full
        size), since the bank is busier than the 4 us bound allows for while the CNP event
        FIFO stays nearly empty.
+   * - ``top_rp_timer_late``
+     - ``TB_INC`` at its largest value (about 256 ns per cycle). 24 QPs with 20 us K and T
+       timers get one CNP each, then a CNP in every cycle for 26,000 cycles goes to 32 QPs
+       of a class with RP off, which keeps the CNP event FIFO half full, so timer events
+       issue once per 1,025 cycles and wait behind each other for milliseconds.
+     - Trace replay (each late event must apply its decay and increase, and no deadline
+       twice), no CNP overflow, at least four timer events applied more than 4,096 us after
+       their deadline, and every timer record and every deadline left at the end within
+       ``L_max`` counted over the 24 QPs (4 us plus 50,208 cycles, 12,858 us at this
+       ``TB_INC``) plus one microsecond.
 
 .. list-table::
    :header-rows: 1
@@ -294,6 +304,9 @@ reason, so it runs in ``make test`` without failing it.
        cycles into the stream
    * - ``top_rp_timer_bank_relinks``
      - passes: timers at most 1 us late over 1,652 timer events
+   * - ``top_rp_timer_late``
+     - passes: 18 of 5,400 timer events applied more than 4,096 us late, the latest
+       6,278 us, each with its decay and increase
 
 Under pause the byte shares are printed, not checked. A class that is paused while others
 run loses its share of those cycles, so the shares depend on the pause pattern, and a share

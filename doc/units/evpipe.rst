@@ -239,8 +239,9 @@ Event rules
 
 The rules use the context after forwarding, the class parameters of the QP's class (or of
 the new class for a create) and ``now_us_i`` sampled in the rules stage. That ``now_us`` is
-the one in the trace record. A deadline has passed when ``(now_us - deadline) mod 8,192`` is
-below 4,096. "Active" below means the class has ``rp_en`` = 1 and is in DCQCN mode.
+the one in the trace record. A deadline has passed when ``(now_us - deadline) mod 2^18`` is
+below 2^17, so a timer event still finds its deadline passed up to 131,071 us after it.
+"Active" below means the class has ``rp_en`` = 1 and is in DCQCN mode.
 
 .. list-table::
    :header-rows: 1
@@ -349,8 +350,8 @@ sends no rate update. The datapath's ``rate_changed`` and the context write's ow
 look at ``rc`` alone.
 
 A timer event always re-arms or disarms, because the wheel gave up the QP's node when it
-sent the event. Of two armed deadlines the earlier is the one the other is less than 4,096
-after, modulo 8,192.
+sent the event. Of two armed deadlines the earlier is the one the other is less than 2^17
+after, modulo 2^18.
 
 Between the read and write-back the pipeline cannot stall, since ``vg_rpalu`` has a fixed
 latency. We therefore count the events in flight (issued and not yet past write-back, at

@@ -49,7 +49,7 @@ walk, and works at one operation per cycle.
      - contents
    * - node
      - ``vg_ram_1r1w``
-     - 2,048 x 44
+     - 2,048 x 51
      - armed, linked, pending, generation, deadline, deadline it is linked at, list
    * - next
      - ``vg_ram_1r1w``
@@ -73,8 +73,12 @@ walk, and works at one operation per cycle.
      -
 
 Level 0 has 64 slots of 1 us and holds deadlines less than 64 us ahead of the walk. Level 1
-has 64 slots of 64 us and holds the rest, up to 4,095 us ahead. Deadlines are 13-bit
-microseconds, and a deadline has passed when ``(now_us - deadline) mod 8192 < 4096``.
+has 64 slots of 64 us and holds the rest, up to 4,095 us ahead. Deadlines are 18-bit
+microseconds, and a deadline has passed when ``(now_us - deadline) mod 2^18 < 2^17``. The
+wheel needs only 4,096 us of range for deadlines ahead, but the walk can trail ``now_us`` by
+far more while the event pipeline holds the output (see `Trailing walk`_), and the event
+pipeline compares the same deadlines when it applies an event that may have waited up to
+51.2 ms.
 
 Every slot list is split into ``wheel_sublists`` (2) sub-lists. A link appends to the sub-list
 given by the slot's rotation counter, and the walk pops the sub-lists in turn. A pop cannot
@@ -88,9 +92,8 @@ out whether the node is at an end of its list (we compare with the head and tail
 next and prev entries of list ends are never read, so those tables need no reset sweep. Each
 bank holds two arrays of 256 x 11 bits (2,816 bits each), below the 4,096 bits above which a
 table goes on macros, and about 6 kbit of list flops in all. Synthesis of the wheel alone
-(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,085
-registers, with +253.3 ps of setup slack between registers at the slow corner (+141.7 ps in
-its estimate after layout).
+(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,390
+registers and 96 macros, with +162.5 ps of setup slack between registers at the slow corner.
 
 An earlier version had four sub-lists, for a walk that pops every cycle, and 12 kbit of list
 flops per bank (two arrays of 5,632 bits), which gave 50,873 registers and +16.9 ps in the same
@@ -100,7 +103,7 @@ instead of 0.65 us, because a burst of due nodes in one slot takes half as long 
 Placement
 ---------
 
-The walk has a position ``cur`` (a microsecond, modulo 8,192) that follows ``now_us``. A node
+The walk has a position ``cur`` (a microsecond, modulo 2^18) that follows ``now_us``. A node
 with deadline *d* is linked according to the first row that applies:
 
 .. list-table::
@@ -323,6 +326,19 @@ The walk pops only while its event FIFO has room for every pop in flight, so it 
 output is full and an event is never dropped. Arms do not depend on the output at all. The top
 merges the banks round robin and holds the chosen bank while ``timer_valid_o`` waits for
 ``timer_ready_i``.
+
+Trailing walk
+-------------
+
+When the event pipeline takes timer events slowly (one per 1,025 cycles while the CNP FIFO is
+half full), a bank whose event FIFO is full stops at the first due node of its current slot,
+and ``cur`` falls behind ``now_us`` for as long as that lasts, up to the 51.2 ms of the
+event pipeline's bound at full size. The walk and the pop test stay right while ``cur``
+trails by less than 2^17 us. Arms meanwhile are placed against the trailing ``cur``: a
+deadline that has passed goes to the current slot, and one more than 4,032 us ahead of
+``cur`` goes to the last level-1 slot and is cascaded again each time the walk passes it, so
+it never surfaces early. Once the output drains, the walk catches up at up to one microsecond
+per cycle through empty slots.
 
 
 Hazards
