@@ -157,7 +157,7 @@ The tests named in the last column are in ``make test``.
        case, and a mark cannot tell a re-arm from the deadline it surfaced for without a
        count that can wrap just the same. The context grows from 146 to 156 bits and stays
        on its 192 macros and within ``CMD_DATA``.
-     - ``top_rp_timer_late`` (18 events up to 6,278 us late, each with its decay and
+     - ``top_rp_timer_backlog`` (18 events up to 6,278 us late, each with its decay and
        increase), ``model_selftest``
    * - 16
      - CNPs of QP 7 arrive every 16 cycles and CNPs of other QPs in between. A byte event of

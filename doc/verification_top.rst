@@ -266,7 +266,7 @@ reason, so it runs in ``make test`` without failing it.
      - Trace replay, no CNP overflow, and timer lateness within ``L_low`` (1,259 us at full
        size), since the bank is busier than the 4 us bound allows for while the CNP event
        FIFO stays nearly empty.
-   * - ``top_rp_timer_late``
+   * - ``top_rp_timer_backlog``
      - ``TB_INC`` at its largest value (about 256 ns per cycle). 24 QPs with 20 us K and T
        timers get one CNP each, then a CNP in every cycle for 26,000 cycles goes to 32 QPs
        of a class with RP off, which keeps the CNP event FIFO half full, so timer events
@@ -304,7 +304,7 @@ reason, so it runs in ``make test`` without failing it.
        cycles into the stream
    * - ``top_rp_timer_bank_relinks``
      - passes: timers at most 1 us late over 1,652 timer events
-   * - ``top_rp_timer_late``
+   * - ``top_rp_timer_backlog``
      - passes: 18 of 5,400 timer events applied more than 4,096 us late, the latest
        6,278 us, each with its decay and increase
 

@@ -307,14 +307,14 @@ def main():
               f"mean {sum(late) / len(late):.2f} us, by us "
               + " ".join(f"{k}{'+' if k == 10 else ''}:{v}" for k, v in sorted(histogram.items())))
     print(f"MEASURED: {early} timer events found no passed deadline")
+
+    # A test of late timer events must have made some that late
     if "late_over" in options:
         limit, needed = options["late_over"]
-        over = [t for _, t in lateness if t > limit]
-        print(f"MEASURED: {len(over)} timer events applied more than {limit} us after their "
-              f"deadline, latest {max(over, default=0)} us")
-        if len(over) < needed:
-            error(f"{len(over)} timer events applied more than {limit} us late, the test needs "
-                  f"{needed}")
+        over = sum(1 for _, t in lateness if t > limit)
+        print(f"MEASURED: {over} timer events more than {limit} us after their deadline")
+        if over < needed:
+            error(f"{over} timer events more than {limit} us late, the test needs {needed}")
 
     if "accuracy" in options:
         compared = sum(1 for _, r in events if r.op)

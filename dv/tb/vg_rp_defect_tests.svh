@@ -35,7 +35,7 @@ class vg_rp_defect_tests extends vg_rp_tests;
       "rp_timer_same_qp": test_timer_same_qp();
       "rp_timer_bank_arms": test_timer_bank_arms();
       "rp_timer_bank_relinks": test_timer_bank_relinks();
-      "rp_timer_late": test_timer_late();
+      "rp_timer_backlog": test_timer_backlog();
       default: super.run_extra(name);
     endcase
   endtask
@@ -248,7 +248,7 @@ class vg_rp_defect_tests extends vg_rp_tests;
   // keeps the CNP event FIFO half full. Timer events then issue once per 1,025 cycles, so each
   // waits behind the other QPs' events and the later ones are applied more than 4,096 us after
   // their deadline. Each must still apply its decay and its increase, once.
-  task automatic test_timer_late();
+  task automatic test_timer_backlog();
     localparam logic [31:0] FAST_TB_INC = 32'hFFFF_FFFF;
     localparam int unsigned TIMER_QPS = 24;
     localparam int unsigned FLOOD_QPS = 32;

@@ -2,7 +2,7 @@
 from dataclasses import dataclass
 
 from .fields import RP_CTX, RP_OP, TRACE
-from .rp import (DEADLINE_MOD, Context, FloatState, Op, apply_cnp, apply_ops, apply_ops_float,
+from .rp import (Context, FloatState, Op, apply_cnp, apply_ops, apply_ops_float,
                  apply_timer, create, destroy, disarm, due_ops, reset_params, write)
 
 
@@ -136,7 +136,7 @@ class TraceChecker:
 
         due = due_ops(prior, rec.now_us)
         if due != op:
-            problems.append(f"timer flags {op}, model has {due} due at {rec.now_us % DEADLINE_MOD} us")
+            problems.append(f"timer flags {op}, model has {due} due at {rec.now_us % 8192} us")
         if not due:
             return prior, problems
         return apply_timer(prior, prm, rec.now_us, due), problems
