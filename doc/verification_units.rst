@@ -76,7 +76,10 @@ fails it too.
        3, 6 and 9. A timer event of another QP passes a byte event held by the hazard (0, 1,
        3). A held byte head also holds the timer event of its QP and the byte event behind
        it (0, 3, 4, 6). Four QPs go back to back (0, 1, 2, 3). The byte events carry the
-       epoch after the CNP, so a byte event issued before its CNP would be lost. Then the
+       epoch after the CNP, so a byte event issued before its CNP would be lost. Timer
+       events applied 5,000 us, 51,246 us (``L_max`` at full size) and 2^17 - 1 us after
+       both deadlines must decay and increase, and one applied 2^17 us after them must
+       change nothing. Then the
        CNP latency, ``cnp_room_o`` against every fill level from 0 to 40 CNPs under drain,
        and ``rate_o``, ``arm_o`` and ``epoch_o`` held in turn under 40 CNPs.
    * - ``evpipe_storm``
