@@ -39,9 +39,21 @@ module vg_twheel_timebase
   logic [US_W-2:0] div_quot_q;
 
   // Nanoseconds and fraction
+  // The step reaches only the low 32 bits, so the nanoseconds above them take its carry
+  // through an increment of their own and a select. Written as one 72-bit sum, synthesis of the
+  // full top has built it as a ripple chain that misses the clock.
+  localparam int unsigned LOW_W = TB_INC_W;
+  localparam int unsigned HIGH_W = TIME_W - LOW_W;
+
+  logic [LOW_W:0] low_next;
+  logic [HIGH_W-1:0] high_now;
+  logic [HIGH_W-1:0] high_next;
   logic [TIME_W-1:0] time_next;
 
-  assign time_next = {ns_q, frac_q} + TIME_W'(inc_i);
+  assign low_next  = {1'b0, ns_q[LOW_W-TS_FRAC_W-1:0], frac_q} + {1'b0, inc_i};
+  assign high_now  = ns_q[TS_W-1:LOW_W-TS_FRAC_W];
+  assign high_next = low_next[LOW_W] ? high_now + HIGH_W'(1) : high_now;
+  assign time_next = {high_next, low_next[LOW_W-1:0]};
 
   // Remainder within the microsecond
   // The step and the microsecond are taken off in one three-input sum and the carry is its
