@@ -291,6 +291,11 @@ module vg_twheel_bank
 
   // Node, next and prev tables, read in stage 0 and forwarded for stage 2
   node_t node_cur;
+  node_t fwd_new;
+  node_t fwd_old;
+  node_t fwd_rd;
+  logic fwd_new_hit;
+  logic fwd_old_hit;
   idx_t next_cur;
   idx_t prev_cur;
   node_t node_data;
@@ -306,25 +311,78 @@ module vg_twheel_bank
       .NUM_NODES(NUM_NODES),
       .node_t   (node_t)
   ) u_tables (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_o(init_done),
-      .rd_en_i    (rd_en),
-      .rd_node_i  (op0.node),
-      .s1_node_i  (s1_q.node),
-      .s2_node_i  (s2_q.node),
-      .node_we_i  (node_we),
-      .node_data_i(node_data),
-      .next_we_i  (next_wr.en),
-      .next_addr_i(next_wr.addr),
-      .next_data_i(next_wr.data),
-      .prev_we_i  (prev_wr.en),
-      .prev_addr_i(prev_wr.addr),
-      .prev_data_i(prev_wr.data),
-      .node_o     (node_cur),
-      .next_o     (next_cur),
-      .prev_o     (prev_cur)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_o   (init_done),
+      .rd_en_i       (rd_en),
+      .rd_node_i     (op0.node),
+      .s1_node_i     (s1_q.node),
+      .s2_node_i     (s2_q.node),
+      .node_we_i     (node_we),
+      .node_data_i   (node_data),
+      .next_we_i     (next_wr.en),
+      .next_addr_i   (next_wr.addr),
+      .next_data_i   (next_wr.data),
+      .prev_we_i     (prev_wr.en),
+      .prev_addr_i   (prev_wr.addr),
+      .prev_data_i   (prev_wr.data),
+      .node_o        (node_cur),
+      .node_new_o    (fwd_new),
+      .node_old_o    (fwd_old),
+      .node_rd_o     (fwd_rd),
+      .node_new_hit_o(fwd_new_hit),
+      .node_old_hit_o(fwd_old_hit),
+      .next_o        (next_cur),
+      .prev_o        (prev_cur)
   );
+
+  // Deadline tests of the node. Each forwarding candidate gets its own subtracts and the result
+  // is selected as node_cur is, so the wide forwarding select is not in front of them.
+  localparam int unsigned PICK_NOW = 0;
+  localparam int unsigned PICK_NEAR = 1;
+  localparam int unsigned PICK_FAR = 2;
+  localparam int unsigned PICK_LAST = 3;
+  localparam int unsigned NUM_PICKS = 4;
+
+  function automatic logic [1:0] pick_of(input logic [DL_W-1:0] deadline,
+                                         input logic [DL_W-1:0] walk, input logic [DL_W-1:0] now);
+    logic [DL_W-1:0] delta;
+    logic [BLOCK_W-1:0] blocks;
+    delta  = deadline - walk;
+    blocks = deadline[DL_W-1:SLOT_W] - walk[DL_W-1:SLOT_W];
+    if (passed(deadline, now)) begin
+      return 2'(PICK_NOW);
+    end else if (delta < DL_W'(SLOTS)) begin
+      return 2'(PICK_NEAR);
+    end else if (blocks < BLOCK_W'(SLOTS)) begin
+      return 2'(PICK_FAR);
+    end
+    return 2'(PICK_LAST);
+  endfunction
+
+  logic node_due;
+  logic node_earlier;
+  logic [1:0] node_pick;
+  logic unused_fwd;
+
+  // Only the deadline fields of the candidates are read here
+  assign unused_fwd = ^{fwd_new, fwd_old, fwd_rd};
+
+  always_comb begin
+    if (fwd_new_hit) begin
+      node_due = passed(fwd_new.deadline, now_i);
+      node_earlier = !not_earlier(s2_q.deadline, fwd_new.link_dl);
+      node_pick = pick_of(fwd_new.deadline, cur_q, now_i);
+    end else if (fwd_old_hit) begin
+      node_due = passed(fwd_old.deadline, now_i);
+      node_earlier = !not_earlier(s2_q.deadline, fwd_old.link_dl);
+      node_pick = pick_of(fwd_old.deadline, cur_q, now_i);
+    end else begin
+      node_due = passed(fwd_rd.deadline, now_i);
+      node_earlier = !not_earlier(s2_q.deadline, fwd_rd.link_dl);
+      node_pick = pick_of(fwd_rd.deadline, cur_q, now_i);
+    end
+  end
 
   // Decide each op
   node_t node_new;
@@ -359,7 +417,7 @@ module vg_twheel_bank
           node_we = 1'b1;
           unlink = 1'b1;
           node_new.linked = 1'b0;
-          if (passed(node_cur.deadline, now_i)) begin
+          if (node_due) begin
             event_push = 1'b1;
             node_new.armed = 1'b0;
           end else begin
@@ -381,7 +439,7 @@ module vg_twheel_bank
           node_new.deadline = s2_q.deadline;
           if (node_cur.linked) begin
             // Earlier than where the node sits: unlink now and link again from the relink FIFO
-            if (!not_earlier(s2_q.deadline, node_cur.link_dl)) begin
+            if (node_earlier) begin
               unlink = 1'b1;
               node_new.linked = 1'b0;
               node_new.pending = 1'b1;
@@ -407,36 +465,22 @@ module vg_twheel_bank
   end
 
   // Placement. Every candidate slot is indexed by flops or by deadline bits, and the deadline
-  // arithmetic only picks one, to keep it off the select of the wide muxes below.
-  localparam int unsigned PICK_NOW = 0;
-  localparam int unsigned PICK_NEAR = 1;
-  localparam int unsigned PICK_FAR = 2;
-  localparam int unsigned PICK_LAST = 3;
-  localparam int unsigned NUM_PICKS = 4;
-
-  logic [DL_W-1:0] link_delta;
-  logic [BLOCK_W-1:0] link_blocks;
+  // arithmetic only picks one, to keep it off the select of the wide muxes below. An arm links
+  // at its own deadline, every other op at the node's.
   group_t pick_group[NUM_PICKS];
   logic [1:0] pick;
 
   always_comb begin
-    link_delta = link_dl - cur_q;
-    link_blocks = link_dl[DL_W-1:SLOT_W] - cur_q[DL_W-1:SLOT_W];
-
-    pick_group[PICK_NOW] = {1'b0, cur_q[SLOT_W-1:0]};
+    pick_group[PICK_NOW]  = {1'b0, cur_q[SLOT_W-1:0]};
     pick_group[PICK_NEAR] = {1'b0, link_dl[SLOT_W-1:0]};
-    pick_group[PICK_FAR] = {1'b1, link_dl[2*SLOT_W-1:SLOT_W]};
+    pick_group[PICK_FAR]  = {1'b1, link_dl[2*SLOT_W-1:SLOT_W]};
     // Never the level-1 slot of the current block, which has already cascaded
     pick_group[PICK_LAST] = {1'b1, cur_q[2*SLOT_W-1:SLOT_W] - SLOT_W'(1)};
 
-    if (passed(link_dl, now_i)) begin
-      pick = 2'(PICK_NOW);
-    end else if (link_delta < DL_W'(SLOTS)) begin
-      pick = 2'(PICK_NEAR);
-    end else if (link_blocks < BLOCK_W'(SLOTS)) begin
-      pick = 2'(PICK_FAR);
+    if (s2_q.kind == OP_ARM) begin
+      pick = pick_of(s2_q.deadline, cur_q, now_i);
     end else begin
-      pick = 2'(PICK_LAST);
+      pick = node_pick;
     end
   end
 
@@ -720,6 +764,27 @@ module vg_twheel_bank
   endproperty
   assert property (p_arm_in_bank)
   else $error("vg_twheel_bank: arm for a QP of another bank");
+
+  // The tests run before the forwarding select agree with the same tests on node_cur
+  property p_forwarded_tests;
+    @(posedge clk_i) disable iff (!rst_ni) (s2_q.kind != OP_NONE) |-> (node_due == passed(
+        node_cur.deadline, now_i
+    )) && (node_earlier == !not_earlier(
+        s2_q.deadline, node_cur.link_dl
+    )) && (node_pick == pick_of(
+        node_cur.deadline, cur_q, now_i
+    ));
+  endproperty
+  assert property (p_forwarded_tests)
+  else $error("vg_twheel_bank: deadline tests disagree with the forwarded node");
+
+  property p_link_pick;
+    @(posedge clk_i) disable iff (!rst_ni) link |-> (pick == pick_of(
+        link_dl, cur_q, now_i
+    ));
+  endproperty
+  assert property (p_link_pick)
+  else $error("vg_twheel_bank: placement not at the linked deadline");
 
   property p_event_never_early;
     @(posedge clk_i) disable iff (!rst_ni) event_push |-> passed(

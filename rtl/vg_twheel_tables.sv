@@ -35,7 +35,14 @@ module vg_twheel_tables
     // Contents for the op in stage 2
     output node_t             node_o,
     output logic  [IDX_W-1:0] next_o,
-    output logic  [IDX_W-1:0] prev_o
+    output logic  [IDX_W-1:0] prev_o,
+
+    // The node candidates behind node_o and their selects, for tests run before the select
+    output node_t node_new_o,
+    output node_t node_old_o,
+    output node_t node_rd_o,
+    output logic  node_new_hit_o,
+    output logic  node_old_hit_o
 );
 
   localparam int unsigned SWEEP_W = $clog2(NUM_NODES + 1);
@@ -179,6 +186,12 @@ module vg_twheel_tables
       end
     end
   end
+
+  assign node_new_o = node_wr1_q.data;
+  assign node_old_o = node_old_q;
+  assign node_rd_o = node_rd;
+  assign node_new_hit_o = node_new_hit_q;
+  assign node_old_hit_o = node_old_hit_q;
 
   always_comb begin
     if (node_new_hit_q) begin
