@@ -265,6 +265,17 @@ In the run before the timebase was changed, the wheel missed by 109.9 ps inside 
 the active ``TB_INC`` register into the microsecond remainder. The remainder now takes the
 microsecond off in the same sum as the step, and the wheel is at +181.0 ps.
 
+Timer deadlines later grew from 13 to 18 bits, which lengthens the wheel's stage-2 decisions.
+In ``make synth SYNTH_TOPS="vg_twheel vg_top"`` with two threads, the tree just before that
+change put the wheel at +89.9 ps inside the top. With the wider deadlines it came to -63.2 ps,
+on a forwarded node's deadline through the placement into the next-pointer write, and one run
+built the timebase's 72-bit step sum as a ripple chain at -132.6 ps. The node's deadline tests
+now run on each forwarding candidate ahead of the select, and the step sum is split at bit 32
+with a separate increment above. The wheel is then at -13.3 ps inside the top, on the
+forwarded node's list field into the list-head flops, its register paths alone at +62.4 ps,
+and the top's worst path is the pacer's at -91.3 ps. The wheel inside the top therefore still
+misses 3.0 ns by a few picoseconds in that run.
+
 Macros and large flop arrays
 ============================
 

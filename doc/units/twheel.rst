@@ -14,9 +14,10 @@ Timebase
 ========
 
 Every cycle the timebase adds ``TB_INC`` (8.24 ns) to a 48-bit nanosecond count with a 24-bit
-fraction. The whole microseconds (``now_us``) are kept beside it with a running remainder:
-the remainder gets the same increment, and when it reaches 1,000 ns we subtract 1,000 and
-count one microsecond. Because ``TB_INC`` is below 256 ns there is at most one step per
+fraction. The step reaches only the low 32 bits (the fraction and 8 bits of nanoseconds), so
+the 40 bits above take its carry through an increment of their own and a select. The whole
+microseconds (``now_us``) are kept beside it with a running remainder: the remainder gets the
+same increment, and when it reaches 1,000 ns we subtract 1,000 and count one microsecond. Because ``TB_INC`` is below 256 ns there is at most one step per
 cycle, and ``now_us`` changes in the same cycle as the nanosecond count crosses the
 microsecond.
 
@@ -92,8 +93,8 @@ out whether the node is at an end of its list (we compare with the head and tail
 next and prev entries of list ends are never read, so those tables need no reset sweep. Each
 bank holds two arrays of 256 x 11 bits (2,816 bits each), below the 4,096 bits above which a
 table goes on macros, and about 6 kbit of list flops in all. Synthesis of the wheel alone
-(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,390
-registers and 96 macros, with +162.5 ps of setup slack between registers at the slow corner.
+(``make synth SYNTH_TOPS=vg_twheel``) lists no flop array over 4,096 bits and counts 27,190
+registers and 96 macros, with +62.4 ps of setup slack between registers at the slow corner.
 
 An earlier version had four sub-lists, for a walk that pops every cycle, and 12 kbit of list
 flops per bank (two arrays of 5,632 bits), which gave 50,873 registers and +16.9 ps in the same
@@ -155,6 +156,10 @@ the wide flop muxes out of series:
   node with the two older writes and registers the one that matches, and compares it with the
   operation in stage 2 for the newest write. Stage 2 only muxes the newest write, the
   registered match and the table data, with the select of each in one flop.
+* The deadline tests of the node (whether its deadline has passed, whether an arm moves it
+  earlier than where it is linked, and the placement of its deadline) run on each of those
+  three candidates beside the mux, and the results are selected with the same flops. An
+  assertion checks them against the same tests on the muxed node.
 * The placement reads the append tail and valid of four candidate slots in parallel: level 0
   at ``cur mod 64``, level 0 at ``d mod 64``, level 1 at ``(d / 64) mod 64`` and level 1 at
   ``(cur / 64 - 1) mod 64``. The last is what the limit on *b* gives, and without the limit
