@@ -124,7 +124,9 @@ The tests named in the last column are in ``make test``.
      - The backlog report carries a signed adjustment, the difference between the bytes
        sent and the bytes charged for an earlier grant, and the pacer moves the QP's
        departure by that many bytes at its interval.
-     - ``top_tx_adj_mix`` (worst window 0.16%), ``pacer_proof_adj``
+     - ``top_tx_adj_mix`` (worst window 0.17%), ``pacer_proof_adj``. Open: a QP already in a
+       calendar slot keeps it, which ``top_tx_adj_slow_class`` and ``top_tx_adj_positive``
+       show (known issues)
    * - 13
      - One class holds a QP at 300 Gb/s and 81 QPs at 1 Gb/s. A slow QP becomes eligible
        every 16 ns and displaces the fast one from the head register, which needs at least
@@ -132,7 +134,7 @@ The tests named in the last column are in ``make test``.
      - high
      - Each class keeps a small ring in flops for displaced QPs that are due again within the
        loop time, with their departure and gap, taken in turn with the eligible list.
-     - ``top_tx_fast_slow`` (fast QP within 0.09%), ``pacer_head_rule``
+     - ``top_tx_fast_slow`` (fast QP within 0.11%), ``pacer_head_rule``
    * - 14
      - At K = T = 55 us and a CNP every 56 us on 8,192 QPs, a lazily re-armed node surfaces
        twice per period, so the wheel needs two arms and two surfacings per QP per 56 us,
@@ -155,8 +157,8 @@ The tests named in the last column are in ``make test``.
        not taken, because it makes ``top_rp_storm`` drop CNPs. A due mark carried from the
        wheel was not taken either: the wheel's own walk trails ``now_us`` by as much in this
        case, and a mark cannot tell a re-arm from the deadline it surfaced for without a
-       count that can wrap just the same. The context grows from 146 to 156 bits and stays
-       on its 192 macros and within ``CMD_DATA``.
+       count that can wrap just the same. The deadlines add 10 bits to the context, which
+       stays on its 192 macros and within ``CMD_DATA``.
      - ``top_rp_timer_backlog`` (18 events up to 6,278 us late, each with its decay and
        increase), ``model_selftest``
    * - 16
@@ -165,11 +167,14 @@ The tests named in the last column are in ``make test``.
        when the CNP FIFO drains a backlog) finds its 4-bit epoch current again and is
        applied. The specification gave 256 cycles as the threshold.
      - medium
-     - A byte head that has waited 4 open cycles goes ahead of CNP and config heads, which
-       bounds the wait far below 240 cycles unless CNPs arrive in nearly every cycle with
-       the byte queue full or commits hold issue for about 102 cycles. Those cases stay a
-       known issue.
-     - ``evpipe_byte_wait``, ``top_rp_epoch_alias``
+     - A byte head that has waited 4 open cycles goes ahead of CNP and config heads, and while
+       it waits no CNP or config event of any QP is issued. The epoch is 8 bits wide. A byte
+       event then misses at most 110 CNPs and creates of its QP between its epoch read and its
+       issue (specification, section "Byte counter"), so the epoch cannot come round under any
+       load, commit or receiver stall. Holding back only the byte event's own QP, with a 4-bit
+       epoch, still let a byte event behind 17 others see 16 CNPs of its QP and be applied.
+     - ``evpipe_byte_wait`` (a byte event behind 17 others while its QP gets 16 CNPs, applied
+       before and discarded now), ``top_rp_epoch_alias``
    * - 17
      - CNPs in every cycle keep the byte input from issue while completions arrive every
        cycle with B = 64. After 13 byte events ``cpl_ready_o`` falls, but the

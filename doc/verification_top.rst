@@ -225,7 +225,11 @@ reason, so it runs in ``make test`` without failing it.
        bound of the interface specification), counting cycles with its pause bit low in the
        cycle and the one before, the transport ready and no CNP request presented. Byte
        shares over unpaused time are printed against the weight shares. Without pause every
-       class gets its weight share within one quantum plus 16,383 bytes.
+       class gets its weight share within one quantum plus 16,383 bytes. Over the whole
+       rounds of that phase, counted by the visits of the heaviest class (a visit is a run of
+       grants of one class), each class gets R x weight x 4,096 bytes within R x 16,383,
+       one 16 KB packet per round as section Arbitration of the interface specification
+       states for continuous backlog.
    * - ``top_tx_adj_negative``, ``top_tx_adj_negative_late``
      - QPs at 1, 25, 100 and 400 Gb/s, one per class. The transport reports every head as
        4,194 bytes and sends shorter packets, so every report carries a negative ``adj``.
@@ -258,6 +262,31 @@ reason, so it runs in ``make test`` without failing it.
        the stream's first 32,000 cycles (a snapshot about 30,000 cycles in), and every timer
        record within ``L_max`` (51.2 ms at full size) plus one microsecond, because the
        CNP event FIFO fills.
+   * - ``top_rp_timer_late``
+     - ``TB_INC`` at 255 ns per cycle, so 4,096 us pass in about 16,000 cycles. Twenty probe
+       QPs with 20 us timers get one CNP each, then a CNP comes in every cycle for 30,000
+       cycles over 64 QPs with 4,095 us timers. The CNP event FIFO stays at least half
+       full, so a due timer event is issued only once in 1,025 cycles and each probe waits
+       for the others, about 5 ms.
+     - Trace replay with every armed deadline kept in whole microseconds, so a timer event
+       more than 4,096 us after its deadline must still apply its decay and its increase
+       (sections Timer lateness and Combined timer events). At least five timer events must
+       come that late, every CNP not counted as an overflow must be applied, and timers are
+       held to ``L_max`` at this timebase.
+   * - ``top_rp_byte_alias_overload``
+     - B = 64, and 32 filler QPs send a 64-byte completion whenever the port has taken the
+       last, so the byte counter's queue stays full. Commits are written back to back
+       throughout. In each of 48 rounds a CNP comes in nearly every cycle for 700 cycles,
+       which fills the CNP event FIFO, then in 35% of cycles for 300 and in none for 500.
+       The stream goes to half of the fillers. A target QP takes a CNP every 16 cycles from
+       320 cycles before the end of the fill to 320 after, and sends one completion at a
+       point that moves by 5 cycles a round from the end of the fill.
+     - No byte record after a CNP record of its QP that follows the QP's last completion
+       before the byte record by more than 16 cycles (section Byte counter: a byte event
+       still waiting when a CNP of its QP is applied is discarded, and 16 such CNPs would
+       alias its epoch). CNPs must be dropped, so the FIFO did fill, and every CNP not
+       counted as an overflow must be applied. The longest wait of a filler's byte event
+       without CNPs is printed.
    * - ``top_rp_timer_bank_relinks``
      - 2,040 QPs of bank 0 take a CNP every other cycle. Their class switches three times
        from 2,000 us to 50 us timers, and after each switch every CNP moves its QP's
@@ -283,15 +312,18 @@ reason, so it runs in ``make test`` without failing it.
    * - test
      - result
    * - ``top_tx_arb_pause``
-     - passes: longest counted wait 11,350 cycles against ``W_c`` = 11,869 for the weight-255
-       classes (7,670 against 17,887 at weight 17). Over unpaused time the weight-255
-       classes get 0.358 and 0.365 of the bytes against a weight share of 0.352.
+     - passes: longest counted wait 10,381 cycles against ``W_c`` = 11,869 for the weight-255
+       classes (10,545 against 15,080 at weight 128). Over unpaused time the weight-255
+       classes get 0.306 and 0.399 of the bytes against a weight share of 0.352. Over 44
+       whole rounds without pause every class is within 3,682 bytes of R x weight x 4,096
+       (tolerance 720,852). In the simulator that counts coverage the longest wait is
+       10,061 against 11,869 and the whole-round error at most 3,520 bytes.
    * - ``top_tx_adj_negative``
-     - passes, worst window error 0.0048%, 0.015%, 0.031% and 0.050% at 1, 25, 100 and
+     - passes, worst window error 0.0048%, 0.018%, 0.037% and 0.062% at 1, 25, 100 and
        400 Gb/s
    * - ``top_tx_adj_negative_late``
-     - fails (known issue): 1.099% at 100 Gb/s (0.0042%, 0.164% and 0.049% at 1, 25 and
-       400 Gb/s)
+     - passes, worst window error 0.0058%, 0.176%, 0.279% and 0.025% at 1, 25, 100 and
+       400 Gb/s
    * - ``top_tx_np_scrub``
      - passes: both probes get their request, and the replay of 4,198,404 marks finds no
        two requests for one QP closer than N
@@ -307,10 +339,184 @@ reason, so it runs in ``make test`` without failing it.
    * - ``top_rp_timer_backlog``
      - passes: 18 of 5,400 timer events applied more than 4,096 us late, the latest
        6,278 us, each with its decay and increase
+   * - ``top_rp_timer_late``
+     - passes in both simulators with 18-bit deadlines: 18 probe timer events come more
+       than 4,096 us after their deadlines, the latest 5,208 us after, and each applies its
+       decay and increase. No CNP is dropped.
+   * - ``top_rp_byte_alias_overload``
+     - passes: 5,062 byte events of QPs with CNPs applied, none after a CNP of their QP.
+       The longest byte event wait is 192 cycles, and at most 14 CNPs of one QP were
+       applied within 192 cycles of one of its completions, so the stimulus does not reach
+       the 16 the alias needs. The simulator that counts coverage gives 5,130 such
+       events, none stale, with at most 14 CNPs within 187 cycles. Variants with the
+       stream thinned to 10 to 20% and the completion later in the round came to 16 or 17
+       CNPs within the longest wait of another QP's byte event, but no target's own byte
+       event was applied.
 
-Under pause the byte shares are printed, not checked. A class that is paused while others
-run loses its share of those cycles, so the shares depend on the pause pattern, and a share
-check would need the pause trace replayed through the model cycle by cycle.
+The interface specification gives a byte share figure only under continuous backlog
+(within one 16 KB packet per round, section Arbitration), and ``top_tx_arb_pause`` holds the
+unpaused phase to it. For shares under pause it gives none. A paused class keeps its
+deficit and a class that is paused while others run loses its share of those cycles, so
+the shares over unpaused time are printed, not checked. Note that the figure per round is
+loose for small weights (16,383 bytes against a quantum of 4,096 at weight 1).
+
+Pacing accuracy and throughput
+------------------------------
+
+Requirement 2 of the customer's requirements holds the pacer to three figures: one grant
+per cycle with all 8,192 contexts backlogged, a delivered rate within 0.5% of Rc over every
+100 us window for rates of 1 to 400 Gb/s and payloads of 64 bytes to 4 KB, and a CNP that
+takes effect at the pacer within 32 cycles. The table shows which tests measure each of them
+and what none of them measures yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - tests
+     - not measured
+   * - one grant per cycle, every QP backlogged
+     - ``top_tx_throughput_one_64``, ``_one_4k``, ``_spread_64`` and ``_spread_4k`` (static
+       mode, one packet length per run), ``top_tx_throughput_dcqcn_settled`` and
+       ``top_tx_throughput_dcqcn`` (DCQCN mode at 32 rates, lengths mixed in every QP)
+     - unlimited classes, class weights other than 1, and grant back-pressure with every QP
+       backlogged
+   * - window rate, 1 to 400 Gb/s, 64 B to 4 KB
+     - ``top_tx_window_alone``, ``top_tx_window_mix``, ``top_tx_window_sweep``,
+       ``top_tx_fast_slow``, ``top_tx_pause_release``, ``top_tx_mode_change``,
+       ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
+       ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``
+     - windows beyond the few hundred microseconds that each test measures, a QP in a class
+       loaded to one grant per cycle (``top_tx_fast_slow`` reaches about 0.9), and head
+       lengths charged above 4,194 bytes (``adj`` down to -16,383)
+   * - CNP to the pacer within 32 cycles
+     - ``top_tx_cnp_effect`` (one QP at 10 Gb/s), ``top_tx_cnp_effect_loaded`` (QPs of a
+       loaded class and a lone QP at 400 Gb/s)
+     - a CNP to a QP whose class is not in DCQCN mode, where the specification promises
+       nothing, and a CNP while other events wait, which the specification leaves out
+
+``check_tx.py`` takes the window rate of section Window rate of the interface specification
+over every placement of a 100 us window between the test's first and last measured cycle.
+Two placements that hold the same grants give the same rate, so each run of grants that some
+placement holds is evaluated once. For each grant the checker takes the starts that make it
+the first grant held, and every last grant that those starts reach. A QP paced evenly gives
+about one run per grant. The bytes are the granted lengths, or the bytes sent where the test
+names the transport's packet pattern. The checker used to take windows starting every 10 us
+only, and the worst errors of the older tests rose a little with the new check, for example
+from 0.050% to 0.074% in ``top_tx_window_mix``. ``model_selftest_tx`` compares the runs
+with those found by moving a window start in quarter cycles over random grants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``
+     - 120 QPs in class 0 at 1, 2, 5 and 10 Gb/s (64, 32, 16 and 8 QPs). Every QP sends
+       162-byte packets (64-byte payloads) while its heads are reported at 4,194 bytes (4 KB
+       payloads), so every grant is charged 4,194 bytes and the report after it carries
+       ``adj`` = -4,032. That is the largest correction between packets of the specified
+       payload range, and the lowest rates make it the largest in time (32 us at 1 Gb/s).
+       The reports leave at once, or 40 cycles after the grant, once the QP is back in the
+       calendar. ``+charged=N`` changes the reported length.
+     - Window rate of sent bytes within 0.5% of Rc for every QP, and at least one
+       corrected grant.
+   * - ``top_tx_adj_positive``
+     - QPs at 40, 50, 60 and 80 Gb/s alternate 162- and 4,194-byte packets with reports sent
+       at once. The gap after a short packet is 5 to 11 cycles, so a long packet is now
+       and then granted at 162 bytes and corrected by +4,032. Classes 0 to 3 hold one such
+       QP each. Classes 4 to 7 hold the same rates with seven 1 Gb/s QPs beside each, so the
+       QP leaves its class head register between grants.
+     - Window rate of sent bytes within 0.5% of Rc for the eight QPs.
+   * - ``top_tx_window_sweep``
+     - One QP alone at 400 Gb/s with 64-byte payloads in DCQCN mode. Then 24 QPs, three per
+       class, at random rates from 1 to 400 Gb/s (even in log) with three random payloads
+       of 64 to 4,096 bytes each, sent in turn, with the rates scaled down together (never
+       below 1 Gb/s) until they need at most 0.85 grants per cycle.
+     - Window rate of sent bytes within 0.5% of Rc for every QP.
+   * - ``top_tx_cnp_effect_loaded``
+     - 64 QPs at 4 Gb/s with 162-byte packets in class 0, one QP at 400 Gb/s with
+       1,122-byte packets alone in class 1, both classes with allowance 0 and timers and B
+       out of reach, completions off. 200 CNPs, three in four to a random QP of class 0,
+       each at a random phase, with Rc restored by a context write after each.
+     - With allowance 0 the next departure is at least ``now + L x ivl``, so a grant's
+       spacing to the next shows the interval it was computed with. Every grant from 32
+       cycles after the CNP at ``rx_i`` must be followed no sooner than its length times the
+       new interval (from the CNP's trace record) allows, less 2^-14 of it and 0.01 ns. At
+       least 10 such spacings must start within 8 cycles of the limit.
+   * - ``top_tx_throughput_dcqcn_settled``
+     - Every QP in DCQCN mode, spread over the 8 classes, created in four rounds with the
+       class ``MAX_RATE`` changed before each, so the 32 rates run from 2.1 to 3.65 times the
+       fair share (1.04 to 1.80 Gb/s). Grants are held until every first report is taken,
+       then every QP sends 1,122-byte packets (20,000 cycles measured), then each QP cycles
+       through 162, 1,122, 4,194 and 600 bytes (60,000 cycles measured).
+     - A grant in every cycle with the transport ready and no CNP request, every QP granted.
+       In the longest run without a grant the test counts the QPs whose departure had
+       passed by the specification's rule, taken from each QP's last grant.
+   * - ``top_tx_throughput_dcqcn``
+     - The same QPs and rates with the mixed lengths from the start, so the first reports
+       and those after the first grants queue together.
+     - As above, and the reports waiting in the transport.
+
+The results below are those of the team's simulator, with the run time of each test on a
+machine with a load average of about 25 on eight cores. The coverage simulator gives the same
+figures except where noted, since its random numbers differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - time
+   * - ``top_tx_adj_slow_class``
+     - fails (known issue): in its worst window every QP delivers between 3.9% and 38% of
+       Rc, worst error 96.1% (1 Gb/s)
+     - 12 s
+   * - ``top_tx_adj_slow_class_late``
+     - fails (known issue): in its worst window every QP delivers between 3.9% and 6.3% of
+       Rc, worst error 96.1%
+     - 13 s
+   * - ``top_tx_adj_positive``
+     - fails (known issue): the QPs beside others at 0.825%, 0.664%, 0.553% and 0.410% at
+       40, 50, 60 and 80 Gb/s, the lone QPs at 0.016% to 0.024%
+     - 20 s
+   * - ``top_tx_window_sweep``
+     - passes: 400 Gb/s alone 0.0090%, the sweep at worst 0.406% (71.5 Gb/s with 2,524-,
+       188- and 3,312-byte packets) with 0.358 grants per cycle needed. The coverage
+       simulator draws other rates: worst 0.226% (371.8 Gb/s), 0.340 grants per cycle
+     - 22 s
+   * - ``top_tx_cnp_effect_loaded``
+     - passes: the latest grant at the old spacing came 19 cycles after the CNP (18 in the
+       coverage simulator), 200 spacings checked from the limit on, 18 (16) within 8 cycles
+       of it
+     - 13 s
+   * - ``top_tx_throughput_dcqcn_settled``
+     - fails (known issue): 1.0000 grants per cycle at 1,122 bytes, 0.9529 with mixed
+       lengths, in 573 single missed cycles and about ten runs of 79 or more cycles with no
+       grant at all. The longest run is 524 cycles (500 in the coverage simulator), and
+       5,648 QPs (5,623) were eligible by the departure rule in it
+     - 27 s
+   * - ``top_tx_throughput_dcqcn``
+     - fails (known issue): 0.7325 grants per cycle, 13 QPs (12) without a grant. The
+       waiting reports grow from 23,684 to 43,897 in the window and 33,987 of 43,950
+       grants are charged a stale length
+     - 28 s
+
+A QP placed in a calendar slot keeps that slot when a correction arrives, which is on the
+known issues list. A negative correction therefore leaves the QP waiting out the full charged
+gap, which is why every QP of ``top_tx_adj_slow_class`` runs at about 162/4,194 of its rate.
+A positive one lets the QP go early by the correction's time, so a window of a QP in
+``top_tx_adj_positive`` is off by about 4,032 x 8 / Rc ns in 100 us (0.81% at 40 Gb/s). The
+same effect stays under the limit in ``top_tx_window_sweep``. Lone QPs pass because a QP
+alone in its class stays in its class head register, where corrections are applied.
+
+In ``top_tx_throughput_dcqcn`` the transport makes one report per grant and the report port
+takes at most one a cycle, so the reports that wait behind the 8,192 activations never drain.
+Head lengths go stale, nearly every report becomes a correction and takes one schedule slot
+in four, and the grant rate settles near 0.73. The transport model sends one report per head
+change, as section Backlog reports describes, and a transport that merges the waiting reports
+of a QP would avoid this. The specification needs a rule here.
 
 Soak test
 ---------
@@ -409,6 +615,20 @@ Checks
        and at it.
    * - one grant per cycle
      - See below.
+   * - departures of static classes
+     - A QP of a static class is eligible only once the timebase has passed its departure
+       *d*, and each grant of length L moves *d* to max(*d*, now - ``allowance_ns``) + L x
+       ``ivl`` (section Pacer of the interface specification), so no grant comes before *d*.
+       The test keeps a lower bound of *d* for each QP of a static class: now is taken four
+       cycles before the grant was first presented, ``ivl`` 2^-14 short of 256,000 /
+       ``static_rate`` ns, and a positive ``adj`` is left out. A negative ``adj`` gives the
+       lowest *d* when it lands after every max, so it is kept apart and taken off the
+       bound at each check, and folded in at the QP's first grant 40 cycles or more after
+       its report. One reported outside a settled static class is taken at the slowest
+       rate the soak sets (32,000 LSB), and is kept across the commit that restarts the
+       bound. Every grant must be first presented at or after the bound. The bound starts
+       again at a create and after every commit, and grants first presented within 64
+       cycles of a commit are not counted.
    * - drain
      - After the traffic stops, with no pause and no back-pressure, every send queue, report
        and completion must empty within 300,000 cycles, no created QP may be backlogged in
@@ -506,6 +726,10 @@ about 24 on eight cores.
      - 216,786, 13
      - 199,366, 15
      - 242,874, 16
+   * - grants of static classes held to their departure bound, least margin
+     - 136,514, 14.9 ns
+     - 63,544, 13.8 ns
+     - 136,843, 12.4 ns
    * - probe marks after the drain, requests
      - 27, 27
      - 21, 21
@@ -519,8 +743,22 @@ The soak leaves some things unchecked. Two cycles in a row without a grant do ha
 an unlimited class is loaded and reports activate, empty or correct QPs (13 to 16 times per
 run), and we do not know whether the schedule pipeline's share rule accounts for all of
 them, because the specification gives no grant rate there. The grant check does not cover
-DCQCN or static classes. A grant in the few cycles between ``CMD_BUSY`` falling at a
-destroy and the testbench reading it is let through by the transport's monitor. Under
-traffic only the seven port counts of a snapshot are bounded. The CNP queue never fills,
-timers are never late at this load, and neither ``B_BYTES`` nor ``N_NS`` changes during a
-run.
+DCQCN or static classes, since the specification promises them a grant in every cycle only
+with every QP backlogged, and their departures are not seen at the ports. For static classes
+the departure check holds every grant to the rule that no grant comes before its
+departure. It catches a grant more than about 12 ns before its departure. A pacer that runs
+fast shows this only where a QP is granted at its departures several times in a row,
+because a grant held back by pause or back-pressure restarts the bound from its own time,
+so small rate errors go unseen. With the interval taken 2% long the first 60,000 cycles of
+seed 101 give no early grant, and with it taken 20% long they give 9. DCQCN classes are not
+covered, because their interval changes with every rate update. The specification places
+a correction only at about eight cycles after its report. An earlier form of the check,
+which took each negative ``adj`` off the bound at once, gave 43 grants before the bound on
+seed 101, on the design before its latest pacer changes. The two we traced
+(QPs 2604 and 4019 near cycle 315,600) fit a correction that reached the departure 29 or
+more cycles after its report, and with corrections allowed to land until the QP's first
+grant 40 cycles after the report, no grant of the three seeds comes before the bound. A
+grant in the few cycles between ``CMD_BUSY`` falling at a destroy and the testbench reading
+it is let through by the transport's monitor. Under traffic only the seven port counts of a
+snapshot are bounded. The CNP queue never fills, timers are never late at this load, and
+neither ``B_BYTES`` nor ``N_NS`` changes during a run.

@@ -173,37 +173,37 @@
 
 /* Reaction-point context in CMD_DATA, bit positions counted from CMD_DATA0 bit 0 */
 #define VG_CTX_EPOCH_LSB        0u
-#define VG_CTX_EPOCH_WIDTH      4u
-#define VG_CTX_GEN_LSB          4u
+#define VG_CTX_EPOCH_WIDTH      8u
+#define VG_CTX_GEN_LSB          8u
 #define VG_CTX_GEN_WIDTH        4u
-#define VG_CTX_CREATED_LSB      8u
+#define VG_CTX_CREATED_LSB      12u
 #define VG_CTX_CREATED_WIDTH    1u
-#define VG_CTX_TC_LSB           9u
+#define VG_CTX_TC_LSB           13u
 #define VG_CTX_TC_WIDTH         3u
-#define VG_CTX_T_DEADLINE_LSB   12u
+#define VG_CTX_T_DEADLINE_LSB   16u
 #define VG_CTX_T_DEADLINE_WIDTH 18u
-#define VG_CTX_K_DEADLINE_LSB   30u
+#define VG_CTX_K_DEADLINE_LSB   34u
 #define VG_CTX_K_DEADLINE_WIDTH 18u
-#define VG_CTX_T_ARMED_LSB      48u
+#define VG_CTX_T_ARMED_LSB      52u
 #define VG_CTX_T_ARMED_WIDTH    1u
-#define VG_CTX_K_ARMED_LSB      49u
+#define VG_CTX_K_ARMED_LSB      53u
 #define VG_CTX_K_ARMED_WIDTH    1u
-#define VG_CTX_INC_FLAG_LSB     50u
+#define VG_CTX_INC_FLAG_LSB     54u
 #define VG_CTX_INC_FLAG_WIDTH   1u
-#define VG_CTX_BSTAGE_LSB       51u
+#define VG_CTX_BSTAGE_LSB       55u
 #define VG_CTX_BSTAGE_WIDTH     8u
-#define VG_CTX_TSTAGE_LSB       59u
+#define VG_CTX_TSTAGE_LSB       63u
 #define VG_CTX_TSTAGE_WIDTH     8u
-#define VG_CTX_ALPHA_LSB        67u
+#define VG_CTX_ALPHA_LSB        71u
 #define VG_CTX_ALPHA_WIDTH      25u
-#define VG_CTX_RT_FRAC_LSB      92u
+#define VG_CTX_RT_FRAC_LSB      96u
 #define VG_CTX_RT_FRAC_WIDTH    8u
-#define VG_CTX_RC_FRAC_LSB      100u
+#define VG_CTX_RC_FRAC_LSB      104u
 #define VG_CTX_RC_FRAC_WIDTH    8u
-#define VG_CTX_RT_LSB           108u
+#define VG_CTX_RT_LSB           112u
 #define VG_CTX_RT_WIDTH         24u
-#define VG_CTX_RC_LSB           132u
+#define VG_CTX_RC_LSB           136u
 #define VG_CTX_RC_WIDTH         24u
-#define VG_CTX_BITS             156u
+#define VG_CTX_BITS             160u
 
 #endif /* VG_REGS_H */
