@@ -22,7 +22,7 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
        updates, most significant field first as in ``vg_pkg``
    * - ``rp``
      - class parameters with their reset values and commit range check, the context, the
-       update rules with their rounding, deadlines modulo 8,192 us, create, destroy,
+       update rules with their rounding, deadlines modulo 2^18 us, create, destroy,
        context read and write, the event-level ``ReactionPoint``, the byte counter with its
        restart on every CNP and create, and the same rules in float64 without rounding
    * - ``trace``
@@ -54,11 +54,11 @@ record. Config records are told apart by ``created``: a create when it rises, a 
 it falls, and otherwise a context read or write, whose written fields are taken from the
 record. For a timer record the model decides which deadlines had passed at the record's
 ``now_us`` and checks the op flags against that. The context holds deadlines modulo
-8,192 us, but the checker also keeps every armed deadline in whole microseconds of
-``now_us`` and decides from those. Within 4,096 us of a deadline the two agree. Beyond it
-the 13-bit compare would see the deadline as still ahead, while the lateness rules of the
-interface specification apply a late timer event however late it comes, so the checker
-expects the decay and the increase. Every context field is compared after
+2^18 us, and the checker also keeps every armed deadline in whole microseconds of
+``now_us`` and decides from those. Within 131,072 us of a deadline the two agree, which
+covers the lateness bound of the interface specification. Beyond it the compare would see
+the deadline as still ahead while the checker would expect the decay and the increase, and
+no test comes near that. Every context field is compared after
 every record, and the checker also runs the float64 rules so that a test can read the worst
 Rc error afterwards (``worst_excess`` is the error as a fraction of 0.1% + 1 LSB).
 
@@ -98,7 +98,8 @@ is a question to settle in the specification, and the tests change with the answ
 The model's own test, ``model_selftest``, runs hand-worked cases of every rule (for
 example a CNP at 400 Gb/s with alpha = 1.0 gives Rc = 6,400,000 and leaves alpha at 2^24,
 and R = 769 with alpha = 1.0 gives a cut of 384.5, rounded up to 385), ties of the cut and
-the average, carries between fraction and integer part, deadlines across the 8,192 us wrap,
+the average, carries between fraction and integer part, deadlines across the 2^18 us wrap
+and up to 51.2 ms late,
 a replay of 3,000 random events through ``TraceChecker`` with each kind of corrupted field
 caught, and the helpers. It needs no simulator.
 

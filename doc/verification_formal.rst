@@ -575,7 +575,7 @@ presented head and departures placed beyond the fine ring (128 ns at the proof s
 
 The wheel sees about 5 us of time, so only deadlines 1 to 4 us ahead can fire inside the
 proof, and nodes placed on level 1 are only checked for not firing early. The timebase is
-never loaded, so the 8,192 us wrap of the deadlines is not covered.
+never loaded, so the wrap of the deadlines (2^18 us) is not covered.
 
 The stimulus rules leave out destroys and context writes in the event pipeline, commit
 drains, classes that are not active, side-effect receivers that are not ready, re-arms of a

@@ -295,6 +295,16 @@ reason, so it runs in ``make test`` without failing it.
      - Trace replay, no CNP overflow, and timer lateness within ``L_low`` (1,259 us at full
        size), since the bank is busier than the 4 us bound allows for while the CNP event
        FIFO stays nearly empty.
+   * - ``top_rp_timer_backlog``
+     - ``TB_INC`` at its largest value (about 256 ns per cycle). 24 QPs with 20 us K and T
+       timers get one CNP each, then a CNP in every cycle for 26,000 cycles goes to 32 QPs
+       of a class with RP off, which keeps the CNP event FIFO half full, so timer events
+       issue once per 1,025 cycles and wait behind each other for milliseconds.
+     - Trace replay (each late event must apply its decay and increase, and no deadline
+       twice), no CNP overflow, at least four timer events applied more than 4,096 us after
+       their deadline, and every timer record and every deadline left at the end within
+       ``L_max`` counted over the 24 QPs (4 us plus 50,208 cycles, 12,858 us at this
+       ``TB_INC``) plus one microsecond.
 
 .. list-table::
    :header-rows: 1
@@ -326,11 +336,13 @@ reason, so it runs in ``make test`` without failing it.
        cycles into the stream
    * - ``top_rp_timer_bank_relinks``
      - passes: timers at most 1 us late over 1,652 timer events
+   * - ``top_rp_timer_backlog``
+     - passes: 18 of 5,400 timer events applied more than 4,096 us late, the latest
+       6,278 us, each with its decay and increase
    * - ``top_rp_timer_late``
-     - fails (known issue) in both simulators: from 16,772 cycles into the stream, 18 probe
-       timer events come 4,160 to 5,208 us after their deadlines as empty records, with no
-       decay and no increase. The same probes apply them 8,194 us after the deadline, one
-       compare wrap later. No CNP is dropped.
+     - passes in both simulators with 18-bit deadlines: 18 probe timer events come more
+       than 4,096 us after their deadlines, the latest 5,208 us after, and each applies its
+       decay and increase. No CNP is dropped.
    * - ``top_rp_byte_alias_overload``
      - passes: 5,062 byte events of QPs with CNPs applied, none after a CNP of their QP.
        The longest byte event wait is 192 cycles, and at most 14 CNPs of one QP were

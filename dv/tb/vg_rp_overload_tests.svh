@@ -3,7 +3,7 @@
 
 class vg_rp_overload_tests extends vg_rp_defect_tests;
 
-  // Deadlines compare modulo 8,192 us, so this is the oldest deadline the compare still sees
+  // The lateness the test must exceed, half the range of a 13-bit microsecond deadline
   localparam int unsigned DEADLINE_HALF_US = 4096;
 
   function new(vg_env env);

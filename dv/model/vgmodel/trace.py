@@ -71,9 +71,9 @@ class TraceChecker:
     The event kind is taken from the record (op flags, cfg and the change of `created`);
     the model decides which timer deadlines had passed and checks the flags against it.
 
-    The context holds deadlines modulo 8,192 us, but the lateness rules apply a timer event
-    however late it comes, so the checker also keeps each armed deadline in whole
-    microseconds of the record's now_us and decides from those whether it has passed."""
+    The context holds deadlines modulo 2^18 us, and the checker also keeps each armed
+    deadline in whole microseconds of the record's now_us and decides from those whether it
+    has passed. The two agree within 131,072 us of a deadline."""
 
     def __init__(self, params=None, num_qp=8192, strict_deadlines=True):
         self.params = params if params is not None else reset_params()
@@ -190,7 +190,7 @@ class TraceChecker:
         due = self.due(rec.qpn, prior, rec.now_us)
         if due != op:
             late = self.lateness(rec.qpn, prior, rec.now_us)
-            problems.append(f"timer flags {op}, model has {due} due at {rec.now_us % 8192} us"
+            problems.append(f"timer flags {op}, model has {due} due at {rec.now_us % DEADLINE_MOD} us"
                             + (f", {late} us after the deadline" if late is not None else ""))
         if not due:
             return prior, problems
