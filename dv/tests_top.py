@@ -119,9 +119,7 @@ TESTS = [
          "grants per cycle, with reports in time and no correction", **TB),
 
     # Timer and byte events held back by overload at the ports
-    Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121,
-         known_issue="a timer event applied more than 4,096 us after its deadline finds no "
-                     "passed deadline and skips its decay and increase", **TB),
+    Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121, **TB),
     Test("top_rp_byte_alias_overload", plusargs=["+test=rp_byte_alias_overload"],
          post=[RP_CHECK], seed=122, **TB),
 

@@ -1,9 +1,9 @@
 // Reaction-point tests above the event pipeline's capacity: timer events held back for more
-// than half the deadline range, and byte events held back while their QP takes CNPs
+// than 4,096 us, and byte events held back while their QP takes CNPs
 
 class vg_rp_overload_tests extends vg_rp_defect_tests;
 
-  // The lateness the test must exceed, half the range of a 13-bit microsecond deadline
+  // The lateness the test must exceed, half the range of the earlier 13-bit deadline
   localparam int unsigned DEADLINE_HALF_US = 4096;
 
   function new(vg_env env);
