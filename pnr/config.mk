@@ -39,11 +39,9 @@ export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl
 # Per-corner slack report after the final timing
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl
 
-# The pacer's clock tree spans a die sized for 40% with its 136 macros, and comes out 408 to
-# 644 ps deep with 236 ps of skew, which costs hold cells at every register. We pack the core
-# to half so the tree is shorter, and keep 10 ps of hold in hand for detailed routing.
+# The pacer's hold repair leaves its ends at zero after the clock tree too, so it keeps the
+# same 10 ps in hand as the wheel for detailed routing.
 ifeq ($(DESIGN_NAME),vg_pacer)
-export CORE_UTILIZATION = 50
 export HOLD_SLACK_MARGIN = 10
 endif
 
