@@ -39,14 +39,9 @@ export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl
 # Per-corner slack report after the final timing
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl
 
-# The pacer's hold repair leaves its ends at zero after the clock tree too, so it keeps the
-# same 10 ps in hand as the wheel for detailed routing.
-ifeq ($(DESIGN_NAME),vg_pacer)
-export HOLD_SLACK_MARGIN = 10
-endif
-
 # Detailed routing took up to 4 ps of hold slack from the wheel's ends that the repair after
-# the global route had left at zero, so both repairs keep 10 ps in hand.
-ifeq ($(DESIGN_NAME),vg_twheel)
+# the global route had left at zero. The wheel and the pacer therefore keep 10 ps in hand in
+# both hold repairs.
+ifneq ($(filter $(DESIGN_NAME),vg_twheel vg_pacer),)
 export HOLD_SLACK_MARGIN = 10
 endif
