@@ -45,3 +45,10 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_report.tcl
 ifneq ($(filter $(DESIGN_NAME),vg_twheel vg_pacer),)
 export HOLD_SLACK_MARGIN = 10
 endif
+
+# The register-file macro has all its 212 pins on M4 along one long edge. With a 2 um halo, 78
+# of the pacer's 136 macros had only 2.1 um to the next macro on that edge, and detailed
+# routing stalled at about 11,000 violations, nearly all at those edges. We widen the channels.
+ifeq ($(DESIGN_NAME),vg_pacer)
+export MACRO_PLACE_HALO = 5 5
+endif
