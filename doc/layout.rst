@@ -30,6 +30,92 @@ bank) keep their full count of entries. A smaller QP count would not make the la
 smaller, and a unit-by-unit layout would not either, because the pacer and the wheel alone
 hold most of these cells.
 
+The wheel and the pacer
+-----------------------
+
+These two units are far past 40,000 cells at the layout size: ``vg_twheel`` has 131,811
+cells and 25,533 registers with 4 macros, and ``vg_pacer`` 207,192 cells and 36,028 registers
+with 136 macros (``make pnr-unit-vg_twheel`` and ``make pnr-unit-vg_pacer``, in
+``synth/<unit>/summary.txt``). The counts below are read from the names of the registers in
+the synthesized netlists. The kit's flip-flops have an inverted output only, so most registers
+also bring an inverter (the wheel has 30,411 of the smallest one).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_twheel`` registers
+     - count
+     - what sets the count
+   * - slot-list heads and tails (``list_head_q``, ``list_tail_q``)
+     - 14,336
+     - 4 banks x 256 lists (2 levels x 64 slots x 2 sub-lists) x 7-bit node index x 2
+   * - next and prev tables
+     - 7,168
+     - 4 banks x 2 tables x 128 nodes x 7 bits. At 896 bits each they are below the macro
+       threshold at 512 QPs, while at full size they sit on macros.
+   * - list valid and append sub-list
+     - 1,536
+     - one bit per list, one sub-list index per slot
+   * - FIFOs, pipeline, node forwarding and the timebase
+     - about 2,500
+     - fixed
+
+The logic is mostly the access to the head and tail arrays. Every list can be written in the
+cycle (258 write ports each), and the placement reads the append tail of all 128 slots of a
+bank at once, so the tail array has 130 read ports. Synthesis puts about 58% of the wheel's
+gates on ``list_tail_q`` and 39% on ``list_head_q`` (its own rough count while it maps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_pacer`` registers
+     - count
+     - what sets the count
+   * - class heads (``u_head.g_class``)
+     - 18,176
+     - 8 classes, each with a ring of 4 entries (904 bits), a prefetch queue of 4 entries
+       (860 bits), the head and its gap and threshold registers
+   * - return FIFO and release registers of the head unit
+     - 2,628
+     - 12 x 117 bits, and 8 x 153 bits
+   * - coarse calendar list tails and valid bits
+     - 3,584
+     - 256 lists x 13-bit QPN, and one bit per list
+   * - fine calendar written map (``word_written``)
+     - 2,048
+     - one bit per slot of the fine calendar (2,048 slots)
+   * - destroy locations, eligible-list heads and tails
+     - 1,856
+     - fixed
+   * - schedule pipeline, FIFOs and the rest
+     - about 7,700
+     - fixed
+
+Each queued entry in a class head carries a 13-bit QPN, a 64-bit departure, a 40-bit seen
+count, the length and interval and a precomputed 64-bit gap, and it is patched in place by the
+length, adjustment and interval updates. Every entry therefore has three QPN compares and, for
+the adjustment, a 64-bit and a 40-bit adder. By synthesis's rough count, 56% of the pacer's
+gates are in the 8 class heads. None of this depends on the QP count, because the QPN is 13
+bits at every size and the per-QP tables are on macros at both sizes.
+
+Of the configuration's fields, only ``num_qp`` is a pure size, and it shrinks the wheel alone.
+At 64 QPs the wheel's node index is 4 bits wide, which takes its head and tail arrays to 8,192
+registers and its next and prev tables to 512, while the pacer stays as it is. The other fields
+that would shrink these units change what the design does:
+
+- ``wheel_slots`` sets the wheel's reach (64 slots of 1 us and 64 of 64 us cover 4,095 us, the
+  longest timer), so fewer slots would leave timers that the wheel cannot hold.
+- ``cal_fine_slots`` and ``cal_coarse_slots`` set the calendar's reach in the same way.
+- ``prefetch_depth`` of 2 would halve the prefetch queues, but the credit loop of a class is
+  four cycles, and 4 entries just cover it at one grant per cycle.
+- The 8 classes are fixed by the interface.
+
+A configuration that keeps every unit, bank, sub-list and pipeline therefore leaves the pacer
+at about 200,000 cells, and one that does not is no longer a reduced size of the same design.
+What keeps the design the same is a layout one level down: ``vg_pacer_head`` (the class heads,
+about 60% of the pacer) as a block of its own, placed as a macro in the rest of the pacer, and
+the wheel's four banks as blocks of about 33,000 cells each.
+
 Flow
 ====
 
@@ -95,6 +181,20 @@ defaults are these:
      - ``pnr/final_report.tcl``
      - worst setup and hold slack and total negative slack at each corner with the worst
        path, and the signal nets with and without wires, in ``6_layout.rpt``
+   * - ``POST_CTS_TCL``
+     - ``pnr/hold_repair.tcl``
+     - a second hold repair after the clock tree, which may add as many buffers as there are
+       instances, because the flow's own repair stops at a fifth of that. It repairs to
+       ``HOLD_SLACK_MARGIN`` where a unit sets one.
+   * - ``HOLD_SLACK_MARGIN`` for ``vg_twheel`` and ``vg_pacer``
+     - 10 ps
+     - detailed routing took up to 4 ps of hold slack from the wheel's ends that the repairs
+       had left at zero
+   * - ``MACRO_PLACE_HALO`` for ``vg_pacer``
+     - 5 um
+     - the macro has all its pins on M4 along one long edge, and with a 2 um halo 78 of the
+       pacer's 136 macros had only 2.1 um to the next macro on that edge, where nearly all of
+       its routing violations were
 
 The netlist goes into the flow as its synthesis result, so the flow's own synthesis does not
 run.
@@ -136,6 +236,9 @@ dont_care``), and the pass says so.
 
 Results
 =======
+
+First attempt, the whole top
+----------------------------
 
 The layout of the top has not closed. It misses hold after the clock tree is built, and its
 run did not finish detailed routing in the time available, so no routed netlist of the top
@@ -253,6 +356,121 @@ Open items:
 - equivalence of the top's netlists, which does not end within an hour as one job at this
   size and would have to be proved unit by unit
 - the reset run on the routed netlist of the top
+
+Unit by unit, the wheel and the pacer
+-------------------------------------
+
+Both units were laid out alone from the layout configuration with ``make PNR_CORES=3
+pnr-unit-vg_twheel`` and ``pnr-unit-vg_pacer``, with the SDC of the ports' own clock
+(``clk_io``, 50 ps and 100 ps of source latency). The machine was shared, so the wall times
+below are long for 3 threads.
+
+The wheel closes. Its second run, with the settings above, has every figure met, and the
+equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden
+unknowns as don't-care). The job still chose don't-care for the wheel, because the reader's
+findings for it name an unknown from an index and one from a constant, which we have not traced
+yet.
+The first run, without the hold margin, ended with -3.7 ps of hold at BC (-57.1 total) from
+``g_bank[1].u_bank.u_relink_fifo.mem[1][0]`` to ``g_bank[1].u_bank.s1_q[26]``, and was
+otherwise the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_twheel``, second run
+     - figure
+     - where it was read
+   * - core and utilization
+     - 49,678 um2, 41% at the floorplan, 59.6% after the hold cells
+     - ``2_1_floorplan.log``, ``4_1_cts.log``
+   * - clock tree
+     - 25,541 sinks, 224 to 349 ps, 124 ps of skew
+     - ``4_1_cts.log``
+   * - hold after the clock tree
+     - 25,514 failing ends, -318.7 ps worst at first (``u_timebase.div_dividend_q[17]``, an
+       input path); +10.0 after 29,156 buffers from the flow's repair and 72,876 from the
+       second one
+     - ``4_1_cts.log``
+   * - global route
+     - 1 track of overflow left after 5,601 at the first pass, 145 more hold buffers
+     - ``5_1_grt.log``
+   * - detailed route
+     - 19,065 violations after the first pass, 0 after the eighth
+     - ``5_2_route.log``
+   * - slack WC setup, WC hold
+     - +34.5 (``glob_i[0]`` to ``u_timebase.ns_q[47]``), +16.1
+     - ``6_layout.rpt``
+   * - slack BC setup, BC hold
+     - +1,041.4, +4.9
+     - ``6_layout.rpt``
+   * - signal nets
+     - 242,261 routed, 0 without wires, no DRC violation
+     - ``6_layout.rpt``, ``5_route_drc.rpt``
+   * - equivalence of the routed netlist
+     - proved, exit 0
+     - ``equiv/vg_twheel``
+   * - wall time of the stages
+     - floorplan 1.5 min, placement 12 min, clock tree and repairs 17 min, global route
+       5 min, detailed route 5 min, finish 2.5 min
+     - ``flow.log``
+
+The pacer has not closed. Its first run reached detailed routing with setup and hold met
+after the global route, but the router did not bring its violations down: PACER_DRT. Nearly
+all of them were at the pin edges of macros with 2.1 um to their neighbour (see the halo in
+the settings table). Two more runs tried to shorten its clock tree and were stopped after the
+tree was built, because the tree came out no better: a placement density of 0.45 with a 5 um
+halo gave 429 to 673 ps and 243 ps of skew, and a core at 50% utilization gave 409 to 681 ps and
+272 ps. PACER_RUN4
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_pacer``, first run
+     - figure
+     - where it was read
+   * - cells, registers, macros after synthesis
+     - 207,192, 36,028, 136; -127.9 ps of setup before layout, from ``gap`` to ``ring_item``
+       in a class head
+     - ``synth/vg_pacer/summary.txt``
+   * - core and utilization
+     - 169,138 um2 at 40%, 42% after placement, 51% after the hold cells
+     - ``2_1_floorplan.log``, ``4_1_cts.log``, ``5_1_grt.log``
+   * - setup after placement (ideal clock)
+     - +49.5
+     - ``3_detailed_place.rpt``
+   * - clock tree
+     - 36,300 sinks, 408 to 644 ps, 236 ps of skew, 8 to 16 levels, up to 143 ps of slew at a
+       register
+     - ``4_1_cts.log``
+   * - hold after the clock tree
+     - 35,451 failing ends, -623.3 ps worst at first (``now_prev[0]``, from ``now_frac_i``);
+       the flow's repair stopped at its limit of 49,819 buffers with -318 ps; the second
+       repair added 111,000 more and left -5.1 ps at 12 ends and setup at -0.2 ps at one macro
+       pin
+     - ``4_1_cts.log``
+   * - global route
+     - 1,103 tracks of overflow on 1,055 edges left after 183,152 at the first pass, all with
+       free tracks; 25,864 more hold buffers for the 10 ps margin; setup +6.1, hold +8.6
+     - ``5_1_grt.log``, ``5_global_route.rpt``
+   * - detailed route
+     - PACER_DRT_ROW
+     - ``5_2_route.log``
+   * - wall time of the stages
+     - floorplan and macro placement 2.5 min, placement 13 min, clock tree and repairs 55 min
+       (31 min in the flow's repair), global route 9 min
+     - ``flow.log``
+
+The settings changed while this run was going: its clock tree was built and repaired without
+the hold margin, and its global route repaired to 10 ps.
+
+The clock tree is the pacer's weak point. It is twice as deep as the wheel's and ends about
+500 ps later than the 100 ps that the SDC gives the ports' own clock. Every input therefore
+needs about 500 ps of hold cells at the fast corner, and the hold cells on ``now_ns_i`` and
+``now_frac_i`` take setup slack from the same inputs' path into the floor registers
+(``now_frac_i[0]`` to ``floor_dep[124]``, -36 ps after the flow's repair), which already uses
+70% of the period beside the port delays. The router warns about the gap between the two clocks
+(LPN-0034).
+
 
 Running it
 ==========
