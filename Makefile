@@ -90,10 +90,12 @@ PNR_TEST_SEED ?= 19
 pnr: $(PNR_UNITS:%=pnr-unit-%) pnr-top
 	$(PYTHON) pnr/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
 
-# A failed step ends that unit's run; the table reports it
+# A failed step ends that unit's run; the table reports it. The steps go one after the other,
+# because the layout needs the netlist that the synthesis step writes.
 pnr-unit-%:
 	@rm -f $(PNR_DIR)/equiv/$*/status.txt
-	-$(MAKE) PNR_TOP=$* pnr-synth pnr-layout pnr-equiv
+	-$(MAKE) PNR_TOP=$* pnr-synth && $(MAKE) PNR_TOP=$* pnr-layout && \
+	  $(MAKE) PNR_TOP=$* pnr-equiv
 
 pnr-top:
 	@rm -f $(PNR_DIR)/gate/status.txt $(PNR_DIR)/reset/status.txt
