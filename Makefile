@@ -112,7 +112,8 @@ pnr-synth:
 pnr-layout: $(PNR_ROUTED)
 
 # The netlist goes in as the flow's synthesis result. The -o options keep the flow from
-# rebuilding it from the sources.
+# rebuilding it from the sources. The flow's own make runs its stages one at a time (-j1),
+# because its stage rules are not written for parallel make.
 $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl \
   pnr/hold_repair.tcl pnr/macro_columns.tcl pnr/reroute.tcl
 	@rm -rf $(PNR_WORK)
@@ -120,7 +121,7 @@ $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_repor
 	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp -p $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "layout $(PNR_TOP), log in $(PNR_WORK)/flow.log"
-	@cd $(PNR_WORK) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) \
+	@cd $(PNR_WORK) && $(PNR_FLOW) -j1 DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) \
 	  DESIGN_NAME=$(PNR_TOP) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH)/netlist.v) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
