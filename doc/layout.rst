@@ -370,6 +370,7 @@ equivalence checker proves its routed netlist equal to the RTL (exit 0, register
 unknowns as don't-care). The job still chose don't-care for the wheel, because the reader's
 findings for it name an unknown from an index and one from a constant, which we have not traced
 yet.
+
 The first run, without the hold margin, ended with -3.7 ps of hold at BC (-57.1 total) from
 ``g_bank[1].u_bank.u_relink_fifo.mem[1][0]`` to ``g_bank[1].u_bank.s1_q[26]``, and was
 otherwise the same.
@@ -415,12 +416,23 @@ otherwise the same.
      - ``flow.log``
 
 The pacer has not closed. Its first run reached detailed routing with setup and hold met
-after the global route, but the router did not bring its violations down: PACER_DRT. Nearly
+after the global route, but the router did not bring its violations down: 47,706 after the
+first pass, 6,293 at best, and 18,635 when it stopped because the count no longer fell. Nearly
 all of them were at the pin edges of macros with 2.1 um to their neighbour (see the halo in
 the settings table). Two more runs tried to shorten its clock tree and were stopped after the
 tree was built, because the tree came out no better: a placement density of 0.45 with a 5 um
 halo gave 429 to 673 ps and 243 ps of skew, and a core at 50% utilization gave 409 to 681 ps and
-272 ps. PACER_RUN4
+272 ps.
+
+A fourth run with the 5 um halo and the hold margin in both repairs was still in detailed
+routing when this was written (``PNR_DIR=build/pnr_d``). It closed hold after the clock tree
+(+4.0 ps, after 56,000 buffers from the flow's repair and 126,000 from the second one) and
+after the global route (+10.0 ps), with setup at +4.3 ps, and its global route left 277 tracks
+of overflow instead of 1,103. Its detailed route came down from 40,117 violations after the first pass to 4,064 after the eighth. Nearly all of
+these are again at the pin edges of macros, although no macro had less than 5 um to the next
+one there, so the channel is not the whole cause. The router names those places as pins hemmed
+in by obstructions or supply wires. The next things to try are the power grid's M5 straps,
+which cross the pin edges every 2.16 um, and macro places that put the pins on the M4 tracks.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +465,9 @@ halo gave 429 to 673 ps and 243 ps of skew, and a core at 50% utilization gave 4
        free tracks; 25,864 more hold buffers for the 10 ps margin; setup +6.1, hold +8.6
      - ``5_1_grt.log``, ``5_global_route.rpt``
    * - detailed route
-     - PACER_DRT_ROW
+     - 47,706 violations after the first pass, 6,293 at best and 18,635 at the end, nearly
+       all spacing on M4 at the pin edges of macros; the router stopped as the count no
+       longer fell
      - ``5_2_route.log``
    * - wall time of the stages
      - floorplan and macro placement 2.5 min, placement 13 min, clock tree and repairs 55 min
@@ -468,9 +482,18 @@ The clock tree is the pacer's weak point. It is twice as deep as the wheel's and
 needs about 500 ps of hold cells at the fast corner, and the hold cells on ``now_ns_i`` and
 ``now_frac_i`` take setup slack from the same inputs' path into the floor registers
 (``now_frac_i[0]`` to ``floor_dep[124]``, -36 ps after the flow's repair), which already uses
-70% of the period beside the port delays. The router warns about the gap between the two clocks
-(LPN-0034).
+70% of the period beside the port delays. The router warns about the gap between the two
+clocks.
 
+Open items for these two units:
+
+- the pacer's detailed route, held up at the macros' pin edges
+- the equivalence check of a routed pacer, which needs a routed netlist first
+- the latency of the ports' clock against the pacer's tree of about 600 ps, which is a
+  question for the constraints. If the ports' clock is given the unit's own tree latency, the
+  path from ``now_frac_i`` into ``floor_dep`` loses those 500 ps of setup and must be
+  registered at the input first.
+- the x findings of the wheel's reference for the equivalence check
 
 Running it
 ==========
