@@ -429,11 +429,11 @@ routing when this was written (``PNR_DIR=build/pnr_d``). It closed hold after th
 (+4.0 ps, after 56,000 buffers from the flow's repair and 126,000 from the second one) and after
 the global route (+10.0 ps), with setup at +4.3 ps, and its global route left 277 tracks of
 overflow instead of 1,103. Its detailed route came down from 40,117 violations after the first
-pass to 4,064 after the eighth. Nearly all of these are again at the pin edges of macros,
-although no macro had less than 5 um to the next one there, so the channel is not the whole
-cause. The router names those places as pins hemmed in by obstructions or supply wires. The next
-things to try are the power grid's M5 straps, which cross the pin edges every 2.16 um, and macro
-places that put the pins on the M4 tracks.
+pass to 4,064 after the eighth. Of the 9,722 left after the fifth pass, 9,472 were again at the
+pin edges of macros, although no macro had less than 5 um to the next one there, so the channel
+is not the whole cause. In the first run the router named those places as pins hemmed in by
+obstructions or supply wires. The next things to try are the power grid's M5 straps, which cross
+the pin edges every 2.16 um, and macro places that put the pins on the M4 tracks.
 
 .. list-table::
    :header-rows: 1
