@@ -433,7 +433,7 @@ pass to 4,064 after the eighth. Of the 9,722 left after the fifth pass, 9,472 we
 pin edges of macros, although no macro had less than 5 um to the next one there, so the channel
 is not the whole cause. In the first run the router named those places as pins hemmed in by
 obstructions or supply wires. The next things to try are the power grid's M5 straps, which cross
-the pin edges every 2.16 um, and macro places that put the pins on the M4 tracks.
+the pin edges every 5.4 um, and macro places that put the pins on the M4 tracks.
 
 .. list-table::
    :header-rows: 1
