@@ -424,16 +424,17 @@ tree was built, because the tree came out no better: a placement density of 0.45
 halo gave 429 to 673 ps and 243 ps of skew, and a core at 50% utilization gave 409 to 681 ps and
 272 ps.
 
-A fourth run with the 5 um halo and the hold margin in both repairs was still in detailed
-routing when this was written (``PNR_DIR=build/pnr_d``). It closed hold after the clock tree
-(+4.0 ps, after 56,000 buffers from the flow's repair and 126,000 from the second one) and after
-the global route (+10.0 ps), with setup at +4.3 ps, and its global route left 277 tracks of
-overflow instead of 1,103. Its detailed route came down from 40,117 violations after the first
-pass to 4,064 after the eighth. Of the 9,722 left after the fifth pass, 9,472 were again at the
-pin edges of macros, although no macro had less than 5 um to the next one there, so the channel
-is not the whole cause. In the first run the router named those places as pins hemmed in by
-obstructions or supply wires. The next things to try are the power grid's M5 straps, which cross
-the pin edges every 5.4 um, and macro places that put the pins on the M4 tracks.
+A fourth run with the 5 um halo and the hold margin in both repairs (``PNR_DIR=build/pnr_d``)
+got no further. It closed hold after the clock tree (+4.0 ps, after 56,000 buffers from the
+flow's repair and 126,000 from the second one) and after the global route (+10.0 ps), with setup
+at +4.3 ps, and its global route left 277 tracks of overflow instead of 1,103. Its detailed
+route came down from 40,117 violations after the first pass to 4,064 at best, and stopped with
+11,320 because the count no longer fell. Of the 9,722 left after the fifth pass, 9,472 were
+again at the pin edges of macros, although no macro had less than 5 um to the next one there, so
+the channel is not the whole cause. In the first run the router named those places as pins
+hemmed in by obstructions or supply wires. The next things to try are the power grid's M5
+straps, which cross the pin edges every 5.4 um, and macro places that put the pins on the M4
+tracks.
 
 .. list-table::
    :header-rows: 1
