@@ -88,11 +88,10 @@ Results
 
 The figures below come from one ``make synth`` run of every unit and the full-size top, on
 the design as it now stands (slacks in ps, area in um2). Every unit meets 3.0 ns inside the
-top except the pacer, which misses it by 141.6 ps at 99 endpoints. The in-top slacks move by
+top except the pacer, which misses it by 120.9 ps at 23 endpoints. The in-top slacks move by
 up to 100 ps from one run to the next because synthesis spends its effort on the whole
-netlist. The run of the full top just before this one, with the same pacer, measured the
-pacer at -80.9 ps and the reaction datapath at +22.8 ps, so our best in-top figure for the
-pacer is -80.9 ps.
+netlist. An earlier run of the full top measured the pacer at -80.9 ps, so our best in-top
+figure for the pacer is -80.9 ps.
 
 .. list-table::
    :header-rows: 1
@@ -109,182 +108,176 @@ pacer is -80.9 ps.
      - estimate
      - hold
    * - ``vg_csr``
-     - 16,214
+     - 16,203
      - 4,275
      - 0
-     - 2,745
-     - 856.5
+     - 2,743
+     - 848.6
      - 0
-     - 1,505.8
-     - 1,200.3
-     - 699.1
-     - -63.7
+     - 1,218.7
+     - 1,232.9
+     - 549.6
+     - -76.7
    * - ``vg_ctx``
-     - 5,463
-     - 168
+     - 5,896
+     - 182
      - 192
-     - 53,595
-     - 1,078.8
+     - 53,661
+     - 1,080.2
      - 0
-     - 1,804.0
-     - 1,782.8
-     - 1,011.7
-     - -68.1
+     - 2,063.7
+     - 1,571.0
+     - 841.5
+     - -71.4
    * - ``vg_evpipe``
-     - 18,702
-     - 5,296
+     - 19,729
+     - 5,562
      - 0
-     - 2,750
-     - 170.1
+     - 2,893
+     - 124.6
      - 0
-     - 884.0
-     - 1,076.7
-     - 39.3
-     - -71.8
+     - 1,178.0
+     - 1,077.9
+     - 21.7
+     - -83.6
    * - ``vg_rpalu``
-     - 5,334
+     - 5,336
      - 1,058
      - 0
-     - 809
-     - 198.3
+     - 808
+     - 169.6
      - 0
-     - 393.4
-     - 180.5
-     - 307.5
-     - -73.7
+     - 419.7
+     - 164.4
+     - 135.1
+     - -83.6
    * - ``vg_recip``
      - 3,144
      - 600
      - 0
      - 457
-     - 287.9
+     - 367.4
      - 0
-     - 428.7
-     - 113.6
-     - 458.2
-     - -71.8
+     - 454.8
+     - 111.0
+     - 396.5
+     - -73.2
    * - ``vg_twheel``
-     - 152,077
-     - 27,093
+     - 154,940
+     - 27,190
      - 96
-     - 48,396
-     - -274.7
-     - 59
-     - 121.4
-     - 181.0
-     - 37.2
+     - 48,580
+     - -80.4
+     - 28
+     - 92.8
+     - 157.8
+     - 3.6
      - -85.3
    * - ``vg_txacct``
-     - 4,025
-     - 647
-     - 44
-     - 12,706
-     - 0.8
+     - 4,491
+     - 727
+     - 48
+     - 13,877
+     - 36.9
      - 0
-     - 190.3
-     - 146.2
-     - 124.5
-     - -89.8
+     - 180.4
+     - 483.3
+     - 67.6
+     - -109.6
    * - ``vg_np``
-     - 9,015
+     - 8,970
      - 1,708
      - 40
-     - 12,352
-     - 172.7
-     - 0
-     - 172.7
-     - 194.2
-     - 45.2
-     - -80.2
+     - 12,350
+     - -90.5
+     - 2
+     - -90.5
+     - 26.1
+     - 55.5
+     - -83.6
    * - ``vg_pacer``
-     - 315,600
-     - 51,593
+     - 339,999
+     - 53,694
      - 706
-     - 239,994
-     - -273.7
-     - 1,185
-     - -208.7
-     - -141.6
-     - -3.8
-     - -87.9
+     - 243,185
+     - -89.7
+     - 54
+     - -89.7
+     - -120.9
+     - -114.3
+     - -88.1
    * - ``vg_txarb``
-     - 3,937
+     - 3,917
      - 353
      - 0
      - 546
-     - 307.3
+     - 315.3
      - 0
-     - 817.3
-     - 373.7
-     - 358.7
-     - -58.6
+     - 774.5
+     - 254.6
+     - 270.0
+     - -83.6
    * - ``vg_stats``
-     - 56,677
+     - 56,653
      - 16,133
      - 0
-     - 9,834
-     - 449.0
+     - 9,832
+     - 430.3
      - 0
-     - 449.0
-     - 555.0
-     - 72.7
-     - -63.1
+     - 430.3
+     - 562.2
+     - 54.7
+     - -83.6
    * - ``vg_top``
-     - 592,463
-     - 108,339
-     - 1,078
-     - 384,189
-     - -141.6
-     - 99
-     - -141.6
+     - 614,127
+     - 110,617
+     - 1,082
+     - 388,455
+     - -120.9
+     - 23
+     - -120.9
      - -
-     - -121.2
-     - -85.3
+     - -13.7
+     - -98.5
 
 The pacer's failing paths are all in the class head's re-grant loop of ``vg_pacer_class``,
-from the gap register (``gap``) through the floor compare and the selected sum into the head
-register (``head``). The loop now forms both candidate sums beside the compare on hand-built
+from the head register through the floor compare and the selected sum back into the head
+register (``head``). The loop forms both candidate sums beside the compare on hand-built
 carry trees and takes the class mode and static interval from registers. That brought the
 unit's own register-to-register figure from -259.3 ps in the first run to between -48.3 and
--208.7 ps from run to run. Synthesis rebuilds part of the carry trees as ripple chains, and
-the one-cycle re-grant leaves no room for another stage in the loop.
+-208.7 ps from run to run (-89.7 ps in this one). Synthesis rebuilds part of the carry trees
+as ripple chains, and the one-cycle re-grant leaves no room for another stage in the loop.
 
-The top's estimate after layout is -121.2 ps, on the path from the timebase's nanoseconds
-(``u_twheel.u_timebase.ns_q``) to the fine calendar's lateness flag
-(``u_pacer.u_fine.lagging_o``), a 48-bit compare behind a port of the pacer. Registering
-``now_ns`` at the pacer's input would remove it. The pacer alone also estimates -3.8 ps on
-the correction added to queued entries (``adj_snoop_amount_o`` into ``pf_item``), a 64-bit
-add in one cycle.
+The top's estimate after layout is -13.7 ps, on the correction added to queued entries
+(``adj_snoop_amount_o`` into ``pf_item`` of a class head), a wide add in one cycle. The pacer
+alone estimates -114.3 ps on the same add into a ring entry (``ring_item``). In earlier runs
+the top's estimate was on the timebase's nanoseconds into the fine calendar's lateness flag
+(-121.2 ps), which registering ``now_ns`` at the pacer's input would remove.
 
 A unit run gives each port 900 ps of the period on the far side, so the negative ``setup``
-figures of the wheel (from ``glob_i`` into the timebase) and the pacer (from ``now_frac_i``)
-are paths through ports, which the ``in top`` column times from their real registers.
-``vg_txacct`` ends 0.8 ps above zero for the same reason, on the path from its B parameter.
+figure of the wheel (from ``glob_i`` into the timebase) is a path through a port, which the
+``in top`` column times from its real registers. The notification point alone misses by
+90.5 ps between two of its registers (``select_q`` to ``decide_q``) in this run, and reached
++172.7 ps in the run before with the same RTL. Inside the top it is at +26.1 ps.
 
-In the run before the timebase was changed, the wheel missed by 109.9 ps inside the top, from
-the active ``TB_INC`` register into the microsecond remainder. The remainder now takes the
-microsecond off in the same sum as the step, and the wheel is at +181.0 ps.
-
-Timer deadlines later grew from 13 to 18 bits, which lengthens the wheel's stage-2 decisions.
-In ``make synth SYNTH_TOPS="vg_twheel vg_top"`` with two threads, the tree just before that
+Timer deadlines grew from 13 to 18 bits, which lengthens the wheel's stage-2 decisions. In
+``make synth SYNTH_TOPS="vg_twheel vg_top"`` with two threads, the tree just before that
 change put the wheel at +89.9 ps inside the top. With the wider deadlines it came to -63.2 ps,
 on a forwarded node's deadline through the placement into the next-pointer write, and one run
 built the timebase's 72-bit step sum as a ripple chain at -132.6 ps. The node's deadline tests
 now run on each forwarding candidate ahead of the select, and the step sum is split at bit 32
-with a separate increment above. The wheel is then at -13.3 ps inside the top, on the
-forwarded node's list field into the list-head flops, its register paths alone at +62.4 ps,
-and the top's worst path is the pacer's at -91.3 ps. The wheel inside the top therefore still
-misses 3.0 ns by a few picoseconds in that run.
+with a separate increment above. In the run of the table the wheel is at +157.8 ps inside the
+top.
 
 Macros and large flop arrays
 ============================
 
-The top holds 1,078 macros. The largest tables on them are the context table (192 macros),
+The top holds 1,082 macros. The largest tables on them are the context table (192 macros),
 the pacer's schedule and payload tables (128 each) and the byte counter's count table.
 
 No flop array over 4,096 bits remains in the timing wheel. Each bank keeps ``list_head_q`` and
 ``list_tail_q`` in flops, 256 by 11 bits each (2,816 bits), because every slot's append tail
-is read at once. These eight arrays hold 22,528 bits of the wheel's 27,093 registers.
+is read at once. These eight arrays hold 22,528 bits of the wheel's 27,190 registers.
 
 The pacer keeps one flop array over 4,096 bits, its location table (``u_destroy.loc``, 16,384
 bits), because up to three movers write it in one cycle for different QPs and a register-file
