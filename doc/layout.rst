@@ -199,7 +199,7 @@ defaults are these:
      - these units have more ports than the edges of their cores hold at the default spacing
        of two tracks (2,293 ports for 1,560 places on ``vg_txarb``, 3,526 for 3,464 on
        ``vg_evpipe``)
-   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx``, ``vg_np`` and ``vg_txacct``
+   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx``, ``vg_np``, ``vg_txacct`` and ``vg_twheel``
      - ``pnr/macro_columns.tcl``
      - see Macro placement below
    * - ``CORE_UTILIZATION`` for ``vg_ctx``
@@ -262,7 +262,8 @@ of 7 to 25 um, a quarter-track offset, staggered columns, a wider gap in the sup
 or wires off the tracks. A second call from its wires cleared them. ``vg_txacct`` had
 closed with the placer's own result at 23,533 cells. Once the wider epoch grew it to 31,013
 cells, the placer left two pin edges 4 um apart, facing each other, so it takes the columns
-too.
+too. ``vg_twheel`` did the same once its 18-bit deadlines grew it to 134,444 cells (467
+violations at one macro's pin edge), and closes with the columns.
 
 Gate-level runs
 ===============
@@ -297,9 +298,10 @@ Results
 Units
 -----
 
-Each unit below was laid out alone with the settings above. Slacks are in ps, and the wall
-time covers synthesis, layout and the equivalence check of one unit on 2 threads of a shared
-machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_table.py``).
+Each unit below was laid out alone with the settings above, from the RTL of the commit that
+also carries these figures (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, then
+``pnr/pnr_table.py``). Slacks are in ps. Utilization is after the hold repairs, and the hold
+buffers are those of all hold repairs together.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +317,6 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - equivalence
      - hold buffers
      - utilization
-     - wall time
    * - ``vg_rpalu``
      - 5,336
      - +323.8
@@ -327,7 +328,6 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - proved
      - 4,334
      - 61%
-     - 3 min 19 s
    * - ``vg_recip``
      - 3,144
      - +890.8
@@ -339,7 +339,6 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - proved
      - 2,902
      - 64%
-     - 2 min 56 s
    * - ``vg_txarb``
      - 3,917
      - +426.3
@@ -351,43 +350,39 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - proved
      - 1,168
      - 51%
-     - 4 min 0 s
    * - ``vg_ctx``
-     - 873 and 12 macros
-     - +1,215.3
-     - +124.9
-     - +1,560.2
-     - +8.2
-     - 4,808
+     - 925 and 12 macros
+     - +1,106.8
+     - +51.5
+     - +1,539.8
+     - +11.5
+     - 4,919
      - 0
      - proved
-     - 1,785
+     - 1,787
      - 27%
-     - 6 min 43 s
    * - ``vg_csr``
-     - 16,217
-     - +930.3
-     - +59.1
-     - +1,441.5
-     - +6.0
-     - 40,503
+     - 16,209
+     - +946.8
+     - +66.9
+     - +1,452.4
+     - +4.0
+     - 40,856
      - 0
      - proved
-     - 19,787
+     - 19,971
      - 69%
-     - 6 min 13 s
    * - ``vg_evpipe``
-     - 19,221
-     - +190.9
-     - +62.4
-     - +636.7
-     - +1.7
-     - 55,264
+     - 19,493
+     - +179.1
+     - +61.3
+     - +620.4
+     - +0.4
+     - 55,795
      - 0
      - proved
-     - 29,835
+     - 29,992
      - 81%
-     - 3 min 9 s
    * - ``vg_np``
      - 21,260 and 2 macros
      - +473.7
@@ -399,7 +394,6 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - proved
      - 24,334
      - 66%
-     - 5 min 30 s
    * - ``vg_txacct``
      - 31,013 and 2 macros
      - +181.4
@@ -411,7 +405,6 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - proved
      - 36,899
      - 68%
-     - 3 min 55 s
    * - ``vg_stats``
      - 56,653
      - +763.7
@@ -423,39 +416,56 @@ machine (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, then ``pnr/pnr_ta
      - proved
      - 75,958
      - 67%
-     - 14 min 29 s
+   * - ``vg_twheel``
+     - 134,444 and 4 macros
+     - +22.8
+     - +25.2
+     - +1,035.0
+     - +6.4
+     - 249,678
+     - 0
+     - proved
+     - 107,245
+     - 60%
 
-Every one of these units closes. Setup and hold are met at both corners (no negative slack,
+Every unit in the table closes. Setup and hold are met at both corners (no negative slack,
 so no total negative slack), every signal net is routed, the router leaves no DRC violation,
-and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The runs
-started at commits b51ae1b to f7ccc71, on the RTL with an 8-bit epoch (``EPOCH_W``). The
-commits between them changed only the settings of ``vg_evpipe`` and ``vg_txacct``, which
-were run again at their final settings, so every unit ran with its final settings. Those two
-reruns took their netlists from the first run, so their wall times leave out synthesis.
-Utilization is after the hold repair, and the hold buffers are those of all hold repairs
-together.
+and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The same
+settings closed the same units on the RTL before the deadline and epoch changes, with figures
+within a few ps of these.
+
+``vg_twheel`` is in the table too. On the current RTL, with its 18-bit deadlines, it has
+134,444 cells, and with the macro placer's own placement its first run stopped with 467
+violations at the pin edge of a macro (a second call of the router did not change that). With
+the macro columns of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` it closes.
 
 Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
 register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
 (``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
 75,958 on the 56,653 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
-The worst hold slacks at BC stay small even with the margin (a few ps), because the repair
-stops once each path meets it on estimated wires.
+The worst hold slacks at BC stay small even with the margin (a few ps, +0.4 ps on
+``vg_evpipe``), because the repair stops once each path meets it on estimated wires.
 
-The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_np``, ``vg_txacct`` and
-``vg_stats`` let unknowns of the reference match any value (see The equivalence check).
+The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_np``, ``vg_txacct``, ``vg_stats``
+and ``vg_twheel`` let unknowns of the reference match any value (see The equivalence check).
 
-The top itself is synthesized whole at the layout size (``make pnr-top``, 15 min 23 s on 2
-threads): 511,166 cells, 104,105 registers and 156 macros, with a worst setup slack of +14.2
-ps before layout, from the pacer's scheduler into a class head. ``top_cnp_port`` passes on
-its netlist (CNP request 7 cycles after the mark), and the netlist leaves reset from unknown
+The top itself is synthesized whole at the layout size (``make pnr-top``): 521,711 cells,
+104,977 registers and 156 macros, with a worst setup slack of -82.5 ps before layout, in the
+pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on its netlist
+(CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
 state with every control output known over 3,055 cycles, ready 10 cycles into the run.
+
+The pacer does not close (see Unit by unit, the wheel and the pacer below), so ``make pnr``
+fails on its row. This is the second attempt at the layout, and the miss is recorded with
+its best figures.
 
 Open items:
 
-- ``vg_twheel`` and ``vg_pacer`` are laid out on their own and are not in this table
-- the unknowns in the references of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and
-  ``vg_stats`` have not been traced to their source
+- ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
+- the unknowns in the references of ``vg_csr``, ``vg_evpipe``, ``vg_txacct``, ``vg_stats``
+  and ``vg_twheel`` have not been traced to their source
+- the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
+  negative
 
 First attempt: the whole top
 ----------------------------
@@ -574,7 +584,9 @@ Unit by unit, the wheel and the pacer
 Both units were laid out alone from the layout configuration with ``make PNR_CORES=3
 pnr-unit-vg_twheel`` and ``pnr-unit-vg_pacer``, with the SDC of the ports' own clock
 (``clk_io``, 50 ps and 100 ps of source latency). The machine was shared, so the wall times
-below are long for 3 threads.
+below are long for 3 threads. These runs used the RTL of commit 8372321, before the 18-bit
+timer deadlines, the 8-bit byte epoch and the latest pacer fixes. The wheel's run on the
+current RTL is given under Units above; the pacer was not laid out again.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden

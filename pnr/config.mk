@@ -50,8 +50,9 @@ endif
 # from another macro, where the router could not reach every pin. In these units we place
 # the macros in columns ourselves, each with a wide channel on its pin side. vg_ctx has 12
 # macros and few cells, so it needs a larger core for those channels, and its route closes
-# only in a second call of the router.
-ifneq ($(filter $(DESIGN_NAME),vg_ctx vg_np vg_txacct),)
+# only in a second call of the router. vg_twheel, grown by its 18-bit deadlines, left 467
+# violations at a macro's pin edge with the placer's own placement.
+ifneq ($(filter $(DESIGN_NAME),vg_ctx vg_np vg_txacct vg_twheel),)
   export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/pnr/macro_columns.tcl
 endif
 ifeq ($(DESIGN_NAME),vg_ctx)
