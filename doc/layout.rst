@@ -702,6 +702,12 @@ tracks.
 The settings changed while this run was going: its clock tree was built and repaired without
 the hold margin, and its global route repaired to 10 ps.
 
+One more run, on the current RTL with the macro columns of ``vg_twheel`` and 8 threads, went
+through the clock tree and the global route with setup and hold met at 52% utilization, but
+its detailed route still stood at 20,239 violations after the third pass (30,243, 23,925,
+26,211, 20,239), most of them spacing to fixed shapes on M4 beside the macros, and was
+stopped. So the macro columns alone do not close the pacer.
+
 The clock tree is the pacer's weak point. It is twice as deep as the wheel's and ends about
 500 ps later than the 100 ps that the SDC gives the ports' own clock. Every input therefore
 needs about 500 ps of hold cells at the fast corner, and the hold cells on ``now_ns_i`` and
