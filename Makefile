@@ -135,22 +135,29 @@ pnr-equiv:
 	  echo "exit $$?" > $(PNR_EQUIV_DIR)/status.txt
 	@grep -qx 'exit 0' $(PNR_EQUIV_DIR)/status.txt
 
-# The netlist's top is renamed so that a stand-in vg_top with the RTL's parameters wraps it
-pnr-gate: $(PNR_TOP_SYNTH)/netlist.v
+# The netlist's top is renamed so that a stand-in vg_top with the RTL's parameters wraps it.
+# Both gate-level runs take this one renamed copy.
+PNR_GATE_NETLIST = $(abspath $(PNR_DIR))/gate_netlist/netlist.v
+
+$(PNR_GATE_NETLIST): $(PNR_TOP_SYNTH)/netlist.v
+	@mkdir -p $(@D)
+	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $< > $@
+
+pnr-gate: $(PNR_GATE_NETLIST)
 	@echo "top-level test $(PNR_TEST) on the synthesized netlist"
 	@mkdir -p $(PNR_DIR)/gate
-	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_TOP_SYNTH)/netlist.v > $(PNR_DIR)/gate/netlist.v
-	@cd $(PNR_DIR)/gate && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) netlist.v \
+	@cd $(PNR_DIR)/gate && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) \
+	  $(PNR_GATE_NETLIST) \
 	  $(CURDIR)/dv/tb/vg_tb_if.sv $(CURDIR)/dv/tb/vg_tb_pkg.sv $(CURDIR)/dv/tb/tb_top.sv \
 	  --top tb_top --seed $(PNR_TEST_SEED) $(PNR_TEST) +seed=$(PNR_TEST_SEED) +wd=. \
 	  > test.log 2>&1; echo "exit $$?" > status.txt
 	@$(PYTHON) pnr/pnr_table.py --sim $(PNR_DIR)/gate
 
-pnr-reset: $(PNR_TOP_SYNTH)/netlist.v
+pnr-reset: $(PNR_GATE_NETLIST)
 	@echo "synthesized netlist from unknown state through reset"
 	@mkdir -p $(PNR_DIR)/reset
-	@sed 's/^module vg_top\([ (]\)/module vg_top_netlist\1/' $(PNR_TOP_SYNTH)/netlist.v > $(PNR_DIR)/reset/netlist.v
-	@cd $(PNR_DIR)/reset && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) netlist.v \
+	@cd $(PNR_DIR)/reset && $(GATE_SIM) -F $(CURDIR)/dv/gate/gate.f $(GATE_CELLS) \
+	  $(PNR_GATE_NETLIST) \
 	  $(CURDIR)/dv/gate/tb_gate_reset.sv --top tb_gate_reset --seed 1 \
 	  > test.log 2>&1; echo "exit $$?" > status.txt
 	@$(PYTHON) pnr/pnr_table.py --sim $(PNR_DIR)/reset
