@@ -257,9 +257,8 @@ waits on ``gnt_ready_i`` keeps the port until it is accepted or withdrawn, so a 
 behind it. Otherwise one data class is chosen by deficit round robin over the classes that
 have an eligible head and are not paused. Weights count bytes: each visit adds ``weight`` x
 4,096 bytes to a class's deficit, the class is served while its deficit is positive, and each
-grant subtracts its length. A class that has no eligible head loses its deficit. Under
-continuous backlog the byte shares of two classes match their weights within one 16 KB
-packet per round. A class granted in one cycle can be granted again in the next.
+grant subtracts its length. A class that has no eligible head loses its deficit. A class
+granted in one cycle can be granted again in the next.
 
 Cycle by cycle, the arbiter keeps a selected class and a signed byte deficit per class. It
 registers ``pfc_pause_i`` and ``cnp_ready_i`` once, and remembers whether a grant waited
@@ -318,6 +317,39 @@ For example, with eight backlogged classes of weight 1 and 162-byte packets, ``r
 each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189 cycles. If the other seven
 have weight 255, ``W_c`` = 7 x (6,448 + 1) = 45,143 cycles (about 136 us). A class of weight
 1 with 16,383-byte packets has ``r_c`` = 4.
+
+Byte share bound
+----------------
+
+Over whole rounds a backlogged class gets its quantum per round to within one of its own
+packets, however many rounds are counted. A round is one visit of every class that has a
+head and is not paused, and each of the rounds credited together in one cycle counts as
+one. Take an interval from the decision that selects some class *k* for a visit to the
+decision that selects *k* for its *R*-th visit after that one, while no weight changes.
+Let class *c* have an eligible head in every cycle, with its ``pfc_pause_i`` bit low, from
+the cycle before its last visit ahead of the interval to the end of the interval. Then the
+bytes ``B_c`` of the accepted grants of *c* in the interval satisfy:
+
+.. code-block:: none
+
+   R x q_c - (L_c - 1)  <=  B_c  <=  R x q_c + (L_c - 1)
+
+   q_c = weight_c x 4,096
+   L_c = the longest len among the heads of class c, from its last grant before the
+         interval to the end of the interval
+
+The class is visited *R* times in the interval and credited ``q_c`` at each visit, so
+``B_c`` is ``R`` x ``q_c`` plus its deficit at the start of the interval minus its deficit
+at the end. Both deficits lie between 1 - ``L_c`` and 0. A visit of a class that keeps its
+head and stays unpaused ends only when its deficit is zero or below, and the last grant
+took at most ``L_c`` from a deficit of at least 1. A visit that leaves the deficit at zero
+or below without a grant (weight 1 with packets over 4,096 bytes) starts in that range and
+stays in it. The error is therefore at most 16,382 bytes either way, and it does not grow
+with *R*. A class that loses its head or is paused loses or keeps deficit outside this
+accounting, so the bound says nothing about intervals that contain either.
+
+For example, weight 3 with 4,194-byte packets over 40 rounds gets 491,520 bytes within
+4,193, which is 117 or 118 packets.
 
 
 Reaction point

@@ -225,11 +225,14 @@ reason, so it runs in ``make test`` without failing it.
        bound of the interface specification), counting cycles with its pause bit low in the
        cycle and the one before, the transport ready and no CNP request presented. Byte
        shares over unpaused time are printed against the weight shares. Without pause every
-       class gets its weight share within one quantum plus 16,383 bytes. Over the whole
-       rounds of that phase, counted by the visits of the heaviest class (a visit is a run of
-       grants of one class), each class gets R x weight x 4,096 bytes within R x 16,383,
-       one 16 KB packet per round as section Arbitration of the interface specification
-       states for continuous backlog.
+       class gets its weight share within one quantum plus 16,383 bytes. The byte share
+       bound (section Byte share bound of the interface specification) is checked over every
+       span of whole rounds in that phase: each class gets R x weight x 4,096 bytes within
+       4,193 bytes either way, its 4,194-byte packet less one. The rounds are counted at the
+       visits of the heaviest class (a visit is a run of grants of one class). This works
+       because its quantum covers a packet, so each of its visits starts with a grant, and
+       the other weight-255 class is always granted between two of them. No grant may be
+       longer than 4,194 bytes, which would void the bound.
    * - ``top_tx_adj_negative``, ``top_tx_adj_negative_late``
      - QPs at 1, 25, 100 and 400 Gb/s, one per class. The transport reports every head as
        4,194 bytes and sends shorter packets, so every report carries a negative ``adj``.
@@ -314,10 +317,11 @@ reason, so it runs in ``make test`` without failing it.
    * - ``top_tx_arb_pause``
      - passes: longest counted wait 10,381 cycles against ``W_c`` = 11,869 for the weight-255
        classes (10,545 against 15,080 at weight 128). Over unpaused time the weight-255
-       classes get 0.306 and 0.399 of the bytes against a weight share of 0.352. Over 44
-       whole rounds without pause every class is within 3,682 bytes of R x weight x 4,096
-       (tolerance 720,852). In the simulator that counts coverage the longest wait is
-       10,061 against 11,869 and the whole-round error at most 3,520 bytes.
+       classes get 0.306 and 0.399 of the bytes against a weight share of 0.352. Over the
+       spans of whole rounds within the 44 rounds without pause the error is at most 4,136
+       bytes against the bound of 4,193 (see the table below). In the simulator that counts
+       coverage the longest wait is 10,061 against 11,869 and the whole-round error at most
+       4,156 bytes (classes 4 and 6).
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.018%, 0.037% and 0.062% at 1, 25, 100 and
        400 Gb/s
@@ -353,12 +357,80 @@ reason, so it runs in ``make test`` without failing it.
        CNPs within the longest wait of another QP's byte event, but no target's own byte
        event was applied.
 
-The interface specification gives a byte share figure only under continuous backlog
-(within one 16 KB packet per round, section Arbitration), and ``top_tx_arb_pause`` holds the
-unpaused phase to it. For shares under pause it gives none. A paused class keeps its
-deficit and a class that is paused while others run loses its share of those cycles, so
-the shares over unpaused time are printed, not checked. Note that the figure per round is
-loose for small weights (16,383 bytes against a quantum of 4,096 at weight 1).
+The interface specification bounds byte shares only over whole rounds without pause
+(section Byte share bound), and ``top_tx_arb_pause`` holds the unpaused phase to it. For
+shares under pause it gives none. A paused class keeps its deficit and a class that is
+paused while others run loses its share of those cycles, so the shares over unpaused time
+are printed, not checked. The bound does not grow with the number of rounds, so a class
+that lost or gained one packet per round would fail within two rounds.
+
+In the unpaused phase of ``top_tx_arb_pause`` the classes came within these errors of
+R x weight x 4,096 bytes, taken over every span of whole rounds (R from 1 to 44). The bound
+is 4,193 bytes either way. The figures come from ``make test`` in the default simulator and
+from ``SIM=verilator make test``, the simulator that counts coverage. Its random pauses
+differ, so the unpaused phase starts from other deficits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - weight
+     - least, default (bytes)
+     - most, default (bytes)
+     - least, coverage simulator (bytes)
+     - most, coverage simulator (bytes)
+   * - 0
+     - 255
+     - -4,002
+     - +4,038
+     - -4,002
+     - +4,038
+   * - 1
+     - 1
+     - -3,286
+     - +3,950
+     - -3,286
+     - +4,048
+   * - 2
+     - 255
+     - -4,002
+     - +4,038
+     - -4,002
+     - +4,038
+   * - 3
+     - 3
+     - -4,056
+     - +3,822
+     - -4,056
+     - +3,822
+   * - 4
+     - 64
+     - -2,914
+     - +2,078
+     - -2,724
+     - +4,156
+   * - 5
+     - 1
+     - -3,448
+     - +4,048
+     - -3,286
+     - +4,048
+   * - 6
+     - 128
+     - -1,672
+     - 0
+     - -1,368
+     - +4,156
+   * - 7
+     - 17
+     - -3,622
+     - +4,136
+     - -3,564
+     - +4,136
+
+To show that the check can fail, a copy of the test with the bound set to 1,000 bytes was
+run once in the default simulator, and it reported every class out of bounds. That copy is
+not part of the test list.
 
 Pacing accuracy and throughput
 ------------------------------

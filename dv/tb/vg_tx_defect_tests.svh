@@ -2,8 +2,9 @@
 
 class vg_tx_defect_tests extends vg_tx_tests;
 
-  // Unpaused shares match the weights within one 16 KB packet per round
-  localparam int unsigned ROUND_SLACK_BYTES = 16_383;
+  // Slack beyond one quantum for the share over the whole unpaused window, which starts and
+  // ends inside rounds
+  localparam int unsigned WINDOW_SLACK_BYTES = 16_383;
 
   function new(vg_env env);
     super.new(env);
@@ -131,7 +132,8 @@ class vg_tx_defect_tests extends vg_tx_tests;
     end
 
     // No pause and 4,194-byte packets for about 45 rounds: every class must get its weight
-    // share of the bytes within one quantum and one 16 KB packet
+    // share of the bytes within one quantum and 16,383 bytes, and over the whole rounds
+    // within one packet less one byte
     foreach (qpns[i]) keep_pattern[qpns[i]] = '{WIRE_4K};
     env.wait_cycles(2000);
     for (int c = 0; c < 8; c++) bytes[c] = 0;
@@ -145,7 +147,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
         grant_len.push_back(vif.gnt.len);
       end
     end
-    check_round_shares(weights);
+    check_round_shares(weights, WIRE_4K);
     begin
       longint unsigned total = 0;
       real rounds;
@@ -153,7 +155,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
       rounds = real'(total) / (real'(weight_sum) * 4096.0);
       for (int c = 0; c < 8; c++) begin
         real expected = rounds * real'(weights[c]) * 4096.0;
-        real slack = real'(weights[c]) * 4096.0 + real'(ROUND_SLACK_BYTES);
+        real slack = real'(weights[c]) * 4096.0 + real'(WINDOW_SLACK_BYTES);
         $display(
             "MEASURED: unpaused, class %0d weight %0d: %0d bytes, %0.0f at its weight share over %0.1f rounds (tolerance %0.0f)",
             c, weights[c], bytes[c], expected, rounds, slack);
@@ -172,19 +174,40 @@ class vg_tx_defect_tests extends vg_tx_tests;
   int unsigned grant_tc [$];
   int unsigned grant_len[$];
 
-  // Byte shares over whole rounds with every class backlogged and none paused. A run of
+  // Byte share bound over whole rounds with every class backlogged and none paused. A run of
   // grants of one class is a visit, and the span from the first whole visit of the heaviest
-  // class to its last visit holds whole rounds, one per visit of that class. Over R rounds
-  // each class must get R x weight x 4,096 bytes within one 16 KB packet per round.
-  function void check_round_shares(int unsigned weights[8]);
+  // class to its last visit holds whole rounds, one per visit of that class. This needs the
+  // heaviest class's quantum to cover its packets, so that every visit starts with a grant,
+  // and a second class of that kind, so that another class is granted between two visits.
+  // Over R rounds each class must get R x weight x 4,096 bytes within its longest packet
+  // less one byte.
+  function void check_round_shares(int unsigned weights[8], int unsigned longest);
     longint unsigned span_bytes[8];
+    longint worst_low[8], worst_high[8];
     int unsigned first = 0, last = 0, rounds = 0;
     int unsigned lead;
+    int unsigned covering = 0;
+    longint slack = longint'(longest) - 1;
     if (grant_tc.size() == 0) begin
       st.error("no grant in the unpaused phase");
       return;
     end
+    foreach (grant_len[i])
+    if (grant_len[i] > longest)
+      st.error($sformatf(
+               "class %0d granted %0d bytes, longer than any head queued (%0d)",
+               grant_tc[i],
+               grant_len[i],
+               longest
+               ));
+
     // The heaviest class is served on every one of its visits, so its runs count the rounds
+    foreach (weights[c]) if (longint'(weights[c]) * 4096 >= longest) covering++;
+    if (covering < 2) begin
+      st.error(
+          "fewer than two classes have a quantum that covers a packet, so the port cannot show the rounds");
+      return;
+    end
     lead = 0;
     for (int c = 1; c < 8; c++) if (weights[c] > weights[lead]) lead = c;
     for (int unsigned i = 1; i < grant_tc.size(); i++)
@@ -198,22 +221,48 @@ class vg_tx_defect_tests extends vg_tx_tests;
       st.error($sformatf("only %0d whole rounds of class %0d in the unpaused phase", rounds, lead));
       return;
     end
-    foreach (span_bytes[c]) span_bytes[c] = 0;
-    for (int unsigned i = first; i < last; i++) span_bytes[grant_tc[i]] += grant_len[i];
+
+    // Every whole-round span inside the phase is checked, from each visit start of the lead
+    // to each later one, so the worst error is taken over all of them
+    foreach (worst_low[c]) begin
+      worst_low[c]  = 0;
+      worst_high[c] = 0;
+    end
+    begin
+      int unsigned starts[$];
+      longint unsigned prefix[8][$];
+      for (int unsigned i = first; i <= last; i++)
+      if (grant_tc[i] == lead && grant_tc[i-1] != lead) starts.push_back(i);
+      foreach (span_bytes[c]) span_bytes[c] = 0;
+      foreach (starts[k]) begin
+        if (k > 0)
+          for (int unsigned i = starts[k-1]; i < starts[k]; i++)
+          span_bytes[grant_tc[i]] += grant_len[i];
+        for (int c = 0; c < 8; c++) prefix[c].push_back(span_bytes[c]);
+      end
+      for (int unsigned a = 0; a < starts.size(); a++)
+      for (int unsigned b = a + 1; b < starts.size(); b++)
+      for (int c = 0; c < 8; c++) begin
+        longint error_bytes = longint'(prefix[c][b] - prefix[c][a]) -
+            longint'(b - a) * weights[c] * 4096;
+        if (error_bytes < worst_low[c]) worst_low[c] = error_bytes;
+        if (error_bytes > worst_high[c]) worst_high[c] = error_bytes;
+      end
+    end
+
     for (int c = 0; c < 8; c++) begin
       longint expected = longint'(rounds) * weights[c] * 4096;
-      longint slack = longint'(rounds) * ROUND_SLACK_BYTES;
       longint error_bytes = longint'(span_bytes[c]) - expected;
       $display(
-          "MEASURED: unpaused, %0d whole rounds: class %0d weight %0d got %0d bytes against %0d, off by %0d (tolerance %0d)",
-          rounds, c, weights[c], span_bytes[c], expected, error_bytes, slack);
-      if (error_bytes > slack || -error_bytes > slack)
+          "MEASURED: unpaused, %0d whole rounds: class %0d weight %0d got %0d bytes against %0d, off by %0d, over every whole-round span off by %0d to %0d (bound %0d either way)",
+          rounds, c, weights[c], span_bytes[c], expected, error_bytes, worst_low[c], worst_high[c],
+          slack);
+      if (-worst_low[c] > slack || worst_high[c] > slack)
         st.error($sformatf(
-                 "class %0d got %0d bytes in %0d whole rounds, its weight gives %0d within %0d",
+                 "class %0d was off its weight by %0d to %0d bytes over whole rounds, bound %0d",
                  c,
-                 span_bytes[c],
-                 rounds,
-                 expected,
+                 worst_low[c],
+                 worst_high[c],
                  slack
                  ));
     end

@@ -138,7 +138,7 @@ target named. The targets are the requirements' figures.
 | CNP requests for one QP closer than N | none in 1,595 | none | `make test`: `top_tx_np_window` |
 | CNP requests closer than N or missing, CE marks in every cycle across a whole last-CNP time wrap (proof size, fast timebase) | none in 41,367 | none | `make test`: `top_tx_np_scrub` |
 | longest wait of a backlogged unpaused class, eight classes of weight 1 to 255 under random pauses for 1.2 ms | 10,545 cycles against bounds of 11,869 to 18,291 | the specification's service bound | `make test`: `top_tx_arb_pause` |
-| bytes per class over 44 whole unpaused rounds against weight x 4,096 bytes per round | off by 3,682 bytes at most | one 16 KB packet per round | `make test`: `top_tx_arb_pause` |
+| bytes per class over every span of whole rounds without pause (44 rounds, 4,194-byte packets) against R x weight x 4,096 | off by 4,136 bytes at most (checked), 4,156 with `SIM=verilator` | the specification's byte share bound, one packet less one byte (4,193) | `make test`: `top_tx_arb_pause` |
 | byte events after bursts of 16 to 256 CNPs with no completion | bit exact (7 of 7) | bit exact | `make test`: `top_rp_epoch_alias` |
 | timer lateness, one QP with a byte event every third cycle for 200 us | 0 us | 4 us | `make test`: `top_rp_timer_same_qp` |
 | timer lateness, one wheel bank with an operation in every cycle | worst 1 us | 4 us | `make test`: `top_rp_timer_bank_relinks` |
