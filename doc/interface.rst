@@ -735,6 +735,39 @@ A CNP applied to a QP in DCQCN mode changes the interval that the pacer uses for
 next departure within 32 cycles of the CNP at ``rx_i``, when no other event is waiting. The
 rate change leaves the event pipeline 10 cycles after the CNP is at ``rx_i``.
 
+Every event is committed, with its trace record, config response or count, 8 cycles after the
+event pipeline issues it. From the cycle its port accepts it to that commit an event takes at
+most the cycles below, counted as the event pipeline's notes define (Event pipeline and
+context store, Latency). Cycles in which a commit drain holds issue, or a side-effect queue
+lacks room for the events in flight, are never counted. CNPs and config events also leave out the cycles taken by urgent
+timer and byte events, config events those taken by CNPs, and byte events those taken by
+urgent timer events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - proof size
+     - full size
+   * - CNP
+     - 32
+     - 200
+   * - config
+     - 14
+     - 14
+   * - byte
+     - 22
+     - 22
+   * - timer
+     - 30
+     - 30
+   * - timer, CNP FIFO half full meanwhile
+     - 2,062
+     - 2,062
+
+At full size with every receiver ready only commit drains close issue, so the timer figures
+are then cycles outside drains.
+
 Byte event wait
 ---------------
 

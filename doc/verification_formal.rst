@@ -85,7 +85,10 @@ the depth, and fails.
 The event pipeline's order proof and reach tasks use the bounded engine of ABC, which reports a failure
 without a trace here (``aigsmt none``, because converting its counterexample to a trace
 stops on a signal missing from the witness map). To get a trace, run the same task with
-the ``smtbmc`` engine.
+the ``smtbmc`` engine. For ``evpipe_latency`` that engine had not finished step 21 after 20
+minutes, so we converted the ABC witness with the unmapped bits left out instead. They are
+the 1,208 result-register bits that the free datapath leaves undriven, and the trace then
+replays in Yosys's ``sim`` with the same failing assertions.
 
 Proofs
 ======
@@ -101,7 +104,8 @@ Proofs
      - no event duplicated or reordered, no extra record
    * - ``evpipe_latency``
      - the same
-     - no event lost: every record within 12 cycles (a known issue)
+     - no event lost: every event issued within the unit notes' bound and written back 8
+       cycles later
    * - ``evpipe_datapath``
      - ``vg_evpipe``, ``vg_ctx``, ``vg_rpalu``
      - the same, with the real datapath
@@ -134,19 +138,27 @@ the model predicts (``OK``, ``EXISTS`` or ``MISSING``). Events that leave no rec
 counted at their outputs: every byte event in ``BYTE_EVENTS``, a CNP out of range as a bad
 QPN and a CNP for a QP never created as not created. No CNP may overflow or be ignored.
 
-No record or response may come more than 12 cycles after its event, counted from the
-event's acceptance or from the end of the context sweep, whichever is later, because events
-accepted in the sweep wait for it. Byte and timer events rank below CNPs and config at
-issue, and a stream of those holds them back for as long as it lasts, as the interface
-specification allows, so their 12 cycles count only cycles in which no event of a higher
-rank is accepted (config and CNPs for a byte event, and byte events as well for a timer
-event). The interface specification gives no latency in cycles, so 12 is the harness's own
-figure, and it does not hold. At one event in two cycles the pipeline runs at its capacity
-at the proof size and short backlogs form: the bounded engine finds a config event waiting
-longer in step 23, and a long simulation run (seed 6, 200,000 cycles) saw a timer event
-wait 15 such cycles. These latency checks therefore run in their own task,
-``evpipe_latency``, which is listed as a known issue, and ``evpipe_order`` proves every
-other check of the pipeline (order, duplicates, extra records, responses and counts).
+The latency checks state the bound of the unit notes (Event pipeline and context store,
+Latency) and run in their own task, ``evpipe_latency``, while ``evpipe_order`` proves every
+other check of the pipeline (order, duplicates, extra records, responses and counts). The
+harness keeps one more queue per input with an entry for every accepted event, in the order
+of the unit's input FIFO, each with its count of counted cycles. At the proof size the bounds
+are 24 counted cycles for a CNP, 6 for a config event, 14 for a byte event and 22 for a timer
+event (2,054 once the CNP FIFO held 4 entries during its wait), and every issued event must
+be written back 8 cycles later with the record, response or count its outcome calls for. The
+cycles the bound leaves out are seen only in the issue stage, so this check alone reads four
+of its signals: the taken head, ``open_i`` and the two urgent flags. Everything else still
+comes from the ports. The counters stop at 63, which the depth of 24 never reaches.
+
+The harness used to require every record within 12 cycles of its event, a figure of its own.
+The bounded engine's trace of that check shows why it failed in step 23. Creates and reads
+accepted every other cycle are each issued in the next cycle, so 4 are in flight by step 9,
+and at the proof size (side queues of 4) issue then closes. A config event of QP 2 accepted
+in step 9 finds issue closed in steps 10, 11 and 13 (4 events in flight, or 3 with an entry
+in a side queue) and a CNP issued ahead of it in step 12, is issued in step 14 and is
+written back in step 22, 13 cycles after acceptance. The design keeps its rules there, and
+none of those cycles counts under the unit notes' bound, so the figure was wrong and not the
+design.
 
 The outcome of an event is only predictable from the ports under these stimulus rules:
 
@@ -154,8 +166,8 @@ The outcome of an event is only predictable from the ports under these stimulus 
   no commit drain is requested and ``now_us`` stands still;
 * at most one event is accepted in any two cycles, and events of one QP are at least
   ``RPALU_LAT`` cycles apart. At the proof size the pipeline issues only while fewer than
-  ``side_fifo_depth`` (4) events are in flight, which is about one event every two cycles, so
-  a faster stream builds a backlog;
+  ``side_fifo_depth`` (4) events are in flight or waiting in a side queue, which allows at
+  most 4 issues in any 9 cycles, so this stream can build a backlog;
 * config events are creates and context reads, with no destroy and no context write;
 * a QP gets CNP, byte and timer events either before its create is sent or after its create
   response, never in the same cycle as the create (their order is free);
@@ -385,11 +397,11 @@ met.
      - pass
      - 391 s
    * - ``evpipe_latency``
-     - known
+     - bounded
      - ABC bmc3
      - 24
-     - ``cfg_not_lost`` fails in step 23
-     - 397 s, not in CI
+     - pass
+     - 629 s
    * - ``evpipe_datapath``
      - bounded
      - smtbmc, yices
@@ -540,24 +552,40 @@ the pacer's class unit, ``evpipe_order`` (328 s) and ``calendar_rules`` (276 s) 
 again and passed, and ``formal_sva`` passed with the same counts. The other proofs in the
 table were not run again on that version.
 
+``evpipe_latency`` with the bound of the unit notes was then run alone on the same RTL
+(``dv/formal/run_formal.py evpipe_latency``) and passed to depth 24 in 629 s, with the
+machine otherwise lightly loaded. An earlier form of the harness, with 12-bit counters and
+the order checks in the same task, also passed to depth 24 in 937 s while unit tests ran
+beside it. To show that the checks can fail, the task was run with the config bound set to
+1, which failed ``cfg_issued_in_time`` in step 14, and with the write-back offset set to 7,
+which failed ``byte_committed`` in step 10. The task is now in the CI set, which has 18
+proofs. Only this task was run after
+the change, and ``make formal`` as a whole was not run again.
+
 In the unbounded arbiter proof ``take_is_transfer`` is folded away before the engine runs,
 because ``take_o`` is built as the grant handshake itself.
 
-``formal_sva`` passed with seed 1 over 50,000 cycles: 29,545 arbiter grants, 7,811 event
+``formal_sva`` passed with seed 1 over 50,000 cycles: 29,545 arbiter grants, 7,815 event
 pipeline records, 7,938 calendar grants with 199 destroys, a longest due wait of 18 cycles
-and a longest create or destroy of 26 cycles. Longer runs of the same testbench (200,000
-cycles) passed with seeds 2 to 5 on an earlier merge of the design, with due waits up to
-27 cycles and creates or destroys up to 28 cycles. With seed 6 on the current design
-the calendar saw due waits up to 27 cycles and creates or destroys up to 29, and the event
-pipeline's checker fired twice on the 12-cycle latency described above.
+and a longest create or destroy of 26 cycles, and no event waited more than one counted
+cycle at issue. Longer runs of the same testbench (200,000 cycles) passed with seeds 2 to 5
+on an earlier merge of the design, with due waits up to 27 cycles and creates or destroys up
+to 28 cycles. With seed 6 the event pipeline's checker fired twice on the harness's old
+12-cycle latency. With the bound of the unit notes, the same seed over 200,000 cycles passes
+with 31,644 records, due waits up to 27 cycles, creates or destroys up to 29 cycles, and
+longest waits at issue of 1 counted cycle for a CNP, 2 for a config event and 3 for byte and
+timer events.
 
 Limits
 ======
 
-The depths are short next to the block's own time scales. In the event pipeline no loss
-is proved: ``evpipe_order`` checks order, duplication and extra records at every cycle of
-its depth, and loss is checked by the latency bound, which fails as described above, and in
-simulation. The run with the real datapath at depth 14 sees only the creates.
+The depths are short next to the block's own time scales. In the event pipeline
+``evpipe_order`` checks order, duplication and extra records at every cycle of its depth,
+and ``evpipe_latency`` checks that no event is lost within it. An event cannot wait more
+than 23 cycles within a depth of 24, so the CNP bound at the proof size (24) and the timer
+bound with the CNP FIFO half full (2,054) cannot fail in the proof. The random stimulus of
+``formal_sva`` is light and does not approach any of the bounds either (results below). The
+run with the real datapath at depth 14 sees only the creates.
 
 The calendar is the largest harness. Creating a QP, taking its first report and moving it
 through the schedule pipeline, the calendar, the pop engine and the head register to the

@@ -245,6 +245,114 @@ For example, a CNP issued in cycle 10 and a byte event of the same QP that is wa
 FIFO give issues in cycles 10 and 13, and an event of another QP can use cycles 11 and 12.
 
 
+Latency
+=======
+
+An event is committed (written back with its trace record, config response or count) exactly
+8 cycles after it is issued, because nothing stalls between the read and write-back. Its
+latency from arrival, the cycle in which its port accepts it, to commit is therefore its wait
+at issue plus 8. An event that finds nothing ahead of it is issued in the next cycle and has a
+latency of 9.
+
+The wait cannot be bounded in plain cycles. Issue stops for a commit drain or a side-effect
+queue without room for as long as they last, and a stream of CNPs holds config events back
+for as long as it lasts. We call a cycle closed when either of the first two holds issue, and
+count the wait only in the cycles listed as counted below. Each bound is an upper limit on the
+counted cycles up to and including the issue cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - cycles not counted
+   * - CNP
+     - closed cycles, cycles in which an urgent timer or byte event is issued and the two after
+       each, and cycles in which an urgent byte head holds CNPs back
+   * - config
+     - those of a CNP, and cycles in which a CNP is issued and the two after each
+   * - byte
+     - closed cycles, and cycles in which an urgent timer event is issued and the two after each
+   * - timer
+     - closed cycles
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - events ahead at most
+     - counted cycles per head
+     - issued within
+     - arrival to commit, proof size
+     - arrival to commit, full size
+   * - CNP
+     - ``cnp_fifo_depth`` - 1
+     - 3
+     - 3 x ``cnp_fifo_depth``
+     - 32
+     - 200
+   * - config
+     - 1
+     - 3
+     - 6
+     - 14
+     - 14
+   * - byte
+     - 1
+     - 7
+     - 14
+     - 22
+     - 22
+   * - timer
+     - 1
+     - 11
+     - 22
+     - 30
+     - 30
+   * - timer, CNP FIFO half full in any cycle of the wait
+     - 1
+     - 1,027
+     - 2,054
+     - 2,062
+     - 2,062
+
+The bounds follow from the issue rules, one head at a time. The config, byte and timer FIFOs
+hold two events, so an arriving event finds at most one ahead of it, possibly just at the
+head. The CNP FIFO accepts a CNP while it holds fewer than ``cnp_fifo_depth`` entries.
+
+* Timer. The head turns urgent after 8 cycles outside drains, which is at most 8 counted
+  cycles. Nothing else of its QP is issued after that, so it waits at most 2 cycles for its
+  QP's spacing and goes in the next open cycle, 11 in all. While the CNP FIFO holds at least
+  half of its entries (4 at the proof size, 32 at full size) the head turns urgent only after
+  1,024 cycles, which gives 1,027.
+* Byte. The head turns urgent after 4 open cycles. Then it waits at most 2 open cycles in which
+  no urgent timer event is issued and its QP is not spaced after one (the issue stage asserts
+  this), and goes in the next, 7 in all. We leave out every urgent timer issue and the two
+  cycles after it. While a receiver keeps issue closed, timer heads go on ageing, so each time
+  issue opens for one cycle an urgent timer event can take it, and without that rule the byte
+  event would have no bound.
+* CNP. A CNP head has the highest rank, and while it is the head no other event of its QP is
+  issued unless that event is urgent. Leaving out urgent issues and the two cycles after them,
+  the head only waits for the spacing of an issue of its QP before it reached the head,
+  at most 2 cycles, and goes in the 3rd. It waits 2 only behind a CNP of its own QP, which
+  the 16-cycle rx spacing allows only after issue was closed for a while, and at most 1 after
+  another event of its QP, so a run of CNPs of distinct QPs mostly goes one per counted cycle.
+* Config. The same holds for a config head once CNPs are left out. It waits on a CNP head of
+  its QP and on its QP's spacing, and with CNP issues and the two cycles after each left out,
+  only the spacing after an issue before it reached the head remains, so 3 per head.
+
+For example, a config event of QP 2 that arrives in cycle 0 behind a config event of QP 2
+already at the head, with a CNP of QP 2 at the head of the CNP FIFO, sees the CNP issued in
+cycle 1 and the first config event in cycle 4. Cycles 1 to 3 are not counted. Its own event
+then waits out the spacing in cycles 5 and 6 and is issued in cycle 7, which is its 4th
+counted cycle (4, 5, 6 and 7), and it is committed in cycle 15.
+
+At full size with every receiver ready, the side queues never close issue. A queue holds at
+most one entry when its receiver is ready, and at most 8 events are in flight, which leaves
+room in a queue of 16, so only commit drains close issue. At the proof size the queues hold 4,
+and issue closes whenever 4 events are in flight, or 3 with an entry in a queue. Even with
+ready receivers, at most 4 events are then issued in any 9 cycles.
+
+
 Event rules
 ===========
 

@@ -58,7 +58,7 @@ datapath: smtbmc yices
 prove: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
 kind: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
 bmc: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_NO_LATENCY -f files.f --top fv_evpipe
-latency: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
+latency: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_NO_ORDER -f files.f --top fv_evpipe
 reach_cnp: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH=0 -f files.f --top fv_evpipe
 reach_cfg: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH=1 -f files.f --top fv_evpipe
 reach_byte: read_slang -D FORMAL -D FV_FREE_RPALU -D FV_REACH=2 -f files.f --top fv_evpipe
@@ -78,6 +78,7 @@ prep -top fv_evpipe
 ../../rtl/vg_evpipe.sv
 ../../rtl/vg_rpalu.sv
 fv_queue.sv
+fv_wait.sv
 fv_evpipe.sv
 
 [file files.f]
@@ -91,4 +92,5 @@ vg_evpipe_side.sv
 vg_evpipe.sv
 vg_rpalu.sv
 fv_queue.sv
+fv_wait.sv
 fv_evpipe.sv

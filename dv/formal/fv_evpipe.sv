@@ -19,7 +19,17 @@ module fv_evpipe
   localparam vg_cfg_t CFG = VG_CFG_PROOF;
   localparam int unsigned NQ = CFG.num_qp;
   localparam int unsigned QW = $clog2(NQ);
-  localparam int unsigned LATENCY = 12;
+
+  // Issue bounds in counted cycles (Event pipeline and context store, Latency), and the fixed
+  // time from issue to write-back. The wait counts stop at 63, beyond any wait within the
+  // proof's depth, which keeps the solver's work down.
+  localparam int unsigned WAIT_W = 6;
+  localparam int unsigned COMMIT = 8;
+  localparam int unsigned CNP_BOUND = 3 * CFG.cnp_fifo_depth;
+  localparam int unsigned CFG_BOUND = 6;
+  localparam int unsigned BYTE_BOUND = 14;
+  localparam int unsigned TIMER_BOUND = 22;
+  localparam int unsigned TIMER_PATIENT_BOUND = 2054;
 
   // Every class in DCQCN mode with RP enabled
   vg_class_param_t [NUM_TC-1:0] prm;
@@ -201,25 +211,9 @@ module fv_evpipe
   assign timer_in = timer_valid_i && timer_ready;
   assign byte_in  = byte_valid_i && byte_ready;
 
-  // Latencies count from acceptance or from the end of the context sweep, whichever is
-  // later, because events accepted in the sweep wait for it. Byte and timer events rank
-  // below CNPs and config at issue, so theirs count only cycles in which no event of a
-  // higher rank is accepted.
-  logic [7:0] byte_cycle;
-  logic [7:0] timer_cycle;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle <= '0;
-      byte_cycle <= '0;
-      timer_cycle <= '0;
-    end else if (ctx_init_done) begin
-      if (cycle != 8'hff) cycle <= cycle + 8'd1;
-      if (byte_cycle != 8'hff && !cnp_in && !cfg_in) byte_cycle <= byte_cycle + 8'd1;
-      if (timer_cycle != 8'hff && !cnp_in && !cfg_in && !byte_in) begin
-        timer_cycle <= timer_cycle + 8'd1;
-      end
-    end
+    if (!rst_ni) cycle <= '0;
+    else if (ctx_init_done && cycle != 8'hff) cycle <= cycle + 8'd1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -369,11 +363,6 @@ module fv_evpipe
   logic [QW-1:0] byte_head;
   logic [QW-1:0] timer_head;
   logic [QW+1:0] cfg_rec_head;
-  logic [7:0] cnp_age;
-  logic [7:0] cfg_age;
-  logic [7:0] byte_age;
-  logic [7:0] timer_age;
-  logic [7:0] rsp_age;
   logic rsp_empty;
   logic [QW+5:0] rsp_head;
 
@@ -390,7 +379,7 @@ module fv_evpipe
       .empty_o    (cnp_empty),
       .full_o     (),
       .head_o     (cnp_head),
-      .head_age_o (cnp_age),
+      .head_age_o (),
       .count_o    ()
   );
 
@@ -400,14 +389,14 @@ module fv_evpipe
   ) u_byte_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cycle_i    (byte_cycle),
+      .cycle_i    (cycle),
       .push_i     (byte_in && byte_applies),
       .push_data_i(byte_q),
       .pop_i      (rec_byte),
       .empty_o    (byte_empty),
       .full_o     (),
       .head_o     (byte_head),
-      .head_age_o (byte_age),
+      .head_age_o (),
       .count_o    ()
   );
 
@@ -417,14 +406,14 @@ module fv_evpipe
   ) u_timer_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cycle_i    (timer_cycle),
+      .cycle_i    (cycle),
       .push_i     (timer_in && timer_applies),
       .push_data_i(timer_q),
       .pop_i      (rec_timer),
       .empty_o    (timer_empty),
       .full_o     (),
       .head_o     (timer_head),
-      .head_age_o (timer_age),
+      .head_age_o (),
       .count_o    ()
   );
 
@@ -455,7 +444,7 @@ module fv_evpipe
       .empty_o    (cfg_empty),
       .full_o     (),
       .head_o     (cfg_rec_head),
-      .head_age_o (cfg_age),
+      .head_age_o (),
       .count_o    ()
   );
 
@@ -472,7 +461,7 @@ module fv_evpipe
       .empty_o    (rsp_empty),
       .full_o     (),
       .head_o     (rsp_head),
-      .head_age_o (rsp_age),
+      .head_age_o (),
       .count_o    ()
   );
 
@@ -520,10 +509,193 @@ module fv_evpipe
     end
   end
 
+  // Latency. The bound leaves out cycles that only the issue stage sees (closed issue, urgent
+  // heads and which input is issued), so those few signals are read from it. Every event must
+  // be issued within its bound of counted cycles, and written back COMMIT cycles later.
+  localparam int unsigned H_CNP = 0;
+  localparam int unsigned H_CFG = 1;
+  localparam int unsigned H_BYTE = 2;
+  localparam int unsigned H_TIMER = 3;
+
+  logic [3:0] take;
+  logic issue_open;
+  logic timer_urgent;
+  logic byte_urgent;
+
+  assign take = dut.u_issue.head_take;
+  assign issue_open = dut.u_issue.open_i;
+  assign timer_urgent = dut.u_issue.timer_urgent;
+  assign byte_urgent = dut.u_issue.byte_urgent;
+
+  // Issues that hold others back, and the two cycles after each
+  logic urgent_timer_issue;
+  logic urgent_issue;
+  logic [1:0] urgent_timer_hist;
+  logic [1:0] urgent_hist;
+  logic [1:0] cnp_hist;
+
+  assign urgent_timer_issue = take[H_TIMER] && timer_urgent;
+  assign urgent_issue = urgent_timer_issue || (take[H_BYTE] && byte_urgent);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_timer_hist <= '0;
+      urgent_hist <= '0;
+      cnp_hist <= '0;
+    end else begin
+      urgent_timer_hist <= {urgent_timer_hist[0], urgent_timer_issue};
+      urgent_hist <= {urgent_hist[0], urgent_issue};
+      cnp_hist <= {cnp_hist[0], take[H_CNP]};
+    end
+  end
+
+  logic count_timer;
+  logic count_byte;
+  logic count_cnp;
+  logic count_cfg;
+
+  assign count_timer = issue_open;
+  assign count_byte  = issue_open && !urgent_timer_issue && (urgent_timer_hist == '0);
+  assign count_cnp   = issue_open && !urgent_issue && !byte_urgent && (urgent_hist == '0);
+  assign count_cfg   = count_cnp && !take[H_CNP] && (cnp_hist == '0);
+
+  // One entry per event in the unit's input FIFOs, holding whether it leaves a record
+  logic cnp_wait_empty;
+  logic cfg_wait_empty;
+  logic byte_wait_empty;
+  logic timer_wait_empty;
+  logic cnp_wait_applies;
+  logic cfg_wait_applies;
+  logic byte_wait_applies;
+  logic timer_wait_applies;
+  logic [WAIT_W-1:0] cnp_wait;
+  logic [WAIT_W-1:0] cfg_wait;
+  logic [WAIT_W-1:0] byte_wait;
+  logic [WAIT_W-1:0] timer_wait;
+  logic timer_patient;
+  logic [$clog2(CFG.cnp_fifo_depth + 1)-1:0] cnp_waiting;
+  logic cnp_backlog;
+
+  assign cnp_backlog = (32'(cnp_waiting) >= CFG.cnp_fifo_depth / 2);
+
+  fv_wait #(
+      .DEPTH (CFG.cnp_fifo_depth),
+      .W     (1),
+      .WAIT_W(WAIT_W)
+  ) u_cnp_wait (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (cnp_in && rx_in_range),
+      .push_data_i(cnp_applies),
+      .pop_i      (take[H_CNP]),
+      .tick_i     (count_cnp),
+      .mark_i     (1'b0),
+      .empty_o    (cnp_wait_empty),
+      .full_o     (),
+      .head_o     (cnp_wait_applies),
+      .head_wait_o(cnp_wait),
+      .head_mark_o(),
+      .count_o    (cnp_waiting)
+  );
+
+  fv_wait #(
+      .DEPTH (2),
+      .W     (1),
+      .WAIT_W(WAIT_W)
+  ) u_cfg_wait (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (cfg_in),
+      .push_data_i(cfg_ok),
+      .pop_i      (take[H_CFG]),
+      .tick_i     (count_cfg),
+      .mark_i     (1'b0),
+      .empty_o    (cfg_wait_empty),
+      .full_o     (),
+      .head_o     (cfg_wait_applies),
+      .head_wait_o(cfg_wait),
+      .head_mark_o(),
+      .count_o    ()
+  );
+
+  fv_wait #(
+      .DEPTH (2),
+      .W     (1),
+      .WAIT_W(WAIT_W)
+  ) u_byte_wait (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (byte_in),
+      .push_data_i(byte_applies),
+      .pop_i      (take[H_BYTE]),
+      .tick_i     (count_byte),
+      .mark_i     (1'b0),
+      .empty_o    (byte_wait_empty),
+      .full_o     (),
+      .head_o     (byte_wait_applies),
+      .head_wait_o(byte_wait),
+      .head_mark_o(),
+      .count_o    ()
+  );
+
+  // A timer event that saw the CNP FIFO half full while it waited has the longer bound
+  fv_wait #(
+      .DEPTH (2),
+      .W     (1),
+      .WAIT_W(WAIT_W)
+  ) u_timer_wait (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (timer_in),
+      .push_data_i(timer_applies),
+      .pop_i      (take[H_TIMER]),
+      .tick_i     (count_timer),
+      .mark_i     (cnp_backlog),
+      .empty_o    (timer_wait_empty),
+      .full_o     (),
+      .head_o     (timer_wait_applies),
+      .head_wait_o(timer_wait),
+      .head_mark_o(timer_patient),
+      .count_o    ()
+  );
+
+  // Issued events on their way to write-back, with whether each leaves a record
+  logic [COMMIT:1] cnp_flow;
+  logic [COMMIT:1] cfg_flow;
+  logic [COMMIT:1] byte_flow;
+  logic [COMMIT:1] timer_flow;
+  logic [COMMIT:1] cnp_flow_applies;
+  logic [COMMIT:1] cfg_flow_applies;
+  logic [COMMIT:1] byte_flow_applies;
+  logic [COMMIT:1] timer_flow_applies;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnp_flow <= '0;
+      cfg_flow <= '0;
+      byte_flow <= '0;
+      timer_flow <= '0;
+      cnp_flow_applies <= '0;
+      cfg_flow_applies <= '0;
+      byte_flow_applies <= '0;
+      timer_flow_applies <= '0;
+    end else begin
+      cnp_flow <= {cnp_flow[COMMIT-1:1], take[H_CNP]};
+      cfg_flow <= {cfg_flow[COMMIT-1:1], take[H_CFG]};
+      byte_flow <= {byte_flow[COMMIT-1:1], take[H_BYTE]};
+      timer_flow <= {timer_flow[COMMIT-1:1], take[H_TIMER]};
+      cnp_flow_applies <= {cnp_flow_applies[COMMIT-1:1], cnp_wait_applies};
+      cfg_flow_applies <= {cfg_flow_applies[COMMIT-1:1], cfg_wait_applies};
+      byte_flow_applies <= {byte_flow_applies[COMMIT-1:1], byte_wait_applies};
+      timer_flow_applies <= {timer_flow_applies[COMMIT-1:1], timer_wait_applies};
+    end
+  end
+
 `ifndef FV_REACH
   // Checks
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+`ifndef FV_NO_ORDER
       cnp_record_expected : assert (!rec_cnp || (!cnp_empty && trace_q == cnp_head));
       byte_record_expected : assert (!rec_byte || (!byte_empty && trace_q == byte_head));
       timer_record_expected : assert (!rec_timer || (!timer_empty && trace_q == timer_head));
@@ -533,13 +705,28 @@ module fv_evpipe
       assert (!cfg_rsp_valid || (!rsp_empty &&
                                                      {cfg_rsp.op, cfg_rsp.status, rsp_q} == rsp_head &&
                                                      cfg_rsp.qpn < QPN_W'(NQ)));
+`endif
 
 `ifndef FV_NO_LATENCY
-      cnp_not_lost : assert (cnp_age <= 8'(LATENCY));
-      byte_not_lost : assert (byte_age <= 8'(LATENCY));
-      timer_not_lost : assert (timer_age <= 8'(LATENCY));
-      cfg_not_lost : assert (cfg_age <= 8'(LATENCY));
-      response_not_lost : assert (rsp_age <= 8'(LATENCY));
+      issue_from_input :
+      assert (!(take[H_CNP] && cnp_wait_empty) &&
+                                 !(take[H_CFG] && cfg_wait_empty) &&
+                                 !(take[H_BYTE] && byte_wait_empty) &&
+                                 !(take[H_TIMER] && timer_wait_empty));
+      cnp_issued_in_time : assert (cnp_wait_empty || 32'(cnp_wait) + 32'(count_cnp) <= CNP_BOUND);
+      cfg_issued_in_time : assert (cfg_wait_empty || 32'(cfg_wait) + 32'(count_cfg) <= CFG_BOUND);
+      byte_issued_in_time :
+      assert (byte_wait_empty || 32'(byte_wait) + 32'(count_byte) <= BYTE_BOUND);
+      timer_issued_in_time :
+      assert (timer_wait_empty || 32'(timer_wait) + 32'(count_timer) <=
+              (timer_patient || cnp_backlog ? TIMER_PATIENT_BOUND : TIMER_BOUND));
+      cnp_committed :
+      assert (!cnp_flow[COMMIT] || (cnp_flow_applies[COMMIT] ? rec_cnp : drop_not_created));
+      cfg_committed :
+      assert (!cfg_flow[COMMIT] || (cfg_rsp_valid && (rec_cfg == cfg_flow_applies[COMMIT])));
+      byte_committed :
+      assert (!byte_flow[COMMIT] || (stat_byte.valid && (rec_byte == byte_flow_applies[COMMIT])));
+      timer_committed : assert (!timer_flow[COMMIT] || (rec_timer == timer_flow_applies[COMMIT]));
 `endif
 
       byte_count_no_extra : assert (!stat_byte.valid || byte_count_open != '0);

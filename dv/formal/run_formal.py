@@ -26,8 +26,7 @@ PROOF_TOOL = os.environ.get("FORMAL", "sby")
 #   extra      passes as a cover does, run only when named or with --all
 PROOFS = [
     ("evpipe_order", "evpipe.sby", "bmc", "bounded", None),
-    ("evpipe_latency", "evpipe.sby", "latency", "known",
-     "cfg_not_lost fails in frame 23: a config event waits more than 12 cycles"),
+    ("evpipe_latency", "evpipe.sby", "latency", "bounded", None),
     ("evpipe_datapath", "evpipe.sby", "datapath", "bounded", None),
     ("evpipe_reach_cnp", "evpipe.sby", "reach_cnp", "reach", None),
     ("evpipe_reach_cfg", "evpipe.sby", "reach_cfg", "reach", None),

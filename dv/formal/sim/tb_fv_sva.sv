@@ -10,7 +10,15 @@ module tb_fv_sva;
   bind vg_txarb vg_txarb_sva u_txarb_sva (.*);
   bind vg_np vg_np_sva #(.CFG(CFG)) u_np_sva (.*);
   bind vg_twheel vg_twheel_sva #(.CFG(CFG)) u_twheel_sva (.*);
-  bind vg_evpipe vg_evpipe_sva #(.CFG(CFG)) u_evpipe_sva (.*);
+  bind vg_evpipe vg_evpipe_sva #(
+      .CFG(CFG)
+  ) u_evpipe_sva (
+      .*,
+      .issue_take_i  (u_issue.head_take),
+      .issue_open_i  (u_issue.open_i),
+      .timer_urgent_i(u_issue.timer_urgent),
+      .byte_urgent_i (u_issue.byte_urgent)
+  );
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -158,7 +158,7 @@ target named. The targets are the requirements' figures.
 | mutants of the 32-row table | 30 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
 | line and branch coverage of rtl/, whole suite | 99.8% of lines (3,324 of 3,332), 99.5% of branches (1,430 of 1,437) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
-| proofs at the proof size | 17 pass: 8 bounded (depth 14 to 24), 1 unbounded (arbiter), 2 cover runs and 6 reach goals | every proof states its depth | `make formal` |
+| proofs at the proof size | 18 in the CI set: 9 bounded (depth 14 to 24), 1 unbounded (arbiter), 2 cover runs and 6 reach goals. The 17 older ones passed in the last whole run; the event-pipeline latency bound (depth 24) passed alone in 629 s after it | every proof states its depth | `make formal` (`evpipe_latency` alone) |
 | CI wall time on 8 cores | 37 min 0 s while layout and synthesis runs shared the machine (19 min 31 s on an idle machine in the run before) | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
@@ -206,6 +206,6 @@ run and the weaknesses we know of.
 | correction latency | the specification bounds the time from a report to its correction at 52 cycles (Backlog reports), read from the queue depths; no test or proof checks it yet |
 | equivalence allowance | the routed-netlist proofs of `vg_csr`, `vg_evpipe`, `vg_np`, `vg_txacct`, `vg_stats` and `vg_twheel` let an unknown of the reference match any value; only the one in `vg_np` has been traced (an unused select arm) |
 | hold margins | the units close hold at BC with +0.4 to +11.5 ps, so a small change can turn them negative |
-| formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided; an event-pipeline latency bound of the proof harness fails at step 23 (the specification states no such bound) |
+| formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
 | file size | `vg_twheel_bank.sv` holds about 800 lines, past the 600 lines of logic at which we split a module |
