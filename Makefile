@@ -46,9 +46,11 @@ coverage:
 
 # Proofs at the proof size, with their covers; each bounded proof states its depth
 FORMAL_JOBS ?= 2
+# Seconds per proof; the event-pipeline latency proof takes about 630 s on an idle machine
+FORMAL_TIMEOUT ?= 1800
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS)
+	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # One-line faults planted in copies of the tree, each run against the tests in its table row
 mutants:
