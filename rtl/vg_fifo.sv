@@ -52,10 +52,9 @@ module vg_fifo #(
       if (pop) begin
         rd_ptr <= next_ptr(rd_ptr);
       end
-      if (push && !pop) begin
-        count <= count + CNT_W'(1);
-      end else if (pop && !push) begin
-        count <= count - CNT_W'(1);
+      // One assignment under one enable, so that no select arm is left without a value
+      if (push != pop) begin
+        count <= push ? count + CNT_W'(1) : count - CNT_W'(1);
       end
     end
   end
