@@ -172,14 +172,26 @@ module vg_stats
   assign rd_class = rd_addr_i[6:4];
   assign rd_index = rd_addr_i[3:0];
 
+  // Both tables padded with zeros to the reach of the index, so that no read goes past the end
+  logic [CNT_W-1:0] drop_rd [2**STAT_IDX_W];
+  logic [CNT_W-1:0] class_rd[2**STAT_IDX_W];
+
   always_comb begin
+    drop_rd  = '{default: '0};
+    class_rd = '{default: '0};
+    for (int k = 0; k < NUM_PORT_DROPS; k++) begin
+      drop_rd[k] = drop_snap_q[k];
+    end
+    for (int i = 0; i < NUM_CLASS_STATS; i++) begin
+      class_rd[i] = class_snap_q[rd_class][i];
+    end
     rd_value = '0;
     if (rd_addr_i[7]) begin
       if (rd_index < STAT_IDX_W'(NUM_PORT_DROPS)) begin
-        rd_value = drop_snap_q[rd_index];
+        rd_value = drop_rd[rd_index];
       end
     end else if (rd_index < STAT_IDX_W'(NUM_CLASS_STATS)) begin
-      rd_value = class_snap_q[rd_class][rd_index];
+      rd_value = class_rd[rd_index];
     end
   end
 
