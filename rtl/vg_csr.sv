@@ -499,6 +499,19 @@ module vg_csr
         active_prm_q[c] <= CLASS_PARAM_RESET;
       end
     end else begin
+      // The status, the drain request and the class count each take one assignment under one
+      // enable, so that no select arm in front of them is left without a value. The drain
+      // request is high exactly in COMMIT_DRAIN, and the class count is 0 outside
+      // COMMIT_STATIC, which it leaves after the last class.
+      if (commit_done) begin
+        commit_status_q <= (commit_state_q == COMMIT_CHECK) ? ST_BAD_PARAM : ST_OK;
+      end
+      drain_req_q <= ((commit_state_q == COMMIT_ROOM) && cnp_room_i) ||
+                     ((commit_state_q == COMMIT_DRAIN) && !drained_i);
+      if ((commit_state_q == COMMIT_STATIC) && static_ready_i) begin
+        static_tc_q <= (static_tc_q == TC_W'(NUM_TC - 1)) ? '0 : static_tc_q + TC_W'(1);
+      end
+
       unique case (commit_state_q)
         COMMIT_IDLE: begin
           if (commit_start) begin
@@ -509,32 +522,24 @@ module vg_csr
           if (params_ok) begin
             commit_state_q <= COMMIT_ROOM;
           end else begin
-            commit_status_q <= ST_BAD_PARAM;
-            commit_state_q  <= COMMIT_IDLE;
+            commit_state_q <= COMMIT_IDLE;
           end
         end
         COMMIT_ROOM: begin
           if (cnp_room_i) begin
-            drain_req_q <= 1'b1;
             commit_state_q <= COMMIT_DRAIN;
           end
         end
         COMMIT_DRAIN: begin
           if (drained_i) begin
-            active_prm_q <= shadow_prm_q;
-            active_glob_q <= shadow_glob_q;
-            drain_req_q <= 1'b0;
-            static_tc_q <= '0;
+            active_prm_q   <= shadow_prm_q;
+            active_glob_q  <= shadow_glob_q;
             commit_state_q <= COMMIT_STATIC;
           end
         end
         COMMIT_STATIC: begin
-          if (static_ready_i) begin
-            static_tc_q <= static_tc_q + TC_W'(1);
-            if (static_tc_q == TC_W'(NUM_TC - 1)) begin
-              commit_status_q <= ST_OK;
-              commit_state_q  <= COMMIT_IDLE;
-            end
+          if (static_ready_i && (static_tc_q == TC_W'(NUM_TC - 1))) begin
+            commit_state_q <= COMMIT_IDLE;
           end
         end
         default: commit_state_q <= COMMIT_IDLE;
@@ -663,6 +668,14 @@ module vg_csr
   endproperty
   assert property (p_drain_held)
   else $error("vg_csr: drain request dropped before the pipeline drained");
+
+  property p_commit_regs;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (drain_req_q == (commit_state_q == COMMIT_DRAIN)) &&
+      ((commit_state_q == COMMIT_STATIC) || (static_tc_q == '0));
+  endproperty
+  assert property (p_commit_regs)
+  else $error("vg_csr: drain request or class count out of step with the commit state");
 
   property p_static_held;
     @(posedge clk_i) disable iff (!rst_ni)

@@ -214,12 +214,9 @@ module vg_csr_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
-    end else if ((state_q == S_RESPONSE) && cfg_rsp_valid_i && rsp_ok) begin
-      if (opcode_q == OP_CREATE) begin
-        live_q <= live_q + LIVE_W'(1);
-      end else if (opcode_q == OP_DESTROY) begin
-        live_q <= live_q - LIVE_W'(1);
-      end
+    end else if ((state_q == S_RESPONSE) && cfg_rsp_valid_i && rsp_ok && pacer_op) begin
+      // One assignment, so that no select arm in front of the count is left without a value
+      live_q <= (opcode_q == OP_CREATE) ? live_q + LIVE_W'(1) : live_q - LIVE_W'(1);
     end
   end
 
