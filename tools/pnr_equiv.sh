@@ -1,9 +1,10 @@
 #!/bin/sh
 # Proves a netlist of the top equal to its RTL with eqcheck:
-#   tools/pnr_equiv.sh OUT_DIR NETLIST STAGES_DIR FILELIST [TOP]
+#   [EQUIV_ALLOW=LIST] tools/pnr_equiv.sh OUT_DIR NETLIST STAGES_DIR FILELIST [TOP]
 # gatesyn writes the reference; the stages of the synthesis run that built the netlist guide
 # the search. eqcheck refuses inputs in its working folder, so they go one folder below it.
-# Only exit 0 passes.
+# LIST names the tops whose reference may keep an unknown, one line each: the top, then the
+# reason. Only exit 0 passes.
 set -eu
 out_dir=$1
 netlist=$2
@@ -37,11 +38,28 @@ gatesyn ref --top "$top" $lib_args --ignore-assertions --threads "$threads" \
   --findings "$out_dir/in/findings.txt" -o "$out_dir/in/ref.v" -f "$file_list" \
   > "$out_dir/ref.log" 2>&1
 
-# An x of the reference (a read past the end of a table) may take any value in the netlist,
-# as synthesis is free to choose it. The pass line then names dont_care.
+# The netlist must agree whatever an unknown of the reference holds (golden_x: free). An
+# unknown in the findings (x, z, an undriven net, a case that synthesis may complete) is taken
+# out of the RTL or named with its reason in the allowance list; a top named there is proved
+# with its unknowns let match any value (dont_care, which the pass line names). Without an
+# allowance the run stops here, with exit 3.
 golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$out_dir/in/findings.txt"; then
+unknowns=$(grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$out_dir/in/findings.txt" || true)
+if [ -n "$unknowns" ]; then
+  reason=""
+  if [ -n "${EQUIV_ALLOW:-}" ]; then
+    reason=$(awk -v top="$top" '$1 == top { $1 = ""; sub(/^ +/, ""); print; exit }' \
+      "$EQUIV_ALLOW")
+  fi
+  if [ -z "$reason" ]; then
+    {
+      echo "unknowns in the reference of $top, and no allowance for it in ${EQUIV_ALLOW:-(none)}:"
+      echo "$unknowns"
+    } | tee "$out_dir/unknowns.txt" >&2
+    exit 3
+  fi
   golden_x=dont_care
+  echo "allowance $top: $reason" | tee "$out_dir/allowance.txt"
 fi
 
 cat > "$out_dir/job.yaml" <<JOB

@@ -65,7 +65,8 @@ EQCHECK ?= eqcheck
 PNR_CORES ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
-PNR_EQUIV = PLATFORM_DIR=$(SYNTH_PLATFORM) EQUIV_THREADS=$(SYNTH_THREADS) tools/pnr_equiv.sh
+PNR_EQUIV = PLATFORM_DIR=$(SYNTH_PLATFORM) EQUIV_THREADS=$(SYNTH_THREADS) \
+  EQUIV_ALLOW=$(PNR_EQUIV_ALLOW) tools/pnr_equiv.sh
 GATE_CELLS = $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v) \
   $(SYNTH_PLATFORM)/verilog/stdcell/empty.v
 GATE_SIM = $(POPPY) sim -nospecify --threads 2
