@@ -82,6 +82,9 @@ PNR_WORK = $(abspath $(PNR_DIR))/flow/$(PNR_TOP)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_ROUTED = $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR = $(PNR_DIR)/equiv/$(PNR_TOP)
+# Units whose equivalence may let an unknown of the reference match any value, each with its
+# reason; a unit not listed has no allowance
+PNR_EQUIV_ALLOW ?= pnr/equiv_allow.txt
 PNR_TEST ?= +test=cnp_port
 PNR_TEST_SEED ?= 19
 
