@@ -283,14 +283,60 @@ The equivalence check
 =====================
 
 The reference is the RTL as written by synthesis's reader, and the routed netlist is compared
-register by register in replace mode, with the macros compared at their pins. Where the
-reader reports an unknown value in the reference, synthesis may pick any value there, so the
-job lets that unknown match any value (``golden_x: dont_care``), and the pass says so. In the
-last unit runs this applied to ``vg_csr``, ``vg_evpipe``, ``vg_np`` and ``vg_txacct`` (an
-unknown constant) and ``vg_stats`` (an unknown from an index). In ``vg_np`` it is the
-default arm of the select in front of ``ctl_valid_q``, which the register's load enable
-never passes. The others have not been traced yet. ``vg_rpalu``, ``vg_recip``, ``vg_txarb``
-and ``vg_ctx`` are proved without it.
+register by register in replace mode, with the macros compared at their pins. The netlist must
+agree with the reference whatever an unknown of the reference holds (``golden_x: free``).
+Where the reader reports an unknown (x, z, an undriven net, or a case that synthesis may
+complete), ``tools/pnr_equiv.sh`` stops with exit 3 and lists the findings in
+``unknowns.txt``, unless the allowance list ``pnr/equiv_allow.txt`` (``PNR_EQUIV_ALLOW`` of the
+Makefile) names the unit with its reason. Only then may the unknown match any value
+(``golden_x: dont_care``); the pass line says so and ``allowance.txt`` holds the reason. A unit
+not in the list has no allowance.
+
+The reader leaves an x in two patterns. A register that takes different values in two or more
+arms and holds its value otherwise gets a load enable, and in front of it a select whose
+default arm is x, which the enable never passes. An index whose width reaches past the end of
+a table reads x there, even behind a range check. Neither can reach an output, but the proof
+could only pass them by letting the x match any value. These were the unknowns of four units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - source of the unknown
+     - change
+   * - ``vg_csr``
+     - unused select arms in front of ``commit_status_q``, ``drain_req_q`` and ``static_tc_q``
+       (``vg_csr``) and ``live_q`` (``vg_csr_cmd``)
+     - each takes one assignment under one enable: the status when the commit ends, the drain
+       request from the commit state (high exactly in ``COMMIT_DRAIN``, asserted), the class
+       count wrapping after the last class (0 outside ``COMMIT_STATIC``, asserted), the live
+       count +1 or -1
+   * - ``vg_evpipe``, ``vg_txacct``
+     - the unused select arm in front of ``count`` in ``vg_fifo`` (8 FIFOs in ``vg_evpipe``,
+       the event FIFO in ``vg_txacct``)
+     - the count takes +1 or -1 whenever push and pop differ
+   * - ``vg_stats``
+     - the read of ``drop_snap_q`` (10 entries) and ``class_snap_q`` (14) with the 4-bit
+       ``rd_index``
+     - the read goes through copies padded with zeros to 16 entries; the range checks stay
+
+The references of these four units now hold no unknown, and their synthesized and routed
+netlists are proved with ``golden_x: free`` (Results). Every changed path keeps more than
+890 ps of setup slack in the synthesized netlists of ``make pnr-synth`` at the slow corner,
+against the same paths of the RTL before (in brackets): the statistics read +1,329.7 ps
+(+1,327.5), ``live_q`` +896.0 ps (+895.9, the worst path of ``vg_csr`` both times),
+``commit_status_q``, ``drain_req_q`` and ``static_tc_q`` +1,817.9, +1,870.3 and +1,812.3 ps
+(+1,882.0, +1,531.8 and +1,208.4), and the FIFO counts of ``vg_evpipe`` and ``vg_txacct``
++1,454.5 and +1,687.9 ps (+1,349.6 and +1,697.0). ``vg_rpalu``, ``vg_recip``, ``vg_txarb``
+and ``vg_ctx`` had no unknown. The list keeps these allowances:
+
+- ``vg_np``: the default arm of the select in front of ``ctl_valid_q``, which the register's
+  load enable never passes
+- ``vg_twheel``: an index past the end of a table, not yet traced; the wheel is under another
+  change
+- ``vg_pacer``, whose layout does not reach the proof: the default arm of the set and clear
+  select of ``prep_busy`` in ``u_coarse``, which its load enable never passes, and the read of
+  the 12-entry return FIFO of ``u_head`` with a 4-bit pointer, which wraps at 11
 
 Results
 =======
@@ -301,7 +347,12 @@ Units
 Each unit below was laid out alone with the settings above, from the RTL of the commit that
 also carries these figures (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, then
 ``pnr/pnr_table.py``). Slacks are in ps. Utilization is after the hold repairs, and the hold
-buffers are those of all hold repairs together.
+buffers are those of all hold repairs together. The rows of ``vg_csr``, ``vg_evpipe``,
+``vg_txacct`` and ``vg_stats`` are of the RTL that takes the unknowns out of their references
+(The equivalence check), each run by ``make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2
+pnr-unit-<unit>``, two at a time, with the allowance list in place. The other rows are of the
+RTL before it and were not run again, although ``vg_twheel`` (like ``vg_pacer``) holds FIFOs
+whose count it changed.
 
 .. list-table::
    :header-rows: 1
@@ -362,26 +413,26 @@ buffers are those of all hold repairs together.
      - 1,787
      - 27%
    * - ``vg_csr``
-     - 16,209
-     - +946.8
-     - +66.9
-     - +1,452.4
-     - +4.0
-     - 40,856
+     - 16,207
+     - +934.6
+     - +77.9
+     - +1,452.6
+     - +5.2
+     - 40,622
      - 0
-     - proved
-     - 19,971
+     - proved, ``golden_x: free``
+     - 19,825
      - 69%
    * - ``vg_evpipe``
-     - 19,493
-     - +179.1
-     - +61.3
-     - +620.4
-     - +0.4
-     - 55,795
+     - 19,480
+     - +173.5
+     - +66.3
+     - +624.6
+     - +1.8
+     - 55,792
      - 0
-     - proved
-     - 29,992
+     - proved, ``golden_x: free``
+     - 30,130
      - 81%
    * - ``vg_np``
      - 21,260 and 2 macros
@@ -395,27 +446,27 @@ buffers are those of all hold repairs together.
      - 24,334
      - 66%
    * - ``vg_txacct``
-     - 31,013 and 2 macros
-     - +181.4
-     - +55.5
-     - +1,091.8
-     - +7.4
-     - 69,995
+     - 30,961 and 2 macros
+     - +156.6
+     - +51.6
+     - +1,086.9
+     - +7.7
+     - 69,177
      - 0
-     - proved
-     - 36,899
-     - 68%
-   * - ``vg_stats``
-     - 56,653
-     - +763.7
-     - +106.2
-     - +1,432.5
-     - +2.1
-     - 139,250
-     - 0
-     - proved
-     - 75,958
+     - proved, ``golden_x: free``
+     - 36,432
      - 67%
+   * - ``vg_stats``
+     - 56,580
+     - +746.3
+     - +112.2
+     - +1,443.8
+     - +5.6
+     - 140,486
+     - 0
+     - proved, ``golden_x: free``
+     - 76,588
+     - 68%
    * - ``vg_twheel``
      - 134,444 and 4 macros
      - +22.8
@@ -442,12 +493,14 @@ the macro columns of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` it closes.
 Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
 register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
 (``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
-75,958 on the 56,653 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
-The worst hold slacks at BC stay small even with the margin (a few ps, +0.4 ps on
+76,588 on the 56,580 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
+The worst hold slacks at BC stay small even with the margin (a few ps, +1.8 ps on
 ``vg_evpipe``), because the repair stops once each path meets it on estimated wires.
 
-The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_np``, ``vg_txacct``, ``vg_stats``
-and ``vg_twheel`` let unknowns of the reference match any value (see The equivalence check).
+The equivalence proofs of ``vg_np`` and ``vg_twheel`` let an unknown of the reference match
+any value, each under its named allowance (see The equivalence check). Those of ``vg_csr``,
+``vg_evpipe``, ``vg_txacct`` and ``vg_stats`` no longer do: their references hold no unknown,
+and the synthesized netlist and the routed one of each are proved with ``golden_x: free``.
 
 The top itself is synthesized whole at the layout size (``make pnr-top``): 521,711 cells,
 104,977 registers and 156 macros, with a worst setup slack of -82.5 ps before layout, in the
@@ -462,8 +515,8 @@ its best figures.
 Open items:
 
 - ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
-- the unknowns in the references of ``vg_csr``, ``vg_evpipe``, ``vg_txacct``, ``vg_stats``
-  and ``vg_twheel`` have not been traced to their source
+- the unknown in the reference of ``vg_twheel`` has not been traced to its source, and
+  ``vg_np``, ``vg_twheel`` and ``vg_pacer`` keep allowances in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
 

@@ -180,7 +180,7 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 | figure | measured | target | measured by |
 |---|---|---|---|
 | units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 10 of the 11 units, all but the pacer | every unit | `make pnr` |
-| least slack over the closed units | WC setup +22.8 ps (`vg_twheel`), WC hold +25.2 ps (`vg_twheel`), BC hold +0.4 ps (`vg_evpipe`) | 0 ps | `make pnr` |
+| least slack over the closed units | WC setup +22.8 ps (`vg_twheel`), WC hold +25.2 ps (`vg_twheel`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
 | `vg_pacer` layout | not closed: detailed routing stalls at the macros' pin edges, 4,064 violations at best (setup +4.3 ps and hold +10.0 ps after the global route), on the RTL before the latest pacer fixes | closed | `make pnr-unit-vg_pacer` |
 | top at the layout size, synthesized | 521,711 cells, 104,977 registers, 156 macros | reported | `make pnr-top` |
 | `top_cnp_port` on the synthesized top | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
@@ -204,8 +204,8 @@ run and the weaknesses we know of.
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (16,384 bits) because it takes up to three writes per cycle |
 | correction latency | the specification bounds the time from a report to its correction at 52 cycles (Backlog reports), read from the queue depths; no test or proof checks it yet |
-| equivalence allowance | the routed-netlist proofs of `vg_csr`, `vg_evpipe`, `vg_np`, `vg_txacct`, `vg_stats` and `vg_twheel` let an unknown of the reference match any value; only the one in `vg_np` has been traced (an unused select arm) |
-| hold margins | the units close hold at BC with +0.4 to +11.5 ps, so a small change can turn them negative |
+| equivalence allowance | the routed-netlist proofs of `vg_np` and `vg_twheel` let an unknown of the reference match any value, each named with its reason in `pnr/equiv_allow.txt` (`vg_pacer` is named there too, though its layout does not reach the proof); `vg_np`'s and `vg_pacer`'s are traced (unused select arms, and a FIFO read past its end in the pacer), `vg_twheel`'s is not. A unit not in that list is proved with `golden_x: free`, and its proof stops if the reference holds an unknown. `vg_csr`, `vg_evpipe`, `vg_txacct` and `vg_stats` no longer need an allowance: their references hold no unknown, and their synthesized netlists (`make pnr-synth` with `PNR_TOP`, then `tools/pnr_equiv.sh` on the netlist) and routed netlists (`make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>`) are proved with `golden_x: free` (`doc/layout.rst`) |
+| hold margins | the units close hold at BC with +1.8 to +11.5 ps, so a small change can turn them negative |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided; an event-pipeline latency bound of the proof harness fails at step 23 (the specification states no such bound) |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
 | file size | `vg_twheel_bank.sv` holds about 800 lines, past the 600 lines of logic at which we split a module |
