@@ -52,10 +52,9 @@ module vg_fifo #(
       if (pop) begin
         rd_ptr <= next_ptr(rd_ptr);
       end
-      if (push && !pop) begin
-        count <= count + CNT_W'(1);
-      end else if (pop && !push) begin
-        count <= count - CNT_W'(1);
+      // Written as one choice so that no unused select arm is left unknown
+      if (push != pop) begin
+        count <= push ? count + CNT_W'(1) : count - CNT_W'(1);
       end
     end
   end
