@@ -513,10 +513,13 @@ module vg_twheel_bank
   idx_t append_tail[2*SLOTS];
   logic [2*SLOTS-1:0] append_valid;
 
+  // The slot's own valid bits are picked first, so that the read never indexes past the flops
   always_comb begin
     for (int g = 0; g < 2 * SLOTS; g++) begin
-      append_tail[g]  = list_tail_q[list_of(group_t'(g), append_sub_q[g])];
-      append_valid[g] = list_valid_q[list_of(group_t'(g), append_sub_q[g])];
+      logic [SUBS-1:0] slot_valid;
+      slot_valid = list_valid_q[g*SUBS+:SUBS];
+      append_tail[g] = list_tail_q[list_of(group_t'(g), append_sub_q[g])];
+      append_valid[g] = slot_valid[append_sub_q[g]];
     end
   end
 
