@@ -390,6 +390,7 @@ module vg_np
   logic ctl_valid_q;
   logic ctl_create_q;
   logic [ADDR_W-1:0] ctl_addr_q;
+  logic ctl_take;
   logic ctl_go;
   logic destroy_go;
 
@@ -397,17 +398,19 @@ module vg_np
   assign ctl_go = ctl_valid_q && !decide_we;
   assign destroy_go = ctl_go && !ctl_create_q;
 
+  assign ctl_take = qpctl_valid_i && qpctl_ready_o;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_valid_q  <= 1'b0;
       ctl_create_q <= 1'b0;
       ctl_addr_q   <= '0;
-    end else if (qpctl_valid_i && qpctl_ready_o) begin
-      ctl_valid_q  <= 1'b1;
-      ctl_create_q <= qpctl_i.create;
-      ctl_addr_q   <= ADDR_W'(qpctl_i.qpn);
-    end else if (ctl_go) begin
-      ctl_valid_q <= 1'b0;
+    end else begin
+      ctl_valid_q <= ctl_take || (ctl_valid_q && !ctl_go);
+      if (ctl_take) begin
+        ctl_create_q <= qpctl_i.create;
+        ctl_addr_q   <= ADDR_W'(qpctl_i.qpn);
+      end
     end
   end
 
