@@ -17,6 +17,7 @@ rtl/vg_rpalu.sv
 rtl/vg_recip.sv
 rtl/vg_twheel_timebase.sv
 rtl/vg_twheel_tables.sv
+rtl/vg_twheel_lists.sv
 rtl/vg_twheel_bank.sv
 rtl/vg_twheel.sv
 rtl/vg_txacct.sv

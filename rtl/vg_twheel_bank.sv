@@ -1,7 +1,7 @@
-// One bank of the timing wheel: the nodes of the QPs whose low QPN bits select it, the slot lists
-// of both levels, and the walk that surfaces them. Every list change happens in the last stage of
-// one pipeline in issue order, so the head and tail registers need no forwarding. The node, next
-// and prev tables are read two stages earlier and forwarded from the last three writes.
+// One bank of the timing wheel: the nodes of the QPs whose low QPN bits select it and the walk
+// that surfaces them, with the slot lists in vg_twheel_lists. Every list change happens in the
+// last stage of one pipeline in issue order, so the head and tail flops need no forwarding. The
+// node, next and prev tables are read two stages earlier and forwarded from the last three writes.
 // Relinks go first, then arms, then the walk, which pops only while its event FIFO has room. A
 // walk that can pop goes first once WALK_SHARE - 1 cycles have passed since its last pop.
 module vg_twheel_bank
@@ -182,12 +182,6 @@ module vg_twheel_bank
       .count_o     (event_count)
   );
 
-  // Slot lists, with their heads and tails in flops
-  idx_t list_head_q[NUM_LISTS];
-  idx_t list_tail_q[NUM_LISTS];
-  logic [NUM_LISTS-1:0] list_valid_q;
-  logic [SUB_W-1:0] append_sub_q[2*SLOTS];
-
   // Walk position
   logic [DL_W-1:0] cur_q;
   logic cascade_q;
@@ -216,6 +210,8 @@ module vg_twheel_bank
   assign event_room = (event_claims < (EVENT_CNT_W + 2)'(EVENT_DEPTH));
 
   // Sub-list to pop: valid, no pop of it in flight, next in rotation
+  idx_t cur_head[SUBS];
+  logic [SUBS-1:0] cur_valid;
   logic [SUBS-1:0] pop_candidate;
   logic pop_any;
   logic [SUB_W-1:0] pop_sub;
@@ -225,7 +221,7 @@ module vg_twheel_bank
     for (int s = 0; s < SUBS; s++) begin
       list_t list;
       list = list_of(cur_group, SUB_W'(s));
-      pop_candidate[s] = list_valid_q[list] &&
+      pop_candidate[s] = cur_valid[s] &&
                          !((s1_q.kind == OP_POP) && (s1_q.list == list)) &&
                          !((s2_q.kind == OP_POP) && (s2_q.list == list));
     end
@@ -240,15 +236,6 @@ module vg_twheel_bank
       end
     end
     pop_list = list_of(cur_group, pop_sub);
-  end
-
-  // Heads of the current slot's sub-lists, read before the rotation picks one
-  idx_t cur_head[SUBS];
-
-  always_comb begin
-    for (int s = 0; s < SUBS; s++) begin
-      cur_head[s] = list_head_q[list_of(cur_group, SUB_W'(s))];
-    end
   end
 
   // Walk share
@@ -342,7 +329,6 @@ module vg_twheel_bank
   localparam int unsigned PICK_NEAR = 1;
   localparam int unsigned PICK_FAR = 2;
   localparam int unsigned PICK_LAST = 3;
-  localparam int unsigned NUM_PICKS = 4;
 
   function automatic logic [1:0] pick_of(input logic [DL_W-1:0] deadline,
                                          input logic [DL_W-1:0] walk, input logic [DL_W-1:0] now);
@@ -392,6 +378,9 @@ module vg_twheel_bank
   logic [DL_W-1:0] link_dl;
   group_t link_group;
   logic pop_live;
+  logic pop_head;
+  logic unlink_head;
+  logic unlink_tail;
 
   always_comb begin
     node_new = node_cur;
@@ -412,7 +401,7 @@ module vg_twheel_bank
     unique case (s2_q.kind)
       OP_POP: begin
         // A pop whose head moved under it since issue does nothing and is tried again
-        pop_live = list_valid_q[s2_q.list] && (list_head_q[s2_q.list] == s2_q.node);
+        pop_live = pop_head;
         if (pop_live) begin
           node_we = 1'b1;
           unlink = 1'b1;
@@ -464,19 +453,14 @@ module vg_twheel_bank
     endcase
   end
 
-  // Placement. Every candidate slot is indexed by flops or by deadline bits, and the deadline
-  // arithmetic only picks one, to keep it off the select of the wide muxes below. An arm links
-  // at its own deadline, every other op at the node's.
-  group_t pick_group[NUM_PICKS];
+  // Placement: an arm links at its own deadline, every other op at the node's
   logic [1:0] pick;
+  list_t link_list;
+  logic link_empty;
+  idx_t link_tail;
+  logic cur_empty;
 
   always_comb begin
-    pick_group[PICK_NOW]  = {1'b0, cur_q[SLOT_W-1:0]};
-    pick_group[PICK_NEAR] = {1'b0, link_dl[SLOT_W-1:0]};
-    pick_group[PICK_FAR]  = {1'b1, link_dl[2*SLOT_W-1:SLOT_W]};
-    // Never the level-1 slot of the current block, which has already cascaded
-    pick_group[PICK_LAST] = {1'b1, cur_q[2*SLOT_W-1:SLOT_W] - SLOT_W'(1)};
-
     if (s2_q.kind == OP_ARM) begin
       pick = pick_of(s2_q.deadline, cur_q, now_i);
     end else begin
@@ -484,7 +468,6 @@ module vg_twheel_bank
     end
   end
 
-  assign link_group = pick_group[pick];
   assign relink_push_node = s2_q.node;
 
   always_comb begin
@@ -493,85 +476,38 @@ module vg_twheel_bank
     event_data.gen = node_cur.gen;
   end
 
-  // List updates: the unlink first, then the link sees its result
-  logic  unlink_head;
-  logic  unlink_tail;
-  logic  unlink_clear;
-  logic  unlink_set_head;
-  logic  unlink_set_tail;
-  list_t link_list;
-  logic  link_empty;
-  idx_t  link_tail;
+  // Slot lists
+  vg_twheel_lists #(
+      .CFG      (CFG),
+      .NUM_NODES(NUM_NODES)
+  ) u_lists (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cur_i        (cur_q[2*SLOT_W-1:0]),
+      .cur_group_i  (cur_group),
+      .cur_head_o   (cur_head),
+      .cur_valid_o  (cur_valid),
+      .cur_empty_o  (cur_empty),
+      .node_i       (s2_q.node),
+      .pop_i        (s2_q.kind == OP_POP),
+      .pop_list_i   (s2_q.list),
+      .pop_head_o   (pop_head),
+      .unlink_i     (unlink),
+      .unlink_list_i(unlink_list),
+      .next_i       (next_cur),
+      .prev_i       (prev_cur),
+      .unlink_head_o(unlink_head),
+      .unlink_tail_o(unlink_tail),
+      .link_i       (link),
+      .link_dl_i    (link_dl[2*SLOT_W-1:0]),
+      .pick_i       (pick),
+      .link_group_o (link_group),
+      .link_list_o  (link_list),
+      .link_empty_o (link_empty),
+      .link_tail_o  (link_tail)
+  );
 
-  assign unlink_head = (list_head_q[unlink_list] == s2_q.node);
-  assign unlink_tail = (list_tail_q[unlink_list] == s2_q.node);
-  assign unlink_clear = unlink && unlink_head && unlink_tail;
-  assign unlink_set_head = unlink && unlink_head && !unlink_tail;
-  assign unlink_set_tail = unlink && unlink_tail && !unlink_head;
-
-  // Each slot's append tail and valid come straight from flops, so the placement only picks a slot
-  idx_t append_tail[2*SLOTS];
-  logic [2*SLOTS-1:0] append_valid;
-
-  // The slot's own valid bits are picked first, so that the read never indexes past the flops
-  always_comb begin
-    for (int g = 0; g < 2 * SLOTS; g++) begin
-      logic [SUBS-1:0] slot_valid;
-      slot_valid = list_valid_q[g*SUBS+:SUBS];
-      append_tail[g] = list_tail_q[list_of(group_t'(g), append_sub_q[g])];
-      append_valid[g] = slot_valid[append_sub_q[g]];
-    end
-  end
-
-  assign link_list = list_of(link_group, append_sub_q[link_group]);
-
-  // Write decode per slot and sub-list. Each candidate slot is decoded on its own and the pick
-  // comes last, for the same reason as the tail mux.
-  logic [  2*SLOTS-1:0] link_slot;
-  logic [NUM_LISTS-1:0] link_at;
-
-  always_comb begin
-    link_at = '0;
-    for (int g = 0; g < 2 * SLOTS; g++) begin
-      link_slot[g] = 1'b0;
-      for (int c = 0; c < NUM_PICKS; c++) begin
-        link_slot[g] = link_slot[g] || ((pick == 2'(c)) && (pick_group[c] == group_t'(g)));
-      end
-      link_slot[g] = link_slot[g] && link;
-      for (int sub = 0; sub < SUBS; sub++) begin
-        link_at[list_of(group_t'(g), SUB_W'(sub))] = link_slot[g] &&
-            (append_sub_q[g] == SUB_W'(sub));
-      end
-    end
-  end
-
-  // Only a pop unlinks and links in one op, and it takes the head, so the tail it links behind is
-  // never the one it unlinks. Whether it empties the list is found from its own list, a flop, to
-  // keep the unlink of an arm off this path.
-  logic pop_tail;
-
-  assign pop_tail = (list_tail_q[s2_q.list] == s2_q.node);
-
-  idx_t pick_tail[NUM_PICKS];
-  logic [NUM_PICKS-1:0] pick_valid;
-  list_t pick_list[NUM_PICKS];
-  logic [NUM_PICKS-1:0] pick_empty;
-
-  always_comb begin
-    for (int c = 0; c < NUM_PICKS; c++) begin
-      pick_tail[c] = append_tail[pick_group[c]];
-      pick_valid[c] = append_valid[pick_group[c]];
-      pick_list[c] = list_of(pick_group[c], append_sub_q[pick_group[c]]);
-      pick_empty[c] = !pick_valid[c] ||
-                      ((s2_q.kind == OP_POP) && pop_tail && (pick_list[c] == s2_q.list));
-    end
-  end
-
-  always_comb begin
-    link_empty = pick_empty[pick];
-    link_tail  = pick_tail[pick];
-  end
-
+  // Next and prev writes, at most one of each: an interior unlink or a link behind a tail
   always_comb begin
     next_wr = '0;
     prev_wr = '0;
@@ -582,23 +518,6 @@ module vg_twheel_bank
     if (link && !link_empty) begin
       next_wr = '{en: 1'b1, addr: link_tail, data: s2_q.node};
       prev_wr = '{en: 1'b1, addr: s2_q.node, data: link_tail};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (unlink_set_head) begin
-      list_head_q[unlink_list] <= next_cur;
-    end
-    if (unlink_set_tail) begin
-      list_tail_q[unlink_list] <= prev_cur;
-    end
-    for (int l = 0; l < NUM_LISTS; l++) begin
-      if (link_at[l] && link_empty) begin
-        list_head_q[l] <= s2_q.node;
-      end
-      if (link_at[l]) begin
-        list_tail_q[l] <= s2_q.node;
-      end
     end
   end
 
@@ -613,20 +532,14 @@ module vg_twheel_bank
   end
 
   // Walk: leave a list only once it is empty and nothing links into it in the same cycle
-  logic cur_empty;
   logic link_to_cur;
   logic advance;
 
-  assign cur_empty = (list_valid_q[list_of(cur_group, '0)+:SUBS] == '0);
   assign link_to_cur = link && (link_group == cur_group);
   assign advance = init_done && cur_empty && !link_to_cur;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_valid_q <= '0;
-      for (int g = 0; g < 2 * SLOTS; g++) begin
-        append_sub_q[g] <= '0;
-      end
       cur_q <= '0;
       cascade_q <= 1'b1;
       rotate_q <= '0;
@@ -634,20 +547,6 @@ module vg_twheel_bank
       s1_q <= '0;
       s2_q <= '0;
     end else begin
-      if (unlink_clear) begin
-        list_valid_q[unlink_list] <= 1'b0;
-      end
-      for (int l = 0; l < NUM_LISTS; l++) begin
-        if (link_at[l]) begin
-          list_valid_q[l] <= 1'b1;
-        end
-      end
-      for (int g = 0; g < 2 * SLOTS; g++) begin
-        if (link_slot[g]) begin
-          append_sub_q[g] <= (32'(append_sub_q[g]) == SUBS - 1) ? '0 : append_sub_q[g] + SUB_W'(1);
-        end
-      end
-
       if (op0.kind == OP_POP) begin
         rotate_q <= (32'(pop_sub) == SUBS - 1) ? '0 : pop_sub + SUB_W'(1);
       end
@@ -721,7 +620,7 @@ module vg_twheel_bank
   else $error("vg_twheel_bank: popped node not linked in its list");
 
   property p_unlink_is_linked;
-    @(posedge clk_i) disable iff (!rst_ni) unlink |-> node_cur.linked && list_valid_q[unlink_list];
+    @(posedge clk_i) disable iff (!rst_ni) unlink |-> node_cur.linked;
   endproperty
   assert property (p_unlink_is_linked)
   else $error("vg_twheel_bank: unlink of a node that is not linked");

@@ -4,10 +4,31 @@ Timebase and timing wheel
 
 ``vg_twheel`` keeps the block's time and one timer node per QP. The event pipeline arms a
 node with the nearer of the QP's K and T deadlines, and the wheel sends a timer event
-(QPN, generation) back once that deadline has passed. The unit is split into the timebase
-(``vg_twheel_timebase``), one module per bank (``vg_twheel_bank``, with its node, next and prev
-tables and their forwarding in ``vg_twheel_tables``) and the top, which routes arms and merges
-the banks' events.
+(QPN, generation) back once that deadline has passed. The unit is split into the timebase,
+one bank per group of QPs with its tables and slot lists, and the top, which routes arms and
+merges the banks' events.
+
+Structure
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``vg_twheel``
+     - arm routing by QPN, the merge of the banks' events, ``arm_ready_o``
+   * - ``vg_twheel_timebase``
+     - nanosecond and microsecond time, the load and its division by 1,000
+   * - ``vg_twheel_bank``
+     - one bank: arm, relink and event FIFOs, issue and walk share, the walk position, the
+       deadline tests and the decision of each operation
+   * - ``vg_twheel_tables``
+     - node, next and prev tables of a bank, the node table's reset sweep and the forwarding of
+       the last three writes
+   * - ``vg_twheel_lists``
+     - slot-list heads, tails and valid bits of a bank, the append rotation, the placement's
+       candidate slots and the list updates of an unlink and a link
 
 
 Timebase

@@ -39,6 +39,7 @@ memory_map -formal
 ../../rtl/vg_ram_1r1w.sv
 ../../rtl/vg_twheel_timebase.sv
 ../../rtl/vg_twheel_tables.sv
+../../rtl/vg_twheel_lists.sv
 ../../rtl/vg_twheel_bank.sv
 ../../rtl/vg_twheel.sv
 fv_twheel.sv
@@ -49,6 +50,7 @@ vg_fifo.sv
 vg_ram_1r1w.sv
 vg_twheel_timebase.sv
 vg_twheel_tables.sv
+vg_twheel_lists.sv
 vg_twheel_bank.sv
 vg_twheel.sv
 fv_twheel.sv

@@ -24,6 +24,7 @@ rtl/vg_txarb.sv
 rtl/vg_np.sv
 rtl/vg_twheel_timebase.sv
 rtl/vg_twheel_tables.sv
+rtl/vg_twheel_lists.sv
 rtl/vg_twheel_bank.sv
 rtl/vg_twheel.sv
 dv/formal/vg_txarb_sva.sv
