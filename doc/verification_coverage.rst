@@ -126,7 +126,7 @@ the top level. The table names the test that hits each point in ``make coverage`
      - A CNP request is dropped because the notification point's queue is full.
      - ``top_reg_irq``, ``top_tx_np_window``
    * - ``cp_cnp_rate_cap_holds_request``
-     - ``vg_np``
+     - ``vg_np_queue``
      - A queued request waits only for a rate-cap token.
      - ``top_cov_cnp_cap``, ``top_tx_np_window``, ``formal_sva``
    * - ``cp_grant_classC_MODE`` (24 points)

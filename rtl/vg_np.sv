@@ -47,13 +47,9 @@ module vg_np
   localparam int unsigned NUM_QP = CFG.num_qp;
   localparam int unsigned ADDR_W = (NUM_QP > 1) ? $clog2(NUM_QP) : 1;
   localparam int unsigned QUEUE_DEPTH = CFG.np_queue_depth;
-  localparam int unsigned QPTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
-  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SCRUB_W = $clog2(CFG.scrub_period + 1);
   localparam int unsigned STAMP_SLOTS = 4;
   localparam int unsigned ACCEPT_HIST = 4;
-  localparam int unsigned TOKEN_W = 8;
-  localparam int unsigned TICK_W = 16;
   localparam int unsigned SCRUB_TS_W = NP_TS_W - NWIN_W;
   localparam int unsigned SCRUB_RETRY_MAX = 3 * QUEUE_DEPTH + 4;
 
@@ -472,134 +468,41 @@ module vg_np
     end
   end
 
-  // Request queue. A destroy marks the QP's queued requests dead, and a dead request is
-  // dropped at the head, which is why the queue keeps a live bit per entry.
-  logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] queue_addr_q;
-  logic [QUEUE_DEPTH-1:0] queue_live_q;
-  logic [QPTR_W-1:0] queue_wr_ptr_q;
-  logic [QPTR_W-1:0] queue_rd_ptr_q;
-  logic [QCNT_W-1:0] queue_count_q;
-  logic queue_pop;
-  logic head_live;
-
-  assign queue_room = (queue_count_q != QCNT_W'(QUEUE_DEPTH));
-  assign head_live  = queue_live_q[queue_rd_ptr_q];
-
-  function automatic logic [QPTR_W-1:0] queue_next(input logic [QPTR_W-1:0] ptr);
-    return (ptr == QPTR_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + QPTR_W'(1);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_ptr_q <= '0;
-      queue_rd_ptr_q <= '0;
-      queue_count_q  <= '0;
-    end else begin
-      if (enqueue) begin
-        queue_wr_ptr_q <= queue_next(queue_wr_ptr_q);
-      end
-      if (queue_pop) begin
-        queue_rd_ptr_q <= queue_next(queue_rd_ptr_q);
-      end
-      if (enqueue && !queue_pop) begin
-        queue_count_q <= queue_count_q + QCNT_W'(1);
-      end else if (queue_pop && !enqueue) begin
-        queue_count_q <= queue_count_q - QCNT_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_live_q <= '0;
-    end else begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (destroy_go && queue_addr_q[i] == ctl_addr_q) begin
-          queue_live_q[i] <= 1'b0;
-        end
-      end
-      if (enqueue) begin
-        queue_live_q[queue_wr_ptr_q] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enqueue) begin
-      queue_addr_q[queue_wr_ptr_q] <= decide_q.visit.addr;
-    end
-  end
-
-  // Rate cap
-  logic cap_on;
-  logic [TICK_W-1:0] tick_q;
-  logic tick_token;
-  logic [TOKEN_W-1:0] tokens_q;
-  logic [TOKEN_W:0] tokens_sum;
-  logic token_ok;
+  // Request queue, rate cap and the presented request
+  logic queue_empty;
   logic accept;
-
-  assign cap_on = (glob_i.cap_interval != '0);
-  assign tick_token = cap_on && (TICK_W'(tick_q + TICK_W'(1)) >= glob_i.cap_interval);
-  assign token_ok = !cap_on || (tokens_q != '0);
-  assign tokens_sum = (TOKEN_W + 1)'(tokens_q) + (TOKEN_W + 1)'(tick_token) -
-      (TOKEN_W + 1)'(accept && tokens_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_q   <= '0;
-      tokens_q <= GLOB_PARAM_RESET.cap_burst;
-    end else if (!cap_on) begin
-      tick_q   <= '0;
-      tokens_q <= glob_i.cap_burst;
-    end else begin
-      tick_q <= tick_token ? '0 : tick_q + TICK_W'(1);
-      tokens_q <= (tokens_sum > (TOKEN_W + 1)'(glob_i.cap_burst)) ? glob_i.cap_burst :
-          tokens_sum[TOKEN_W-1:0];
-    end
-  end
-
-  // Presented request, reloaded at most every other cycle
-  logic pres_valid_q;
-  logic pres_live_q;
-  logic [ADDR_W-1:0] pres_addr_q;
-  logic [TC_W-1:0] pres_tc_q;
-  logic pres_load;
-  logic slot_free;
   logic accept_live;
+  logic slot_free;
+  logic [ADDR_W-1:0] pres_addr;
+  logic [TC_W-1:0] pres_tc;
 
   assign slot_free = (slot_valid_q != '1);
-  assign pres_load = !pres_valid_q && (queue_count_q != '0) && head_live && token_ok && slot_free;
-  assign queue_pop = (queue_count_q != '0) && (!head_live || pres_load);
-  assign accept = pres_valid_q && cnp_ready_i;
-  assign accept_live = accept && pres_live_q && !(destroy_go && pres_addr_q == ctl_addr_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pres_valid_q <= 1'b0;
-      pres_live_q  <= 1'b0;
-      pres_addr_q  <= '0;
-      pres_tc_q    <= '0;
-    end else begin
-      if (pres_load) begin
-        pres_valid_q <= 1'b1;
-        pres_live_q  <= !(destroy_go && queue_addr_q[queue_rd_ptr_q] == ctl_addr_q);
-        pres_addr_q  <= queue_addr_q[queue_rd_ptr_q];
-        pres_tc_q    <= glob_i.cnp_tc;
-      end else begin
-        if (accept) begin
-          pres_valid_q <= 1'b0;
-        end
-        if (destroy_go && pres_addr_q == ctl_addr_q) begin
-          pres_live_q <= 1'b0;
-        end
-      end
-    end
-  end
+  vg_np_queue #(
+      .CFG(CFG)
+  ) u_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cap_interval_i(glob_i.cap_interval),
+      .cap_burst_i   (glob_i.cap_burst),
+      .cnp_tc_i      (glob_i.cnp_tc),
+      .enqueue_i     (enqueue),
+      .enqueue_addr_i(decide_q.visit.addr),
+      .destroy_i     (destroy_go),
+      .destroy_addr_i(ctl_addr_q),
+      .slot_free_i   (slot_free),
+      .queue_room_o  (queue_room),
+      .queue_empty_o (queue_empty),
+      .cnp_valid_o   (cnp_valid_o),
+      .cnp_ready_i   (cnp_ready_i),
+      .cnp_addr_o    (pres_addr),
+      .cnp_tc_o      (pres_tc),
+      .accept_o      (accept),
+      .accept_live_o (accept_live)
+  );
 
-  assign cnp_valid_o = pres_valid_q;
-  assign cnp_o.qpn = QPN_W'(pres_addr_q);
-  assign cnp_o.tc = pres_tc_q;
+  assign cnp_o.qpn = QPN_W'(pres_addr);
+  assign cnp_o.tc  = pres_tc;
 
   // Stamp slots. A newer pending write or a destroy of the same QP cancels a waiting stamp.
   logic [STAMP_SLOTS-1:0] slot_alloc;
@@ -632,7 +535,7 @@ module vg_np
         end
         if (accept_live && slot_alloc[i]) begin
           slot_valid_q[i] <= 1'b1;
-          slot_addr_q[i]  <= pres_addr_q;
+          slot_addr_q[i]  <= pres_addr;
           slot_stamp_q[i] <= now_ns_i[NP_TS_W-1:0];
         end
       end
@@ -646,7 +549,7 @@ module vg_np
       accept_hist_addr_q  <= '0;
     end else begin
       accept_hist_valid_q <= {accept_hist_valid_q[ACCEPT_HIST-2:0], accept_live};
-      accept_hist_addr_q  <= {accept_hist_addr_q[ACCEPT_HIST-2:0], pres_addr_q};
+      accept_hist_addr_q  <= {accept_hist_addr_q[ACCEPT_HIST-2:0], pres_addr};
     end
   end
 
@@ -670,7 +573,7 @@ module vg_np
       stat_cnp_dropped_o.tc <= decide_q.visit.tc;
       stat_cnp_dropped_o.amount <= BYTES_W'(1);
       stat_cnp_sent_o.valid <= accept;
-      stat_cnp_sent_o.tc <= pres_tc_q;
+      stat_cnp_sent_o.tc <= pres_tc;
       stat_cnp_sent_o.amount <= BYTES_W'(1);
       drop_not_created_o <= mark && !created;
       err_queue_full_o <= queue_drop;
@@ -705,16 +608,10 @@ module vg_np
   else $error("vg_np: accepted request found no stamp slot");
 
   property p_pres_room;
-    @(posedge clk_i) disable iff (!rst_ni) pres_valid_q |-> slot_free;
+    @(posedge clk_i) disable iff (!rst_ni) cnp_valid_o |-> slot_free;
   endproperty
   assert property (p_pres_room)
   else $error("vg_np: request presented without a reserved stamp slot");
-
-  property p_queue_bound;
-    @(posedge clk_i) disable iff (!rst_ni) queue_count_q <= QCNT_W'(QUEUE_DEPTH);
-  endproperty
-  assert property (p_queue_bound)
-  else $error("vg_np: queue count above depth");
 
   property p_ctl_held;
     @(posedge clk_i) disable iff (!rst_ni) qpctl_valid_i && !qpctl_ready_o |=> qpctl_valid_i;
@@ -724,7 +621,7 @@ module vg_np
 
   property p_sweep_quiet;
     @(posedge clk_i) disable iff (!rst_ni) !sweep_done_q |-> !decide_we && !ctl_valid_q &&
-        (slot_valid_q == '0) && (queue_count_q == '0);
+        (slot_valid_q == '0) && queue_empty;
   endproperty
   assert property (p_sweep_quiet)
   else $error("vg_np: table activity during the reset sweep");

@@ -21,6 +21,7 @@ rtl/vg_twheel_lists.sv
 rtl/vg_twheel_bank.sv
 rtl/vg_twheel.sv
 rtl/vg_txacct.sv
+rtl/vg_np_queue.sv
 rtl/vg_np.sv
 rtl/vg_txarb.sv
 rtl/vg_pacer_pkg.sv

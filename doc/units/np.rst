@@ -9,6 +9,20 @@ arrives, and either queues a request or does nothing. Requests wait in the CNP q
 the rate cap into one presented register and go to the arbiter, which hands them to the
 packet builder. The send time is written back into the table when the request is accepted.
 
+Structure
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``vg_np``
+     - reset sweep, the mark pipeline and its decision, the scrub lane, the table's write port,
+       create and destroy, stamp slots, the accept history and the counters
+   * - ``vg_np_queue``
+     - CNP queue with its live bits, rate cap and the presented request
+
 Table entry
 ===========
 

@@ -1,4 +1,4 @@
-// Cover point of the CNP rate cap, bound into vg_np
+// Cover point of the CNP rate cap, bound into vg_np_queue
 module vg_np_cover (
     input logic clk_i,
     input logic rst_ni,
@@ -10,8 +10,8 @@ module vg_np_cover (
 
 endmodule
 
-bind vg_np vg_np_cover u_np_cover (
+bind vg_np_queue vg_np_cover u_np_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .cap_held_i(!pres_valid_q && (queue_count_q != '0) && head_live && slot_free && !token_ok)
+    .cap_held_i(!pres_valid_q && (queue_count_q != '0) && head_live && slot_free_i && !token_ok)
 );

@@ -44,6 +44,7 @@ prep -top fv_np
 ../../rtl/vg_pkg.sv
 ../../rtl/vg_fifo.sv
 ../../rtl/vg_ram_1r1w.sv
+../../rtl/vg_np_queue.sv
 ../../rtl/vg_np.sv
 fv_np.sv
 
@@ -51,5 +52,6 @@ fv_np.sv
 vg_pkg.sv
 vg_fifo.sv
 vg_ram_1r1w.sv
+vg_np_queue.sv
 vg_np.sv
 fv_np.sv

@@ -21,6 +21,7 @@ rtl/vg_pacer_report.sv
 rtl/vg_pacer_sched.sv
 rtl/vg_pacer.sv
 rtl/vg_txarb.sv
+rtl/vg_np_queue.sv
 rtl/vg_np.sv
 rtl/vg_twheel_timebase.sv
 rtl/vg_twheel_tables.sv
