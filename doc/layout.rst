@@ -285,12 +285,51 @@ The equivalence check
 The reference is the RTL as written by synthesis's reader, and the routed netlist is compared
 register by register in replace mode, with the macros compared at their pins. Where the
 reader reports an unknown value in the reference, synthesis may pick any value there, so the
-job lets that unknown match any value (``golden_x: dont_care``), and the pass says so. In the
-last unit runs this applied to ``vg_csr``, ``vg_evpipe``, ``vg_np`` and ``vg_txacct`` (an
-unknown constant) and ``vg_stats`` (an unknown from an index). In ``vg_np`` it is the
-default arm of the select in front of ``ctl_valid_q``, which the register's load enable
-never passes. The others have not been traced yet. ``vg_rpalu``, ``vg_recip``, ``vg_txarb``
-and ``vg_ctx`` are proved without it.
+job lets that unknown match any value (``golden_x: dont_care``), an allowance that the pass
+names. The reader's findings name only the kind of unknown and the top module, so we trace
+each one in the reference itself, from the select arms and constants that hold an unknown and
+the reads whose index can reach past the end of what they read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - finding
+     - source
+     - change
+   * - ``vg_twheel``, ``vg_evpipe``, ``vg_txacct``
+     - unknown constant
+     - the count of ``vg_fifo``, updated by an ``if`` and an ``else if`` that the reader
+       writes as a select whose default arm is unknown and never chosen
+     - the count takes one choice between its increment and its decrement
+   * - ``vg_twheel``
+     - unknown from an index
+     - the append valid bit of each slot (``append_valid`` in ``vg_twheel_lists``). The
+       reader cuts ``list_valid_q`` down to the bits that the slot can reach but keeps the
+       whole index, so the index can run past the end of the part that is left (bits 6 and 7
+       of the six bits kept for slot 2)
+     - the slot's own sub-list bits are taken first, and the sub-list index picks one
+   * - ``vg_np``
+     - unknown constant
+     - the default arm of the select in front of ``ctl_valid_q``, which the load enable never
+       passes, and the count of the CNP queue (``vg_np_queue``), written as in ``vg_fifo``
+     - ``ctl_valid_q`` is loaded from one expression, and the count as in ``vg_fifo``
+   * - ``vg_csr``
+     - unknown constant
+     - not traced
+     -
+   * - ``vg_stats``
+     - unknown from an index
+     - not traced
+     -
+
+None of the unknowns we traced could reach an output, because each one sits behind a select
+or an index that never takes it, so the changes leave the logic as it was. The references of
+``vg_twheel`` and ``vg_np`` now hold no unknown, and the routed netlist of ``vg_np`` is proved
+without the allowance. No allowance had to stay in these two units. Since the change to ``vg_fifo``
+the references of ``vg_evpipe`` and ``vg_txacct`` hold none either, but their rows below come
+from runs before it, which were proved with the allowance. ``vg_rpalu``, ``vg_recip``,
+``vg_txarb`` and ``vg_ctx`` are proved without it.
 
 Results
 =======
@@ -298,10 +337,14 @@ Results
 Units
 -----
 
-Each unit below was laid out alone with the settings above, from the RTL of the commit that
-also carries these figures (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, then
-``pnr/pnr_table.py``). Slacks are in ps. Utilization is after the hold repairs, and the hold
-buffers are those of all hold repairs together.
+Each unit below was laid out alone with the settings above (``make -j3 PNR_CORES=2
+SYNTH_THREADS=2 pnr-unit-<unit>``, then ``pnr/pnr_table.py``). The row of ``vg_np`` comes from
+the RTL of the commit that also carries these figures, with the CNP queue in a module of its
+own and no unknown in the reference (``make PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_np``). The
+other rows come from the RTL before the changes listed under The equivalence check, which
+include the count of ``vg_fifo`` that ``vg_evpipe``, ``vg_txacct`` and the pacer also use, and
+before the wheel's slot lists moved to a module of their own. Slacks are in ps. Utilization is
+after the hold repairs, and the hold buffers are those of all hold repairs together.
 
 .. list-table::
    :header-rows: 1
@@ -384,15 +427,15 @@ buffers are those of all hold repairs together.
      - 29,992
      - 81%
    * - ``vg_np``
-     - 21,260 and 2 macros
-     - +473.7
-     - +41.0
-     - +1,218.8
-     - +8.1
-     - 47,420
+     - 21,277 and 2 macros
+     - +446.5
+     - +36.8
+     - +1,210.4
+     - +7.7
+     - 47,400
      - 0
      - proved
-     - 24,334
+     - 24,378
      - 66%
    * - ``vg_txacct``
      - 31,013 and 2 macros
@@ -462,8 +505,8 @@ its best figures.
 Open items:
 
 - ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
-- the unknowns in the references of ``vg_csr``, ``vg_evpipe``, ``vg_txacct``, ``vg_stats``
-  and ``vg_twheel`` have not been traced to their source
+- the unknowns in the references of ``vg_csr`` and ``vg_stats`` have not been traced to their
+  source
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
 
@@ -590,9 +633,9 @@ current RTL is given under Units above; the pacer was not laid out again.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden
-unknowns as don't-care). The job still chose don't-care for the wheel, because the reader's
-findings for it name an unknown from an index and one from a constant, which we have not traced
-yet.
+unknowns as don't-care). The job chose don't-care for the wheel, because the reader's findings
+for it named an unknown from an index and one from a constant. Both are traced and removed
+under The equivalence check.
 
 The first run, without the hold margin, ended with -3.7 ps of hold at BC (-57.1 total) from
 ``g_bank[1].u_bank.u_relink_fifo.mem[1][0]`` to ``g_bank[1].u_bank.s1_q[26]``, and was

@@ -204,8 +204,7 @@ run and the weaknesses we know of.
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (16,384 bits) because it takes up to three writes per cycle |
 | correction latency | the specification bounds the time from a report to its correction at 52 cycles (Backlog reports), read from the queue depths; no test or proof checks it yet |
-| equivalence allowance | the routed-netlist proofs of `vg_csr`, `vg_evpipe`, `vg_np`, `vg_txacct`, `vg_stats` and `vg_twheel` let an unknown of the reference match any value; only the one in `vg_np` has been traced (an unused select arm) |
+| equivalence allowance | the routed-netlist proofs of `vg_csr` and `vg_stats` let an unknown of the reference match any value, and its source has not been traced. The references of `vg_evpipe` and `vg_txacct` no longer hold one, but their layout figures come from runs before that change, which used the allowance |
 | hold margins | the units close hold at BC with +0.4 to +11.5 ps, so a small change can turn them negative |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided; an event-pipeline latency bound of the proof harness fails at step 23 (the specification states no such bound) |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
-| file size | `vg_twheel_bank.sv` holds about 800 lines, past the 600 lines of logic at which we split a module |
