@@ -325,8 +325,8 @@ the reads whose index can reach past the end of what they read.
 
 None of the unknowns we traced could reach an output, because each one sits behind a select
 or an index that never takes it, so the changes leave the logic as it was. The references of
-``vg_twheel`` and ``vg_np`` now hold no unknown, and the routed netlist of ``vg_np`` is proved
-without the allowance. No allowance had to stay in these two units. Since the change to ``vg_fifo``
+``vg_twheel`` and ``vg_np`` now hold no unknown, and their routed netlists are proved without
+the allowance. No allowance had to stay in these two units. Since the change to ``vg_fifo``
 the references of ``vg_evpipe`` and ``vg_txacct`` hold none either, but their rows below come
 from runs before it, which were proved with the allowance. ``vg_rpalu``, ``vg_recip``,
 ``vg_txarb`` and ``vg_ctx`` are proved without it.
@@ -338,12 +338,13 @@ Units
 -----
 
 Each unit below was laid out alone with the settings above (``make -j3 PNR_CORES=2
-SYNTH_THREADS=2 pnr-unit-<unit>``, then ``pnr/pnr_table.py``). The row of ``vg_np`` comes from
-the RTL of the commit that also carries these figures, with the CNP queue in a module of its
-own and no unknown in the reference (``make PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_np``). The
-other rows come from the RTL before the changes listed under The equivalence check, which
-include the count of ``vg_fifo`` that ``vg_evpipe``, ``vg_txacct`` and the pacer also use, and
-before the wheel's slot lists moved to a module of their own. Slacks are in ps. Utilization is
+SYNTH_THREADS=2 pnr-unit-<unit>``, then ``pnr/pnr_table.py``). The rows of ``vg_np`` and
+``vg_twheel`` come from the RTL of the commit that also carries these figures, with the CNP
+queue and the wheel's slot lists in modules of their own and no unknown in either reference
+(``make PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_np`` and ``pnr-unit-vg_twheel``). The other
+rows come from the RTL before the changes listed under The equivalence check, which include
+the count of ``vg_fifo`` that ``vg_evpipe``, ``vg_txacct`` and the pacer also use. Slacks are
+in ps. Utilization is
 after the hold repairs, and the hold buffers are those of all hold repairs together.
 
 .. list-table::
@@ -460,37 +461,42 @@ after the hold repairs, and the hold buffers are those of all hold repairs toget
      - 75,958
      - 67%
    * - ``vg_twheel``
-     - 134,444 and 4 macros
-     - +22.8
-     - +25.2
-     - +1,035.0
-     - +6.4
-     - 249,678
+     - 133,042 and 4 macros
+     - +231.7
+     - +18.4
+     - +1,129.8
+     - -1.7 (fails)
+     - 252,448
      - 0
      - proved
-     - 107,245
+     - 112,186
      - 60%
 
-Every unit in the table closes. Setup and hold are met at both corners (no negative slack,
-so no total negative slack), every signal net is routed, the router leaves no DRC violation,
-and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The same
-settings closed the same units on the RTL before the deadline and epoch changes, with figures
-within a few ps of these.
+Every unit in the table but ``vg_twheel`` closes. Setup and hold are met at both corners (no
+negative slack, so no total negative slack), every signal net is routed, the router leaves no
+DRC violation, and the equivalence checker proves each routed netlist equal to its RTL (exit
+0). The same settings closed the same units on the RTL before the deadline and epoch changes,
+with figures within a few ps of these.
 
-``vg_twheel`` is in the table too. On the current RTL, with its 18-bit deadlines, it has
-134,444 cells, and with the macro placer's own placement its first run stopped with 467
-violations at the pin edge of a macro (a second call of the router did not change that). With
-the macro columns of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` it closes.
+``vg_twheel`` misses hold at BC by 1.7 ps at one end, from ``sweep_ptr_q[4]`` of bank 2's
+tables to the write address of its node-table macro, and meets every other figure. The run on
+the RTL before the split, with 134,444 cells, closed with +6.4 ps of BC hold and +22.8 ps of
+WC setup. With the macro placer's own placement that RTL had stopped with 467 violations at the
+pin edge of a macro (a second call of the router did not change that), and the macro columns
+of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` cleared them. The first run on the current RTL was
+killed in the clock tree stage when the shared machine ran out of memory, and the row is from
+the second. It was not run again with a larger hold margin.
 
 Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
 register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
 (``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
 75,958 on the 56,653 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
 The worst hold slacks at BC stay small even with the margin (a few ps, +0.4 ps on
-``vg_evpipe``), because the repair stops once each path meets it on estimated wires.
+``vg_evpipe``, and -1.7 ps on ``vg_twheel`` once routed), because the repair stops once each
+path meets it on estimated wires.
 
-The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_np``, ``vg_txacct``, ``vg_stats``
-and ``vg_twheel`` let unknowns of the reference match any value (see The equivalence check).
+The equivalence proofs of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and ``vg_stats`` let
+unknowns of the reference match any value (see The equivalence check).
 
 The top itself is synthesized whole at the layout size (``make pnr-top``): 521,711 cells,
 104,977 registers and 156 macros, with a worst setup slack of -82.5 ps before layout, in the
@@ -498,13 +504,14 @@ pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on i
 (CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
 state with every control output known over 3,055 cycles, ready 10 cycles into the run.
 
-The pacer does not close (see Unit by unit, the wheel and the pacer below), so ``make pnr``
-fails on its row. This is the second attempt at the layout, and the miss is recorded with
+The pacer does not close (see Unit by unit, the wheel and the pacer below), and the wheel
+misses BC hold by 1.7 ps, so ``make pnr`` fails on their rows. This is the second attempt at the layout, and the miss is recorded with
 its best figures.
 
 Open items:
 
 - ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
+- ``vg_twheel``: -1.7 ps of hold at BC at a node-table macro's write address after the route
 - the unknowns in the references of ``vg_csr`` and ``vg_stats`` have not been traced to their
   source
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
