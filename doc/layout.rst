@@ -311,32 +311,35 @@ could only pass them by letting the x match any value. These were the unknowns o
        request from the commit state (high exactly in ``COMMIT_DRAIN``, asserted), the class
        count wrapping after the last class (0 outside ``COMMIT_STATIC``, asserted), the live
        count +1 or -1
-   * - ``vg_evpipe``, ``vg_txacct``
-     - the unused select arm in front of ``count`` in ``vg_fifo`` (8 FIFOs in ``vg_evpipe``,
-       the event FIFO in ``vg_txacct``)
+   * - ``vg_evpipe``, ``vg_txacct``, ``vg_twheel``
+     - the unused select arm in front of ``count`` in ``vg_fifo``
      - the count takes +1 or -1 whenever push and pop differ
    * - ``vg_stats``
      - the read of ``drop_snap_q`` (10 entries) and ``class_snap_q`` (14) with the 4-bit
        ``rd_index``
      - the read goes through copies padded with zeros to 16 entries; the range checks stay
+   * - ``vg_twheel``
+     - the append valid bit of each slot (``append_valid`` in ``vg_twheel_lists``). The
+       reader cuts ``list_valid_q`` down to the bits that the slot can reach but keeps the
+       whole index, so the index can run past the end of the part that is left
+     - the slot's own sub-list bits are taken first, and the sub-list index picks one
+   * - ``vg_np``
+     - the default arm of the select in front of ``ctl_valid_q``, which the load enable never
+       passes, and the count of the CNP queue (``vg_np_queue``), written as in ``vg_fifo``
+     - ``ctl_valid_q`` is loaded from one expression, and the count as in ``vg_fifo``
 
-The references of these four units now hold no unknown, and their synthesized and routed
-netlists are proved with ``golden_x: free`` (Results). Every changed path keeps more than
+The references of these six units now hold no unknown, and their routed netlists are proved
+with ``golden_x: free`` (Results). Every changed path of the first four keeps more than
 890 ps of setup slack in the synthesized netlists of ``make pnr-synth`` at the slow corner,
 against the same paths of the RTL before (in brackets): the statistics read +1,329.7 ps
 (+1,327.5), ``live_q`` +896.0 ps (+895.9, the worst path of ``vg_csr`` both times),
 ``commit_status_q``, ``drain_req_q`` and ``static_tc_q`` +1,817.9, +1,870.3 and +1,812.3 ps
 (+1,882.0, +1,531.8 and +1,208.4), and the FIFO counts of ``vg_evpipe`` and ``vg_txacct``
 +1,454.5 and +1,687.9 ps (+1,349.6 and +1,697.0). ``vg_rpalu``, ``vg_recip``, ``vg_txarb``
-and ``vg_ctx`` had no unknown. The list keeps these allowances:
-
-- ``vg_np``: the default arm of the select in front of ``ctl_valid_q``, which the register's
-  load enable never passes
-- ``vg_twheel``: an index past the end of a table, not yet traced; the wheel is under another
-  change
-- ``vg_pacer``, whose layout does not reach the proof: the default arm of the set and clear
-  select of ``prep_busy`` in ``u_coarse``, which its load enable never passes, and the read of
-  the 12-entry return FIFO of ``u_head`` with a 4-bit pointer, which wraps at 11
+and ``vg_ctx`` had no unknown. The list keeps one allowance, for ``vg_pacer``, whose layout
+does not reach the proof: the default arm of the set and clear select of ``prep_busy`` in
+``u_coarse``, which its load enable never passes, and the read of the 12-entry return FIFO of
+``u_head`` with a 4-bit pointer, which wraps at 11.
 
 Results
 =======
@@ -344,15 +347,16 @@ Results
 Units
 -----
 
-Each unit below was laid out alone with the settings above, from the RTL of the commit that
-also carries these figures (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, then
-``pnr/pnr_table.py``). Slacks are in ps. Utilization is after the hold repairs, and the hold
-buffers are those of all hold repairs together. The rows of ``vg_csr``, ``vg_evpipe``,
-``vg_txacct`` and ``vg_stats`` are of the RTL that takes the unknowns out of their references
-(The equivalence check), each run by ``make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2
-pnr-unit-<unit>``, two at a time, with the allowance list in place. The other rows are of the
-RTL before it and were not run again, although ``vg_twheel`` (like ``vg_pacer``) holds FIFOs
-whose count it changed.
+Each unit below was laid out alone with the settings above, then ``pnr/pnr_table.py``.
+Slacks are in ps. Utilization is after the hold repairs, and the hold buffers are those of all
+hold repairs together. The rows of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and ``vg_stats``
+are of the RTL that takes the unknowns out of their references, each run by
+``make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time. The
+rows of ``vg_np`` and ``vg_twheel`` are of the RTL with the CNP queue and the wheel's slot
+lists in modules of their own and no unknown in either reference (``make PNR_CORES=3
+SYNTH_THREADS=3 pnr-unit-vg_np`` and ``pnr-unit-vg_twheel``), before the ``vg_fifo`` count
+rewrite reached them, which changes no function. The other rows are of the RTL before both
+changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``).
 
 .. list-table::
    :header-rows: 1
@@ -435,15 +439,15 @@ whose count it changed.
      - 30,130
      - 81%
    * - ``vg_np``
-     - 21,260 and 2 macros
-     - +473.7
-     - +41.0
-     - +1,218.8
-     - +8.1
-     - 47,420
+     - 21,277 and 2 macros
+     - +446.5
+     - +36.8
+     - +1,210.4
+     - +7.7
+     - 47,400
      - 0
      - proved
-     - 24,334
+     - 24,378
      - 66%
    * - ``vg_txacct``
      - 30,961 and 2 macros
@@ -468,39 +472,42 @@ whose count it changed.
      - 76,588
      - 68%
    * - ``vg_twheel``
-     - 134,444 and 4 macros
-     - +22.8
-     - +25.2
-     - +1,035.0
-     - +6.4
-     - 249,678
+     - 133,042 and 4 macros
+     - +231.7
+     - +18.4
+     - +1,129.8
+     - -1.7 (fails)
+     - 252,448
      - 0
      - proved
-     - 107,245
+     - 112,186
      - 60%
 
-Every unit in the table closes. Setup and hold are met at both corners (no negative slack,
-so no total negative slack), every signal net is routed, the router leaves no DRC violation,
-and the equivalence checker proves each routed netlist equal to its RTL (exit 0). The same
-settings closed the same units on the RTL before the deadline and epoch changes, with figures
-within a few ps of these.
+Every unit in the table but ``vg_twheel`` closes. Setup and hold are met at both corners (no
+negative slack, so no total negative slack), every signal net is routed, the router leaves no
+DRC violation, and the equivalence checker proves each routed netlist equal to its RTL (exit
+0). The same settings closed the same units on the RTL before the deadline and epoch changes,
+with figures within a few ps of these.
 
-``vg_twheel`` is in the table too. On the current RTL, with its 18-bit deadlines, it has
-134,444 cells, and with the macro placer's own placement its first run stopped with 467
-violations at the pin edge of a macro (a second call of the router did not change that). With
-the macro columns of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` it closes.
+``vg_twheel`` misses hold at BC by 1.7 ps at one end, from ``sweep_ptr_q[4]`` of bank 2's
+tables to the write address of its node-table macro, and meets every other figure. The run on
+the RTL before the split, with 134,444 cells, closed with +6.4 ps of BC hold and +22.8 ps of
+WC setup. With the macro placer's own placement that RTL had stopped with 467 violations at the
+pin edge of a macro (a second call of the router did not change that), and the macro columns
+of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` cleared them. The first run on the current RTL was
+killed in the clock tree stage when the shared machine ran out of memory, and the row is from
+the second. It was not run again with a larger hold margin.
 
 Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
 register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
 (``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
 76,588 on the 56,580 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
 The worst hold slacks at BC stay small even with the margin (a few ps, +1.8 ps on
-``vg_evpipe``), because the repair stops once each path meets it on estimated wires.
+``vg_evpipe``, and -1.7 ps on ``vg_twheel`` once routed), because the repair stops once each
+path meets it on estimated wires.
 
-The equivalence proofs of ``vg_np`` and ``vg_twheel`` let an unknown of the reference match
-any value, each under its named allowance (see The equivalence check). Those of ``vg_csr``,
-``vg_evpipe``, ``vg_txacct`` and ``vg_stats`` no longer do: their references hold no unknown,
-and the synthesized netlist and the routed one of each are proved with ``golden_x: free``.
+No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
+in the allowance list (see The equivalence check).
 
 The top itself is synthesized whole at the layout size (``make pnr-top``): 521,711 cells,
 104,977 registers and 156 macros, with a worst setup slack of -82.5 ps before layout, in the
@@ -508,15 +515,15 @@ pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on i
 (CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
 state with every control output known over 3,055 cycles, ready 10 cycles into the run.
 
-The pacer does not close (see Unit by unit, the wheel and the pacer below), so ``make pnr``
-fails on its row. This is the second attempt at the layout, and the miss is recorded with
+The pacer does not close (see Unit by unit, the wheel and the pacer below), and the wheel
+misses BC hold by 1.7 ps, so ``make pnr`` fails on their rows. This is the second attempt at the layout, and the miss is recorded with
 its best figures.
 
 Open items:
 
 - ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
-- the unknown in the reference of ``vg_twheel`` has not been traced to its source, and
-  ``vg_np``, ``vg_twheel`` and ``vg_pacer`` keep allowances in ``pnr/equiv_allow.txt``
+- ``vg_twheel``: -1.7 ps of hold at BC at a node-table macro's write address after the route
+- ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
 
@@ -643,9 +650,9 @@ current RTL is given under Units above; the pacer was not laid out again.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden
-unknowns as don't-care). The job still chose don't-care for the wheel, because the reader's
-findings for it name an unknown from an index and one from a constant, which we have not traced
-yet.
+unknowns as don't-care). The job chose don't-care for the wheel, because the reader's findings
+for it named an unknown from an index and one from a constant. Both are traced and removed
+under The equivalence check.
 
 The first run, without the hold margin, ended with -3.7 ps of hold at BC (-57.1 total) from
 ``g_bank[1].u_bank.u_relink_fifo.mem[1][0]`` to ``g_bank[1].u_bank.s1_q[26]``, and was
