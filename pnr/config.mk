@@ -73,10 +73,14 @@ ifeq ($(DESIGN_NAME),vg_evpipe)
 endif
 
 # Detailed routing took up to 4 ps of hold slack from the wheel's ends that the repair after
-# the global route had left at zero. The wheel and the pacer therefore keep 10 ps in hand in
-# both hold repairs.
-ifneq ($(filter $(DESIGN_NAME),vg_twheel vg_pacer),)
+# the global route had left at zero. The pacer therefore keeps 10 ps in hand in both hold
+# repairs. The wheel missed by 1.7 ps at 10 ps after its slot lists moved into a module of
+# their own, so it keeps 15 ps.
+ifeq ($(DESIGN_NAME),vg_pacer)
 export HOLD_SLACK_MARGIN = 10
+endif
+ifeq ($(DESIGN_NAME),vg_twheel)
+export HOLD_SLACK_MARGIN = 15
 endif
 
 # The register-file macro has all its 212 pins on M4 along one long edge. With a 2 um halo, 78
