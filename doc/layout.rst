@@ -354,8 +354,8 @@ are of the RTL that takes the unknowns out of their references, each run by
 ``make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time. The
 rows of ``vg_np`` and ``vg_twheel`` are of the RTL with the CNP queue and the wheel's slot
 lists in modules of their own and no unknown in either reference (``make PNR_CORES=3
-SYNTH_THREADS=3 pnr-unit-vg_np`` and ``pnr-unit-vg_twheel``), before the ``vg_fifo`` count
-rewrite reached them, which changes no function. The other rows are of the RTL before both
+SYNTH_THREADS=3 pnr-unit-vg_np`` and ``pnr-unit-vg_twheel``). The ``vg_np`` row is from before
+the ``vg_fifo`` count rewrite, which changes no function, and the ``vg_twheel`` row from after. The other rows are of the RTL before both
 changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``).
 
 .. list-table::
@@ -473,37 +473,40 @@ changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-
      - 68%
    * - ``vg_twheel``
      - 133,042 and 4 macros
-     - +231.7
-     - +18.4
-     - +1,129.8
-     - -1.7 (fails)
-     - 252,448
+     - +12.2
+     - +23.2
+     - +1,027.2
+     - +3.2
+     - 263,665
      - 0
-     - proved
-     - 112,186
-     - 60%
+     - proved, ``golden_x: free``
+     - 123,370
+     - 61%
 
-Every unit in the table but ``vg_twheel`` closes. Setup and hold are met at both corners (no
+Every unit in the table closes. Setup and hold are met at both corners (no
 negative slack, so no total negative slack), every signal net is routed, the router leaves no
 DRC violation, and the equivalence checker proves each routed netlist equal to its RTL (exit
 0). The same settings closed the same units on the RTL before the deadline and epoch changes,
 with figures within a few ps of these.
 
-``vg_twheel`` misses hold at BC by 1.7 ps at one end, from ``sweep_ptr_q[4]`` of bank 2's
-tables to the write address of its node-table macro, and meets every other figure. The run on
-the RTL before the split, with 134,444 cells, closed with +6.4 ps of BC hold and +22.8 ps of
-WC setup. With the macro placer's own placement that RTL had stopped with 467 violations at the
+``vg_twheel`` missed hold at BC by 1.7 ps at one end in its first run on the split RTL, from
+``sweep_ptr_q[4]`` of bank 2's tables to the write address of its node-table macro, with a
+hold margin of 10 ps (+231.7 ps WC setup). With a margin of 15 ps (``HOLD_SLACK_MARGIN``) the
+second run closed, on the RTL with the ``vg_fifo`` count rewrite as well (``make PNR_DIR=build/pnr
+PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_twheel``). Its worst setup path at WC is now the
+timebase input (``glob_i`` to ``ns_q[47]``) at +12.2 ps, and the first hold repair stopped at
+its buffer limit (29,075 buffers) before the second finished the job. The run on the RTL
+before the split, with 134,444 cells, closed with +6.4 ps of BC hold and +22.8 ps of WC setup. With the macro placer's own placement that RTL had stopped with 467 violations at the
 pin edge of a macro (a second call of the router did not change that), and the macro columns
 of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` cleared them. The first run on the current RTL was
-killed in the clock tree stage when the shared machine ran out of memory, and the row is from
-the second. It was not run again with a larger hold margin.
+killed in the clock tree stage when the shared machine ran out of memory.
 
 Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
 register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
 (``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
 76,588 on the 56,580 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
 The worst hold slacks at BC stay small even with the margin (a few ps, +1.8 ps on
-``vg_evpipe``, and -1.7 ps on ``vg_twheel`` once routed), because the repair stops once each
+``vg_evpipe``), because the repair stops once each
 path meets it on estimated wires.
 
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
@@ -515,14 +518,13 @@ pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on i
 (CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
 state with every control output known over 3,055 cycles, ready 10 cycles into the run.
 
-The pacer does not close (see Unit by unit, the wheel and the pacer below), and the wheel
-misses BC hold by 1.7 ps, so ``make pnr`` fails on their rows. This is the second attempt at the layout, and the miss is recorded with
+The pacer does not close (see Unit by unit, the wheel and the pacer below), so ``make pnr``
+fails on its row. This is the second attempt at the layout, and the miss is recorded with
 its best figures.
 
 Open items:
 
 - ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
-- ``vg_twheel``: -1.7 ps of hold at BC at a node-table macro's write address after the route
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative

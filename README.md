@@ -180,10 +180,9 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 9 of the 11 units, all but the pacer and the wheel | every unit | `make pnr` |
-| least slack over the closed units | WC setup +156.6 ps (`vg_txacct`), WC hold +36.8 ps (`vg_np`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
+| units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 10 of the 11 units, all but the pacer | every unit | `make pnr` |
+| least slack over the closed units | WC setup +12.2 ps (`vg_twheel`), WC hold +36.8 ps (`vg_np`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
 | `vg_np` layout | closed: WC setup +446.5 ps, WC hold +36.8 ps, BC hold +7.7 ps, 47,400 nets routed, no DRC violation, routed netlist proved equal without the unknown allowance | closed | `make pnr-unit-vg_np` |
-| `vg_twheel` layout | not closed: BC hold -1.7 ps at one end (a reset-sweep pointer to a node-table macro's write address); WC setup +231.7 ps, WC hold +18.4 ps, 252,448 nets routed, no DRC violation, routed netlist proved equal without the unknown allowance | closed | `make pnr-unit-vg_twheel` |
 | `vg_pacer` layout | not closed: detailed routing stalls at the macros' pin edges, 4,064 violations at best (setup +4.3 ps and hold +10.0 ps after the global route), on the RTL before the latest pacer fixes | closed | `make pnr-unit-vg_pacer` |
 | top at the layout size, synthesized | 521,711 cells, 104,977 registers, 156 macros | reported | `make pnr-top` |
 | `top_cnp_port` on the synthesized top | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
@@ -208,6 +207,6 @@ run and the weaknesses we know of.
 | pacer location table | the pacer keeps one flop array over 4,096 bits (16,384 bits) because it takes up to three writes per cycle |
 | correction latency | the specification bounds the time from a report to its correction at 52 cycles (Backlog reports), read from the queue depths; no test or proof checks it yet |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt` (an unused select arm and a FIFO read past its end, both traced), and its layout does not reach the proof. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
-| hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel misses it by 1.7 ps, so a small change can turn them negative |
+| hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
