@@ -199,7 +199,7 @@ run and the weaknesses we know of.
 | issue | reason or status |
 |---|---|
 | setup timing | in synthesis of the full top at the slow corner (before layout) the pacer misses 3.0 ns in the class head's re-grant loop (`head` back into `head` in `vg_pacer_class`), -120.9 ps in the last run and -80.9 ps at best, after two rounds of restructuring. Every other unit has positive slack in the top, the notification point the least at +26.1 ps. The top's estimate after layout is -13.7 ps |
-| layout | the pacer's unit layout does not close: detailed routing stalls at the pin edges of its register-file macros (best run, on the RTL before the latest pacer fixes: setup +4.3 ps and hold +10.0 ps after the global route, then 4,064 violations at best, stopped at 11,320).  Every other unit closes (`make pnr`), and the whole-top layout of the first attempt did not close either |
+| layout | the pacer's unit layout does not close: detailed routing stalls at the pin edges of its register-file macros (best run, on the RTL before the latest pacer fixes: setup +4.3 ps and hold +10.0 ps after the global route, then 4,064 violations at best, stopped at 11,320). Every other unit closes (`make pnr`), and the whole-top layout of the first attempt did not close either |
 | pacer corrections in a shared class | a correction (`adj`) does not move a QP already placed in a calendar slot. With heads reported at 4,194 bytes and 162-byte packets sent by 120 QPs of one class at 1 to 10 Gb/s, each QP delivers about 4% of Rc (`top_tx_adj_slow_class`, `_late`). A fix needs an unlink beside the calendar walk and the appends, and that test's load also needs more than the schedule pipeline's one operation per cycle. Corrections of QPs in head registers and positive corrections are within 0.5% |
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9529 grants per cycle and runs of up to 524 cycles without a grant (`top_tx_throughput_dcqcn_settled`), because the coarse calendar's cascade takes the fine calendar's insert port ahead of the schedule pipeline. From a cold start the transport's reports never catch up and every grant needs a correction, 0.7318 grants per cycle (`top_tx_throughput_dcqcn`); the specification has no rule yet for a transport with a backlog of reports (for example one waiting report per QP, with corrections added) |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
