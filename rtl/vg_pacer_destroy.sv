@@ -19,6 +19,8 @@ module vg_pacer_destroy
     // Location writes from every list that takes or hands out a QP
     input logic          fine_app_i,
     input logic [QI-1:0] fine_app_qpn_i,
+    input logic          casc_app_i,
+    input logic [QI-1:0] casc_app_qpn_i,
     input logic          coarse_app_i,
     input logic [QI-1:0] coarse_app_qpn_i,
     input logic          elig_app_i,
@@ -37,6 +39,7 @@ module vg_pacer_destroy
 
     // Unlink and flush
     output logic             unlink_fine_o,
+    output logic             unlink_cascade_o,
     output logic             unlink_coarse_o,
     output logic             unlink_elig_o,
     output logic [QPN_W-1:0] unlink_qpn_o,
@@ -47,7 +50,7 @@ module vg_pacer_destroy
     output logic [QPN_W-1:0] done_qpn_o
 );
 
-  // Location table. Four movers write it, a QP being in one place at a time.
+  // Location table. Five movers write it, a QP being in one place at a time.
   vg_pc_loc_e loc[CFG.num_qp];
 
   logic clear_loc;
@@ -61,6 +64,9 @@ module vg_pacer_destroy
     end else begin
       if (fine_app_i) begin
         loc[fine_app_qpn_i] <= LOC_FINE;
+      end
+      if (casc_app_i) begin
+        loc[casc_app_qpn_i] <= LOC_CASCADE;
       end
       if (coarse_app_i) begin
         loc[coarse_app_qpn_i] <= LOC_COARSE;
@@ -168,6 +174,7 @@ module vg_pacer_destroy
   assign freeze_o = (state != ST_IDLE);
   assign sched_freeze_o = (state != ST_IDLE) && (state != ST_SETTLE);
   assign unlink_fine_o = (state == ST_UNLINK) && (where == LOC_FINE);
+  assign unlink_cascade_o = (state == ST_UNLINK) && (where == LOC_CASCADE);
   assign unlink_coarse_o = (state == ST_UNLINK) && (where == LOC_COARSE);
   assign unlink_elig_o = (state == ST_UNLINK) && (where == LOC_ELIG);
   assign unlink_qpn_o = qpn;
@@ -193,6 +200,14 @@ module vg_pacer_destroy
     @(posedge clk_i) disable iff (!rst_ni) !clash(
         fine_app_i, fine_app_qpn_i, coarse_app_i, coarse_app_qpn_i
     ) && !clash(
+        fine_app_i, fine_app_qpn_i, casc_app_i, casc_app_qpn_i
+    ) && !clash(
+        casc_app_i, casc_app_qpn_i, coarse_app_i, coarse_app_qpn_i
+    ) && !clash(
+        casc_app_i, casc_app_qpn_i, elig_app_i, elig_app_qpn_i
+    ) && !clash(
+        casc_app_i, casc_app_qpn_i, elig_pop_i, elig_pop_qpn_i
+    ) && !clash(
         fine_app_i, fine_app_qpn_i, elig_app_i, elig_app_qpn_i
     ) && !clash(
         fine_app_i, fine_app_qpn_i, elig_pop_i, elig_pop_qpn_i
@@ -209,7 +224,8 @@ module vg_pacer_destroy
 
   property p_no_moves_while_unlinking;
     @(posedge clk_i) disable iff (!rst_ni)
-      state == ST_UNLINK || state == ST_WAIT |-> !fine_app_i && !coarse_app_i && !elig_pop_i;
+      state == ST_UNLINK || state == ST_WAIT |->
+        !fine_app_i && !casc_app_i && !coarse_app_i && !elig_pop_i;
   endproperty
   assert property (p_no_moves_while_unlinking)
   else $error("vg_pacer_destroy: a list moved during an unlink");

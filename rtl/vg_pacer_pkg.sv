@@ -14,11 +14,12 @@ package vg_pacer_pkg;
   localparam int unsigned PEND_W = 56;
 
   // Where a QP is linked
-  typedef enum logic [1:0] {
-    LOC_NONE   = 2'd0,
-    LOC_FINE   = 2'd1,
-    LOC_COARSE = 2'd2,
-    LOC_ELIG   = 2'd3
+  typedef enum logic [2:0] {
+    LOC_NONE    = 0,
+    LOC_FINE    = 1,
+    LOC_CASCADE = 2,
+    LOC_COARSE  = 3,
+    LOC_ELIG    = 4
   } vg_pc_loc_e;
 
   // Insert into the calendar
