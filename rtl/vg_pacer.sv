@@ -312,11 +312,14 @@ module vg_pacer
   logic [TC_W-1:0] due_cls;
   logic fine_loc;
   logic [QI-1:0] fine_loc_qpn;
+  logic cascade_loc;
+  logic [QI-1:0] cascade_loc_qpn;
   logic coarse_loc;
   logic [QI-1:0] coarse_loc_qpn;
   logic fine_idle;
   logic coarse_idle;
   logic unlink_fine;
+  logic unlink_cascade;
   logic unlink_coarse;
   logic unlink_elig;
   logic [QPN_W-1:0] unlink_qpn;
@@ -348,9 +351,12 @@ module vg_pacer
       .elig_cls_o    (due_cls),
       .loc_wr_en_o   (fine_loc),
       .loc_wr_qpn_o  (fine_loc_qpn),
+      .casc_loc_en_o (cascade_loc),
+      .casc_loc_qpn_o(cascade_loc_qpn),
       .freeze_i      (freeze),
       .idle_o        (fine_idle),
       .unlink_valid_i(unlink_fine),
+      .unlink_casc_i (unlink_cascade),
       .unlink_qpn_i  (unlink_qpn),
       .unlink_done_o (fine_unlinked)
   );
@@ -486,6 +492,8 @@ module vg_pacer
       .req_qpn_i       (ctl.qpn),
       .fine_app_i      (fine_loc),
       .fine_app_qpn_i  (fine_loc_qpn),
+      .casc_app_i      (cascade_loc),
+      .casc_app_qpn_i  (cascade_loc_qpn),
       .coarse_app_i    (coarse_loc),
       .coarse_app_qpn_i(coarse_loc_qpn),
       .elig_app_i      (elig_loc),
@@ -500,6 +508,7 @@ module vg_pacer
       .elig_idle_i     (elig_idle),
       .ret_empty_i     (ret_empty),
       .unlink_fine_o   (unlink_fine),
+      .unlink_cascade_o(unlink_cascade),
       .unlink_coarse_o (unlink_coarse),
       .unlink_elig_o   (unlink_elig),
       .unlink_qpn_o    (unlink_qpn),
