@@ -56,6 +56,7 @@ module vg_pacer_coarse
 
   logic [SLOTS-1:0][SUBS-1:0] list_valid;
   logic [SLOTS-1:0][SUBS-1:0][QPN_W-1:0] list_tail;
+  logic [SLOTS-1:0][SUB_W-1:0] slot_sub;
   logic [CW-1:0] casc_next;
   logic [CW-1:0] claim_coarse;
 
@@ -73,6 +74,7 @@ module vg_pacer_coarse
   assign app_coarse = app_i.slot[SLOT_W-1:SHIFT];
   assign app_ahead = app_coarse - casc_next;
   assign app_index = (app_ahead >= CW'(SLOTS)) ? CI'(casc_next + CW'(SLOTS - 1)) : CI'(app_coarse);
+  assign app_sub = slot_sub[app_index];
   assign app_old_valid = list_valid[app_index][app_sub&SUB_MASK];
   assign app_old_tail = list_tail[app_index][app_sub&SUB_MASK];
   assign app_where = '{slot: app_index, sub: app_sub};
@@ -80,11 +82,14 @@ module vg_pacer_coarse
   assign loc_wr_en_o = app_valid_i;
   assign loc_wr_qpn_o = app_i.qpn[QI-1:0];
 
+  // Each slot turns its own sub-lists, so their lengths differ by at most one and the
+  // cascade's cursors stay busy together to the end of the slot
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      app_sub <= '0;
+      slot_sub <= '0;
     end else if (app_valid_i) begin
-      app_sub <= (32'(app_sub) == SUBS - 1) ? '0 : app_sub + SUB_W'(1);
+      slot_sub[app_index] <= (32'(app_sub) == SUBS - 1) ? '0 : app_sub + SUB_W'(1);
     end
   end
 
@@ -369,6 +374,68 @@ module vg_pacer_coarse
   endproperty
   assert property (p_unlink_frozen)
   else $error("vg_pacer_coarse: unlink while the calendar moves");
+
+`ifndef FORMAL
+  // A cascade hands its n entries to the fine level within n + 8 cycles, counted from the
+  // cycle it starts, unless a destroy stopped it, the fine level held it up or a destroy
+  // took entries out of its slot and left the sub-lists uneven. One sub-list hands out an
+  // entry every other cycle, so the bound needs two or more.
+  logic [SLOTS-1:0] slot_unlinked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_unlinked <= '0;
+    end else begin
+      if (casc_start) begin
+        slot_unlinked[casc_index] <= 1'b0;
+      end
+      if (ul_fix) begin
+        slot_unlinked[ul_where.slot] <= 1'b1;
+      end
+    end
+  end
+
+  localparam int unsigned CASC_SLACK = 8;
+
+  int   casc_cycle;
+  int   casc_last;
+  int   casc_entries;
+  logic casc_open;
+  logic casc_disturbed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      casc_open <= 1'b0;
+      casc_cycle <= 0;
+      casc_last <= 0;
+      casc_entries <= 0;
+      casc_disturbed <= 1'b0;
+    end else if (prep_start) begin
+      casc_open <= 1'b1;
+      casc_cycle <= 1;
+      casc_entries <= 0;
+      casc_last <= 0;
+      casc_disturbed <= freeze_i || slot_unlinked[casc_index];
+    end else if (casc_open) begin
+      casc_cycle <= casc_cycle + 1;
+      if (freeze_i || (casc_valid_o && !casc_ready_i)) begin
+        casc_disturbed <= 1'b1;
+      end
+      if (casc_valid_o && casc_ready_i) begin
+        casc_entries <= casc_entries + 1;
+        casc_last <= casc_cycle;
+      end
+      if (!prep_busy && !chase_busy && !casc_valid_o) begin
+        casc_open <= 1'b0;
+        assert (SUBS == 1 || casc_disturbed || casc_last + 1 <= casc_entries + int'(CASC_SLACK))
+        else
+          $error(
+              "vg_pacer_coarse: cascade of %0d entries took %0d cycles", casc_entries, casc_last + 1
+          );
+      end
+    end
+  end
+`endif
 
 `endif
 
