@@ -88,6 +88,8 @@ TESTS = [
     Test("pacer_share", seed=16, plusargs=["+phase=share", "+cycles=20000"], **PACER),
     Test("pacer_walk_divert", seed=17, plusargs=["+phase=walk_divert", "+cycles=60000"],
          **PACER),
+    Test("pacer_walk_lag_ring", seed=24, plusargs=["+phase=walk_lag_ring", "+cycles=60000"],
+         **PACER),
     Test("pacer_adj_pop", seed=19, plusargs=["+phase=adj_pop", "+cycles=48"], **PACER),
     Test("pacer_reload", seed=20, plusargs=["+phase=reload", "+cycles=20000"], **PACER),
     Test("pacer_adj_slow", seed=21, plusargs=["+phase=adj_slow", "+cycles=400000"], **PACER),

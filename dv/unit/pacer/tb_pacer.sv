@@ -860,6 +860,51 @@ module tb_pacer;
     end
   end
 
+  // While the walk_lag_ring phase runs, the calendar must release no QP toward the eligible
+  // lists before the slot it was placed in has fully passed. The head would hold back a QP
+  // released early, so a take alone does not show it. The phase also counts the ring QPs
+  // placed 2,048 or more slots past the walk's claim pointer while the walk lags 48 slots or
+  // more, which a ring measured from now would take.
+  localparam int LAG_SLOTS = 48;
+  localparam int SLOT_BITS = vg_pacer_pkg::SLOT_W;
+
+  bit lag_watch = 1'b0;
+  int lag_inserts = 0;
+  int early_releases = 0;
+  longint lag_worst = 0;
+  logic [SLOT_BITS-1:0] placed_slot[NUM_QP];
+  bit placed[NUM_QP];
+
+  always @(posedge clk) begin
+    logic [SLOT_BITS-1:0] lag, ahead, wait_slots;
+    int q;
+    if (lag_watch) begin
+      lag   = u_dut.u_fine.now_slot_i - u_dut.u_fine.claim_slot;
+      ahead = u_dut.u_fine.ins_i.slot - u_dut.u_fine.claim_slot;
+      if (!lag[SLOT_BITS-1] && longint'(lag) > lag_worst) lag_worst = longint'(lag);
+      if (u_dut.u_fine.elig_valid_o && u_dut.u_fine.elig_ready_i) begin
+        q = int'(u_dut.u_fine.elig_qpn_o);
+        wait_slots = placed_slot[q] - u_dut.u_fine.now_slot_i;
+        if (placed[q] && !wait_slots[SLOT_BITS-1]) begin
+          early_releases++;
+          fail($sformatf(
+               "QP %0d released by the calendar %0d slots before its slot has passed",
+               q,
+               longint'(wait_slots) + 1
+               ));
+        end
+      end
+      if (u_dut.u_fine.ins_valid_i && u_dut.u_fine.ins_ready_o) begin
+        q = int'(u_dut.u_fine.ins_i.qpn);
+        placed_slot[q] = u_dut.u_fine.ins_i.slot;
+        placed[q] = 1'b1;
+        if (u_dut.u_fine.ins_i.cls == 1 && !lag[SLOT_BITS-1] && lag >= SLOT_BITS'(LAG_SLOTS) &&
+            !ahead[SLOT_BITS-1] && ahead >= SLOT_BITS'(CFG.cal_fine_slots))
+          lag_inserts++;
+      end
+    end
+  end
+
   // Scenario helpers, run at the falling edge
 
   task automatic wait_cycles(input int n);
@@ -1526,6 +1571,68 @@ module tb_pacer;
     drain(200_000);
   endtask
 
+  // A crowd of slow QPs whose next departures close up keeps the fine walk behind now, while
+  // ring QPs are placed about 32.3 us ahead. Measured from now, such an insert would land on a
+  // slot index that the walk has still to claim in the current lap and leave 32.8 us early.
+  // The crowd's gaps shrink by 4.5 ns from QP to QP while their first grants come 3 ns apart,
+  // so 4,000 departures fall within about 6 us and the walk needs about 12 us for them.
+  task automatic phase_walk_lag_ring(input int cycles);
+    int crowd, ring, rate;
+    real gap_ns;
+    crowd = 4000;
+    ring  = 64;
+    if (NUM_QP < crowd + ring) begin
+      fail($sformatf("the walk_lag_ring phase needs more than %0d QPs", NUM_QP));
+      return;
+    end
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+
+    // Rates from the gap of a 4,194-byte packet: 32,000 LSB (1 Gb/s) gives 33,552 ns
+    for (int q = 0; q < crowd; q++) begin
+      gap_ns = 60_000.0 - 4.5 * real'(q);
+      rate = int'(32_000.0 * 33_552.0 / gap_ns);
+      refill_len[q] = LEN_LARGE;
+      qp_rate[q] = rate;
+      send_ivl(RU_CREATE, q, 0, rate);
+    end
+    for (int q = crowd; q < crowd + ring; q++) begin
+      gap_ns = 32_240.0 + 2.5 * real'(q - crowd);
+      rate = int'(32_000.0 * 33_552.0 / gap_ns);
+      refill_len[q] = LEN_LARGE;
+      qp_rate[q] = rate;
+      send_ivl(RU_CREATE, q, 1, rate);
+    end
+    while (ivl_q.size() != 0) @(negedge clk);
+    wait_cycles(CREATE_SETTLE + 2);
+
+    // Every QP waits on its eligible list behind a held arbiter, then the crowd is granted in
+    // QPN order, one per cycle, with the ring QPs first whenever they are due
+    refill = 1'b1;
+    refill_limit = crowd + ring;
+    quiet_grants = 1'b1;
+    take_pct = 0;
+    measure_class = 0;
+    priority_class = 1;
+    for (int q = 0; q < crowd + ring; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+    wait_cycles(8_000);
+    take_pct  = 100;
+    lag_watch = 1'b1;
+    wait_cycles(cycles);
+    lag_watch = 1'b0;
+    $display(
+        "MEASURED: pacer walk lag: worst lag %0d slots, %0d ring inserts 2,048 or more slots past the claim pointer while the walk lagged, %0d early releases",
+        lag_worst, lag_inserts, early_releases);
+    if (lag_inserts == 0)
+      fail("no ring insert lay 2,048 or more slots past the claim pointer while the walk lagged");
+    measure_class  = -1;
+    priority_class = -1;
+    drain(400_000);
+  endtask
+
   // Returning QPs of class 0 against a stream of activations in class 1. Every class 0 take
   // goes back through the schedule pipeline, because its gap is above 32 ns and others wait.
   task automatic phase_share(input int cycles);
@@ -1809,6 +1916,10 @@ module tb_pacer;
       "walk_divert": begin
         cycle_limit = cycles + 300_000;
         phase_walk_divert(cycles);
+      end
+      "walk_lag_ring": begin
+        cycle_limit = cycles + 500_000;
+        phase_walk_lag_ring(cycles);
       end
       default: fail($sformatf("unknown phase %s", phase));
     endcase
