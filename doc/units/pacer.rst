@@ -30,16 +30,18 @@ Structure
    * - ``vg_pacer_sched``
      - schedule pipeline, sole owner of the schedule table
    * - ``vg_pacer_fine``
-     - fine calendar level: slot-word appends, the walk, and routing to the coarse level or
-       straight to the eligible lists
+     - fine calendar level with its two families of slot lists (schedule inserts and
+       cascades), the walk over both, and routing to the coarse level or straight to the
+       eligible lists
    * - ``vg_pacer_coarse``
-     - coarse calendar level and its cascade into the fine level
+     - coarse calendar level and its cascade into the fine level's cascade family
    * - ``vg_pacer_list``
      - next and prev tables of one family of lists, the links written at an append, and the
-       destroy unlink (one instance each in the fine, coarse and eligible levels)
+       destroy unlink (one instance in each fine family, the coarse level and the eligible
+       level)
    * - ``vg_pacer_chase``
      - cursor engine that walks several linked sub-lists at one entry per cycle (used by the
-       walk and the cascade)
+       walk of each fine family and by the cascade)
    * - ``vg_pacer_elig``
      - eligible lists, pop engine, departure copy, interval and head-length copies read at pop
    * - ``vg_pacer_head``
@@ -111,32 +113,74 @@ any rate below about 15.6 Mb/s, and the wrapped amount moves the QP the wrong wa
 Calendar
 --------
 
-The fine level has ``CFG.cal_fine_slots`` slots of 16 ns (2,048, or 32.8 us). A slot word
-holds the slot's lap tag and, for each sub-list, a valid bit, the head (QPN and class) and the
-tail. An insert reads the word, appends to the next sub-list in rotation and writes the word
-back. Inserts whose slot has already passed, and every QP of an unlimited class, skip the slot
-lists and go straight to the eligible lists. Inserts beyond the fine ring go to the coarse
-level.
+The fine level has ``CFG.cal_fine_slots`` slots of 16 ns (2,048, or 32.8 us). It holds two
+families of sub-lists with the same layout. The insert family takes the schedule pipeline's
+inserts and the cascade family takes the coarse level's cascades. Each family has its own slot
+words, its own next and prev tables and its own append port, so a schedule insert and a
+cascaded entry are placed in the same cycle and a cascade never holds up the schedule
+pipeline. The two families share only the coarse level's append port. When a schedule insert
+and a cascaded entry both go to the coarse level in one cycle, the insert goes first and the
+cascade waits a cycle.
 
-The walk claims a slot once ``now`` has passed its end, reads the word one cycle later, and
-queues up to two words. Each cursor takes its sub-list of the oldest queued word as soon as it
-is free, so slots with short lists cost no bubble. A QP therefore never reaches the eligible
+Each sub-list is a stack. An insert reads the slot word, pushes its QP in front of the next
+sub-list in rotation and writes the word back. A slot word holds a valid bit and the front
+QPN of each sub-list, 56 bits with four sub-lists. It is kept in two copies that are written
+together: the insert copy, read by inserts and by destroy, and the walk copy, read by the walk.
+A QP's own next word holds its class, its slot and sub-list, and the QP behind it. The QP at
+the back of a sub-list names itself. A push therefore writes the new QP's next word and the old
+front's prev word, and the slot word holds neither a class nor a tail. Entries of one slot and
+sub-list leave newest first, which costs nothing because they all become due at the same slot
+boundary.
+
+A flop per slot and family says whether an insert has written the slot since the walk last
+claimed it. The walk clears it when it claims the slot, and an insert or the walk that finds it
+clear takes the word as empty. Words left from an earlier lap therefore need no lap tag, and
+the words need no sweep after reset. A jump of the claim pointer after a timebase load clears
+every flag.
+
+The walk claims a slot once ``now`` has passed its end, reads both families' walk copies one
+cycle later and queues up to two words per family. Each family has a cursor per sub-list, and
+a cursor takes its sub-list of the oldest queued word of its family as soon as it is free. A
+cursor reads the next word of each entry in turn and hands the entry out when the word is back,
+so the walk reads one next word per entry. To keep one entry per cycle with room to catch up,
+each family's next table is split into two banks by the lowest QPN bit. A cursor that goes on
+to a next entry reads on one bank, and a cursor that starts a sub-list reads in the same cycle
+on the other. The two walks and the two queues of entries that skip the slot lists are merged
+onto the eligible lists' append port in rotation. A QP therefore never reaches the eligible
 lists before its slot has fully passed.
+
+Inserts whose slot has already passed, and every QP of an unlimited class, skip the slot lists
+and go straight to the eligible lists. The fine ring covers the 2,048 slots from the walk's
+claim pointer on, not from ``now``. An insert 2,048 or more slots past the claim pointer goes
+to the coarse level even when it lies less than 32.8 us ahead of ``now``. Measured this way,
+an insert never lands on a slot index that the walk has still to claim for an earlier lap,
+where a lagging walk would release it 32.8 us early. In ``pacer_walk_lag_ring`` a crowd of
+4,000 QPs whose departures close up keeps the walk up to 381 slots behind ``now`` while QPs
+are placed 32.3 us ahead, and no QP leaves the calendar before its slot has passed.
 
 A coarse slot spans half the fine ring (1,024 fine slots, 16.4 us), and there are
 ``CFG.cal_coarse_slots`` of them (64, about 1 ms). Coarse tails and valid bits are in flops,
 so an append takes one cycle, and the heads are in a table with one entry per slot and
-sub-list. Coarse slot *j* is cascaded once the walk's claim pointer has reached the start of
-slot *j* - 1, which is the first moment the fine ring covers all of *j*, and leaves half a
-ring of lead time. The cascade first reads the slot's heads, one sub-list per cycle, and
-starts its cursors two cycles after the last read (six cycles with four sub-lists). No append
-can reach the slot in that time, because an entry of slot *j* lies inside the fine ring by
-then and an entry beyond the horizon goes to slot *j* - 1. A destroy stops a cascade that is
-still reading its heads, and the cascade starts over afterwards. The cascade hands each entry,
-with its slot number from the coarse link word, to the fine level's insert port ahead of new
-inserts. An entry still beyond the ring goes back to the last
-coarse slot of the horizon. That recirculation only happens beyond the coarse horizon and does
-not touch the schedule pipeline.
+sub-list. Each coarse slot turns through its sub-lists on its own, so their lengths differ by
+at most one. Coarse slot *j* is cascaded once the walk's claim pointer has reached the start of
+slot *j* - 1, which is the first moment the fine ring covers all of *j*, and leaves half a ring
+of lead time (16,384 ns, 5,456 cycles). No append can reach the slot in that time, because an
+entry of slot *j* lies inside the fine ring by then and an entry beyond the horizon goes to
+slot *j* - 1. A destroy stops a cascade that is still reading its heads, and the cascade starts
+over afterwards.
+
+The cascade reads the slot's heads, one sub-list per cycle, and starts its cursors in cycle 6,
+counted from the cycle of the first read. The chase serves a cursor that has a next entry
+before one at its tail, so every next read starts early and the cursors hand out one entry per
+cycle to the end of the slot. Each entry goes, with its slot from the coarse link word, to the
+cascade family's append port. The last of n entries reaches that port in cycle n + 7, so a
+cascade of n entries takes n + 8 cycles and fits its lead time for n up to 5,448. A simulation
+check in ``vg_pacer_coarse`` holds every cascade to this figure, except one that a destroy
+stopped, one the fine level held back, and one whose slot lost entries to a destroy, which can
+leave a sub-list up to twice as long as the others. In ``top_tx_throughput_dcqcn_settled``
+every cascade met it exactly, the largest with 1,612 entries. An entry still beyond the ring
+goes back to the last coarse slot of the horizon. That recirculation only happens beyond the
+coarse horizon and does not touch the schedule pipeline.
 
 Eligible lists and prefetch
 ---------------------------
@@ -283,24 +327,25 @@ are written together. Every family of linked lists keeps its next and prev table
      - pop engine
      - 1 write at the insert, 1 read at the pop
      - correction to a queued QP: 1 write
-   * - fine slot word, copies A and B
-     - 153 (lap tag 33, four sub-lists of 30)
-     - fine inserts
-     - A inserts, B walk
-     - A 1 read and both 1 write per fine insert, B 1 read per slot (every 16 ns)
-     - destroy unlink: A 1 read, 1 write
-   * - slot word written
-     - 1 per slot, in flops
-     - fine inserts and unlinks
-     - read with either slot-word copy
+   * - fine slot word, insert and walk copies, one pair per family
+     - 56 (four sub-lists of a valid bit and the front QPN)
+     - the family's inserts and unlinks
+     - insert copy by inserts and destroy, walk copy by the walk
+     - insert copy 1 read and both copies 1 write per fine insert, walk copy 1 read per slot
+       (every 16 ns)
+     - destroy unlink: insert copy 1 read, both copies at most 1 write
+   * - slot flags
+     - 1 per slot and family, in flops
+     - set by the family's inserts, cleared by the walk's claim and by a pointer jump
+     - inserts and the walk, with the slot word
      - with the slot word
-     - with the slot word
-   * - fine next, fine prev
-     - 16 and 26
-     - fine inserts
+     - none
+   * - fine next (two banks by the lowest QPN bit), fine prev, one set per family
+     - next 29 (QP behind, class, slot, sub-list), prev 13 (QP in front)
+     - the family's inserts
      - next by the walk, prev by destroy
      - next 1 write and 1 read, prev 1 write
-     - destroy unlink: 1 read and at most 1 write each
+     - destroy unlink: next 2 reads and at most 1 write, prev 1 read and at most 1 write
    * - coarse next, coarse prev
      - 60 and 21
      - coarse appends
@@ -320,17 +365,39 @@ are written together. Every family of linked lists keeps its next and prev table
      - next 1 write and 1 read, prev 1 write
      - destroy unlink: 1 read and at most 1 write each
    * - location
-     - 2 per QP, in flops
-     - fine, coarse and eligible appends, pops
+     - 3 per QP, in flops
+     - appends to either fine family, the coarse level and the eligible lists, pops
      - destroy
      - up to three writes for different QPs
      - destroy: 1 read, 1 write
 
-The prev words hold the list identity (slot or class, and sub-list) next to the prev pointer,
-so an unlink needs no other state than the location table.
+The coarse and eligible prev words, and the fine next words, hold the list identity (slot or
+class, and sub-list) next to the link, so an unlink needs no other state than the location
+table. The location codes are none, fine (insert family), cascade (cascade family), coarse
+and eligible.
 
-The location table (16,384 bits) is the one per-QP table that stays in flops, because it
-takes several writes for different QPs in one cycle and a 1R1W table has one write port. We
+.. list-table:: Register-file macros at the layout size (``make pnr-synth PNR_TOP=vg_pacer``)
+   :header-rows: 1
+
+   * - table
+     - macros
+   * - fine slot words, 2 families x 2 copies of 2,048 x 56 bits
+     - 64
+   * - fine next, 2 families x 2 banks of 256 x 29 bits
+     - 4
+   * - fine prev, 2 families x 512 x 13 bits
+     - 2
+   * - all other pacer tables
+     - 37
+   * - pacer in all
+     - 107
+
+The slot words with their 33-bit lap tag took 96 macros before, and the pacer 136.
+
+The location table (24,576 bits) is the one per-QP table that stays in flops, because it
+takes several writes for different QPs in one cycle and a 1R1W table has one write port. With
+the cascade family it has five write ports (two fine families, the coarse level, eligible
+appends and pops). Before the fine level had two families, we
 counted the writes at its ports in a run of ``pacer_throughput_class`` (8,192 QPs in one
 class, every head taken): three writes fell in one cycle (fine append, eligible append and
 pop) in 95,222 of 130,069 cycles. In ``pacer_throughput_spread`` two or three writes fell in
@@ -354,12 +421,12 @@ Pipelines
      - 0 issue and read, 1 split the correction into sign and magnitude, 2 multiply and
        shift the magnitude, 3 forward the last three writes, compute (the sign is applied in
        the adds), write, queue the insert, 4 correction sent to queued entries
-   * - fine insert
+   * - fine insert, either family
      - 0 route (eligible, coarse or fine) and read the slot word, 2 forward the last two word
-       writes, re-check the slot against the walk, write word, links and location
+       writes, re-check the slot against the walk, write word, links, flag and location
    * - walk
-     - 0 claim, 1 read word, 3 word queued, then one entry per cycle toward the eligible
-       lists
+     - 0 claim and clear the flags, 1 read both families' words, 3 words queued, then a
+       cursor's next read, and the entry toward the eligible lists two cycles later
    * - pop
      - 0 pick class and sub-list, read next, departure, interval and length, 2 patch
        updates and push into the prefetch queue
@@ -450,14 +517,16 @@ Hazards
        backward. The cascade pointer otherwise sits at the claim pointer's coarse slot plus
        two, and any other value with an empty coarse level is taken as a load. The timebase
        can only be loaded while no QP exists.
-   * - slot words left behind by the walk, after a load back in time
-     - the walk does not clear the words it reads, and after a backward load their tags come
-       round again. Every jump of the claim pointer finds the calendar empty and clears the
-       written flags below, so those words read as empty (``pacer_reload``)
-   * - slot words after reset
-     - a flop per slot records whether its word was written since reset or since the last
-       jump of the claim pointer, and a word not written since then reads as empty, so the
-       calendar works from the first cycle
+   * - slot words left behind by the walk, from an earlier lap, after a load back in time or
+       after reset
+     - the walk does not clear the words it reads. A slot's flag is cleared when the walk
+       claims it and set by the next insert, which then writes the word afresh, and a word
+       whose flag is clear reads as empty. Every jump of the claim pointer finds the calendar
+       empty and clears all flags (``pacer_reload``)
+   * - an insert 32 us ahead of ``now`` while the walk lags
+     - the ring is measured from the claim pointer, so the insert goes to the coarse level
+       rather than to a slot index the walk has still to claim for this lap
+       (``pacer_walk_lag_ring``)
    * - the schedule and head-length tables after reset
      - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
        and repeats its entry in the next cycle. A report for a QP the sweep has not reached
@@ -492,22 +561,18 @@ grant costs the schedule pipeline two operations, the return of the QP and the c
 in the report that follows. At one operation per cycle that is at most 0.5 grants per cycle,
 so corrections to queued QPs would also have to bypass the schedule pipeline's issue slot.
 
-Runs of up to 524 cycles without a grant with 8,192 QPs and mixed packet lengths
-(``top_tx_throughput_dcqcn_settled``) come from the fine level's insert port. It serves the
-cascade ahead of the schedule pipeline's inserts, so while a coarse slot of a few hundred
-entries cascades, the insert queue fills, the schedule pipeline stops taking returns, and
-every class head keeps a QP it has just granted whose next departure lies 18 us to 31 us
-ahead. The heads then stay not due until the cascade ends. At one grant per cycle the port
-has no spare cycle for the cascade, so every QP that passes through the coarse level costs a
-grant.
+With 8,192 QPs and mixed packet lengths (``top_tx_throughput_dcqcn_settled``) the pacer
+gives 0.9570 grants per cycle. Before the cascade had a port of its own, a cascade took the
+fine level's only insert port and held up the schedule pipeline's returns for up to 524
+cycles, and the test gave 0.9529. Now no run without a grant is longer than one cycle, and
+the remaining shortfall does not come from the calendar.
 
 Configuration limits
 ====================
 
 ``CFG.sublists`` must be a power of two. At the proof size (one sub-list, 8 fine and 4 coarse
-slots) the same RTL runs with one cursor per walk. The slot-word tag keeps all slot bits above
-the ring index, so a slot word untouched for a whole 2^48 ns wrap of the timebase could be
-taken for a current one.
+slots) the same RTL runs with one cursor per walk, and a cascade hands out an entry every
+other cycle.
 
 Timing
 ======
