@@ -177,8 +177,8 @@ cascade family's append port. The last of n entries reaches that port in cycle n
 cascade of n entries takes n + 8 cycles and fits its lead time for n up to 5,448. A simulation
 check in ``vg_pacer_coarse`` holds every cascade to this figure, except one that a destroy
 stopped, one the fine level held back, and one whose slot lost entries to a destroy, which can
-leave a sub-list up to twice as long as the others. In ``top_tx_throughput_dcqcn_settled``
-every cascade met it exactly, the largest with 1,612 entries. An entry still beyond the ring
+leave its sub-lists uneven. In ``top_tx_throughput_dcqcn_settled``, with cascades of up to
+1,612 entries, every cascade took exactly n + 8 cycles. An entry still beyond the ring
 goes back to the last coarse slot of the horizon. That recirculation only happens beyond the
 coarse horizon and does not touch the schedule pipeline.
 
