@@ -6,7 +6,8 @@ The architecture was reviewed before design work by reading it against the requi
 working concrete cases through it and recomputing its budgets. A second reading of the plan
 later added rows 11 to 14. The changes that bound the arbiter's deficit, restart the byte count
 by tag, give the notification scrub its own port, bound timer and byte waits at issue and move
-the pacer's coarse heads onto a RAM were read the same way, which added rows 15 to 18. Each
+the pacer's coarse heads onto a RAM were read the same way, which added rows 15 to 18. A reading of
+the pacer's calendar with two fine insert families and no lap tag added row 19. Each
 row below is a fault that the plan had, with the case that
 shows it, how bad it is, what the design does about it, and the test or run that covers it.
 The tests named in the last column are in ``make test``.
@@ -192,3 +193,12 @@ The tests named in the last column are in ``make test``.
      - low
      - The unit note now states this order. The specification already allowed it.
      - none
+   * - 19
+     - Without a lap tag, an insert 32 us ahead of ``now`` while the walk lags lands on a slot
+       index that the walk has still to claim for the current lap, and is released 32.8 us
+       early.
+     - high
+     - The fine ring is measured from the walk's claim pointer, so such an insert goes to the
+       coarse level.
+     - ``pacer_walk_lag_ring`` (a copy with the ring measured from ``now`` released QPs 1,822
+       to 1,912 slots early and failed it)
