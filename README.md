@@ -11,8 +11,7 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the layouts of the pacer and the wheel have not closed (the wheel misses hold at
-the fast corner by 1.7 ps), the full-size top misses 3.0 ns in the
+still missing: the layout of the pacer has not closed, the full-size top misses 3.0 ns in the
 pacer before layout, and two pacing figures of the requirements are not met with mixed packet
 lengths (a QP that shares its class loses its length corrections, and one grant per cycle is
 not sustained). Each is in the known-issues list below with its figure.
@@ -102,8 +101,9 @@ Everything listed here is in the RTL and exercised by `make test`.
   late still finds its deadline passed.
 - Byte accounting against B, restarted on every CNP and create through a tag that cannot
   alias however many CNPs arrive without a completion.
-- Pacer with 48-bit departure times and a 16-bit fraction, a 2,048-slot fine calendar and a
-  coarse level built on one shared linked-list module, four-way split lists, per-class
+- Pacer with 48-bit departure times and a 16-bit fraction, a 2,048-slot fine calendar with
+  separate sub-lists and append ports for new placements and for cascades from the coarse
+  level, a coarse level, linked lists built on one shared module, four-way split lists, per-class
   prefetch and head registers with a one-cycle re-grant loop, the backlog-report path with
   the `adj` correction, and destroy.
 - Transmit arbiter: CNP first, deficit round robin by bytes over unpaused classes, grant
@@ -163,14 +163,16 @@ target named. The targets are the requirements' figures.
 | CI wall time on 8 cores | 37 min 0 s while layout and synthesis runs shared the machine (19 min 31 s on an idle machine in the run before) | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
-table and the failing paths are in `doc/synthesis.rst`.
+table and the failing paths are in `doc/synthesis.rst`. They are of the RTL before the
+calendar's second insert family and the splits of the wheel bank and the notification point,
+and were not run again on the current RTL.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
 | full-size top (8,192 QPs): cells, registers, register-file macros | 614,127 cells, 110,617 registers, 1,082 macros | reported | `make synth` |
 | full-size top: worst setup slack in the top, by unit | pacer -120.9 ps (best run -80.9 ps); np +26.1, recip +111.0, wheel +157.8, rpalu +164.4, arbiter +254.6, txacct +483.3, stats +562.2, evpipe +1,077.9, csr +1,232.9, ctx +1,571.0 ps | 0 ps | `make synth` |
 | full-size top: estimate after layout | -13.7 ps | 0 ps | `make synth` |
-| flop arrays over 4,096 bits | one, the pacer's 16,384-bit location table (three writes per cycle) | none without a reason | `make synth` |
+| flop arrays over 4,096 bits | one, the pacer's 24,576-bit location table (up to five writes per cycle) | none without a reason | `make synth` (on the RTL before the calendar's second insert family; the table grew from 2 to 3 bits per QP with it) |
 
 Layout (`make pnr`, `doc/layout.rst`) lays every unit out alone at 512 QPs (`VG_CFG_LAYOUT`),
 with every bank, sub-list and pipeline of the full size, from one `pnr/config.mk` and the SDC
@@ -183,7 +185,7 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 | units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 10 of the 11 units, all but the pacer | every unit | `make pnr` |
 | least slack over the closed units | WC setup +12.2 ps (`vg_twheel`), WC hold +23.2 ps (`vg_twheel`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
 | `vg_np` layout | closed: WC setup +446.5 ps, WC hold +36.8 ps, BC hold +7.7 ps, 47,400 nets routed, no DRC violation, routed netlist proved equal without the unknown allowance | closed | `make pnr-unit-vg_np` |
-| `vg_pacer` layout | not closed: detailed routing stalls at the macros' pin edges, 4,064 violations at best (setup +4.3 ps and hold +10.0 ps after the global route), on the RTL before the latest pacer fixes | closed | `make pnr-unit-vg_pacer` |
+| `vg_pacer` layout | not closed: detailed routing stalls at the macros' pin edges, 4,064 violations at best (setup +4.3 ps and hold +10.0 ps after the global route), on the RTL before the latest pacer fixes. The calendar's slot words without lap tags bring the pacer from 136 to 107 macros at the layout size (244,950 cells, was 207,192), which has not been laid out | closed | `make pnr-unit-vg_pacer`, `make pnr-synth PNR_TOP=vg_pacer` |
 | top at the layout size, synthesized | 521,711 cells, 104,977 registers, 156 macros | reported | `make pnr-top` |
 | `top_cnp_port` on the synthesized top | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
 | synthesized top from unknown state through reset | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
@@ -204,7 +206,7 @@ run and the weaknesses we know of.
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9529 grants per cycle and runs of up to 524 cycles without a grant (`top_tx_throughput_dcqcn_settled`), because the coarse calendar's cascade takes the fine calendar's insert port ahead of the schedule pipeline. From a cold start the transport's reports never catch up and every grant needs a correction, 0.7318 grants per cycle (`top_tx_throughput_dcqcn`); the specification has no rule yet for a transport with a backlog of reports (for example one waiting report per QP, with corrections added) |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
-| pacer location table | the pacer keeps one flop array over 4,096 bits (16,384 bits) because it takes up to three writes per cycle |
+| pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
 | correction latency | the specification bounds the time from a report to its correction at 52 cycles (Backlog reports), read from the queue depths; no test or proof checks it yet |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt` (an unused select arm and a FIFO read past its end, both traced), and its layout does not reach the proof. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
 | hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
