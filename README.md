@@ -204,6 +204,7 @@ run and the weaknesses we know of.
 | layout | the pacer's unit layout does not close: detailed routing stalls at the pin edges of its register-file macros (best run, on the RTL before the latest pacer fixes: setup +4.3 ps and hold +10.0 ps after the global route, then 4,064 violations at best, stopped at 11,320). Every other unit closes (`make pnr`), and the whole-top layout of the first attempt did not close either |
 | pacer corrections in a shared class | a correction (`adj`) does not move a QP already placed in a calendar slot. With heads reported at 4,194 bytes and 162-byte packets sent by 120 QPs of one class at 1 to 10 Gb/s, each QP delivers about 4% of Rc (`top_tx_adj_slow_class`, `_late`). A fix needs an unlink beside the calendar walk and the appends, and that test's load also needs more than the schedule pipeline's one operation per cycle. Corrections of QPs in head registers and positive corrections are within 0.5% |
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9529 grants per cycle and runs of up to 524 cycles without a grant (`top_tx_throughput_dcqcn_settled`), because the coarse calendar's cascade takes the fine calendar's insert port ahead of the schedule pipeline. From a cold start the transport's reports never catch up and every grant needs a correction, 0.7318 grants per cycle (`top_tx_throughput_dcqcn`); the specification has no rule yet for a transport with a backlog of reports (for example one waiting report per QP, with corrections added) |
+| grant gaps | the specification states no bound on runs of cycles without a grant while the transport is ready and an unpaused class holds a due backlogged QP. The soak checks one grant per cycle only for unlimited classes; a check of every class mode against a bound of 2 cycles, run on this RTL, saw runs of up to 68 cycles and 1,900 to 4,700 runs over 2 per seed, mostly in DCQCN classes, so the bound and the check wait for the pacer's head and return path to change |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
