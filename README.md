@@ -68,7 +68,7 @@ It builds every testbench in the simulator and prints one line per test and a cl
 |---|---|---|
 | `make lint` | the two linters and the format check on each shipped file list | yes |
 | `make elab` | synthesis reads the whole design and finds no unintended latch, loop, undriven or multiply driven net | yes |
-| `make mutants` | the 32 one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree | yes |
+| `make mutants` | the 31 one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree | yes |
 | `make coverage` | the whole suite again in the simulator that counts line, branch and cover-point coverage (`doc/verification_coverage.rst`) | yes |
 | `make formal` | the proofs at the proof size with their covers (`doc/verification_formal.rst`) | yes |
 | `make synth` | synthesis of every unit and the full-size top at the ASAP7 slow corner (`doc/synthesis.rst`) | no |
@@ -156,7 +156,7 @@ target named. The targets are the requirements' figures.
 | reciprocal worst relative error over all 2^24 rates | 1.53e-5 (2^-16.0) | 2^-15 (specification) | `make test`: `recip_sweep` |
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
-| mutants of the 32-row table | 30 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
+| mutants of the 31-row table (M08 left it with its line, in the calendar's walk) | 29 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
 | line and branch coverage of rtl/, whole suite | 99.8% of lines (3,324 of 3,332), 99.5% of branches (1,430 of 1,437) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
 | proofs at the proof size | 18 in the CI set: 9 bounded (depth 14 to 24), 1 unbounded (arbiter), 2 cover runs and 6 reach goals. The 17 older ones passed in the last whole run; the event-pipeline latency bound (depth 24) passed alone in 629 s after it | every proof states its depth | `make formal` (`evpipe_latency` alone) |
