@@ -38,7 +38,10 @@ The wheel and the pacer
 These two units are far past 40,000 cells at the layout size: ``vg_twheel`` has 131,811
 cells and 25,533 registers with 4 macros, and ``vg_pacer`` 207,192 cells and 36,028 registers
 with 136 macros (``make pnr-unit-vg_twheel`` and ``make pnr-unit-vg_pacer``, in
-``synth/<unit>/summary.txt``). The counts below are read from the names of the registers in
+``synth/<unit>/summary.txt``). Since then the calendar's slot words lost their lap tags and
+the fine level gained a second insert family, which brings the pacer to 244,950 cells,
+41,067 registers and 107 macros (``make pnr-synth PNR_TOP=vg_pacer``); that netlist has not
+been laid out. The counts below are read from the names of the registers in
 the synthesized netlists. The kit's flip-flops have an inverted output only, so most registers
 also bring an inverter (the wheel has 30,411 of the smallest one).
 
