@@ -46,8 +46,9 @@ coverage:
 
 # Proofs at the proof size, with their covers; each bounded proof states its depth
 FORMAL_JOBS ?= 2
-# Seconds per proof; the event-pipeline latency proof takes about 630 s on an idle machine
-FORMAL_TIMEOUT ?= 1800
+# Seconds per proof; the event-pipeline datapath proof took 1,359 s beside the mutants and
+# coverage runs of CI
+FORMAL_TIMEOUT ?= 3600
 .PHONY: formal
 formal:
 	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
