@@ -159,7 +159,7 @@ target named. The targets are the requirements' figures.
 | mutants of the 31-row table (M08 left it with its line, in the calendar's walk) | 29 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
 | line and branch coverage of rtl/, whole suite | 99.8% of lines (3,433 of 3,441), 99.6% of branches (1,486 of 1,492) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
-| proofs at the proof size | 18 in the CI set: 9 bounded (depth 14 to 24), 1 unbounded (arbiter), 2 cover runs and 6 reach goals. The 17 older ones passed in the last whole run; the event-pipeline latency bound (depth 24) passed alone in 629 s after it | every proof states its depth | `make formal` (`evpipe_latency` alone) |
+| proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 1,725 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
 | CI wall time on 8 cores | 37 min 0 s while layout and synthesis runs shared the machine (19 min 31 s on an idle machine in the run before) | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
