@@ -124,7 +124,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9529 and 0.7318 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9570 and 0.7323 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -160,7 +160,7 @@ target named. The targets are the requirements' figures.
 | line and branch coverage of rtl/, whole suite | 99.8% of lines (3,433 of 3,441), 99.6% of branches (1,486 of 1,492) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
 | proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 1,725 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | 37 min 0 s while layout and synthesis runs shared the machine (19 min 31 s on an idle machine in the run before) | half an hour (aim) | `.ci/run` from a clean clone |
+| CI wall time on 8 cores | 35 min 36 s, with nothing else on the machine (the proofs, 1,725 s, run beside the mutants and coverage) | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. They are of the RTL before the
@@ -203,7 +203,7 @@ run and the weaknesses we know of.
 | setup timing | in synthesis of the full top at the slow corner (before layout) the pacer misses 3.0 ns in the class head's re-grant loop (`head` back into `head` in `vg_pacer_class`), -120.9 ps in the last run and -80.9 ps at best, after two rounds of restructuring. Every other unit has positive slack in the top, the notification point the least at +26.1 ps. The top's estimate after layout is -13.7 ps |
 | layout | the pacer's unit layout does not close: detailed routing stalls at the pin edges of its register-file macros (best run, on the RTL before the latest pacer fixes: setup +4.3 ps and hold +10.0 ps after the global route, then 4,064 violations at best, stopped at 11,320). Every other unit closes (`make pnr`), and the whole-top layout of the first attempt did not close either |
 | pacer corrections in a shared class | a correction (`adj`) does not move a QP already placed in a calendar slot. With heads reported at 4,194 bytes and 162-byte packets sent by 120 QPs of one class at 1 to 10 Gb/s, each QP delivers about 4% of Rc (`top_tx_adj_slow_class`, `_late`). A fix needs an unlink beside the calendar walk and the appends, and that test's load also needs more than the schedule pipeline's one operation per cycle. Corrections of QPs in head registers and positive corrections are within 0.5% |
-| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9529 grants per cycle and runs of up to 524 cycles without a grant (`top_tx_throughput_dcqcn_settled`), because the coarse calendar's cascade takes the fine calendar's insert port ahead of the schedule pipeline. From a cold start the transport's reports never catch up and every grant needs a correction, 0.7318 grants per cycle (`top_tx_throughput_dcqcn`); the specification has no rule yet for a transport with a backlog of reports (for example one waiting report per QP, with corrections added) |
+| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9570 grants per cycle (`top_tx_throughput_dcqcn_settled`). The cascade now has its own append port, so no run without a grant is longer than one cycle (it was 524 cycles while a cascade held the only insert port, 0.9529 grants per cycle), and the rest of the shortfall lies outside the calendar. From a cold start the transport's reports never catch up and every grant needs a correction, 0.7323 grants per cycle (`top_tx_throughput_dcqcn`); the specification has no rule yet for a transport with a backlog of reports (for example one waiting report per QP, with corrections added) |
 | grant gaps | the specification states no bound on runs of cycles without a grant while the transport is ready and an unpaused class holds a due backlogged QP. The soak checks one grant per cycle only for unlimited classes; a check of every class mode against a bound of 2 cycles, run on this RTL, saw runs of up to 68 cycles and 1,900 to 4,700 runs over 2 per seed, mostly in DCQCN classes, so the bound and the check wait for the pacer's head and return path to change |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
