@@ -289,6 +289,28 @@ module vg_txarb
       keep_idle, sel_q, sel_onehot_q, head_valid_i, eligible, positive, visit_credit, idle_fewest
   );
 
+  // Parked selection
+  // With no class eligible, the selected class stays selected with one fresh credit if it has
+  // no head, so a head that comes back in the next cycle is granted at once. Dropping the
+  // selection instead cost a second empty cycle, because the decision that follows a new
+  // head is registered. Its deficit is zero at that point, so the credit is exactly one visit.
+  logic park;
+  arb_state_t park_state;
+
+  assign park = (eligible == '0) && (sel_onehot_q & head_valid_i) == '0;
+
+  always_comb begin
+    park_state = idle_state;
+    if (park) begin
+      park_state.sel_valid = 1'b1;
+      for (int c = 0; c < NUM_TC; c++) begin
+        if (sel_onehot_q[c]) begin
+          park_state.deficit[c] = deficit_t'({weight_q[c], QUANTUM_SHIFT'(0)});
+        end
+      end
+    end
+  end
+
   // Decision after a take
   // We decide among the other classes first, without the length. The selected class comes
   // last in the visiting order, so after its take it wins only by needing fewer rounds than
@@ -380,7 +402,7 @@ module vg_txarb
 
   always_comb begin
     if (!grant_valid) begin
-      next_state = idle_state;
+      next_state = park_state;
     end else if (gnt_ready_i) begin
       next_state = taken_state;
     end else begin
@@ -483,6 +505,16 @@ module vg_txarb
     assert property (p_deficit_bound)
     else $error("vg_txarb: deficit of class %0d out of range", c);
   end
+
+  // The sampled reset term keeps the edge that releases reset, whose flops still reset, out
+  property p_park_kept;
+    @(posedge clk_i) disable iff (!rst_ni)
+      rst_ni && !grant_valid && park |=> sel_valid_q && $stable(
+        sel_q
+    );
+  endproperty
+  assert property (p_park_kept)
+  else $error("vg_txarb: parked selection lost");
 
   property p_onehot_match;
     @(posedge clk_i) disable iff (!rst_ni) sel_onehot_q == NUM_TC'(1) << sel_q;

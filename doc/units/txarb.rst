@@ -56,6 +56,16 @@ not positive after one visit needs more rounds, and when every class is in that 
 all the rounds in one cycle. The first class in order that needs the fewest rounds is
 selected, classes before it get that many visits and classes after it one fewer.
 
+When no class has a head and is unpaused, the selected class is parked: if it has no head,
+it stays selected with a deficit of one visit (``weight`` x 4,096, its own deficit being zero
+by then). A head that comes back in the next cycle is then presented at once. Without this,
+``sel_valid_q`` fell in the idle cycle and the registered decision added a second empty
+cycle, which ended many runs without a grant in the soak (Pacer unit document, Runs without
+a grant). The parked class
+is served ahead of classes that show a head in the same cycle. None of them had a head in the
+idle cycle, so the service and byte share bounds, which are stated for classes with a head in
+every cycle, do not change.
+
 A class can only be positive at a visit if it was paused while selected. It then takes its
 turn with what it has left and gets no new credit, because crediting it again let a class of
 weight 255 overflow its deficit after three such pauses. In the logic this only changes the
@@ -151,16 +161,24 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 130.2
      - 686.3
      - 269.3
-   * - current
+   * - visit-credit rule
      - 3,937
      - 546
      - 307.3
      - 817.3
      - not run
+   * - parked selection (current)
+     - 4,092
+     - 569
+     - 96.3
+     - 690.6
+     - not run
 
-The current row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"``. The visit-credit
-rule adds one multiplexer level on paths that start at registers, and the run-to-run spread
-of synthesis is larger than that. The full top has not been synthesized with the rule yet.
+The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
+row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
+on paths that start at registers, and the run-to-run spread of synthesis is larger than that.
+The parked selection puts a multiplexer behind the test that no class has an unpaused head,
+which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The full top has not been synthesized with the rule yet.
 Before it, the worst arbiter path in the top started at the pacer's report snoop and ended
 in ``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
 setup column is the port budget and not a failing path.
