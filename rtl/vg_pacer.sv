@@ -187,6 +187,10 @@ module vg_pacer
   logic hlen_wr_en;
   logic [QI-1:0] hlen_wr_qpn;
   logic [HLEN_W-1:0] hlen_wr_data;
+  logic fold_valid;
+  logic [QPN_W-1:0] fold_qpn;
+  logic signed [ADJ_W-1:0] fold_adj;
+  logic fold_hit;
   logic rep_valid;
   logic rep_ready;
   vg_pc_rep_t rep;
@@ -221,6 +225,10 @@ module vg_pacer
       .hlen_wr_en_o      (hlen_wr_en),
       .hlen_wr_qpn_o     (hlen_wr_qpn),
       .hlen_wr_data_o    (hlen_wr_data),
+      .fold_valid_o      (fold_valid),
+      .fold_qpn_o        (fold_qpn),
+      .fold_adj_o        (fold_adj),
+      .fold_hit_i        (fold_hit),
       .rep_valid_o       (rep_valid),
       .rep_ready_i       (rep_ready),
       .rep_o             (rep),
@@ -471,6 +479,11 @@ module vg_pacer
       .ivl_qpn_i     (ivl_q.qpn),
       .ivl_cls_i     (ivl_q.tc),
       .ivl_upd_i     (ivl_q.ivl),
+      .fold_valid_i  (fold_valid),
+      .fold_qpn_i    (fold_qpn),
+      .fold_adj_i    (fold_adj),
+      .fold_hit_o    (fold_hit),
+      .drain_i       (freeze),
       .flush_i       (flush),
       .flush_qpn_i   (unlink_qpn),
       .ret_empty_o   (ret_empty),

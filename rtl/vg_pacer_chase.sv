@@ -51,15 +51,18 @@ module vg_pacer_chase
   item_t [SUBS-1:0] cur;
   logic [SUBS-1:0][QPN_W-1:0] tail;
   logic [SUB_W-1:0] turn;
-  logic [BANKS-1:0][1:0] rd_valid;
-  logic [BANKS-1:0][1:0][SUB_W-1:0] rd_sub;
+  logic [BANKS-1:0] rd_valid;
+  logic [BANKS-1:0][SUB_W-1:0] rd_sub;
 
   function automatic logic [BANK_W-1:0] bank_of(input logic [BANK_W-1:0] low_bits);
     return (BANKS > 1) ? low_bits : '0;
   endfunction
 
-  // A cursor is ready with its held entry, or with the word returning this cycle
+  // A cursor is ready with its held entry, or with the word returning this cycle. Which
+  // cursor a returning word belongs to is decoded a cycle early, in the read's first cycle,
+  // to keep the compare off the path from the read data to the next read.
   logic [SUBS-1:0] returning;
+  logic [SUBS-1:0][BANK_W-1:0] return_bank;
   logic [SUBS-1:0] ready;
   item_t [SUBS-1:0] returned;
   item_t [SUBS-1:0] word;
@@ -69,12 +72,10 @@ module vg_pacer_chase
 
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
-      returning[sub] = 1'b0;
-      returned[sub]  = next_rd_data_i[0];
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (rd_valid[bank][1] && (rd_sub[bank][1] == SUB_W'(sub))) begin
-          returning[sub] = 1'b1;
-          returned[sub]  = next_rd_data_i[bank];
+      returned[sub] = next_rd_data_i[0];
+      for (int bank = 1; bank < BANKS; bank++) begin
+        if (return_bank[sub] == BANK_W'(bank)) begin
+          returned[sub] = next_rd_data_i[bank];
         end
       end
       ready[sub]  = active[sub] && !starting[sub] && (!waiting[sub] || returning[sub]);
@@ -189,9 +190,16 @@ module vg_pacer_chase
       starting <= '0;
       turn <= '0;
       rd_valid <= '0;
+      returning <= '0;
     end else begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        rd_valid[bank] <= {rd_valid[bank][0], next_rd_en_o[bank]};
+      rd_valid <= next_rd_en_o;
+      for (int sub = 0; sub < SUBS; sub++) begin
+        returning[sub] <= 1'b0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (rd_valid[bank] && (rd_sub[bank] == SUB_W'(sub))) begin
+            returning[sub] <= 1'b1;
+          end
+        end
       end
       if (fire) begin
         turn <= (32'(pick) == SUBS - 1) ? '0 : pick + SUB_W'(1);
@@ -216,7 +224,15 @@ module vg_pacer_chase
 
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      rd_sub[bank] <= {rd_sub[bank][0], (fire_read && fire_bank == BANK_W'(bank)) ? pick : start};
+      rd_sub[bank] <= (fire_read && fire_bank == BANK_W'(bank)) ? pick : start;
+    end
+    for (int sub = 0; sub < SUBS; sub++) begin
+      return_bank[sub] <= '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (rd_valid[bank] && (rd_sub[bank] == SUB_W'(sub))) begin
+          return_bank[sub] <= BANK_W'(bank);
+        end
+      end
     end
     for (int sub = 0; sub < SUBS; sub++) begin
       if (load_i[sub]) begin

@@ -1,9 +1,12 @@
-// Head register of one class with its prefetch queue and its ring of recently granted QPs.
+// Head register of one class, fed by its prefetch queue and its ring of recently granted QPs.
 // A granted QP stays in the head, with its next departure worked out in the take cycle,
 // only while no other QP of the class is waiting. Otherwise it goes to the ring when it will
 // be due again within a few slots, or back to the schedule pipeline. A ring entry remembers
 // how many QPs were waiting ahead of it and is loaded once they have all been loaded, so the
-// ring gives a fast QP a short way back without letting it jump the queue.
+// ring gives a fast QP a short way back without letting it jump the queue. The head keeps
+// only the low bits of the departure, raised to the floor every cycle, so the re-grant loop
+// adds and compares narrow words. The full departure is formed from the floor when the QP
+// leaves.
 module vg_pacer_class
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -62,14 +65,20 @@ module vg_pacer_class
     output logic signed [PEND_W-1:0] rel_seen_o
 );
 
-  localparam int unsigned PF_DEPTH = CFG.prefetch_depth;
-  localparam int unsigned PF_PTR_W = (PF_DEPTH > 1) ? $clog2(PF_DEPTH) : 1;
-  localparam int unsigned RING_PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
-  localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1);
-  localparam int unsigned AHEAD_W = QI + 2;
-
   // A granted QP goes to the ring only if its gap is below two slots (32 ns)
   localparam logic [DEP_W-1:0] RING_GAP = DEP_W'(32) << DEP_FRAC_W;
+
+  // Narrow departure of the head
+  // The head holds the low NEAR_W bits of d and keeps them within 2^18 ns of the floor. A QP
+  // stays only while its gap is below 2^16 ns, which covers 4 KB packets at 1 Gb/s, and a
+  // correction or a load that would put d 2^16 ns or more past the floor sends the QP back
+  // through the schedule pipeline. With the largest allowance (2^16 ns) and a change of the
+  // allowance in one step, d then stays less than 2^18 ns from the floor.
+  localparam int unsigned NEAR_NS_W = 19;
+  localparam int unsigned NEAR_W = NEAR_NS_W + DEP_FRAC_W;
+  localparam int unsigned NEAR_SLOT_W = NEAR_W - SLOT_LSB;
+  localparam int unsigned KEEP_GAP_LSB = 16 + DEP_FRAC_W;
+  localparam int unsigned REACH_LSB = 16 + DEP_FRAC_W;
 
   // A slot has passed once now is past its end; times compare modulo their width
   function automatic logic slot_passed(input logic [SLOT_W-1:0] slot,
@@ -77,44 +86,6 @@ module vg_pacer_class
     logic [SLOT_W-1:0] age;
     age = now_slot - slot;
     return !age[SLOT_W-1] && (age != '0);
-  endfunction
-
-  // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
-  // granted again in the next cycle
-  typedef struct packed {
-    vg_pc_entry_t entry;
-    logic gap_valid;
-    logic [DEP_W-1:0] gap;
-    logic [AHEAD_W-1:0] ahead;
-  } queued_t;
-
-  function automatic queued_t patch(input queued_t item, input logic len_hit,
-                                    input logic [QPN_W-1:0] len_qpn, input logic [LEN_W-1:0] len,
-                                    input logic adj_hit, input logic [QPN_W-1:0] adj_qpn,
-                                    input logic signed [PEND_W-1:0] adj_amount, input logic ivl_hit,
-                                    input logic [QPN_W-1:0] ivl_qpn, input vg_ivl_t ivl);
-    queued_t result;
-    result = item;
-
-    // The transport reports after every grant, mostly with an unchanged length, and the
-    // precomputed gap must survive those reports
-    if (len_hit && item.entry.qpn == len_qpn) begin
-      result.entry.len = len;
-      if (item.entry.len != len) begin
-        result.gap_valid = 1'b0;
-      end
-    end
-    if (adj_hit && item.entry.qpn == adj_qpn) begin
-      result.entry.dep  = item.entry.dep + widen(adj_amount);
-      result.entry.seen = pend_add(item.entry.seen, adj_amount);
-    end
-    if (ivl_hit && item.entry.qpn == ivl_qpn) begin
-      result.entry.ivl = ivl;
-      if (item.entry.ivl != ivl) begin
-        result.gap_valid = 1'b0;
-      end
-    end
-    return result;
   endfunction
 
   // Class mode and static interval, registered
@@ -137,58 +108,33 @@ module vg_pacer_class
 
   assign setting_change = (mode_i != mode_q) || (class_ivl_i != class_ivl_q);
 
-  // Prefetch queue; destroyed entries stay in place as dead slots and are dropped at the front
-  queued_t [PF_DEPTH-1:0] pf_item;
-  logic [PF_DEPTH-1:0] pf_live;
-  logic [PF_PTR_W-1:0] pf_rd;
-  logic [PF_PTR_W-1:0] pf_wr;
-  logic [PF_CNT_W-1:0] pf_count;
+  // Prefetch queue and ring
   logic pf_front_valid;
-  logic pf_front_dead;
-  logic pf_pop;
-  queued_t pf_front;
-  queued_t pf_new;
-
-  assign pf_front = pf_item[pf_rd];
-  assign pf_front_valid = (pf_count != '0) && pf_live[pf_rd];
-  assign pf_front_dead = (pf_count != '0) && !pf_live[pf_rd];
-  assign pf_free_o = PF_CNT_W'(PF_DEPTH) - pf_count;
-
-  always_comb begin
-    pf_new = '0;
-    pf_new.entry = pf_entry_i;
-    pf_new.gap_valid = 1'b1;
-    pf_new.gap = packet_gap(pf_entry_i.len, mode_ivl(mode_q, pf_entry_i.ivl, class_ivl_q));
-  end
-
-  // Ring of granted QPs waiting for their turn
-  queued_t [RING_DEPTH-1:0] ring_item;
-  logic [RING_DEPTH-1:0] ring_live;
-  logic [RING_PTR_W-1:0] ring_rd;
-  logic [RING_PTR_W-1:0] ring_wr;
-  logic [RING_CNT_W-1:0] ring_count;
+  logic [DEP_W-1:0] pf_front_dep;
   logic ring_front_valid;
-  logic ring_front_dead;
-  logic ring_front_due;
   logic ring_front_turn;
-  logic ring_pop;
-  logic ring_push;
+  logic ring_front_due;
+  logic [DEP_W-1:0] ring_front_dep;
   logic ring_room;
-  queued_t ring_front;
-  queued_t ring_new;
+  logic ring_push;
+  vg_pc_entry_t ring_entry;
+  logic ring_gap_valid;
+  vg_pc_entry_t load_entry;
+  logic load_gap_valid;
+  logic [DEP_W-1:0] load_gap;
+  logic signed [PEND_W-1:0] adj_late_amount;
 
-  assign ring_front = ring_item[ring_rd];
-  assign ring_front_valid = (ring_count != '0) && ring_live[ring_rd];
-  assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
-  assign ring_front_turn = ring_front_valid && (ring_front.ahead == '0);
   assign ring_front_due = ring_front_turn && ((mode_q == MODE_UNLIMITED) || slot_passed(
-      ring_front.entry.dep[DEP_W-1:SLOT_LSB], now_slot_i
+      ring_front_dep[DEP_W-1:SLOT_LSB], now_slot_i
   ));
-  assign ring_room = (ring_count != RING_CNT_W'(RING_DEPTH));
 
   // Head register
+  // head.dep is the departure the QP was loaded with. It is read only while the QP is far,
+  // beyond the narrow range, and otherwise head_near holds the departure.
   logic head_full;
   vg_pc_entry_t head;
+  logic [NEAR_W-1:0] head_near;
+  logic head_far;
   logic presented;
   logic add_pending;
   logic adj_held;
@@ -201,11 +147,15 @@ module vg_pacer_class
   vg_ivl_t head_ivl;
   logic gap_ok;
   logic gap_small;
+  logic gap_near_ok;
+  logic [NEAR_W-1:0] gap_near;
   logic due;
 
   assign head_ivl = mode_ivl(mode_q, head.ivl, class_ivl_q);
   assign gap_ok = (gap_len == head.len) && (gap_ivl == head_ivl);
   assign gap_small = (gap < RING_GAP);
+  assign gap_near_ok = (gap[DEP_W-1:KEEP_GAP_LSB] == '0);
+  assign gap_near = gap[NEAR_W-1:0];
 
   // A report that changes the head's length holds back a new presentation until the length
   // is applied, so the loop does not grant several packets at a stale length. A presented
@@ -237,53 +187,82 @@ module vg_pacer_class
     end
   end
 
+  // The raise to the floor must not delay a QP whose own slot has passed: with an allowance
+  // below one slot, the floor can lie in the slot of now. Such a QP stays due (head_passed)
+  // until its departure is next rewritten.
+  logic head_slot_passed;
+  logic head_passed;
+
   assign due = head_full && !add_pending && !adj_held && (head.len != '0) && !len_change &&
-               !later_ahead &&
-               ((mode_q == MODE_UNLIMITED) || slot_passed(
-      head.dep[DEP_W-1:SLOT_LSB], now_slot_i
-  ));
+               !later_ahead && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
 
-  // While the walk lags, only a QP within RING_SLACK of its schedule may use the ring,
-  // because QPs ahead of it may still sit in passed slots that no count covers. QPs far
-  // behind then take turns through the lists. The threshold lags now by a cycle, which only
-  // errs toward the lists.
-  localparam logic [DEP_W-1:0] RING_SLACK = DEP_W'(64) << DEP_FRAC_W;
-
-  logic [DEP_W-1:0] ring_threshold;
-  logic near_schedule;
-
-  always_ff @(posedge clk_i) begin
-    ring_threshold <= tree_add(tree_add({now_slot_i, SLOT_LSB'(0)}, ~gap, 1'b1), ~RING_SLACK, 1'b1);
-  end
-
-  // Next departure on a take
-  // Both candidates, from the head's own departure and from the floor, are summed beside the
-  // compare that picks between them. The ring check is likewise done for both.
-  logic [DEP_W-1:0] base;
-  logic [DEP_W-1:0] dep_next;
+  // Narrow arithmetic of the loop
+  // While the walk lags, only a QP within 64 ns of its schedule may use the ring
+  // (near_schedule), because QPs ahead of it may still sit in passed slots that no count
+  // covers. QPs far behind then take turns through the lists. The threshold lags now by a
+  // cycle, which only errs toward the lists.
   logic below_floor;
-  logic [DEP_W-1:0] own_sum;
-  logic [DEP_W-1:0] floor_sum;
-  logic own_near;
-  logic floor_near;
+  logic near_ahead;
+  logic near_schedule;
+  logic far_below;
+  logic [NEAR_W-1:0] floor_near;
+  logic [NEAR_W-1:0] base_near;
+  logic [NEAR_W-1:0] next_near;
+  logic [NEAR_W-1:0] own_sum;
+  logic [DEP_W-1:0] head_dep;
+  logic [DEP_W-1:0] next_dep;
+  logic [NEAR_W-1:0] load_near;
+  logic load_far;
+  logic load_behind;
+  logic [NEAR_W-1:0] adj_near;
+  logic [DEP_W-1:0] base;
+  logic load_ring;
 
-  assign below_floor = tree_below(head.dep, floor_i);
-  assign own_sum = tree_add(head.dep, gap, 1'b0);
-  assign floor_sum = tree_add(floor_i, gap, 1'b0);
-  assign own_near = !tree_below(head.dep, ring_threshold);
-  assign floor_near = !tree_below(floor_i, ring_threshold);
+  vg_pacer_near #(
+      .NEAR_W   (NEAR_W),
+      .REACH_LSB(REACH_LSB)
+  ) u_near (
+      .clk_i        (clk_i),
+      .floor_i      (floor_i),
+      .now_slot_i   (now_slot_i[NEAR_SLOT_W-1:0]),
+      .gap_i        (gap_near),
+      .head_near_i  (head_near),
+      .head_dep_i   (head.dep),
+      .slot_passed_o(head_slot_passed),
+      .below_floor_o(below_floor),
+      .ahead_o      (near_ahead),
+      .schedule_o   (near_schedule),
+      .far_below_o  (far_below),
+      .floor_near_o (floor_near),
+      .base_near_o  (base_near),
+      .next_near_o  (next_near),
+      .own_sum_o    (own_sum),
+      .adj_i        (adj_held_amount[NEAR_W-1:0]),
+      .adj_sum_o    (adj_near),
+      .head_full_o  (head_dep),
+      .next_full_o  (next_dep),
+      .pf_dep_i     (pf_front_dep),
+      .ring_dep_i   (ring_front_dep),
+      .load_ring_i  (load_ring),
+      .load_near_o  (load_near),
+      .load_far_o   (load_far),
+      .load_behind_o(load_behind)
+  );
 
-  assign base = below_floor ? floor_i : head.dep;
-  assign dep_next = below_floor ? floor_sum : own_sum;
-  assign near_schedule = below_floor ? floor_near : own_near;
+  always_comb begin
+    if (head_far) begin
+      base = far_below ? floor_i : head.dep;
+    end else begin
+      base = below_floor ? floor_i : head_dep;
+    end
+  end
 
   // Decide what the head does this cycle
   logic list_nonempty;
   logic other;
   logic candidate;
-  logic load_ring;
   logic load;
   logic release_head;
   logic keep;
@@ -306,18 +285,41 @@ module vg_pacer_class
   // because the loop has no room for a third operand and the snooped amount arrives late. The
   // head presents nothing new while a correction is held. A QP that leaves with a correction
   // unapplied takes it along unseen, and the schedule pipeline folds it in. Such a QP does not
-  // go to the ring, where it would stay unseen until it next returns.
+  // go to the ring, where it would stay unseen until it next returns. A held correction of
+  // 2^16 ns or more, or one for a head already that far past the floor, is never added here
+  // and makes the QP leave.
   logic adj_hit;
   logic load_adj_hit;
+  logic load_late_hit;
+  logic adj_small;
+  logic adj_stuck;
 
   assign adj_hit = adj_snoop_i && head_full && (head.qpn == adj_qpn_i);
+  assign adj_small = (adj_held_amount[PEND_W-1:REACH_LSB] == '0) ||
+                     (adj_held_amount[PEND_W-1:REACH_LSB] == '1);
+  assign adj_stuck = adj_held && (head_far || near_ahead || !adj_small);
+
+  // A QP that cannot stay leaves as soon as the release register takes it: a far QP outside
+  // an unlimited class, which the calendar should hold, a correction that does not fit, and a
+  // deferred charge whose gap turned out too large for the head. The last leaves with its
+  // length, and the return path charges it.
+  logic stuck;
+
+  assign stuck = adj_stuck || (head_far && (mode_q != MODE_UNLIMITED)) ||
+                 (add_pending && (head_far || (gap_ok && !gap_near_ok)));
 
   // A taken QP stays when nothing could be loaded in its place this cycle, because leaving
   // would only cost an empty cycle. A slow QP makes way for a waiting ring entry, which is
-  // loaded at once instead of after the head falls idle.
+  // loaded at once instead of after the head falls idle. Only a near QP whose gap is below
+  // 2^16 ns stays for good. One that must leave while the release register is busy stays
+  // with its charge deferred.
   logic stay_ok;
+  logic keep_fits;
+  logic keep_charge;
 
   assign stay_ok = !must_leave && (gap_ok || !len_pending);
+  assign keep_fits = !head_far && (!gap_ok || gap_near_ok) && !adj_stuck;
+  assign keep_charge = gap_ok && gap_near_ok && !head_far;
 
   always_comb begin
     keep = 1'b0;
@@ -327,10 +329,10 @@ module vg_pacer_class
     if (head_killed) begin
       load = 1'b0;
     end else if (take_i) begin
-      if (stay_ok && (!candidate || (!other && gap_small))) begin
+      if (stay_ok && keep_fits && (!candidate || (!other && gap_small))) begin
         keep = 1'b1;
       end else if (gap_ok && gap_small && ring_room && !must_leave && !adj_hit && !adj_held &&
-                   (near_schedule || !walk_lagging_i)) begin
+                   !head_far && (near_schedule || !walk_lagging_i)) begin
         to_ring = 1'b1;
         load = candidate;
       end else if (rel_ready_i) begin
@@ -342,60 +344,78 @@ module vg_pacer_class
     end else if (!head_valid_o) begin
       if (!head_full) begin
         load = candidate;
-      end else if (!add_pending && (empty_now || (!due && candidate)) && rel_ready_i) begin
+      end else if ((stuck || (!add_pending && (empty_now || (!due && candidate)))) &&
+                   rel_ready_i) begin
         release_head = 1'b1;
         load = candidate;
       end
     end
   end
 
-  assign pf_pop = (load && !load_ring) || (pf_front_dead && !(load && !load_ring));
-  assign ring_pop = (load && load_ring) || (ring_front_dead && !(load && load_ring));
+
+  // Granted QP going to the ring
   assign ring_push = to_ring;
-
-  // A ring entry waits for every QP queued ahead of it in the class
-  logic [AHEAD_W-1:0] waiting_ahead;
-
-  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) +
-                         AHEAD_W'(pf_push_i) - AHEAD_W'(load && !load_ring);
+  assign ring_gap_valid = !len_pending || (len_next == head.len);
 
   always_comb begin
-    ring_new = '0;
-    ring_new.entry = head;
-    ring_new.entry.dep = dep_next;
+    ring_entry = head;
+    ring_entry.dep = next_dep;
     if (len_pending) begin
-      ring_new.entry.len = len_next;
+      ring_entry.len = len_next;
     end
-    ring_new.gap_valid = !len_pending || (len_next == head.len);
-    ring_new.gap = gap;
-    ring_new.ahead = waiting_ahead;
   end
 
+  vg_pacer_queue #(
+      .CFG       (CFG),
+      .RING_DEPTH(RING_DEPTH)
+  ) u_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mode_i           (mode_q),
+      .class_ivl_i      (class_ivl_q),
+      .setting_change_i (setting_change),
+      .pf_push_i        (pf_push_i),
+      .pf_entry_i       (pf_entry_i),
+      .pf_free_o        (pf_free_o),
+      .list_count_i     (list_count_i),
+      .pf_valid_o       (pf_front_valid),
+      .pf_dep_o         (pf_front_dep),
+      .ring_valid_o     (ring_front_valid),
+      .ring_turn_o      (ring_front_turn),
+      .ring_dep_o       (ring_front_dep),
+      .ring_room_o      (ring_room),
+      .load_i           (load),
+      .load_ring_i      (load_ring),
+      .load_entry_o     (load_entry),
+      .load_gap_valid_o (load_gap_valid),
+      .load_gap_o       (load_gap),
+      .load_late_hit_o  (load_late_hit),
+      .ring_push_i      (ring_push),
+      .ring_entry_i     (ring_entry),
+      .ring_gap_valid_i (ring_gap_valid),
+      .ring_gap_i       (gap),
+      .len_snoop_i      (len_snoop_i),
+      .len_upd_i        (len_upd_i),
+      .adj_snoop_i      (adj_snoop_i),
+      .adj_qpn_i        (adj_qpn_i),
+      .adj_amount_i     (adj_amount_i),
+      .adj_late_amount_o(adj_late_amount),
+      .ivl_snoop_i      (ivl_snoop_i),
+      .ivl_qpn_i        (ivl_qpn_i),
+      .ivl_upd_i        (ivl_upd_i),
+      .flush_i          (flush_i),
+      .flush_qpn_i      (flush_qpn_i)
+  );
+
   // Release toward the schedule pipeline
+  // A QP with a deferred charge leaves with the length it was granted, from the base it
+  // stored at the take.
   assign rel_valid_o = release_head;
   assign rel_qpn_o   = head.qpn;
-  assign rel_base_o  = take_i ? base : head.dep;
-  assign rel_len_o   = take_i ? head.len : '0;
+  assign rel_base_o  = take_i ? base : (head_far ? head.dep : head_dep);
+  assign rel_len_o   = (take_i || add_pending) ? head.len : '0;
   assign rel_ivl_o   = head_ivl;
   assign rel_seen_o  = head.seen;
-
-  // Head state
-  queued_t load_item;
-  queued_t load_patched;
-
-  assign load_item = load_ring ? ring_front : pf_front;
-  assign load_patched = patch(
-      load_item,
-      len_snoop_i,
-      len_upd_i.qpn,
-      len_upd_i.len,
-      1'b0,
-      adj_qpn_i,
-      adj_amount_i,
-      ivl_snoop_i,
-      ivl_qpn_i,
-      ivl_upd_i
-  );
 
   // Updates of a head register that stays, in priority order
   logic keep_take;
@@ -403,14 +423,18 @@ module vg_pacer_class
   logic apply_gap;
   logic apply_len;
   logic stays;
+  logic far_lands;
 
-  assign load_adj_hit = adj_snoop_i && (load_item.entry.qpn == adj_qpn_i);
+  assign load_adj_hit = adj_snoop_i && (load_entry.qpn == adj_qpn_i);
   assign stays = !head_killed && !load && !to_ring && !release_head;
   assign keep_take = stays && keep && take_i;
-  assign apply_adj = stays && !keep_take && adj_held;
-  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok;
+  assign apply_adj = stays && !keep_take && adj_held && !adj_stuck;
+  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok && gap_near_ok &&
+                     !head_far;
   assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
                      !add_pending;
+  // A far QP whose departure the floor has passed becomes near at the floor
+  assign far_lands = head_far && far_below && (keep_take || !add_pending);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,13 +442,17 @@ module vg_pacer_class
       adj_held_amount <= '0;
     end else begin
       if (load) begin
-        adj_held <= load_adj_hit;
-        adj_held_amount <= adj_amount_i;
+        adj_held <= load_adj_hit || load_late_hit;
+        if (load_adj_hit && load_late_hit) begin
+          adj_held_amount <= fast_pend(adj_amount_i, adj_late_amount);
+        end else begin
+          adj_held_amount <= load_late_hit ? adj_late_amount : adj_amount_i;
+        end
       end else if (!stays) begin
         adj_held <= 1'b0;
       end else if (adj_hit) begin
         adj_held <= 1'b1;
-        adj_held_amount <= (adj_held && !apply_adj) ? pend_add(
+        adj_held_amount <= (adj_held && !apply_adj) ? fast_pend(
             adj_held_amount, adj_amount_i
         ) : adj_amount_i;
       end else if (apply_adj) begin
@@ -436,6 +464,8 @@ module vg_pacer_class
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_full   <= 1'b0;
+      head_far    <= 1'b0;
+      head_passed <= 1'b0;
       presented   <= 1'b0;
       add_pending <= 1'b0;
       len_pending <= 1'b0;
@@ -443,23 +473,39 @@ module vg_pacer_class
       presented <= head_valid_o && !take_i && !head_killed;
       if (head_killed) begin
         head_full   <= 1'b0;
+        head_far    <= 1'b0;
+        head_passed <= 1'b0;
         add_pending <= 1'b0;
         len_pending <= 1'b0;
       end else if (load) begin
-        head_full   <= !(flush_i && load_item.entry.qpn == flush_qpn_i);
+        head_full   <= !(flush_i && load_entry.qpn == flush_qpn_i);
+        head_far    <= load_far;
+        head_passed <= load_behind;
         add_pending <= 1'b0;
         len_pending <= 1'b0;
       end else if (to_ring || release_head) begin
         head_full   <= 1'b0;
+        head_far    <= 1'b0;
+        head_passed <= 1'b0;
         add_pending <= 1'b0;
         len_pending <= 1'b0;
-      end else if (keep_take) begin
-        add_pending <= !gap_ok;
-        len_pending <= len_pending && !gap_ok;
-      end else if (apply_gap) begin
-        add_pending <= 1'b0;
-      end else if (apply_len) begin
-        len_pending <= 1'b0;
+      end else begin
+        if (far_lands) begin
+          head_far <= 1'b0;
+        end
+        if (far_lands || keep_take || apply_adj || apply_gap) begin
+          head_passed <= 1'b0;
+        end else if (head_slot_passed) begin
+          head_passed <= 1'b1;
+        end
+        if (keep_take) begin
+          add_pending <= !keep_charge;
+          len_pending <= len_pending && !keep_charge;
+        end else if (apply_gap) begin
+          add_pending <= 1'b0;
+        end else if (apply_len) begin
+          len_pending <= 1'b0;
+        end
       end
       if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && stays) begin
         len_pending <= 1'b1;
@@ -467,25 +513,35 @@ module vg_pacer_class
     end
   end
 
+  // The narrow departure is raised to the floor in every cycle that nothing else writes it,
+  // except while a charge is deferred, whose base must stay as the take left it. The floor
+  // then never gets far enough ahead to wrap it, however long the class is paused.
   always_ff @(posedge clk_i) begin
     if (len_snoop_i && head.qpn == len_upd_i.qpn) begin
       len_next <= len_upd_i.len;
     end
     if (load) begin
-      head <= load_patched.entry;
+      head <= load_entry;
+      head_near <= load_near;
     end else begin
-      if (keep_take) begin
-        head.dep <= gap_ok ? dep_next : base;
-        if (len_pending && gap_ok) begin
-          head.len <= len_next;
-        end
+      if (far_lands) begin
+        head_near <= floor_near;
+      end else if (keep_take) begin
+        head_near <= keep_charge ? next_near : base_near;
       end else if (apply_adj) begin
-        head.dep  <= tree_add(head.dep, widen(adj_held_amount), 1'b0);
-        head.seen <= pend_add(head.seen, adj_held_amount);
+        head_near <= adj_near;
       end else if (apply_gap) begin
-        head.dep <= own_sum;
+        head_near <= own_sum[NEAR_W-1:0];
+      end else if (!add_pending && !head_far) begin
+        head_near <= base_near;
+      end
+      if (keep_take && len_pending && keep_charge) begin
+        head.len <= len_next;
       end else if (apply_len) begin
         head.len <= len_next;
+      end
+      if (apply_adj) begin
+        head.seen <= fast_pend(head.seen, adj_held_amount);
       end
       if (ivl_snoop_i && head.qpn == ivl_qpn_i) begin
         head.ivl <= ivl_upd_i;
@@ -519,10 +575,10 @@ module vg_pacer_class
   assign product = (32'(product_high) << MANT_LOW_W) + 32'(product_low);
 
   always_ff @(posedge clk_i) begin
-    if (load && load_patched.gap_valid) begin
-      gap <= load_patched.gap;
-      gap_len <= load_patched.entry.len;
-      gap_ivl <= mode_ivl(mode_q, load_patched.entry.ivl, class_ivl_q);
+    if (load && load_gap_valid) begin
+      gap <= load_gap;
+      gap_len <= load_entry.len;
+      gap_ivl <= mode_ivl(mode_q, load_entry.ivl, class_ivl_q);
     end else if (!gap_ok || (product_len == head.len && product_ivl == head_ivl)) begin
       gap <= scale_product(product, product_ivl.exp);
       gap_len <= product_len;
@@ -530,128 +586,11 @@ module vg_pacer_class
     end
   end
 
-  // Prefetch and ring storage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_live <= '0;
-      pf_rd <= '0;
-      pf_wr <= '0;
-      pf_count <= '0;
-      ring_live <= '0;
-      ring_rd <= '0;
-      ring_wr <= '0;
-      ring_count <= '0;
-    end else begin
-      if (pf_push_i) begin
-        pf_wr <= (32'(pf_wr) == PF_DEPTH - 1) ? '0 : pf_wr + PF_PTR_W'(1);
-        pf_live[pf_wr] <= !(flush_i && pf_entry_i.qpn == flush_qpn_i);
-      end
-      if (pf_pop) begin
-        pf_rd <= (32'(pf_rd) == PF_DEPTH - 1) ? '0 : pf_rd + PF_PTR_W'(1);
-      end
-      pf_count <= pf_count + PF_CNT_W'(pf_push_i) - PF_CNT_W'(pf_pop);
-      if (ring_push) begin
-        ring_wr <= (32'(ring_wr) == RING_DEPTH - 1) ? '0 : ring_wr + RING_PTR_W'(1);
-        ring_live[ring_wr] <= 1'b1;
-      end
-      if (ring_pop) begin
-        ring_rd <= (32'(ring_rd) == RING_DEPTH - 1) ? '0 : ring_rd + RING_PTR_W'(1);
-      end
-      ring_count <= ring_count + RING_CNT_W'(ring_push) - RING_CNT_W'(ring_pop);
-      if (flush_i) begin
-        for (int index = 0; index < PF_DEPTH; index++) begin
-          if (pf_item[index].entry.qpn == flush_qpn_i &&
-              !(pf_push_i && pf_wr == PF_PTR_W'(index))) begin
-            pf_live[index] <= 1'b0;
-          end
-        end
-        for (int index = 0; index < RING_DEPTH; index++) begin
-          if (ring_item[index].entry.qpn == flush_qpn_i &&
-              !(ring_push && ring_wr == RING_PTR_W'(index))) begin
-            ring_live[index] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int index = 0; index < PF_DEPTH; index++) begin
-      pf_item[index] <= patch(
-          pf_item[index],
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          adj_snoop_i,
-          adj_qpn_i,
-          adj_amount_i,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i
-      );
-    end
-    for (int index = 0; index < RING_DEPTH; index++) begin
-      ring_item[index] <= patch(
-          ring_item[index],
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          adj_snoop_i,
-          adj_qpn_i,
-          adj_amount_i,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i
-      );
-      if (load && !load_ring && ring_item[index].ahead != '0) begin
-        ring_item[index].ahead <= ring_item[index].ahead - AHEAD_W'(1);
-      end
-    end
-
-    // The pop engine has already added a correction that arrives in the push cycle
-    if (pf_push_i) begin
-      pf_item[pf_wr] <= patch(
-          pf_new,
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          1'b0,
-          adj_qpn_i,
-          adj_amount_i,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i
-      );
-    end
-    if (ring_push) begin
-      ring_item[ring_wr] <= patch(
-          ring_new,
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          1'b0,
-          adj_qpn_i,
-          adj_amount_i,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i
-      );
-    end
-    if (setting_change) begin
-      for (int index = 0; index < PF_DEPTH; index++) begin
-        pf_item[index].gap_valid <= 1'b0;
-      end
-      for (int index = 0; index < RING_DEPTH; index++) begin
-        ring_item[index].gap_valid <= 1'b0;
-      end
-    end
-  end
-
   // The head unit has already filtered updates by class
   logic unused_bits;
   logic unused_later;
 
-  assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls, load_patched.ahead};
+  assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls};
 
   always_comb begin
     unused_later = 1'b0;
@@ -677,21 +616,71 @@ module vg_pacer_class
   assert property (p_head_stable)
   else $error("vg_pacer_class: head changed while presented");
 
+  // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;
     @(posedge clk_i) disable iff (!rst_ni)
       head_valid_o && !presented && mode_q != MODE_UNLIMITED |->
-        slot_passed(
-        head.dep[DEP_W-1:SLOT_LSB], now_slot_i
-    );
+        !head_far && (head_passed || slot_passed(
+        head_dep[DEP_W-1:SLOT_LSB], now_slot_i
+    ));
   endproperty
   assert property (p_never_early)
   else $error("vg_pacer_class: head presented before its departure slot has passed");
 
-  property p_pf_room;
-    @(posedge clk_i) disable iff (!rst_ni) pf_push_i |-> pf_count != PF_CNT_W'(PF_DEPTH);
+`ifndef FORMAL
+  // Full-width model of the head's departure
+  // The model takes the same updates as head_near in plain 64-bit sums, so the narrow loop
+  // and the upper bits rebuilt from the floor are checked against it wherever a near QP
+  // is held or leaves. It is a simulation check and stays out of the proofs.
+  logic [DEP_W-1:0] model_dep;
+  logic [DEP_W-1:0] model_base;
+  logic [DEP_W-1:0] model_load;
+  logic [DEP_W-1:0] model_offset;
+  logic [DEP_W-1:0] model_load_offset;
+
+  assign model_offset = model_dep - floor_i;
+  assign model_load_offset = load_entry.dep - floor_i;
+  assign model_base = model_offset[DEP_W-1] ? floor_i : model_dep;
+  assign model_load = (model_load_offset[DEP_W-1] &&
+                       model_load_offset[DEP_W-2:REACH_LSB] != '1) ? floor_i : load_entry.dep;
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      model_dep <= model_load;
+    end else if (far_lands) begin
+      model_dep <= floor_i;
+    end else if (head_far) begin
+      model_dep <= head.dep;
+    end else if (keep_take) begin
+      model_dep <= keep_charge ? model_base + gap : model_base;
+    end else if (apply_adj) begin
+      model_dep <= model_dep + widen(adj_held_amount);
+    end else if (apply_gap) begin
+      model_dep <= model_dep + gap;
+    end else if (!add_pending) begin
+      model_dep <= model_base;
+    end
+  end
+
+  property p_near_model;
+    @(posedge clk_i) disable iff (!rst_ni) head_full && !head_far |-> head_dep == model_dep;
   endproperty
-  assert property (p_pf_room)
-  else $error("vg_pacer_class: prefetch overflow");
+  assert property (p_near_model)
+  else $error("vg_pacer_class: narrow departure differs from its full-width model");
+
+  property p_ring_model;
+    @(posedge clk_i) disable iff (!rst_ni) ring_push |-> ring_entry.dep == model_base + gap;
+  endproperty
+  assert property (p_ring_model)
+  else $error("vg_pacer_class: ring departure differs from its full-width model");
+
+  property p_release_model;
+    @(posedge clk_i) disable iff (!rst_ni)
+      release_head && !head_far |-> rel_base_o == (take_i ? model_base : model_dep);
+  endproperty
+  assert property (p_release_model)
+  else $error("vg_pacer_class: released base differs from its full-width model");
+`endif
 `endif
 
 endmodule

@@ -150,13 +150,12 @@ module vg_pacer_coarse
       land_valid <= '0;
     end else begin
       land_valid <= {land_valid[1], prep_read};
-      if (prep_start) begin
-        prep_busy <= 1'b1;
-        prep_step <= PREP_W'(1);
-      end else if (casc_start || freeze_i) begin
-        prep_busy <= 1'b0;
-      end else if (prep_busy) begin
-        prep_step <= prep_step + PREP_W'(1);
+      // One assignment under one enable each, so that no select arm is left without a value
+      if (prep_start || casc_start || freeze_i) begin
+        prep_busy <= prep_start;
+      end
+      if (prep_start || (prep_busy && !casc_start && !freeze_i)) begin
+        prep_step <= prep_start ? PREP_W'(1) : prep_step + PREP_W'(1);
       end
     end
   end

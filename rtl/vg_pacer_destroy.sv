@@ -50,11 +50,47 @@ module vg_pacer_destroy
     output logic [QPN_W-1:0] done_qpn_o
 );
 
-  // Location table. Five movers write it, a QP being in one place at a time.
-  vg_pc_loc_e loc[CFG.num_qp];
+  // Movers of the location table, one line each
+  typedef struct packed {
+    logic en;
+    logic [QI-1:0] qpn;
+    vg_pc_loc_e to;
+  } move_t;
 
+  localparam int unsigned MOVERS = 5;
+
+  move_t [MOVERS-1:0] move;
+
+  assign move[0] = '{en: fine_app_i, qpn: fine_app_qpn_i, to: LOC_FINE};
+  assign move[1] = '{en: casc_app_i, qpn: casc_app_qpn_i, to: LOC_CASCADE};
+  assign move[2] = '{en: coarse_app_i, qpn: coarse_app_qpn_i, to: LOC_COARSE};
+  assign move[3] = '{en: elig_app_i, qpn: elig_app_qpn_i, to: LOC_ELIG};
+  assign move[4] = '{en: elig_pop_i, qpn: elig_pop_qpn_i, to: LOC_NONE};
+
+  // Location table, a QP being in one place at a time. The moves are written a cycle late,
+  // because the decode of the whole table does not fit behind the movers' own logic, and the
+  // sequencer does not read the table while one is still on its way.
+  vg_pc_loc_e loc[CFG.num_qp];
+  logic [MOVERS-1:0] move_pending;
+  logic [MOVERS-1:0][QI-1:0] move_qpn;
   logic clear_loc;
   logic [QI-1:0] clear_qpn;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_pending <= '0;
+    end else begin
+      for (int mover = 0; mover < MOVERS; mover++) begin
+        move_pending[mover] <= move[mover].en;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int mover = 0; mover < MOVERS; mover++) begin
+      move_qpn[mover] <= move[mover].qpn;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,20 +98,10 @@ module vg_pacer_destroy
         loc[index] <= LOC_NONE;
       end
     end else begin
-      if (fine_app_i) begin
-        loc[fine_app_qpn_i] <= LOC_FINE;
-      end
-      if (casc_app_i) begin
-        loc[casc_app_qpn_i] <= LOC_CASCADE;
-      end
-      if (coarse_app_i) begin
-        loc[coarse_app_qpn_i] <= LOC_COARSE;
-      end
-      if (elig_app_i) begin
-        loc[elig_app_qpn_i] <= LOC_ELIG;
-      end
-      if (elig_pop_i) begin
-        loc[elig_pop_qpn_i] <= LOC_NONE;
+      for (int mover = 0; mover < MOVERS; mover++) begin
+        if (move_pending[mover]) begin
+          loc[move_qpn[mover]] <= move[mover].to;
+        end
       end
       if (clear_loc) begin
         loc[clear_qpn] <= LOC_NONE;
@@ -112,6 +138,7 @@ module vg_pacer_destroy
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_DRAIN,
+    ST_LOCATE,
     ST_UNLINK,
     ST_WAIT,
     ST_FLUSH,
@@ -123,9 +150,15 @@ module vg_pacer_destroy
   vg_pc_loc_e where;
   logic drained;
 
-  assign drained = sched_idle_i && fine_idle_i && coarse_idle_i && elig_idle_i;
+  assign drained = sched_idle_i && fine_idle_i && coarse_idle_i && elig_idle_i &&
+                   (move_pending == '0);
   assign req_pop = (state == ST_IDLE) && req_pending;
-  assign where   = loc[qpn[QI-1:0]];
+
+  // The location is read a cycle ahead, because the read of the whole table does not fit in
+  // front of the unlink's paths into the lists. ST_LOCATE waits out that cycle.
+  always_ff @(posedge clk_i) begin
+    where <= loc[qpn[QI-1:0]];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,8 +174,11 @@ module vg_pacer_destroy
         end
         ST_DRAIN: begin
           if (drained) begin
-            state <= (where == LOC_NONE) ? ST_FLUSH : ST_UNLINK;
+            state <= ST_LOCATE;
           end
+        end
+        ST_LOCATE: begin
+          state <= (where == LOC_NONE) ? ST_FLUSH : ST_UNLINK;
         end
         ST_UNLINK: begin
           state <= ST_WAIT;
@@ -191,44 +227,48 @@ module vg_pacer_destroy
   assert property (p_req_room)
   else $error("vg_pacer_destroy: request queue overflow");
 
-  function automatic logic clash(input logic a_en, input logic [QI-1:0] a_qpn, input logic b_en,
-                                 input logic [QI-1:0] b_qpn);
-    return a_en && b_en && (a_qpn == b_qpn);
-  endfunction
+  logic move_clash;
+
+  always_comb begin
+    move_clash = 1'b0;
+    for (int first = 0; first < MOVERS; first++) begin
+      for (int second = first + 1; second < MOVERS; second++) begin
+        if (move[first].en && move[second].en && (move[first].qpn == move[second].qpn)) begin
+          move_clash = 1'b1;
+        end
+      end
+    end
+  end
 
   property p_one_mover;
-    @(posedge clk_i) disable iff (!rst_ni) !clash(
-        fine_app_i, fine_app_qpn_i, coarse_app_i, coarse_app_qpn_i
-    ) && !clash(
-        fine_app_i, fine_app_qpn_i, casc_app_i, casc_app_qpn_i
-    ) && !clash(
-        casc_app_i, casc_app_qpn_i, coarse_app_i, coarse_app_qpn_i
-    ) && !clash(
-        casc_app_i, casc_app_qpn_i, elig_app_i, elig_app_qpn_i
-    ) && !clash(
-        casc_app_i, casc_app_qpn_i, elig_pop_i, elig_pop_qpn_i
-    ) && !clash(
-        fine_app_i, fine_app_qpn_i, elig_app_i, elig_app_qpn_i
-    ) && !clash(
-        fine_app_i, fine_app_qpn_i, elig_pop_i, elig_pop_qpn_i
-    ) && !clash(
-        coarse_app_i, coarse_app_qpn_i, elig_app_i, elig_app_qpn_i
-    ) && !clash(
-        coarse_app_i, coarse_app_qpn_i, elig_pop_i, elig_pop_qpn_i
-    ) && !clash(
-        elig_app_i, elig_app_qpn_i, elig_pop_i, elig_pop_qpn_i
-    );
+    @(posedge clk_i) disable iff (!rst_ni) !move_clash;
   endproperty
   assert property (p_one_mover)
   else $error("vg_pacer_destroy: two moves of one QP in a cycle");
 
   property p_no_moves_while_unlinking;
     @(posedge clk_i) disable iff (!rst_ni)
-      state == ST_UNLINK || state == ST_WAIT |->
+      state == ST_LOCATE || state == ST_UNLINK || state == ST_WAIT |->
         !fine_app_i && !casc_app_i && !coarse_app_i && !elig_pop_i;
   endproperty
   assert property (p_no_moves_while_unlinking)
   else $error("vg_pacer_destroy: a list moved during an unlink");
+
+  // A move in the cycle the lists drained would land after the unlink has read the table
+  logic move_now;
+
+  always_comb begin
+    move_now = 1'b0;
+    for (int mover = 0; mover < MOVERS; mover++) begin
+      move_now = move_now || move[mover].en;
+    end
+  end
+
+  property p_no_move_when_drained;
+    @(posedge clk_i) disable iff (!rst_ni) state == ST_DRAIN && drained |-> !move_now;
+  endproperty
+  assert property (p_no_move_when_drained)
+  else $error("vg_pacer_destroy: a list moved in the cycle the lists drained");
 `endif
 
 endmodule

@@ -207,13 +207,28 @@ module vg_pacer_elig
     end
   end
 
+  // A class whose prefetch queue has run dry goes first. Its head is about to fall idle, while
+  // a class with entries queued can wait a few cycles without losing a grant.
+  logic [NUM_TC-1:0] class_dry;
+  logic [NUM_TC-1:0] class_first;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      class_dry[cls] = (32'(pf_free_i[cls]) == CFG.prefetch_depth) && (inflight[cls] == '0);
+    end
+    class_first = class_ready & class_dry;
+    if (class_first == '0) begin
+      class_first = class_ready;
+    end
+  end
+
   always_comb begin
     pop_issue = 1'b0;
     pop_cls   = class_turn;
     for (int step = NUM_TC - 1; step >= 0; step--) begin
       logic [TC_W-1:0] index;
       index = class_turn + TC_W'(step);
-      if (class_ready[index]) begin
+      if (class_first[index]) begin
         pop_issue = 1'b1;
         pop_cls   = index;
       end
@@ -464,6 +479,13 @@ module vg_pacer_elig
   endproperty
   assert property (p_unlink_frozen)
   else $error("vg_pacer_elig: unlink while the lists move");
+
+  property p_dry_first;
+    @(posedge clk_i) disable iff (!rst_ni)
+      pop_issue && (class_ready & class_dry) != '0 |-> class_dry[pop_cls];
+  endproperty
+  assert property (p_dry_first)
+  else $error("vg_pacer_elig: pop for a class with entries queued while a dry class waits");
 
   property p_push_room;
     @(posedge clk_i) disable iff (!rst_ni) pop_stage[2].valid |-> pf_free_i[pop_stage[2].cls] != '0;

@@ -1,6 +1,7 @@
 // Head unit of the pacer: one head register per class, and the path that returns QPs
 // leaving a head to the schedule pipeline. A leaving QP is parked in its class's release
-// register, picked in rotation, and charged for its last grant (len x interval) on the way.
+// register, picked in rotation, may wait in the wait buffer for the report of its last
+// grant, and is charged for that grant ((len + adj) x interval) on the way.
 module vg_pacer_head
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -47,7 +48,14 @@ module vg_pacer_head
     input logic         [       TC_W-1:0] ivl_cls_i,
     input vg_ivl_t                        ivl_upd_i,
 
+    // Reports at the check stage, folded into QPs waiting for them
+    input  logic                    fold_valid_i,
+    input  logic        [QPN_W-1:0] fold_qpn_i,
+    input  logic signed [ADJ_W-1:0] fold_adj_i,
+    output logic                    fold_hit_o,
+
     // Destroy flush
+    input  logic             drain_i,
     input  logic             flush_i,
     input  logic [QPN_W-1:0] flush_qpn_i,
     output logic             ret_empty_o,
@@ -58,22 +66,14 @@ module vg_pacer_head
     output vg_pc_ret_t ret_o
 );
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 4;
   localparam int unsigned RET_DEPTH = 12;
   localparam int unsigned RET_CNT_W = $clog2(RET_DEPTH + 1);
 
-  typedef struct packed {
-    logic [QPN_W-1:0] qpn;
-    logic [DEP_W-1:0] base;
-    logic [LEN_W-1:0] len;
-    vg_ivl_t ivl;
-    logic signed [PEND_W-1:0] seen;
-  } rel_t;
-
   logic [NUM_TC-1:0] rel_valid;
   logic [NUM_TC-1:0] rel_full;
-  rel_t [NUM_TC-1:0] rel_new;
-  rel_t [NUM_TC-1:0] rel_reg;
+  vg_pc_rel_t [NUM_TC-1:0] rel_new;
+  vg_pc_rel_t [NUM_TC-1:0] rel_reg;
   logic [NUM_TC-1:0] rel_pick;
 
   // Positive corrections ahead, sorted by class
@@ -129,16 +129,17 @@ module vg_pacer_head
         .rel_ivl_o(rel_new[cls].ivl),
         .rel_seen_o(rel_new[cls].seen)
     );
+    assign rel_new[cls].owed = 1'b0;
+    assign rel_new[cls].folded = 1'b0;
+    assign rel_new[cls].adj = '0;
   end
 
   // Release registers, drained in rotation
   logic [RET_CNT_W-1:0] ret_count;
-  logic pipe_room;
+  logic wait_room;
   logic [TC_W-1:0] rel_turn;
   logic pick_valid;
   logic [TC_W-1:0] pick;
-
-  assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - STAGES - 1));
 
   always_comb begin
     pick_valid = 1'b0;
@@ -151,7 +152,7 @@ module vg_pacer_head
         pick = index;
       end
     end
-    if (!pipe_room) begin
+    if (!wait_room) begin
       pick_valid = 1'b0;
     end
     rel_pick = '0;
@@ -170,56 +171,164 @@ module vg_pacer_head
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Reports owed to the head's QP
+  // A QP that the head keeps after a take can leave later without a take, before the report
+  // of its grant has come. We note the last QP taken in each class until its report passes
+  // the check, so that such a QP can wait for the report as well.
+  logic [NUM_TC-1:0] taken;
+  logic [NUM_TC-1:0][QPN_W-1:0] taken_qpn;
+  logic [NUM_TC-1:0] class_take;
+  logic [NUM_TC-1:0] reported;
+  vg_pc_rel_t [NUM_TC-1:0] rel_owed;
+  logic [NUM_TC-1:0] rel_hit;
+  logic [NUM_TC-1:0] rel_new_hit;
+  vg_pc_rel_t [NUM_TC-1:0] rel_now;
+  logic wait_hit;
+
+  always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
-      if (rel_valid[cls]) begin
-        rel_reg[cls] <= rel_new[cls];
+      class_take[cls] = take_i && (take_tc_i == TC_W'(cls));
+      reported[cls] = fold_valid_i && (fold_qpn_i == taken_qpn[cls]);
+      rel_owed[cls] = rel_new[cls];
+      rel_owed[cls].owed = class_take[cls] ||
+          (taken[cls] && !reported[cls] && (taken_qpn[cls] == rel_new[cls].qpn));
+      rel_new_hit[cls] = fold_valid_i && rel_valid[cls] && (rel_new[cls].qpn == fold_qpn_i);
+      if (rel_new_hit[cls]) begin
+        rel_owed[cls].owed = 1'b0;
+        rel_owed[cls].folded = 1'b1;
+        rel_owed[cls].adj = fold_adj_i;
       end
     end
   end
 
+  // A report for a QP still in its release register, or entering it, is folded there
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      rel_hit[cls] = fold_valid_i && rel_full[cls] && !rel_reg[cls].folded &&
+                     (rel_reg[cls].qpn == fold_qpn_i);
+      rel_now[cls] = rel_reg[cls];
+      if (rel_hit[cls]) begin
+        rel_now[cls].owed = 1'b0;
+        rel_now[cls].folded = 1'b1;
+        rel_now[cls].adj = fold_adj_i;
+      end
+    end
+  end
+
+  assign fold_hit_o = wait_hit || (rel_hit != '0) || (rel_new_hit != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_TC; cls++) begin
+        if (rel_valid[cls]) begin
+          taken[cls] <= 1'b0;
+        end else if (class_take[cls]) begin
+          taken[cls] <= 1'b1;
+        end else if (reported[cls]) begin
+          taken[cls] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      if (class_take[cls]) begin
+        taken_qpn[cls] <= head_o[cls].qpn;
+      end
+      if (rel_valid[cls]) begin
+        rel_reg[cls] <= rel_owed[cls];
+      end else begin
+        rel_reg[cls] <= rel_now[cls];
+      end
+    end
+  end
+
+  // Wait for the report
+  // The wait buffer sends an entry on only when the return FIFO has room for it and for
+  // every entry between the buffer's pick and the FIFO (pick, leave and the charge stages).
+  logic pipe_room;
+  logic leave_valid;
+  vg_pc_leave_t leave;
+  logic wait_empty;
+
+  assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - STAGES - 3));
+
+  vg_pacer_wait #(
+      .CFG(CFG)
+  ) u_wait (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_slot_i    (now_slot_i),
+      .drain_i       (drain_i),
+      .arrive_valid_i(pick_valid),
+      .arrive_i      (rel_now[pick]),
+      .arrive_room_o (wait_room),
+      .fold_valid_i  (fold_valid_i),
+      .fold_qpn_i    (fold_qpn_i),
+      .fold_adj_i    (fold_adj_i),
+      .fold_hit_o    (wait_hit),
+      .leave_room_i  (pipe_room),
+      .leave_valid_o (leave_valid),
+      .leave_o       (leave),
+      .empty_o       (wait_empty)
+  );
+
   // Charge the last grant
   // Neither the multiply nor a 64-bit add fits in one cycle with anything else, so the charge
-  // takes four stages after the pick: two partial products, their sum and the scale, the low
-  // half of the add, and the high half with the carry.
+  // takes four stages: two partial products, their sum and the scale, the low half of the
+  // add, and the high half with the carry. A negative charge arrives one byte short, which
+  // the sum of the partial products adds back, and is subtracted as an inverted operand with
+  // a carry in.
   localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
   localparam int unsigned MANT_HIGH_W = IVL_MANT_W - MANT_LOW_W;
   localparam int unsigned LOW_W = DEP_W / 2;
+  localparam int unsigned CHARGE_LEN_W = LEN_W + 1;
 
-  logic [STAGES-1:0] stage_valid;
-  rel_t picked;
-  logic [LEN_W+MANT_HIGH_W-1:0] product_high;
-  logic [LEN_W+MANT_LOW_W-1:0] product_low;
+  logic [STAGES:1] stage_valid;
+  logic [CHARGE_LEN_W+MANT_HIGH_W-1:0] product_high;
+  logic [CHARGE_LEN_W+MANT_LOW_W-1:0] product_low;
   logic [IVL_EXP_W-1:0] product_exp;
+  logic [IVL_MANT_W-1:0] product_byte;
+  logic [2:1] negative;
   logic [DEP_W-1:0] charge;
+  logic [DEP_W-1:0] charge_flipped;
   logic [LOW_W:0] sum_low;
   logic [DEP_W-1:LOW_W] charge_high;
-  vg_pc_ret_t [STAGES-1:1] ret_stage;
+  vg_pc_ret_t [STAGES:1] ret_stage;
   vg_pc_ret_t ret_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[STAGES-2:0], pick_valid};
+      stage_valid <= {stage_valid[STAGES-1:1], leave_valid};
     end
   end
 
+  assign charge_flipped = charge ^ {DEP_W{negative[2]}};
+
   always_ff @(posedge clk_i) begin
-    picked <= rel_reg[pick];
+    product_high <= (CHARGE_LEN_W + MANT_HIGH_W)'(leave.len) *
+        (CHARGE_LEN_W + MANT_HIGH_W)'(leave.ivl.mant[IVL_MANT_W-1:MANT_LOW_W]);
+    product_low <= (CHARGE_LEN_W + MANT_LOW_W)'(leave.len) *
+        (CHARGE_LEN_W + MANT_LOW_W)'(leave.ivl.mant[MANT_LOW_W-1:0]);
+    product_exp <= leave.ivl.exp;
+    product_byte <= leave.negative ? leave.ivl.mant : '0;
+    negative[1] <= leave.negative;
+    ret_stage[1] <= '{qpn: leave.qpn, dep: leave.base, seen: leave.seen};
 
-    product_high <= (LEN_W + MANT_HIGH_W)'(picked.len) *
-        (LEN_W + MANT_HIGH_W)'(picked.ivl.mant[IVL_MANT_W-1:MANT_LOW_W]);
-    product_low <= (LEN_W + MANT_LOW_W)'(picked.len) *
-        (LEN_W + MANT_LOW_W)'(picked.ivl.mant[MANT_LOW_W-1:0]);
-    product_exp <= picked.ivl.exp;
-    ret_stage[1] <= '{qpn: picked.qpn, dep: picked.base, seen: picked.seen};
-
-    charge <= scale_product((32'(product_high) << MANT_LOW_W) + 32'(product_low), product_exp);
+    charge <= scale_product(
+        (32'(product_high) << MANT_LOW_W) + 32'(product_low) + 32'(product_byte), product_exp
+    );
+    negative[2] <= negative[1];
     ret_stage[2] <= ret_stage[1];
 
-    sum_low <= (LOW_W + 1)'(ret_stage[2].dep[LOW_W-1:0]) + (LOW_W + 1)'(charge[LOW_W-1:0]);
-    charge_high <= charge[DEP_W-1:LOW_W];
+    sum_low <= (LOW_W + 1)'(ret_stage[2].dep[LOW_W-1:0]) +
+        (LOW_W + 1)'(charge_flipped[LOW_W-1:0]) + (LOW_W + 1)'(negative[2]);
+    charge_high <= charge_flipped[DEP_W-1:LOW_W];
     ret_stage[3] <= ret_stage[2];
 
     ret_stage[4] <= ret_stage[3];
@@ -229,7 +338,7 @@ module vg_pacer_head
     };
   end
 
-  assign ret_new = ret_stage[STAGES-1];
+  assign ret_new = ret_stage[STAGES];
 
   logic ret_push_ready;
 
@@ -240,7 +349,7 @@ module vg_pacer_head
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(stage_valid[STAGES-1]),
+      .push_valid_i(stage_valid[STAGES]),
       .push_ready_o(ret_push_ready),
       .push_data_i (ret_new),
       .pop_valid_o (ret_valid_o),
@@ -249,7 +358,7 @@ module vg_pacer_head
       .count_o     (ret_count)
   );
 
-  assign ret_empty_o = (rel_full == '0) && (stage_valid == '0) && !ret_valid_o;
+  assign ret_empty_o = (rel_full == '0) && wait_empty && (stage_valid == '0) && !ret_valid_o;
 
   // Checks
 `ifndef SYNTHESIS
@@ -260,10 +369,18 @@ module vg_pacer_head
   else $error("vg_pacer_head: release register overwritten");
 
   property p_ret_room;
-    @(posedge clk_i) disable iff (!rst_ni) stage_valid[STAGES-1] |-> ret_push_ready;
+    @(posedge clk_i) disable iff (!rst_ni) stage_valid[STAGES] |-> ret_push_ready;
   endproperty
   assert property (p_ret_room)
   else $error("vg_pacer_head: return FIFO overflow");
+
+  property p_one_fold;
+    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {rel_hit, rel_new_hit, wait_hit}
+    );
+  endproperty
+  assert property (p_one_fold)
+  else $error("vg_pacer_head: report folded into two QPs");
 
   property p_take_onehot;
     @(posedge clk_i) disable iff (!rst_ni) take_i |-> head_valid_o[take_tc_i];

@@ -170,13 +170,12 @@ module vg_pacer_list
       done_o <= 1'b0;
     end else begin
       done_o <= fix_o;
-      if (unlink_start) begin
-        unlink_busy <= 1'b1;
-        unlink_step <= 3'd1;
-      end else if (fix_o) begin
-        unlink_busy <= 1'b0;
-      end else if (unlink_busy) begin
-        unlink_step <= unlink_step + 3'd1;
+      // One assignment under one enable each, so that no select arm is left without a value
+      if (unlink_start || fix_o) begin
+        unlink_busy <= unlink_start;
+      end
+      if (unlink_start || (unlink_busy && !fix_o)) begin
+        unlink_step <= unlink_start ? 3'd1 : unlink_step + 3'd1;
       end
     end
   end

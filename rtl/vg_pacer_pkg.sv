@@ -36,6 +36,40 @@ package vg_pacer_pkg;
     logic signed [PEND_W-1:0] seen;
   } vg_pc_ret_t;
 
+  // QP on its way from a head register to the charge stages, with what its return needs.
+  // owed marks a QP granted in its head visit whose report has not yet passed the report
+  // check, and folded one whose report has passed and left its adj here.
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [DEP_W-1:0] base;
+    logic [LEN_W-1:0] len;
+    vg_ivl_t ivl;
+    logic signed [PEND_W-1:0] seen;
+    logic owed;
+    logic folded;
+    logic signed [ADJ_W-1:0] adj;
+  } vg_pc_rel_t;
+
+  // QP leaving the wait buffer. The charge is len + adj bytes, which a report can make
+  // negative, so it is kept as a sign and the bits below it, inverted when negative. A
+  // negative charge is then one byte short in len, and the multiply adds that byte back.
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [DEP_W-1:0] base;
+    logic negative;
+    logic [LEN_W:0] len;
+    vg_ivl_t ivl;
+    logic signed [PEND_W-1:0] seen;
+  } vg_pc_leave_t;
+
+  // Wait buffer of the return path
+  // A report 40 cycles late passes the check 43 cycles after the take, and the wait leaves
+  // room for 60 cycles and some queueing. A QP waits only if its departure lies far enough
+  // ahead to cover the wait and the way into the calendar (384 ns).
+  localparam int unsigned WAIT_DEPTH = 64;
+  localparam int unsigned WAIT_CYCLES = 96;
+  localparam int unsigned WAIT_AHEAD_SLOTS = 24;
+
   // Report path to the schedule pipeline
   typedef struct packed {
     logic [QPN_W-1:0] qpn;
@@ -164,6 +198,41 @@ package vg_pacer_pkg;
   function automatic logic signed [PEND_W-1:0] pend_add(input logic signed [PEND_W-1:0] a,
                                                         input logic signed [PEND_W-1:0] b);
     return PEND_W'(tree_add(widen(a), widen(b), 1'b0));
+  endfunction
+
+  // Correction sums on a Kogge-Stone carry tree
+  // The correction adds into queued entries and the head's hold register came out of
+  // synthesis as ripple chains of full adders, from the plain operator and from the
+  // Brent-Kung tree of tree_add alike. Six levels of wide prefix cells keep them inside the
+  // cycle.
+  function automatic logic [DEP_W-1:0] fast_sum(input logic [DEP_W-1:0] a,
+                                                input logic [DEP_W-1:0] b);
+    logic [DEP_W-1:0] propagate;
+    logic [DEP_W-1:0] group_generate;
+    logic [DEP_W-1:0] group_propagate;
+    logic [DEP_W-1:0] next_generate;
+    logic [DEP_W-1:0] next_propagate;
+
+    propagate = a ^ b;
+    group_generate = a & b;
+    group_propagate = propagate;
+    for (int span = 1; span < DEP_W; span = span * 2) begin
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int bit_index = span; bit_index < DEP_W; bit_index++) begin
+        next_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        next_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+    return propagate ^ {group_generate[DEP_W-2:0], 1'b0};
+  endfunction
+
+  function automatic logic signed [PEND_W-1:0] fast_pend(input logic signed [PEND_W-1:0] a,
+                                                         input logic signed [PEND_W-1:0] b);
+    return PEND_W'(fast_sum(widen(a), widen(b)));
   endfunction
 
 endpackage

@@ -1,7 +1,8 @@
 // Backlog-report path of the pacer. Each report is checked against the QP's head-length
 // entry (created, class, length), the entry is rewritten, and the result goes three ways:
 // an activation or correction to the schedule pipeline, a length update to the queued
-// entries of the head unit, and the drop counters. Creates and destroys from the
+// entries of the head unit, and the drop counters. A correction for a QP that waits in the
+// return path for this report is folded in there and never reaches the schedule pipeline. Creates and destroys from the
 // reciprocal unit share the same read-modify-write pipeline, in arrival order with reports,
 // through a short queue that keeps the report port open while a create takes the pipeline.
 module vg_pacer_report
@@ -38,6 +39,12 @@ module vg_pacer_report
     output logic              hlen_wr_en_o,
     output logic [    QI-1:0] hlen_wr_qpn_o,
     output logic [HLEN_W-1:0] hlen_wr_data_o,
+
+    // Reports offered to the wait buffer of the return path
+    output logic                    fold_valid_o,
+    output logic        [QPN_W-1:0] fold_qpn_o,
+    output logic signed [ADJ_W-1:0] fold_adj_o,
+    input  logic                    fold_hit_i,
 
     // Activations and corrections
     output logic       rep_valid_o,
@@ -273,11 +280,15 @@ module vg_pacer_report
   assign hlen_wr_data_o = wr_en ? wr_data : '0;
 
   // Activations and corrections
+  assign fold_valid_o = good_report;
+  assign fold_qpn_o = op_s2.qpn;
+  assign fold_adj_o = op_s2.adj;
+
   always_comb begin
     rep_data = '0;
     rep_data.qpn = op_s2.qpn;
     rep_data.activate = (cur.len == '0) && (op_s2.len != '0);
-    rep_data.adjust = (op_s2.adj != '0);
+    rep_data.adjust = (op_s2.adj != '0) && !fold_hit_i;
     rep_data.adj = op_s2.adj;
   end
 

@@ -1,0 +1,369 @@
+// Prefetch queue and ring of one pacer class, the entries that wait behind the head register.
+// Both are small circular queues whose entries take length, interval and correction updates
+// in place, so the head loads an entry that is already current. A destroyed entry stays in
+// place as a dead slot and is dropped when it reaches the front. A ring entry counts the QPs
+// queued ahead of it and reports its turn once they have all been loaded.
+module vg_pacer_queue
+  import vg_pkg::*;
+  import vg_pacer_pkg::*;
+#(
+    parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
+    parameter int unsigned RING_DEPTH = 4,
+    localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
+    localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Class settings as the head holds them
+    input vg_mode_e mode_i,
+    input vg_ivl_t  class_ivl_i,
+    input logic     setting_change_i,
+
+    // Prefetch pushes from the pop engine
+    input  logic                        pf_push_i,
+    input  vg_pc_entry_t                pf_entry_i,
+    output logic         [PF_CNT_W-1:0] pf_free_o,
+    input  logic         [        QI:0] list_count_i,
+
+    // Queue fronts
+    output logic             pf_valid_o,
+    output logic [DEP_W-1:0] pf_dep_o,
+    output logic             ring_valid_o,
+    output logic             ring_turn_o,
+    output logic [DEP_W-1:0] ring_dep_o,
+    output logic             ring_room_o,
+
+    // Load into the head
+    input  logic                     load_i,
+    input  logic                     load_ring_i,
+    output vg_pc_entry_t             load_entry_o,
+    output logic                     load_gap_valid_o,
+    output logic         [DEP_W-1:0] load_gap_o,
+    output logic                     load_late_hit_o,
+
+    // Granted QP going to the ring
+    input logic                     ring_push_i,
+    input vg_pc_entry_t             ring_entry_i,
+    input logic                     ring_gap_valid_i,
+    input logic         [DEP_W-1:0] ring_gap_i,
+
+    // Updates, already filtered to this class
+    input  logic                      len_snoop_i,
+    input  vg_pc_snoop_t              len_upd_i,
+    input  logic                      adj_snoop_i,
+    input  logic         [ QPN_W-1:0] adj_qpn_i,
+    input  logic signed  [PEND_W-1:0] adj_amount_i,
+    output logic signed  [PEND_W-1:0] adj_late_amount_o,
+    input  logic                      ivl_snoop_i,
+    input  logic         [ QPN_W-1:0] ivl_qpn_i,
+    input  vg_ivl_t                   ivl_upd_i,
+
+    // Destroy flush
+    input logic             flush_i,
+    input logic [QPN_W-1:0] flush_qpn_i
+);
+
+  localparam int unsigned PF_DEPTH = CFG.prefetch_depth;
+  localparam int unsigned PF_PTR_W = (PF_DEPTH > 1) ? $clog2(PF_DEPTH) : 1;
+  localparam int unsigned RING_PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
+  localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1);
+  localparam int unsigned AHEAD_W = QI + 2;
+
+  // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
+  // granted again in the next cycle
+  typedef struct packed {
+    vg_pc_entry_t entry;
+    logic gap_valid;
+    logic [DEP_W-1:0] gap;
+    logic [AHEAD_W-1:0] ahead;
+  } queued_t;
+
+  function automatic queued_t patch(input queued_t item, input logic len_hit,
+                                    input logic [QPN_W-1:0] len_qpn, input logic [LEN_W-1:0] len,
+                                    input logic ivl_hit, input logic [QPN_W-1:0] ivl_qpn,
+                                    input vg_ivl_t ivl);
+    queued_t result;
+    result = item;
+
+    // The transport reports after every grant, mostly with an unchanged length, and the
+    // precomputed gap must survive those reports
+    if (len_hit && item.entry.qpn == len_qpn) begin
+      result.entry.len = len;
+      if (item.entry.len != len) begin
+        result.gap_valid = 1'b0;
+      end
+    end
+    if (ivl_hit && item.entry.qpn == ivl_qpn) begin
+      result.entry.ivl = ivl;
+      if (item.entry.ivl != ivl) begin
+        result.gap_valid = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  // A slot lies in the occupied part of its queue
+  function automatic logic occupied(input int unsigned index, input int unsigned read,
+                                    input int unsigned count, input int unsigned depth);
+    int unsigned offset;
+    offset = (index >= read) ? index - read : index + depth - read;
+    return offset < count;
+  endfunction
+
+  // Corrections for queued entries, a cycle late
+  // The correction snoop reaches every prefetch and ring entry of every class, and an add
+  // behind that fan-out does not fit in one cycle. In the snoop's cycle each class only finds
+  // the entry that holds the QP (pf_match, ring_match). In the next cycle one adder per class
+  // adds the amount to that entry's departure and seen total. An entry loaded in that cycle
+  // takes the late correction into the head's hold register beside a new one. An entry pushed
+  // in the snoop's cycle is not matched, because the pop engine has already added the amount.
+  logic signed [PEND_W-1:0] adj_late_amount;
+  logic [PF_DEPTH-1:0] pf_match;
+  logic [RING_DEPTH-1:0] ring_match;
+  logic [PF_DEPTH-1:0] pf_late_match;
+  logic [RING_DEPTH-1:0] ring_late_match;
+  logic [DEP_W-1:0] late_dep;
+  logic signed [PEND_W-1:0] late_seen;
+  logic [DEP_W-1:0] late_dep_sum;
+  logic signed [PEND_W-1:0] late_seen_sum;
+
+  assign adj_late_amount_o = adj_late_amount;
+
+  // Prefetch queue
+  queued_t [PF_DEPTH-1:0] pf_item;
+  logic [PF_DEPTH-1:0] pf_live;
+  logic [PF_PTR_W-1:0] pf_rd;
+  logic [PF_PTR_W-1:0] pf_wr;
+  logic [PF_CNT_W-1:0] pf_count;
+  logic pf_front_dead;
+  logic pf_pop;
+  queued_t pf_front;
+  queued_t pf_new;
+
+  assign pf_front = pf_item[pf_rd];
+  assign pf_valid_o = (pf_count != '0) && pf_live[pf_rd];
+  assign pf_front_dead = (pf_count != '0) && !pf_live[pf_rd];
+  assign pf_free_o = PF_CNT_W'(PF_DEPTH) - pf_count;
+  assign pf_dep_o = pf_front.entry.dep;
+
+  always_comb begin
+    pf_new = '0;
+    pf_new.entry = pf_entry_i;
+    pf_new.gap_valid = 1'b1;
+    pf_new.gap = packet_gap(pf_entry_i.len, mode_ivl(mode_i, pf_entry_i.ivl, class_ivl_i));
+  end
+
+  // Ring of granted QPs waiting for their turn
+  queued_t [RING_DEPTH-1:0] ring_item;
+  logic [RING_DEPTH-1:0] ring_live;
+  logic [RING_PTR_W-1:0] ring_rd;
+  logic [RING_PTR_W-1:0] ring_wr;
+  logic [RING_CNT_W-1:0] ring_count;
+  logic ring_front_dead;
+  logic ring_pop;
+  queued_t ring_front;
+  queued_t ring_new;
+
+  assign ring_front = ring_item[ring_rd];
+  assign ring_valid_o = (ring_count != '0) && ring_live[ring_rd];
+  assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
+  assign ring_turn_o = ring_valid_o && (ring_front.ahead == '0);
+  assign ring_room_o = (ring_count != RING_CNT_W'(RING_DEPTH));
+  assign ring_dep_o = ring_front.entry.dep;
+
+  // Pops
+  // A dead front is dropped in any cycle that does not load from its queue.
+  assign pf_pop = (load_i && !load_ring_i) || (pf_front_dead && !(load_i && !load_ring_i));
+  assign ring_pop = (load_i && load_ring_i) || (ring_front_dead && !(load_i && load_ring_i));
+
+  // A ring entry waits for every QP queued ahead of it in the class
+  logic [AHEAD_W-1:0] waiting_ahead;
+
+  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) +
+                         AHEAD_W'(pf_push_i) - AHEAD_W'(load_i && !load_ring_i);
+
+  always_comb begin
+    ring_new = '0;
+    ring_new.entry = ring_entry_i;
+    ring_new.gap_valid = ring_gap_valid_i;
+    ring_new.gap = ring_gap_i;
+    ring_new.ahead = waiting_ahead;
+  end
+
+  // Entry loaded into the head
+  queued_t load_item;
+  queued_t load_patched;
+
+  assign load_item = load_ring_i ? ring_front : pf_front;
+  assign load_patched = patch(
+      load_item, len_snoop_i, len_upd_i.qpn, len_upd_i.len, ivl_snoop_i, ivl_qpn_i, ivl_upd_i
+  );
+  assign load_entry_o = load_patched.entry;
+  assign load_gap_valid_o = load_patched.gap_valid;
+  assign load_gap_o = load_patched.gap;
+  assign load_late_hit_o = load_ring_i ? ring_late_match[ring_rd] : pf_late_match[pf_rd];
+
+  // Pointers, counts and live bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_late_match <= '0;
+      ring_late_match <= '0;
+      pf_live <= '0;
+      pf_rd <= '0;
+      pf_wr <= '0;
+      pf_count <= '0;
+      ring_live <= '0;
+      ring_rd <= '0;
+      ring_wr <= '0;
+      ring_count <= '0;
+    end else begin
+      pf_late_match   <= pf_match;
+      ring_late_match <= ring_match;
+      if (pf_push_i) begin
+        pf_wr <= (32'(pf_wr) == PF_DEPTH - 1) ? '0 : pf_wr + PF_PTR_W'(1);
+        pf_live[pf_wr] <= !(flush_i && pf_entry_i.qpn == flush_qpn_i);
+      end
+      if (pf_pop) begin
+        pf_rd <= (32'(pf_rd) == PF_DEPTH - 1) ? '0 : pf_rd + PF_PTR_W'(1);
+      end
+      pf_count <= pf_count + PF_CNT_W'(pf_push_i) - PF_CNT_W'(pf_pop);
+      if (ring_push_i) begin
+        ring_wr <= (32'(ring_wr) == RING_DEPTH - 1) ? '0 : ring_wr + RING_PTR_W'(1);
+        ring_live[ring_wr] <= 1'b1;
+      end
+      if (ring_pop) begin
+        ring_rd <= (32'(ring_rd) == RING_DEPTH - 1) ? '0 : ring_rd + RING_PTR_W'(1);
+      end
+      ring_count <= ring_count + RING_CNT_W'(ring_push_i) - RING_CNT_W'(ring_pop);
+      if (flush_i) begin
+        for (int index = 0; index < PF_DEPTH; index++) begin
+          if (pf_item[index].entry.qpn == flush_qpn_i &&
+              !(pf_push_i && pf_wr == PF_PTR_W'(index))) begin
+            pf_live[index] <= 1'b0;
+          end
+        end
+        for (int index = 0; index < RING_DEPTH; index++) begin
+          if (ring_item[index].entry.qpn == flush_qpn_i &&
+              !(ring_push_i && ring_wr == RING_PTR_W'(index))) begin
+            ring_live[index] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Correction match
+  always_comb begin
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      pf_match[index] = adj_snoop_i && pf_live[index] && occupied(
+          index, 32'(pf_rd), 32'(pf_count), PF_DEPTH) && (pf_item[index].entry.qpn == adj_qpn_i);
+    end
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      ring_match[index] = adj_snoop_i && ring_live[index] &&
+          occupied(index, 32'(ring_rd), 32'(ring_count), RING_DEPTH) &&
+          (ring_item[index].entry.qpn == adj_qpn_i);
+    end
+  end
+
+  always_comb begin
+    late_dep  = '0;
+    late_seen = '0;
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      if (pf_late_match[index]) begin
+        late_dep  = late_dep | pf_item[index].entry.dep;
+        late_seen = late_seen | pf_item[index].entry.seen;
+      end
+    end
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      if (ring_late_match[index]) begin
+        late_dep  = late_dep | ring_item[index].entry.dep;
+        late_seen = late_seen | ring_item[index].entry.seen;
+      end
+    end
+  end
+
+  assign late_dep_sum  = fast_sum(late_dep, widen(adj_late_amount));
+  assign late_seen_sum = fast_pend(late_seen, adj_late_amount);
+
+  // Entries
+  // Loaded only by this class's own snoops, so synthesis keeps a copy per class
+  always_ff @(posedge clk_i) begin
+    if (adj_snoop_i) begin
+      adj_late_amount <= adj_amount_i;
+    end
+
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      pf_item[index] <= patch(
+          pf_item[index],
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i
+      );
+      if (pf_late_match[index]) begin
+        pf_item[index].entry.dep  <= late_dep_sum;
+        pf_item[index].entry.seen <= late_seen_sum;
+      end
+    end
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      ring_item[index] <= patch(
+          ring_item[index],
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i
+      );
+      if (ring_late_match[index]) begin
+        ring_item[index].entry.dep  <= late_dep_sum;
+        ring_item[index].entry.seen <= late_seen_sum;
+      end
+      if (load_i && !load_ring_i && ring_item[index].ahead != '0) begin
+        ring_item[index].ahead <= ring_item[index].ahead - AHEAD_W'(1);
+      end
+    end
+
+    // The pop engine has already added a correction that arrives in the push cycle
+    if (pf_push_i) begin
+      pf_item[pf_wr] <= patch(pf_new, len_snoop_i, len_upd_i.qpn, len_upd_i.len, ivl_snoop_i,
+                              ivl_qpn_i, ivl_upd_i);
+    end
+    if (ring_push_i) begin
+      ring_item[ring_wr] <= patch(ring_new, len_snoop_i, len_upd_i.qpn, len_upd_i.len, ivl_snoop_i,
+                                  ivl_qpn_i, ivl_upd_i);
+    end
+    if (setting_change_i) begin
+      for (int index = 0; index < PF_DEPTH; index++) begin
+        pf_item[index].gap_valid <= 1'b0;
+      end
+      for (int index = 0; index < RING_DEPTH; index++) begin
+        ring_item[index].gap_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Updates come filtered by class, and a loaded entry's ahead count is spent
+  logic unused_bits;
+
+  assign unused_bits = ^{len_upd_i.cls, load_patched.ahead};
+
+  // Checks
+`ifndef SYNTHESIS
+  property p_pf_room;
+    @(posedge clk_i) disable iff (!rst_ni) pf_push_i |-> pf_count != PF_CNT_W'(PF_DEPTH);
+  endproperty
+  assert property (p_pf_room)
+  else $error("vg_pacer_queue: prefetch overflow");
+
+  property p_ring_room;
+    @(posedge clk_i) disable iff (!rst_ni) ring_push_i |-> ring_room_o;
+  endproperty
+  assert property (p_ring_room)
+  else $error("vg_pacer_queue: ring overflow");
+`endif
+
+endmodule

@@ -1,0 +1,365 @@
+// Wait buffer of the pacer's return path. A QP charged for a grant and due well ahead waits
+// here for the report that follows the grant, so the report's correction can be folded into
+// the length charged before the departure is worked out. A QP whose report does not come
+// within WAIT_CYCLES, or that would gain nothing by waiting, leaves as a plain return.
+module vg_pacer_wait
+  import vg_pkg::*;
+  import vg_pacer_pkg::*;
+#(
+    parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
+    localparam int unsigned DEPTH = (CFG.num_qp < WAIT_DEPTH) ? CFG.num_qp : WAIT_DEPTH,
+    localparam int unsigned LIMIT = DEPTH - DEPTH / 16,
+    localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [SLOT_W-1:0] now_slot_i,
+    input logic              drain_i,
+
+    // QPs picked from the release registers
+    input  logic       arrive_valid_i,
+    input  vg_pc_rel_t arrive_i,
+    output logic       arrive_room_o,
+
+    // Report at the check stage of the report path
+    input  logic                    fold_valid_i,
+    input  logic        [QPN_W-1:0] fold_qpn_i,
+    input  logic signed [ADJ_W-1:0] fold_adj_i,
+    output logic                    fold_hit_o,
+
+    // Toward the charge stages
+    input  logic         leave_room_i,
+    output logic         leave_valid_o,
+    output vg_pc_leave_t leave_o,
+
+    output logic empty_o
+);
+
+  localparam int unsigned STAMP_W = $clog2(WAIT_CYCLES + 1);
+  localparam int unsigned SUM_W = LEN_W + 2;
+
+  typedef struct packed {
+    vg_pc_rel_t rel;
+    logic [STAMP_W-1:0] expiry;
+  } entry_t;
+
+  // Arrival register
+  logic arrival_valid;
+  vg_pc_rel_t arrival;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_valid <= 1'b0;
+    end else begin
+      arrival_valid <= arrive_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive_valid_i) begin
+      arrival <= arrive_i;
+    end
+  end
+
+  // Buffer state
+  logic [DEPTH-1:0] valid;
+  logic [DEPTH-1:0] waiting;
+  entry_t [DEPTH-1:0] entry;
+  logic [COUNT_W-1:0] count;
+  logic [STAMP_W-1:0] stamp;
+  logic picked_valid;
+  logic [INDEX_W-1:0] picked_index;
+
+  // Worth waiting
+  // The gap is bounded from below with the mantissa taken as 2^15, and only the slot bits
+  // are added, so the test errs toward not waiting by up to half the gap and one slot. A
+  // few entries stay free for QPs that pass through while the charge stages are full.
+  logic [SLOT_W-1:0] gap_floor;
+  logic [SLOT_W-1:0] lead;
+  logic far_ahead;
+  logic arrival_waits;
+
+  assign gap_floor = SLOT_W'(scale_product(
+      32'(arrival.len) << (IVL_MANT_W - 1), arrival.ivl.exp
+  ) >> SLOT_LSB);
+  assign lead = arrival.base[DEP_W-1:SLOT_LSB] + gap_floor - now_slot_i;
+  assign far_ahead = !lead[SLOT_W-1] && (lead >= SLOT_W'(WAIT_AHEAD_SLOTS)) &&
+                     arrival.ivl.mant[IVL_MANT_W-1];
+  assign arrival_waits = arrival_valid && arrival.owed && far_ahead && !drain_i &&
+                         (count < COUNT_W'(LIMIT));
+  assign arrive_room_o = (32'(count) + 32'(arrival_valid)) < DEPTH;
+
+  // Reports for buffered QPs
+  // A report is folded into any entry that has not had one yet, waiting or not, because a
+  // correction sent on to the schedule pipeline can lose the race against the QP's return
+  // and then arrives after the QP is placed. The one exception is the entry being read this
+  // cycle, which has already left. A report that meets the QP in the arrival register does
+  // not depend on the wait check. It forces the QP into the buffer with the report folded.
+  logic [DEPTH-1:0] hit;
+  logic arrival_met;
+  vg_pc_rel_t arrival_stored;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      hit[index] = fold_valid_i && valid[index] &&
+                   (waiting[index] || !entry[index].rel.folded) &&
+                   !(picked_valid && picked_index == INDEX_W'(index)) &&
+                   (entry[index].rel.qpn == fold_qpn_i);
+    end
+  end
+
+  assign arrival_met = fold_valid_i && arrival_valid && !arrival.folded &&
+                       (arrival.qpn == fold_qpn_i);
+  assign fold_hit_o = (hit != '0) || arrival_met;
+
+  always_comb begin
+    arrival_stored = arrival;
+    if (arrival_met) begin
+      arrival_stored.owed = 1'b0;
+      arrival_stored.folded = 1'b1;
+      arrival_stored.adj = fold_adj_i;
+    end
+  end
+
+  // Waits that end without a report
+  logic [DEPTH-1:0] expire;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      expire[index] = waiting[index] && (drain_i || entry[index].expiry == stamp);
+    end
+  end
+
+  // Free slot for the arrival
+  logic [INDEX_W-1:0] free_index;
+  logic free_any;
+
+  always_comb begin
+    free_any   = 1'b0;
+    free_index = '0;
+    for (int index = DEPTH - 1; index >= 0; index--) begin
+      if (!valid[index]) begin
+        free_any   = 1'b1;
+        free_index = INDEX_W'(index);
+      end
+    end
+  end
+
+  // Leaving entry, in rotation from the last one out
+  // The entry is picked a cycle before it is read, because the pick over 64 slots, the read
+  // and the add of adj do not fit in one cycle. The picked slot stays valid until it is read
+  // and is kept out of the next pick.
+  logic [DEPTH-1:0] ready;
+  logic [DEPTH-1:0] ready_ahead;
+  logic [INDEX_W-1:0] turn;
+  logic [INDEX_W-1:0] out_index;
+  logic out_any;
+
+  always_comb begin
+    ready = valid & ~waiting;
+    if (picked_valid) begin
+      ready[picked_index] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      ready_ahead[index] = ready[index] && (INDEX_W'(index) >= turn);
+    end
+    out_any   = 1'b0;
+    out_index = '0;
+    for (int index = DEPTH - 1; index >= 0; index--) begin
+      if (ready[index]) begin
+        out_any   = 1'b1;
+        out_index = INDEX_W'(index);
+      end
+    end
+    for (int index = DEPTH - 1; index >= 0; index--) begin
+      if (ready_ahead[index]) begin
+        out_index = INDEX_W'(index);
+      end
+    end
+  end
+
+  logic take_out;
+  logic bypass;
+  logic store;
+
+  assign take_out = leave_room_i && out_any;
+  assign bypass = leave_room_i && !out_any && !picked_valid && arrival_valid && !arrival_waits &&
+                  !arrival_met;
+  assign store = arrival_valid && !bypass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_valid <= 1'b0;
+    end else begin
+      picked_valid <= take_out;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_out) begin
+      picked_index <= out_index;
+    end
+  end
+
+  // Charge of the leaving QP, len + adj bytes
+  vg_pc_rel_t out;
+  logic signed [SUM_W-1:0] out_sum;
+  vg_pc_leave_t leave_next;
+
+  assign out = picked_valid ? entry[picked_index].rel : arrival;
+  assign out_sum = $signed({2'b00, out.len}) + SUM_W'(out.adj);
+
+  always_comb begin
+    leave_next.qpn = out.qpn;
+    leave_next.base = out.base;
+    leave_next.negative = out_sum[SUM_W-1];
+    leave_next.len = (LEN_W + 1)'(out_sum) ^ {(LEN_W + 1) {out_sum[SUM_W-1]}};
+    leave_next.ivl = out.ivl;
+    leave_next.seen = out.seen;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leave_valid_o <= 1'b0;
+    end else begin
+      leave_valid_o <= picked_valid || bypass;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (picked_valid || bypass) begin
+      leave_o <= leave_next;
+    end
+  end
+
+  // Slot updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid   <= '0;
+      waiting <= '0;
+      count   <= '0;
+      stamp   <= '0;
+      turn    <= '0;
+    end else begin
+      stamp   <= stamp + STAMP_W'(1);
+      count   <= count + COUNT_W'(store) - COUNT_W'(picked_valid);
+      waiting <= waiting & ~hit & ~expire;
+      if (take_out) begin
+        turn <= (out_index == INDEX_W'(DEPTH - 1)) ? '0 : out_index + INDEX_W'(1);
+      end
+      if (picked_valid) begin
+        valid[picked_index] <= 1'b0;
+      end
+      if (store) begin
+        valid[free_index]   <= 1'b1;
+        waiting[free_index] <= arrival_waits && !arrival_met;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < DEPTH; index++) begin
+      if (hit[index]) begin
+        entry[index].rel.owed <= 1'b0;
+        entry[index].rel.folded <= 1'b1;
+        entry[index].rel.adj <= fold_adj_i;
+      end
+    end
+    if (store) begin
+      entry[free_index].rel <= arrival_stored;
+      entry[free_index].expiry <= stamp + STAMP_W'(WAIT_CYCLES);
+    end
+  end
+
+  assign empty_o = !arrival_valid && (count == '0) && !picked_valid && !leave_valid_o;
+
+  logic unused_bits;
+
+  assign unused_bits = ^{out.owed, out.folded};
+
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [DEPTH-1:0] same_qpn;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      same_qpn[index] = valid[index] && (entry[index].rel.qpn == arrival.qpn);
+    end
+  end
+
+  property p_no_duplicate;
+    @(posedge clk_i) disable iff (!rst_ni) store |-> same_qpn == '0;
+  endproperty
+  assert property (p_no_duplicate)
+  else $error("vg_pacer_wait: QP stored twice");
+
+  property p_store_room;
+    @(posedge clk_i) disable iff (!rst_ni) store |-> free_any;
+  endproperty
+  assert property (p_store_room)
+  else $error("vg_pacer_wait: buffer overflow");
+
+  property p_count;
+    @(posedge clk_i) disable iff (!rst_ni) 32'(count) == $countones(
+        valid
+    );
+  endproperty
+  assert property (p_count)
+  else $error("vg_pacer_wait: count does not match the occupied slots");
+
+  property p_one_hit;
+    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        hit
+    );
+  endproperty
+  assert property (p_one_hit)
+  else $error("vg_pacer_wait: report folded into two entries");
+
+  property p_waiting_valid;
+    @(posedge clk_i) disable iff (!rst_ni) (waiting & ~valid) == '0;
+  endproperty
+  assert property (p_waiting_valid)
+  else $error("vg_pacer_wait: free slot marked waiting");
+
+  // Every wait ends within WAIT_CYCLES, and a ready entry leaves within DEPTH cycles in which
+  // the charge stages have room, because the rotation passes every slot in that many exits
+  logic [DEPTH-1:0][7:0] ready_turns;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_turns <= '0;
+    end else begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (!ready[index] || (take_out && out_index == INDEX_W'(index))) begin
+          ready_turns[index] <= '0;
+        end else if (leave_room_i && ready_turns[index] != '1) begin
+          ready_turns[index] <= ready_turns[index] + 8'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < DEPTH; index++) begin : g_checks
+    property p_wait_ends;
+      @(posedge clk_i) disable iff (!rst_ni) $rose(
+          waiting[index]
+      ) |-> ##[1:WAIT_CYCLES] !waiting[index];
+    endproperty
+    assert property (p_wait_ends)
+    else $error("vg_pacer_wait: slot %0d waited longer than %0d cycles", index, WAIT_CYCLES);
+
+    property p_leaves;
+      @(posedge clk_i) disable iff (!rst_ni) 32'(ready_turns[index]) < DEPTH;
+    endproperty
+    assert property (p_leaves)
+    else $error("vg_pacer_wait: slot %0d ready for %0d exits and still waiting", index, DEPTH);
+  end
+`endif
+
+endmodule
