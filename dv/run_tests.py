@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures as cf
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -30,14 +31,19 @@ def build(key, top, filelist, defines, cov, out):
 
 
 def run_cmd(cmd, cwd, timeout, log):
+    # Each command runs in a process group of its own, so a time-out stops the simulator that
+    # make or the shell started, not only the parent.
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                            text=True, shell=isinstance(cmd, str), start_new_session=True)
     try:
-        res = subprocess.run(cmd, cwd=cwd, capture_output=True, text=True, timeout=timeout,
-                             shell=isinstance(cmd, str))
-        log.write(res.stdout + res.stderr)
-        return res.returncode, res.stdout + res.stderr
+        out, err = proc.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        log.write(f"\ntime-out after {timeout} s\n")
+        os.killpg(proc.pid, signal.SIGKILL)
+        out, err = proc.communicate()
+        log.write(out + err + f"\ntime-out after {timeout} s\n")
         return -1, "time-out"
+    log.write(out + err)
+    return proc.returncode, out + err
 
 
 def flatten_filelist(path, out):

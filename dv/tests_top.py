@@ -48,7 +48,9 @@ TESTS = [
     Test("top_tx_destroy", plusargs=["+test=tx_destroy"], seed=57, **TB),
     Test("top_tx_mode_change", plusargs=["+test=tx_mode_change"], post=[TX_CHECK], seed=53,
          **TB),
-    Test("top_tx_red", plusargs=["+test=tx_red"], post=[TX_CHECK], seed=61, **TB),
+    # About 9 minutes alone in the coverage simulator since the pacer's wait buffer
+    Test("top_tx_red", plusargs=["+test=tx_red"], post=[TX_CHECK], seed=61, timeout=1500,
+         **TB),
     Test("top_tx_throughput_one_64", plusargs=["+test=tx_throughput", "+layout=one",
                                                "+payload=64"], post=[TX_CHECK], seed=41, **TB),
     Test("top_tx_throughput_one_4k", plusargs=["+test=tx_throughput", "+layout=one",
@@ -99,12 +101,12 @@ TESTS = [
     # Pacing corners: corrections in a loaded class, CNP effect under load, per-QP rates at
     # full backlog
     Test("top_tx_adj_slow_class", plusargs=["+test=tx_adj_slow_class"], post=[TX_CHECK],
-         seed=111, known_issue="a negative adj does not move a QP already in a calendar slot; "
-         "every QP falls to about 4% of Rc", **TB),
+         seed=111, **TB),
     Test("top_tx_adj_slow_class_late", plusargs=["+test=tx_adj_slow_class",
                                                  "+report_delay=40"], post=[TX_CHECK], seed=112,
-         known_issue="a negative adj does not move a QP already in a calendar slot; every QP "
-         "falls to about 4% of Rc", **TB),
+         known_issue="a 10 Gb/s QP sending 162-byte packets is due every 43 cycles and its "
+         "report passes the check 43 cycles after the take, so waiting for it leaves about "
+         "6.8 Gb/s; the 1 to 5 Gb/s QPs are within 0.11%", **TB),
     Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded"], seed=113, **TB),
     Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK], seed=116,
          **TB),
@@ -118,12 +120,33 @@ TESTS = [
          post=[TX_CHECK], seed=115, known_issue="with packet lengths mixed in every QP about 0.95 "
          "grants per cycle, with reports in time and no correction", **TB),
 
+    # Alternating lengths with corrections in flight, one QP at 400 Gb/s and 32 in a class
+    Test("top_tx_alt_alone", plusargs=["+test=tx_alt_alone"], post=[TX_CHECK], seed=141,
+         known_issue="every second grant is charged the length before it, and its +64-byte "
+         "correction keeps the QP from being presented for about 10 cycles, so the window rate "
+         "is 86.1 Gb/s, 78.5% below 400 Gb/s", **TB),
+    Test("top_tx_alt_alone_late", plusargs=["+test=tx_alt_alone", "+report_delay=40"],
+         post=[TX_CHECK], seed=142, known_issue="half the grants carry a +64-byte correction "
+         "that keeps the QP from being presented, window rate 235.9 to 236.3 Gb/s, 41.0% below "
+         "400 Gb/s", **TB),
+    Test("top_tx_alt_class_late", plusargs=["+test=tx_alt_class", "+report_delay=60"],
+         post=[TX_CHECK], seed=143, known_issue="each QP is granted in pairs under 100 cycles "
+         "apart, and 173 gaps in 21 QPs are twice the 2.7 us charged, as when a -4,032 "
+         "correction does not move a QP in a calendar slot, window rates 10.0 to 12.9 Gb/s, "
+         "every QP 2.7% to 19.9% off 12.5 Gb/s", **TB),
+
+    # Grant ramp of 8,192 QPs backlogged at once, and a lone static QP across a pause
+    Test("top_tx_cold_start", plusargs=["+test=tx_cold_start"], seed=131, **TB),
+    Test("top_tx_static_lone_pause", plusargs=["+test=tx_static_lone_pause"], post=[TX_CHECK],
+         seed=132, **TB),
+
     # Timer and byte events held back by overload at the ports
     Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121, **TB),
     Test("top_rp_byte_alias_overload", plusargs=["+test=rp_byte_alias_overload"],
          post=[RP_CHECK], seed=122, **TB),
 
-    # Every feature at once for 2 ms of block time on three seeds
+    # Every feature at once for 2 ms of block time on three seeds. A failing simulation skips
+    # the post-steps.
     Test("top_soak_1", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=101,
          timeout=1800, **TB),
     Test("top_soak_2", plusargs=["+test=soak"], post=[RP_CHECK, TX_CHECK], seed=102,

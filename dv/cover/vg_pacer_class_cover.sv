@@ -1,6 +1,7 @@
 // Destroy cover points of a class's head register, prefetch queue and ring, bound into
-// vg_pacer_class. A flush clears the live bit of every queued entry of the QP, so a live bit
-// that falls inside the occupied part of a queue is a destroy that found the QP there.
+// vg_pacer_class and reaching into its vg_pacer_queue. A flush clears the live bit of every
+// queued entry of the QP, so a live bit that falls inside the occupied part of a queue is a
+// destroy that found the QP there.
 module vg_pacer_class_cover #(
     parameter  int unsigned PF_DEPTH   = 4,
     parameter  int unsigned RING_DEPTH = 4,
@@ -57,16 +58,16 @@ module vg_pacer_class_cover #(
 endmodule
 
 bind vg_pacer_class vg_pacer_class_cover #(
-    .PF_DEPTH  (PF_DEPTH),
+    .PF_DEPTH  (CFG.prefetch_depth),
     .RING_DEPTH(RING_DEPTH)
 ) u_class_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .head_killed_i(head_killed),
-    .pf_live_i    (pf_live),
-    .pf_rd_i      (pf_rd),
-    .pf_count_i   (pf_count),
-    .ring_live_i  (ring_live),
-    .ring_rd_i    (ring_rd),
-    .ring_count_i (ring_count)
+    .pf_live_i    (u_queue.pf_live),
+    .pf_rd_i      (u_queue.pf_rd),
+    .pf_count_i   (u_queue.pf_count),
+    .ring_live_i  (u_queue.ring_live),
+    .ring_rd_i    (u_queue.ring_rd),
+    .ring_count_i (u_queue.ring_count)
 );

@@ -47,13 +47,17 @@ memory_map -formal
 ../../rtl/vg_ram_1r1w.sv
 ../../rtl/vg_pacer_pkg.sv
 ../../rtl/vg_pacer_chase.sv
+../../rtl/vg_pacer_near.sv
+../../rtl/vg_pacer_queue.sv
 ../../rtl/vg_pacer_class.sv
 ../../rtl/vg_pacer_coarse.sv
 ../../rtl/vg_pacer_destroy.sv
 ../../rtl/vg_pacer_elig.sv
+../../rtl/vg_pacer_fine_family.sv
 ../../rtl/vg_pacer_fine.sv
 ../../rtl/vg_pacer_list.sv
 ../../rtl/vg_pacer_head.sv
+../../rtl/vg_pacer_wait.sv
 ../../rtl/vg_pacer_report.sv
 ../../rtl/vg_pacer_sched.sv
 ../../rtl/vg_pacer.sv
@@ -67,13 +71,17 @@ vg_fifo.sv
 vg_ram_1r1w.sv
 vg_pacer_pkg.sv
 vg_pacer_chase.sv
+vg_pacer_near.sv
+vg_pacer_queue.sv
 vg_pacer_class.sv
 vg_pacer_coarse.sv
 vg_pacer_destroy.sv
 vg_pacer_elig.sv
+vg_pacer_fine_family.sv
 vg_pacer_fine.sv
 vg_pacer_list.sv
 vg_pacer_head.sv
+vg_pacer_wait.sv
 vg_pacer_report.sv
 vg_pacer_sched.sv
 vg_pacer.sv

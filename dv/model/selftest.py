@@ -366,6 +366,13 @@ def helper_cases():
     drr.charge(1, 5_000)
     check("served from what it has left", (drr.pick(eligible), drr.deficit[0]), (0, 7_192))
 
+    # A selected class that loses its head while no class is ready stays selected
+    drr = DeficitRoundRobin(weights=[2, 1, 1, 1, 1, 1, 1, 1])
+    tc = drr.pick([1, 1, 0, 0, 0, 0, 0, 0])
+    drr.charge(tc, 9_000)
+    check("parked without a head", (drr.pick([0] * 8), drr.deficit[0]), (None, 8_192))
+    check("parked class served first", drr.pick([1, 1, 0, 0, 0, 0, 0, 0]), 0)
+
     # The service bound's examples
     check("service bound, weight 1", service_bound(0, [1] * 8, [162] * 8, 162), 189)
     check("service bound, others 255", service_bound(0, [1] + [255] * 7, [162] * 8, 162), 45_143)

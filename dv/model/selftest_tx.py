@@ -8,7 +8,8 @@ from fractions import Fraction
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from vgmodel.notify import CnpRateCap, NotificationPoint, PortReplay  # noqa: E402
-from vgmodel.pacing import (cycle_ns, every_window_rates, gbps, interval_exact,  # noqa: E402
+from vgmodel.pacing import (UNITS_PER_NS, DepartureBound, cycle_ns,  # noqa: E402
+                            every_window_rates, gbps, interval_exact, interval_nearest,
                             jain_index, next_departure, sliding_window_rates, window_rate)
 from vgmodel.rp import reset_params  # noqa: E402
 
@@ -132,9 +133,79 @@ def pacing_cases():
     check("departures at 10 Gb/s", window_rate([(t, 4194) for t in times]), 320_000)
 
 
+def paced_run(rng, rate, allowance_ns, limit, drop_positive=False):
+    """One QP paced by the departure rule with corrections that land 1 to `limit` cycles
+    after their reports, grants held off at random and reports 1 to 60 cycles late. Returns
+    the (shown, taken, length) grants and the (cycle, length, adj) reports."""
+    tb_inc = 50_381_707
+    unit = UNITS_PER_NS >> 16
+    mant, exp = interval_nearest(rate)
+    ivl = mant << exp
+    d = 0
+    landing = {}
+    reports = [(1000, 162, 0)]
+    grants = []
+    shown = None
+    report_at = 1000
+    for cycle in range(1001, 40_000):
+        for adj in landing.pop(cycle, []):
+            if not (drop_positive and adj > 0):
+                d += adj * ivl // unit * unit
+        now = cycle * tb_inc * (UNITS_PER_NS >> 24) // unit * unit
+        if cycle == 1001:
+            d = max(d, now - allowance_ns * UNITS_PER_NS)
+        if shown is None and now >= d:
+            shown = cycle
+        if shown is not None and rng.random() < 0.8:
+            charged = rng.choice([162, 600, 4194])
+            sent = rng.choice([charged, charged, 64, 162, 4194, 9000])
+            grants.append((shown, cycle, charged))
+            shown = None
+            d = max(d, now - allowance_ns * UNITS_PER_NS) + charged * ivl // unit * unit
+            if sent != charged:
+                report_at = max(report_at + 1, cycle + rng.randint(1, 60))
+                reports.append((report_at, charged, sent - charged))
+                landing.setdefault(report_at + rng.randint(1, limit), []).append(sent - charged)
+    return grants, sorted(reports)
+
+
+def early_grants(rate, allowance, limit, grants, reports):
+    mant, exp = interval_nearest(rate)
+    model = DepartureBound(50_381_707, mant, exp, allowance, limit, 4, 4)
+    events = sorted([(c, 1, (n, a)) for c, n, a in reports] +
+                    [(s, 0, (t, n)) for s, t, n in grants], key=lambda e: e[:2])
+    early = 0
+    for cycle, kind, (a, b) in events:
+        if kind:
+            model.report(cycle, a, b)
+        else:
+            result = model.grant(cycle, a, b)
+            early += result is not None and result[1] < 0
+    return early, model
+
+
+def departure_cases():
+    rng = random.Random(7)
+    for rate, allowance in ((12_800_000, 256), (400_000, 0), (1_600_000, 256), (3_200_000, 0)):
+        name = f"departure bound at rate {rate}, allowance {allowance}"
+        grants, reports = paced_run(rng, rate, allowance, 54)
+        early, model = early_grants(rate, allowance, 54, grants, reports)
+        check(f"{name}: early grants over {model.checked} with {model.counted} corrections",
+              early, 0)
+
+        # The bound is sound only with the limit the corrections keep to
+        early, _ = early_grants(rate, allowance, 2, grants, reports)
+        check(f"{name}, limit taken as 2 cycles: early grants found", early > 0, True)
+
+        grants, reports = paced_run(rng, rate, allowance, 54, drop_positive=True)
+        early, _ = early_grants(rate, allowance, 54, grants, reports)
+        check(f"{name}, positive corrections lost: early grants found", early > 0, True)
+
+
 def main():
     notify_cases()
     pacing_cases()
+    departure_cases()
     if failures:
         print(f"TEST FAILED: {failures} cases")
         return 1

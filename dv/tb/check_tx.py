@@ -9,7 +9,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from vgmodel.notify import PortReplay, spacing_violations  # noqa: E402
-from vgmodel.pacing import cycle_ns, every_window_rates, gbps, jain_index  # noqa: E402
+from vgmodel.pacing import (UNITS_PER_NS, DepartureBound, cycle_ns,  # noqa: E402
+                            every_window_rates, gbps, interval_nearest, interval_value,
+                            jain_index, next_departure)
 
 TOLERANCE = Fraction(5, 1000)
 QUEUE_DEPTH = 64
@@ -17,6 +19,21 @@ STALE_CYCLES = 40_000
 
 # Requests in the decision pipeline and the one presented at the port, beyond the queue
 OCCUPANCY_SLACK = 4
+
+# Interface specification, section Backlog reports: a correction reaches the schedule
+# pipeline within 52 cycles of its report, and a QP in a class head register two cycles later
+CORRECTION_LIMIT_CYCLES = 52 + 2
+
+# A grant's departure is computed within this many cycles of the grant, with now taken at
+# the earliest. The soak's departure check uses the same four cycles.
+DEPARTURE_EARLY_CYCLES = 4
+DEPARTURE_LATE_CYCLES = 4
+
+# The departure check takes now this many cycles before the grant, since the head register
+# can compute a departure before the grant it follows is taken, and L x ivl one fraction LSB
+# short for the pacer's truncation
+NOW_LAG = 4
+DEPARTURE_FRACTION = Fraction(1, 1 << 16)
 
 
 def read_rows(path, width):
@@ -36,23 +53,113 @@ class Checker:
         self.wd = wd
         self.failures = 0
         self.ns_per_cycle = cycle_ns()
+        self.tb_inc = 50_381_707
         self.grants = None
         self.by_qp = None
+        self.reports = None
+        self.shown = None
+        self.departure_results = {}
 
     def fail(self, text):
         self.failures += 1
         print(f"CHECK FAILED: {text}")
 
-    def load_grants(self):
+    def load_grants_rows(self):
         if self.grants is None:
-            self.grants = read_rows(os.path.join(self.wd, "grants.txt"), 4)
+            self.grants = read_rows(os.path.join(self.wd, "grants.txt"), 5)
             if self.grants is None:
                 self.fail("grants.txt is missing")
                 self.grants = []
+        return self.grants
+
+    def load_grants(self):
+        if self.by_qp is None:
             self.by_qp = defaultdict(list)
-            for cycle, qpn, _, length in self.grants:
-                self.by_qp[qpn].append((cycle, length))
+            for row in self.load_grants_rows():
+                self.by_qp[row[1]].append((row[0], row[3]))
         return self.by_qp
+
+    def load_shown(self):
+        """Each QP's grants as (cycle first shown, cycle taken, length)."""
+        if self.shown is None:
+            self.shown = defaultdict(list)
+            for row in self.load_grants_rows():
+                if len(row) < 5 or row[4] > row[0]:
+                    self.fail("grants.txt has no valid first-shown cycle")
+                    break
+                self.shown[row[1]].append((row[4], row[0], row[3]))
+        return self.shown
+
+    def load_reports(self):
+        if self.reports is None:
+            self.reports = defaultdict(list)
+            rows = read_rows(os.path.join(self.wd, "reports.txt"), 5)
+            if rows is None:
+                self.fail("reports.txt is missing")
+                rows = []
+            for cycle, qpn, _, length, adj in rows:
+                self.reports[qpn].append((cycle, length, adj))
+        return self.reports
+
+    def departures(self, label, qpn, rate, allowance_ns):
+        """No grant of the QP is shown before the lowest departure that the pacer's rule gives
+        with its corrections landing anywhere inside their limit."""
+        mant, exp = interval_nearest(rate)
+        model = DepartureBound(self.tb_inc, mant, exp, allowance_ns, CORRECTION_LIMIT_CYCLES,
+                               DEPARTURE_EARLY_CYCLES, DEPARTURE_LATE_CYCLES)
+        events = [(cycle, 1, (length, adj)) for cycle, length, adj in self.load_reports()[qpn]]
+        events += [(shown, 0, (taken, length)) for shown, taken, length in self.load_shown()[qpn]]
+
+        # A report taken in the cycle a grant is shown cannot have moved that grant
+        events.sort(key=lambda e: (e[0], e[1]))
+        early = []
+        least = None
+        for cycle, kind, (a, b) in events:
+            if kind == 1:
+                model.report(cycle, a, b)
+                continue
+            result = model.grant(cycle, a, b)
+            if result is None:
+                continue
+            margin = Fraction(result[1], UNITS_PER_NS)
+            if least is None or margin < least[0]:
+                least = (margin, cycle)
+            if margin < 0:
+                early.append((cycle, -margin))
+        self.departure_results.setdefault(label, []).append((qpn, model, least, early))
+        for cycle, amount in early[:10]:
+            self.fail(f"{label}: QP {qpn} shown at cycle {cycle}, {float(amount):.2f} ns before "
+                      f"its departure bound")
+        if len(early) > 10:
+            self.fail(f"{label}: {len(early) - 10} further early grants of QP {qpn}")
+
+    def departure_summary(self):
+        """A line per QP for small groups and one per label. A label whose corrections were
+        never followed by a grant fails, since the check then tested nothing."""
+        for label, results in self.departure_results.items():
+            for qpn, model, least, early in results if 1 < len(results) <= 40 else []:
+                where = f"{float(least[0]):.2f} ns at cycle {least[1]}" if least else "none"
+                print(f"MEASURED: departures {label}: QP {qpn}, {model.checked} grants held to "
+                      f"the departure bound, {model.reported} corrections reported, "
+                      f"{model.counted} followed by a grant, least margin {where}, "
+                      f"{len(early)} grants early")
+            checked = sum(model.checked for _, model, _, _ in results)
+            reported = sum(model.reported for _, model, _, _ in results)
+            counted = sum(model.counted for _, model, _, _ in results)
+            early = sum(len(e) for _, _, _, e in results)
+            margins = [(least[0], qpn, least[1]) for qpn, _, least, _ in results if least]
+            where = "none"
+            if margins:
+                margin, qpn, cycle = min(margins)
+                where = f"{float(margin):.2f} ns (QP {qpn} at cycle {cycle})"
+            print(f"MEASURED: departures {label}: {len(results)} QPs, {checked} grants held to "
+                  f"the departure bound with corrections inside {CORRECTION_LIMIT_CYCLES} "
+                  f"cycles, {reported} corrections reported, {counted} followed by a grant, "
+                  f"least margin {where}, {early} grants early")
+            if checked == 0:
+                self.fail(f"{label}: no grant was held to a departure bound")
+            if reported and not counted:
+                self.fail(f"{label}: no correction was followed by a grant")
 
     def rate(self, label, qpn, rate, first, last, pattern=None):
         grants = self.load_grants()[qpn]
@@ -79,6 +186,34 @@ class Checker:
         if worst > TOLERANCE:
             self.fail(f"{label}: window from cycle {float(start):.0f} at {gbps(seen):.4f} Gb/s, "
                       f"{float(worst) * 100:.3f}% from {gbps(rate):.4f} Gb/s")
+
+    def departure(self, label, qpn, rate, allowance):
+        """Every grant of the QP at or after the lower bound of its departure, which each grant
+        of length L moves to max(d, now - allowance) + L x ivl. The grants must be taken in the
+        cycle they are presented (transport always ready). The first grant starts the bound
+        from now - allowance."""
+        grants = self.load_grants()[qpn]
+        if len(grants) < 2:
+            self.fail(f"{label}: fewer than two grants of QP {qpn}")
+            return
+        ivl = interval_value(*interval_nearest(rate))
+        bound = None
+        least = None
+        for cycle, length in grants:
+            shown = cycle * self.ns_per_cycle
+            if bound is not None:
+                margin = shown - bound
+                if least is None or margin < least[0]:
+                    least = (margin, cycle)
+                if margin < 0:
+                    self.fail(f"{label}: QP {qpn} granted at cycle {cycle}, "
+                              f"{float(-margin):.3f} ns before its departure's lower bound")
+            now = (cycle - NOW_LAG) * self.ns_per_cycle
+            floor = now - allowance if bound is None else bound
+            bound = next_departure(floor, now, allowance, length, ivl) - DEPARTURE_FRACTION
+        print(f"MEASURED: departure {label}: QP {qpn}, {len(grants) - 1} grants held to the "
+              f"rule at {float(ivl):.6f} ns per byte and {allowance} ns allowance, least margin "
+              f"{float(least[0]):.3f} ns at cycle {least[1]}")
 
     def jain(self, label, first, last, limit, qpns):
         by_qp = self.load_grants()
@@ -154,7 +289,8 @@ def main():
             if not words:
                 continue
             if words[0] == "tb_inc":
-                checker.ns_per_cycle = cycle_ns(int(words[1]))
+                checker.tb_inc = int(words[1])
+                checker.ns_per_cycle = cycle_ns(checker.tb_inc)
             elif words[0] == "np_class":
                 n_class[int(words[1])] = int(words[2])
             elif words[0] == "np_qp":
@@ -175,6 +311,10 @@ def main():
             pattern = [int(w) for w in words[6].split(",")] if len(words) > 6 else None
             checker.rate(words[1], int(words[2]), int(words[3]), int(words[4]), int(words[5]),
                          pattern)
+        elif kind == "departures":
+            checker.departures(words[1], int(words[2]), int(words[3]), int(words[4]))
+        elif kind == "departure":
+            checker.departure(words[1], int(words[2]), int(words[3]), int(words[4]))
         elif kind == "jain":
             checker.jain(words[1], int(words[2]), int(words[3]), float(words[4]),
                          [int(w) for w in words[5:]])
@@ -187,6 +327,7 @@ def main():
         else:
             checker.fail(f"unknown line in tx_expect.txt: {' '.join(words)}")
 
+    checker.departure_summary()
     if checker.failures:
         print(f"CHECK FAILED: {checker.failures} problems")
         return 1

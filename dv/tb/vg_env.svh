@@ -42,7 +42,7 @@ class vg_env;
     vif.cnp_ready <= 1'b0;
     vif.pfc_pause <= '0;
     trace.open("trace.txt");
-    tp.open_log("grants.txt");
+    tp.open_log("grants.txt", "reports.txt");
     pb.open_log("cnp_requests.txt");
     fork
       tp.run();

@@ -87,6 +87,94 @@ class vg_soak_tests extends vg_rp_tests;
   longint unsigned shared_deep;
   bit shared_last_missed;
 
+  // Grant gap rule of the interface specification (section Grants). A QP of a DCQCN or static
+  // class is due once the timebase has passed the end of the 16 ns slot that holds its reference
+  // departure D, and a QP of an unlimited class from its activating report and again from each of
+  // its grants. It is waiting once DUE_CYCLES + WAIT_PER_QP x k cycles outside command windows
+  // have passed since it became due, until its next grant, with k the other backlogged QPs whose
+  // D was below its own D + A + 16 ns then (every other backlogged QP for an unlimited class). A
+  // cycle counts when the transport is ready, no CNP request is presented and a class that takes
+  // part, unpaused for four sampled cycles, holds a waiting QP. No more than GAP_LIMIT counted
+  // cycles in a row pass without a grant.
+  localparam int unsigned DUE_CYCLES = 64;
+  localparam int unsigned WAIT_PER_QP = 4;
+  localparam int unsigned GAP_LIMIT = 8;
+
+  // +gap_due=N and +gap_limit=N override DUE_CYCLES and GAP_LIMIT while the figures are read
+  int unsigned gap_due_cycles = DUE_CYCLES;
+  int unsigned gap_limit = GAP_LIMIT;
+  bit gap_verbose;
+
+  localparam real SLOT_NS = 16.0;
+
+  // A replaced rate counts this long after its successor is in force, which covers the
+  // reciprocal, and a class sits out this long after a report that holds its head, a commit
+  // or a QP command
+  localparam int unsigned RATE_TAIL = 16;
+  localparam int unsigned GAP_QUIET = 64;
+  localparam longint unsigned NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Per QP: D in ns of the cycle count, the largest interval since the previous grant, the
+  // mode whose rule D follows, the activating report and the head length in force
+  real gap_reference[int];
+  real gap_interval_max[int];
+  vg_pkg::vg_mode_e gap_mode[int];
+  longint unsigned gap_active_from[int];
+  int unsigned view_len[int];
+
+  // Rc at the reaction point, from the trace, and the one it replaced. A change outside DCQCN
+  // mode does not reach the pacer, which the failure messages count apart.
+  int unsigned traced_rc[int];
+  bit rc_unsent[int];
+  bit unsent_at_grant[int];
+  int unsigned rc_before[int];
+  longint unsigned rc_before_until[int];
+
+  // Rc as the pacer last received it. A change while the class is in DCQCN mode reaches the
+  // pacer, one outside it does not (Commands, context write), and one around a commit may do
+  // either, so the slower of the two candidates stays in the reference until the next change
+  // that surely reaches the pacer.
+  int unsigned pacer_rc[int];
+  int unsigned pacer_rc_alt[int];
+
+  // Per class: sitting out after a report, and the parameters before the last commit
+  longint unsigned class_quiet_until[8];
+  longint unsigned class_tail_until[8];
+
+  // Per QP: the cycle it becomes due, and once it is due, the QPs ahead of it and the count of
+  // cycles outside command windows at which its wait starts. Due cycles to look at are kept by
+  // cycle.
+  longint unsigned open_cycles;
+  longint unsigned gap_due_at[int];
+  int unsigned gap_ahead[int];
+  longint unsigned gap_wait_from[int];
+  int unsigned due_events[longint unsigned][$];
+  longint unsigned gap_waits;
+  int unsigned gap_most_ahead;
+
+  // Backlogged QPs, per class and in all, the earliest wait start in each class, and the QP
+  // that holds it
+  bit backlogged_qps[int];
+  bit class_members[8][int];
+  longint unsigned class_wait[8];
+  int unsigned class_wait_qp[8];
+  bit class_dirty[8];
+
+  // Runs of counted cycles without a grant, per class mode and over all classes (the last)
+  localparam int unsigned GAP_KINDS = 4;
+  longint unsigned gap_run[GAP_KINDS];
+  longint unsigned gap_run_start[GAP_KINDS];
+  longint unsigned gap_hist[GAP_KINDS][longint unsigned];
+  longint unsigned gap_counted[GAP_KINDS];
+  longint unsigned gap_missed[GAP_KINDS];
+  longint unsigned gap_longest[GAP_KINDS];
+  longint unsigned gap_longest_at[GAP_KINDS];
+  longint unsigned gap_over;
+  longint unsigned gap_over_old_rule;
+  longint unsigned gap_over_unsent;
+  longint unsigned gap_grants[3];
+  longint unsigned gap_quiet_reports;
+
   // Lower bound of each static QP's departure time, in nanoseconds of the cycle count, and
   // the cycle its pending grant was first presented
   real departure_low[int];
@@ -235,6 +323,7 @@ class vg_soak_tests extends vg_rp_tests;
       if (vif.blk_rst_n !== 1'b1) continue;
 
       // Trace records by class
+      if (vif.trace_valid) gap_trace(vif.trace);
       if (vif.trace_valid && !vif.trace.cfg) begin
         vg_pkg::vg_trace_t t = vif.trace;
         if (t.op.cnp) cnp_rec_class[t.ctx.tc]++;
@@ -286,11 +375,15 @@ class vg_soak_tests extends vg_rp_tests;
         end else begin
           if (r.adj != 0 || (r.len != 0) != (view_backlog.exists(r.qpn) && view_backlog[r.qpn]))
             schedule_cycle = vif.cycle;
+          gap_report(r.qpn, r.len, $signed(r.adj));
           set_view(r.qpn, r.len != 0);
         end
       end
 
       check_grant_cycle();
+      check_gap_cycle();
+      if (vif.gnt_valid && vif.gnt_ready && st.is_created(vif.gnt.qpn))
+        gap_grant(vif.gnt.qpn, vif.gnt.len);
       check_departure();
       for (int c = 0; c < 8; c++) begin
         ring[vif.cycle%RING][0][c] = env.tp.grants[c];
@@ -315,6 +408,15 @@ class vg_soak_tests extends vg_rp_tests;
     if (was && !backlogged) view_count[c]--;
     if (!was && backlogged) view_count[c]++;
     view_backlog[q] = backlogged;
+    if (backlogged) begin
+      class_members[c][q] = 1'b1;
+      backlogged_qps[q]   = 1'b1;
+    end else begin
+      class_members[c].delete(q);
+      backlogged_qps.delete(q);
+      gap_wait_from.delete(q);
+    end
+    class_dirty[c] = 1'b1;
   endfunction
 
   // A grant must be presented in a cycle in which the transport is ready, no CNP request is
@@ -462,6 +564,365 @@ class vg_soak_tests extends vg_rp_tests;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Grant gaps in every class mode. D starts at now at a create, moves to max(D, now) when a
+  // report activates the QP and to max(D, now) + L x I at each grant, and a positive adj adds
+  // adj x I. I is the largest interval the QP had since its previous grant, 256,000 / rate ns
+  // times (1 + 2^-15). Negative corrections are left out. A QP whose class changes mode keeps
+  // the rule of its old mode until its first grant after the commit.
+  function real interval_of(int unsigned rate);
+    if (rate == 0) rate = 1;
+    return 256_000.0 / real'(rate) * (1.0 + 1.0 / 32768.0);
+  endfunction
+
+  function real larger(real a, real b);
+    return a > b ? a : b;
+  endfunction
+
+  function real mode_interval(int unsigned q, vg_pkg::vg_class_param_t p);
+    if (p.mode == vg_pkg::MODE_STATIC) return interval_of(p.static_rate);
+    if (p.mode != vg_pkg::MODE_DCQCN) return 0.0;
+    if (!pacer_rc.exists(q)) return interval_of(SLOWEST_RATE);
+    if (pacer_rc_alt.exists(q)) return larger(interval_of(pacer_rc[q]), interval_of(pacer_rc_alt[q]));
+    return interval_of(pacer_rc[q]);
+  endfunction
+
+  // Every interval that may be in force now: both parameter sets while a commit runs, the
+  // old set and the replaced Rc for RATE_TAIL cycles after they go
+  function real interval_now(int unsigned q);
+    int unsigned c = st.qp_tc[q];
+    real ivl = mode_interval(q, regs.class_params(c));
+    if (commit_active) ivl = larger(ivl, mode_interval(q, regs.class_params(c, 1'b1)));
+    if (vif.cycle < class_tail_until[c]) ivl = larger(ivl, mode_interval(q, previous_params[c]));
+    if (rc_before.exists(q) && vif.cycle < rc_before_until[q] && ivl != 0.0)
+      ivl = larger(ivl, interval_of(rc_before[q]));
+    return ivl;
+  endfunction
+
+  function void gap_raise(int unsigned q);
+    if (!gap_interval_max.exists(q) || !st.is_created(q)) return;
+    gap_interval_max[q] = larger(gap_interval_max[q], interval_now(q));
+  endfunction
+
+  function void gap_forget(int unsigned q);
+    gap_due_at.delete(q);
+    gap_wait_from.delete(q);
+    gap_reference.delete(q);
+    gap_interval_max.delete(q);
+    gap_mode.delete(q);
+    gap_active_from.delete(q);
+    view_len.delete(q);
+  endfunction
+
+  function void gap_created(int unsigned q);
+    gap_forget(q);
+    gap_reference[q] = real'(vif.cycle) * NS_PER_CYCLE;
+    gap_mode[q] = regs.class_params(st.qp_tc[q]).mode;
+    gap_interval_max[q] = interval_now(q);
+    unsent_at_grant[q] = 1'b0;
+    gap_schedule(q);
+  endfunction
+
+  function void gap_trace(vg_pkg::vg_trace_t t);
+    int unsigned q = t.qpn;
+    if (t.cfg && !t.ctx.created) begin
+      traced_rc.delete(q);
+      rc_before.delete(q);
+      rc_unsent.delete(q);
+      pacer_rc.delete(q);
+      pacer_rc_alt.delete(q);
+      return;
+    end
+    if (!traced_rc.exists(q)) begin
+      pacer_rc[q] = t.ctx.rc;
+    end else if (traced_rc[q] != t.ctx.rc) begin
+      bit settled = !commit_active && vif.cycle >= commit_end + SETTLE;
+      bit dcqcn = regs.class_params(t.ctx.tc).mode == vg_pkg::MODE_DCQCN;
+      rc_unsent[q] = !(dcqcn && settled);
+      if (dcqcn || !settled) begin
+        rc_before[q] = pacer_rc[q];
+        rc_before_until[q] = vif.cycle + RATE_TAIL;
+      end
+      if (dcqcn && settled) begin
+        pacer_rc[q] = t.ctx.rc;
+        pacer_rc_alt.delete(q);
+      end else if (!settled) begin
+        if (!pacer_rc_alt.exists(q) || pacer_rc[q] < pacer_rc_alt[q])
+          pacer_rc_alt[q] = pacer_rc[q];
+        pacer_rc[q] = t.ctx.rc;
+      end
+    end
+    traced_rc[q] = t.ctx.rc;
+    gap_raise(q);
+  endfunction
+
+  // A report that changes the length of a backlogged QP, empties it or carries a positive adj
+  // takes its class out of the count for GAP_QUIET cycles. An activation does not.
+  function void gap_report(int unsigned q, int unsigned len, int adj);
+    int unsigned c = st.qp_tc[q];
+    bit was = view_backlog.exists(q) && view_backlog[q];
+    bit quiet = (was && len == 0) || (was && len != 0 && view_len.exists(q) && view_len[q] != len);
+    real now_ns = real'(vif.cycle) * NS_PER_CYCLE;
+    if (len != 0 && !was) begin
+      gap_active_from[q] = vif.cycle;
+      if (gap_reference.exists(q)) gap_reference[q] = larger(gap_reference[q], now_ns);
+    end
+    if (adj > 0) begin
+      quiet = 1'b1;
+      if (gap_reference.exists(q) && gap_interval_max.exists(q))
+        gap_reference[q] += real'(adj) * gap_interval_max[q];
+    end
+    if (len != 0) view_len[q] = len;
+    if (quiet) begin
+      gap_quiet_reports++;
+      if (class_quiet_until[c] < vif.cycle + GAP_QUIET)
+        class_quiet_until[c] = vif.cycle + GAP_QUIET;
+    end
+    if (len != 0 && !was || adj > 0) gap_schedule(q);
+  endfunction
+
+  function bit rc_kept_from_pacer(int unsigned q);
+    return rc_unsent.exists(q) && rc_unsent[q] || unsent_at_grant.exists(q) && unsent_at_grant[q];
+  endfunction
+
+  // A grant while a commit runs may come after the switch. It takes the new mode's rule unless
+  // that mode is unlimited, which would make the QP due at once.
+  function void gap_grant(int unsigned q, int unsigned len);
+    int unsigned c = st.qp_tc[q];
+    real now_ns = real'(vif.cycle) * NS_PER_CYCLE;
+    if (!gap_reference.exists(q)) return;
+    gap_reference[q] = larger(gap_reference[q], now_ns) + real'(len) * gap_interval_max[q];
+    if (!commit_active) gap_mode[q] = regs.class_params(c).mode;
+    else if (regs.class_params(c, 1'b1).mode != vg_pkg::MODE_UNLIMITED)
+      gap_mode[q] = regs.class_params(c, 1'b1).mode;
+    gap_grants[int'(gap_mode[q])]++;
+    unsent_at_grant[q]  = rc_unsent.exists(q) && rc_unsent[q];
+    gap_interval_max[q] = interval_now(q);
+    gap_schedule(q);
+  endfunction
+
+  function void gap_commit_started();
+    foreach (gap_interval_max[q]) gap_raise(q);
+  endfunction
+
+  function void gap_commit_done();
+    for (int c = 0; c < 8; c++) class_tail_until[c] = vif.cycle + RATE_TAIL;
+  endfunction
+
+  function longint unsigned gap_due(int unsigned q);
+    if (!gap_mode.exists(q)) return NEVER;
+    if (gap_mode[q] == vg_pkg::MODE_UNLIMITED)
+      return gap_active_from.exists(q) ? gap_active_from[q] : NEVER;
+    if (!gap_reference.exists(q)) return NEVER;
+    return longint'($floor((gap_reference[q] + SLOT_NS) / NS_PER_CYCLE)) + 1;
+  endfunction
+
+  // A new D ends the wait, and the QP is looked at again in the cycle it becomes due
+  function void gap_schedule(int unsigned q);
+    longint unsigned due = gap_due(q);
+    gap_wait_from.delete(q);
+    class_dirty[st.qp_tc[q]] = 1'b1;
+    if (due == NEVER) begin
+      gap_due_at.delete(q);
+      return;
+    end
+    if (due <= vif.cycle) due = vif.cycle + 1;
+    gap_due_at[q] = due;
+    due_events[due].push_back(q);
+  endfunction
+
+  function int unsigned largest_allowance();
+    int unsigned most = 0;
+    for (int c = 0; c < 8; c++) begin
+      if (regs.class_params(c).allowance_ns > most) most = regs.class_params(c).allowance_ns;
+      if (regs.class_params(c, 1'b1).allowance_ns > most)
+        most = regs.class_params(c, 1'b1).allowance_ns;
+    end
+    return most;
+  endfunction
+
+  // QPs that became due by this cycle start their wait, counted from the QPs ahead of them
+  function void gap_start_waits();
+    longint unsigned cycle;
+    while (due_events.num() != 0) begin
+      int unsigned ready[$];
+      void'(due_events.first(cycle));
+      if (cycle > vif.cycle) break;
+      ready = due_events[cycle];
+      due_events.delete(cycle);
+      foreach (ready[i]) begin
+        int unsigned q = ready[i];
+        int unsigned ahead = 0;
+        bit every = gap_mode[q] == vg_pkg::MODE_UNLIMITED;
+        real limit;
+        if (!gap_due_at.exists(q) || gap_due_at[q] != cycle || !backlogged_qps.exists(q)) continue;
+        limit = gap_reference[q] + real'(largest_allowance()) + SLOT_NS;
+        foreach (backlogged_qps[p])
+        if (p != q && (every || !gap_reference.exists(p) || gap_reference[p] < limit)) ahead++;
+        gap_ahead[q] = ahead;
+        gap_wait_from[q] = open_cycles + gap_due_cycles + WAIT_PER_QP * ahead;
+        gap_waits++;
+        if (ahead > gap_most_ahead) gap_most_ahead = ahead;
+        class_dirty[st.qp_tc[q]] = 1'b1;
+      end
+    end
+  endfunction
+
+  function void gap_refresh(int unsigned c);
+    bit members[int] = class_members[c];
+    class_wait[c] = NEVER;
+    foreach (members[q])
+    if (gap_wait_from.exists(q) && gap_wait_from[q] < class_wait[c]) begin
+      class_wait[c] = gap_wait_from[q];
+      class_wait_qp[c] = q;
+    end
+    class_dirty[c] = 1'b0;
+  endfunction
+
+  function bit gap_waiting(int unsigned q);
+    return gap_wait_from.exists(q) && open_cycles >= gap_wait_from[q];
+  endfunction
+
+  function bit gap_unpaused(int unsigned c);
+    return !vif.pfc_pause[c] && !pause_history[0][c] && !pause_history[1][c] &&
+        !pause_history[2][c];
+  endfunction
+
+  function void gap_end_run(int unsigned k);
+    if (gap_run[k] == 0) return;
+    if (!gap_hist[k].exists(gap_run[k])) gap_hist[k][gap_run[k]] = 0;
+    gap_hist[k][gap_run[k]]++;
+    if (gap_run[k] > gap_longest[k]) begin
+      gap_longest[k] = gap_run[k];
+      gap_longest_at[k] = gap_run_start[k];
+    end
+    gap_run[k] = 0;
+  endfunction
+
+  // Only a grant ends a run. Cycles that are not counted neither count nor end one.
+  function void check_gap_cycle();
+    bit due_kind[GAP_KINDS];
+    bit granted = vif.gnt_valid && vif.gnt_ready;
+    bit quiet = commit_active || cmd_active || vif.cycle < commit_end + GAP_QUIET ||
+        vif.cycle < cmd_end + GAP_QUIET;
+    int unsigned oldest_class = 0;
+    longint unsigned oldest = NEVER;
+
+    gap_start_waits();
+    if (!quiet) open_cycles++;
+    if (vif.gnt_ready && !vif.cnp_valid && !quiet)
+      for (int c = 0; c < 8; c++) begin
+        if (!gap_unpaused(c) || vif.cycle < class_quiet_until[c]) continue;
+        if (class_dirty[c]) gap_refresh(c);
+        if (class_wait[c] == NEVER || open_cycles < class_wait[c]) continue;
+        due_kind[int'(regs.class_params(c).mode)] = 1'b1;
+        due_kind[GAP_KINDS-1] = 1'b1;
+        if (gap_due_at[class_wait_qp[c]] < oldest) begin
+          oldest = gap_due_at[class_wait_qp[c]];
+          oldest_class = c;
+        end
+      end
+
+    for (int k = 0; k < GAP_KINDS; k++) begin
+      if (due_kind[k]) gap_counted[k]++;
+      if (granted) gap_end_run(k);
+      else if (due_kind[k]) begin
+        gap_missed[k]++;
+        if (gap_run[k] == 0) gap_run_start[k] = vif.cycle;
+        gap_run[k]++;
+      end
+    end
+
+    if (due_kind[GAP_KINDS-1] && gap_run[GAP_KINDS-1] == gap_limit + 1) begin
+      int unsigned due_qps = 0;
+      int unsigned old_rule = 0;
+      int unsigned unsent = 0;
+      string kind = "soak grant gap";
+      logic [7:0] due_classes = '0;
+      for (int c = 0; c < 8; c++) begin
+        bit members[int] = class_members[c];
+        if (!gap_unpaused(c) || vif.cycle < class_quiet_until[c]) continue;
+        foreach (members[q])
+        if (gap_waiting(q)) begin
+          due_qps++;
+          due_classes[c] = 1'b1;
+          if (gap_mode[q] != regs.class_params(c).mode) old_rule++;
+          else if (gap_mode[q] == vg_pkg::MODE_DCQCN && rc_kept_from_pacer(q)) unsent++;
+          if (gap_verbose)
+            $display(
+                "gap at cycle %0d: QP %0d class %0d due since %0d with %0d QPs ahead, under the %s rule, D %0.1f ns, I %0.5f ns, Rc %0d%s",
+                vif.cycle,
+                q,
+                c,
+                gap_due_at[q],
+                gap_ahead[q],
+                gap_mode[q].name(),
+                gap_reference[q],
+                gap_interval_max[q],
+                traced_rc.exists(
+                    q
+                ) ? traced_rc[q] : 0,
+                rc_kept_from_pacer(
+                    q
+                ) ? " (changed outside DCQCN)" : ""
+            );
+        end
+      end
+      gap_over++;
+      if (old_rule == due_qps) begin
+        gap_over_old_rule++;
+        kind = "soak grant gap, old mode";
+      end else if (unsent == due_qps) begin
+        gap_over_unsent++;
+        kind = "soak grant gap, Rc outside DCQCN";
+      end
+      st.error_kind(kind, $sformatf(
+                    "%0d counted cycles without a grant from cycle %0d, QP %0d of class %0d (%s) due since cycle %0d, %0d QPs waiting in classes 0b%08b, %0d of them under the rule of their class's old mode, %0d with D from an Rc changed outside DCQCN mode",
+                    gap_limit + 1,
+                    gap_run_start[GAP_KINDS-1],
+                    class_wait_qp[oldest_class],
+                    oldest_class,
+                    regs.class_params(
+                        oldest_class
+                    ).mode.name(),
+                    oldest,
+                    due_qps,
+                    due_classes,
+                    old_rule,
+                    unsent
+                    ));
+    end
+  endfunction
+
+  function string gap_histogram(int unsigned k);
+    longint unsigned runs[longint unsigned] = gap_hist[k];
+    string text = "";
+    foreach (runs[length]) text = {text, $sformatf(" %0d:%0d", length, runs[length])};
+    return text == "" ? " none" : text;
+  endfunction
+
+  function void gap_summary();
+    string names[GAP_KINDS] = '{"DCQCN", "static", "unlimited", "any mode"};
+    for (int k = 0; k < GAP_KINDS; k++) gap_end_run(k);
+    $display(
+        "MEASURED: soak gap check, wait from %0d + %0d k cycles after due, B = %0d: grants under the DCQCN, static and unlimited rules %0d, %0d, %0d, reports that took a class out %0d, %0d waits with at most %0d QPs ahead, runs over B %0d, of them with every waiting QP under the rule of its class's old mode %0d, with every waiting QP in DCQCN mode and its D from an Rc changed outside it %0d",
+        gap_due_cycles, WAIT_PER_QP, gap_limit, gap_grants[0], gap_grants[1], gap_grants[2],
+        gap_quiet_reports, gap_waits, gap_most_ahead, gap_over, gap_over_old_rule, gap_over_unsent);
+    for (int k = 0; k < GAP_KINDS; k++)
+    $display(
+        "MEASURED: soak gap check %s: %0d counted cycles, %0d without a grant, longest run %0d from cycle %0d, runs by length (cycles:runs)%s",
+        names[k],
+        gap_counted[k],
+        gap_missed[k],
+        gap_longest[k],
+        gap_longest_at[k],
+        gap_histogram(
+            k
+        )
+    );
+    if (gap_counted[GAP_KINDS-1] == 0) st.error("the grant gap check counted no cycle");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Stimulus, one receive record and one packet at most per cycle
   task automatic soak_traffic();
     while (!stop_traffic) begin
@@ -571,9 +1032,11 @@ class vg_soak_tests extends vg_rp_tests;
       n_cap_changes++;
     end
     commit_active = 1'b1;
+    gap_commit_started();
     commit();
     commit_active = 1'b0;
     commit_end = vif.cycle;
+    gap_commit_done();
     n_commits++;
     for (int c = 0; c < 8; c++)
       if (regs.class_params(c).mode != previous_params[c].mode) begin
@@ -599,6 +1062,7 @@ class vg_soak_tests extends vg_rp_tests;
       departure_low.delete(q);
       adj_pending.delete(q);
       presented_at.delete(q);
+      gap_created(q);
       cmd_active = 1'b0;
       cmd_end = vif.cycle;
       set_view(q, 1'b0);
@@ -622,6 +1086,7 @@ class vg_soak_tests extends vg_rp_tests;
     env.destroy(q);
     destroyed_at[q] = vif.cycle;
     purge(q);
+    gap_forget(q);
     cmd_active = 1'b0;
     cmd_end = vif.cycle;
     set_view(q, 1'b0);
@@ -789,6 +1254,9 @@ class vg_soak_tests extends vg_rp_tests;
     end
 
     void'($value$plusargs("soak_cycles=%d", soak_cycles));
+    void'($value$plusargs("gap_due=%d", gap_due_cycles));
+    void'($value$plusargs("gap_limit=%d", gap_limit));
+    gap_verbose = $test$plusargs("gap_verbose");
     marks_fd = $fopen("tx_marks.txt", "w");
     if (marks_fd == 0) st.error("cannot open tx_marks.txt");
     else $fdisplay(marks_fd, "# cycle qpn tc");
@@ -959,6 +1427,7 @@ class vg_soak_tests extends vg_rp_tests;
     $display(
         "MEASURED: soak departure check %0d grants of static classes, %0d before the bound, least margin %0.1f ns",
         departure_checked, departure_early, departure_margin_min);
+    gap_summary();
     if (grant_checked == 0) st.error("the grant check counted no cycle");
     if (departure_checked == 0) st.error("the departure check counted no grant");
     if (n_commits == 0 || n_destroys == 0 || n_quiet_checks == 0)

@@ -2,6 +2,7 @@
 
 typedef struct {
   longint unsigned cycle;
+  longint unsigned shown;
   int unsigned qpn;
   int unsigned tc;
   int unsigned len;
@@ -40,9 +41,10 @@ class vg_transport;
   longint unsigned cpl_due[$];
   bit cpl_presented;
 
-  // Grant log for the checkers
+  // Grant and report logs for the checkers
   vg_grant_rec_t grant_log[$];
   int grant_fd;
+  int report_fd;
 
   // Counts the statistics tests compare against
   longint unsigned grants[8];
@@ -59,6 +61,7 @@ class vg_transport;
   // Protocol state
   bit gnt_waiting;
   vg_pkg::vg_grant_t gnt_last;
+  longint unsigned gnt_shown;
   logic [vg_pkg::NUM_TC-1:0] pause_seen[2];
 
   function new(vg_tb_state st);
@@ -66,15 +69,20 @@ class vg_transport;
     vif = st.vif;
   endfunction
 
-  function void open_log(string path);
-    grant_fd = $fopen(path, "w");
-    if (grant_fd == 0) st.error($sformatf("cannot open %s", path));
-    else $fdisplay(grant_fd, "# cycle qpn tc len");
+  function void open_log(string grant_path, string report_path);
+    grant_fd = $fopen(grant_path, "w");
+    if (grant_fd == 0) st.error($sformatf("cannot open %s", grant_path));
+    else $fdisplay(grant_fd, "# cycle qpn tc len shown");
+    report_fd = $fopen(report_path, "w");
+    if (report_fd == 0) st.error($sformatf("cannot open %s", report_path));
+    else $fdisplay(report_fd, "# cycle qpn tc len adj");
   endfunction
 
   function void close_log();
     if (grant_fd != 0) $fclose(grant_fd);
-    grant_fd = 0;
+    if (report_fd != 0) $fclose(report_fd);
+    grant_fd  = 0;
+    report_fd = 0;
   endfunction
 
   function void clear_counts();
@@ -146,11 +154,13 @@ class vg_transport;
     int unsigned   sent;
     vg_grant_rec_t rec;
     rec.cycle = vif.cycle;
+    rec.shown = gnt_shown;
     rec.qpn = qpn;
     rec.tc = g.tc;
     rec.len = g.len;
     grant_log.push_back(rec);
-    if (grant_fd != 0) $fdisplay(grant_fd, "%0d %0d %0d %0d", rec.cycle, qpn, g.tc, g.len);
+    if (grant_fd != 0)
+      $fdisplay(grant_fd, "%0d %0d %0d %0d %0d", rec.cycle, qpn, g.tc, g.len, rec.shown);
     grants[g.tc]++;
     grant_bytes[g.tc] += g.len;
     st.progress();
@@ -187,6 +197,12 @@ class vg_transport;
     end
   endfunction
 
+  function automatic int adj_value(logic [vg_pkg::ADJ_W-1:0] bits);
+    int unsigned raw = 0;
+    for (int b = 0; b < vg_pkg::ADJ_W; b++) raw[b] = bits[b];
+    return bits[vg_pkg::ADJ_W-1] ? int'(raw) - (1 << vg_pkg::ADJ_W) : int'(raw);
+  endfunction
+
   task run();
     forever begin
       @(posedge vif.clk);
@@ -196,6 +212,12 @@ class vg_transport;
         vg_pkg::vg_backlog_t r = reports.pop_front();
         void'(report_due.pop_front());
         if (r !== vif.bl) st.error_kind("report changed", "backlog report changed while presented");
+        // The correction is logged from its own bits, sign-extended by hand, because the
+        // coverage simulator printed bits above the field for $signed(r.adj)
+        if (report_fd != 0)
+          $fdisplay(
+              report_fd, "%0d %0d %0d %0d %0d", vif.cycle, r.qpn, r.tc, r.len, adj_value(r.adj)
+          );
         if (!st.is_created(r.qpn)) bl_not_created++;
         else if (st.qp_tc[r.qpn] != r.tc) bl_bad_class++;
         else if (r.len != 0) reported[r.qpn] = 1'b1;
@@ -203,7 +225,8 @@ class vg_transport;
         st.progress();
       end
 
-      // Grant accepted, held or withdrawn
+      // Grant accepted, held or withdrawn. A grant is shown anew unless the same one waited.
+      if (vif.gnt_valid && (!gnt_waiting || vif.gnt !== gnt_last)) gnt_shown = vif.cycle;
       if (vif.gnt_valid && vif.gnt_ready) take_grant(vif.gnt);
       if (gnt_waiting && vif.rst_n) begin
         if (!vif.gnt_valid) begin

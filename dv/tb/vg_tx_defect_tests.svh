@@ -308,6 +308,8 @@ class vg_tx_defect_tests extends vg_tx_tests;
       lengths = {lengths, k == 0 ? "" : ",", $sformatf("%0d", patterns[i][k])};
       expect_rate($sformatf("%0dG_reported_4194_after_%0d_cycles_sent_%s", gbps[i], delay, lengths),
                   qpns[i], gbps[i] * GBPS, first, vif.cycle, lengths);
+      expect_departures($sformatf("%0dG_reported_4194_after_%0d_cycles", gbps[i], delay), qpns[i],
+                        gbps[i] * GBPS);
     end
   endtask
 

@@ -79,6 +79,10 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
           $sformatf(
           "%0dG_charged_%0d_sent_%0d_after_%0d_cycles", rates[i] / GBPS, charged, WIRE_64, delay),
           qpns[i], rates[i], first, vif.cycle, $sformatf("%0d", WIRE_64));
+    foreach (qpns[i])
+      expect_departures($sformatf(
+                        "%0dG_charged_%0d_after_%0d_cycles", rates[i] / GBPS, charged, delay),
+                        qpns[i], rates[i]);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -223,6 +227,7 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
     bit settle = $test$plusargs("settle");
     int unsigned qpns[$];
     real ivl_ns[int];
+    int unsigned rate_of[int];
 
     bring_up();
     for (int c = 0; c < 8; c++) class_ctrl(c, vg_pkg::MODE_DCQCN, 1'b0);
@@ -237,7 +242,8 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
       for (int unsigned q = r * st.num_qp / ROUNDS; q < (r + 1) * st.num_qp / ROUNDS; q++) begin
         env.create(q, q % 8);
         qpns.push_back(q);
-        ivl_ns[q] = 256_000.0 / real'(rates[q%8]);
+        ivl_ns[q]  = 256_000.0 / real'(rates[q%8]);
+        rate_of[q] = rates[q%8];
         if (q % 256 == 0) st.progress();
       end
     end
@@ -270,6 +276,7 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
       env.wait_cycles(3 * st.num_qp + 8000);
     end
     measure_throughput("DCQCN rates, 162 to 4,194 bytes mixed", qpns, ivl_ns, 60_000);
+    foreach (qpns[i]) expect_departures("dcqcn_rates_mixed_lengths", qpns[i], rate_of[qpns[i]]);
   endtask
 
   // Window rate away from the round figures. First one QP alone at 400 Gb/s with 64-byte
@@ -298,6 +305,7 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
     first = vif.cycle;
     idle_wait(60_000);
     expect_rate("400G_162B_alone_dcqcn", alone[0], 400 * GBPS, first, vif.cycle);
+    expect_departures("400G_162B_alone_dcqcn", alone[0], 400 * GBPS);
     stop_backlog(alone[0]);
     env.wait_cycles(200);
 
@@ -335,6 +343,8 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
       string lengths = $sformatf("%0d,%0d,%0d", patterns[i][0], patterns[i][1], patterns[i][2]);
       expect_rate($sformatf("%0.3fG_sent_%s", real'(rates[i]) / real'(GBPS), lengths), qpns[i],
                   rates[i], first, vif.cycle, lengths);
+      expect_departures($sformatf("%0.3fG_sent_%s", real'(rates[i]) / real'(GBPS), lengths),
+                        qpns[i], rates[i]);
     end
   endtask
 
@@ -381,6 +391,8 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
       else company = "with_7_QPs_at_1G";
       expect_rate($sformatf("%0dG_162_4194_alternating_%s", gbps[i%4], company), probes[i],
                   gbps[i%4] * GBPS, first, vif.cycle, $sformatf("%0d,%0d", WIRE_64, WIRE_4K));
+      expect_departures($sformatf("%0dG_162_4194_alternating_%s", gbps[i%4], company), probes[i],
+                        gbps[i%4] * GBPS);
     end
   endtask
 

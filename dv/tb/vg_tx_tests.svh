@@ -162,6 +162,13 @@ class vg_tx_tests;
     $fdisplay(expect_fd, "rate %s %0d %0d %0d %0d %s", label, q, rate, first, last, pattern);
   endfunction
 
+  // Every grant of the QP is held to its departure, with each correction in flight placed
+  // where it gives the earliest departure. Only for a QP whose interval stays fixed.
+  function void expect_departures(string label, int unsigned q, int unsigned rate);
+    vg_pkg::vg_class_param_t p = regs.class_params(st.qp_tc[q]);
+    $fdisplay(expect_fd, "departures %s %0d %0d %0d", label, q, rate, p.allowance_ns);
+  endfunction
+
   function void note_np_classes();
     for (int c = 0; c < 8; c++)
     $fdisplay(expect_fd, "np_class %0d %0d", c, regs.active[regs.class_addr(c, regs.N_NS, 1'b1)]);
@@ -804,6 +811,7 @@ class vg_tx_tests;
     if (env.tp.adjusted == 0) st.error("every head was reported in time, so adj was never used");
     expect_rate("200G_162_4194_alternating_sent_bytes", 70, 200 * GBPS, first, vif.cycle, $sformatf(
                 "%0d,%0d", WIRE_64, WIRE_4K));
+    expect_departures("200G_162_4194_alternating", 70, 200 * GBPS);
   endtask
 
   // One fast QP and 81 slow ones share a class

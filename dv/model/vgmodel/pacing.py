@@ -64,6 +64,126 @@ def activation_departure(d, now, allowance_ns):
     return departure_floor(d, now, allowance_ns)
 
 
+# Departures with corrections in flight
+
+UNITS_PER_NS = 1 << 40
+TIMEBASE_FRACTION = 1 << 24
+
+
+class DepartureBound:
+    """Lower bound of one QP's departure at each of its grants, for a QP whose interval does
+    not change. Times are integers in 2^-40 ns and cycles count from the same edge as the
+    timebase. The pacer computes d' = max(d, now - allowance) + L x ivl at every grant and
+    d' = max(d, now - allowance) at an activation. Unrolled, d before a grant is the largest
+    over every earlier computation j of floor_j + the steps from j on + the corrections
+    that landed after j. A correction lands somewhere from the cycle after its report to
+    `limit` cycles after it. A positive one never raises a term by landing early and a
+    negative one never by landing late, so each is placed where the bound is lowest: a
+    positive one is counted at a grant shown `limit` or more cycles after its report and
+    joins only the terms it surely follows, and a negative one is counted at every grant
+    shown after its report and joins every term it may follow. The computation of a grant's
+    departure is taken as anywhere from `early` cycles before the grant is shown to `late`
+    cycles after it is taken, and now as the timebase `early` cycles before it is shown."""
+
+    def __init__(self, tb_inc, mant, exp, allowance_ns, limit, early, late):
+        self.tb_inc = tb_inc
+        self.ivl = mant << exp
+        self.allowance = allowance_ns * UNITS_PER_NS
+        self.limit = limit
+        self.early = early
+        self.late = late
+        self.steps = 0
+        self.merged = None
+        self.terms = []
+        self.positive = []
+        self.negative = []
+        self.negative_open = []
+        self.active = False
+        self.reported = 0
+        self.counted = 0
+        self.checked = 0
+
+    def time(self, cycle):
+        return cycle * self.tb_inc * (UNITS_PER_NS // TIMEBASE_FRACTION)
+
+    def step(self, length):
+        """L x ivl truncated to the departure's 16-bit fraction."""
+        unit = UNITS_PER_NS >> 16
+        return length * self.ivl // unit * unit
+
+    def correction(self, adj):
+        """adj x ivl, one fraction LSB on the low side of any rounding."""
+        unit = UNITS_PER_NS >> 16
+        return adj * self.ivl // unit * unit - unit
+
+    def add_term(self, shown, taken):
+        # The timebase is truncated to the same 16-bit fraction, one LSB below at most
+        floor = self.time(shown - self.early) - self.allowance - (UNITS_PER_NS >> 16)
+        base = floor - self.steps
+        first = shown - self.early
+        for cycle, amount in self.negative_open:
+            if cycle + self.limit > first:
+                base += amount
+        self.terms.append([first, taken + self.late, base])
+
+    def report(self, cycle, length, adj):
+        if length == 0:
+            self.active = False
+        elif not self.active:
+            self.active = True
+            self.add_term(cycle, cycle)
+        if adj:
+            self.reported += 1
+            (self.positive if adj > 0 else self.negative).append((cycle, self.correction(adj)))
+
+    def grant(self, shown, taken, length):
+        """The bound for a grant first shown at cycle `shown` and taken at `taken`, as
+        (bound, margin) with times in 2^-40 ns, or None before any activation."""
+        while self.negative and self.negative[0][0] < shown:
+            cycle, amount = self.negative.pop(0)
+            if self.merged is not None:
+                self.merged += amount
+            for term in self.terms:
+                if cycle + self.limit > term[0]:
+                    term[2] += amount
+            self.negative_open.append((cycle, amount))
+            self.counted += 1
+        while self.positive and self.positive[0][0] + self.limit <= shown:
+            cycle, amount = self.positive.pop(0)
+            if self.merged is not None:
+                self.merged += amount
+            for term in self.terms:
+                if cycle + 1 > term[1]:
+                    term[2] += amount
+            self.counted += 1
+
+        result = None
+        bases = [term[2] for term in self.terms]
+        if self.merged is not None:
+            bases.append(self.merged)
+        if bases:
+            bound = self.steps + max(bases)
+            result = (bound, self.time(shown) - bound)
+            self.checked += 1
+
+        self.add_term(shown, taken)
+        self.steps += self.step(length)
+
+        # Terms that every later correction joins fold into one
+        settled = min([shown] + [cycle for cycle, _ in self.positive])
+        reach = min([shown] + [cycle for cycle, _ in self.negative]) + self.limit
+        keep = []
+        for term in self.terms:
+            if term[1] <= settled and term[0] < reach:
+                self.merged = term[2] if self.merged is None else max(self.merged, term[2])
+            else:
+                keep.append(term)
+        self.terms = keep
+        self.negative_open = [(c, a) for c, a in self.negative_open
+                              if c + self.limit > shown - self.early]
+        return result
+
+
 # Window rate
 
 def window_rate(grants):
@@ -110,7 +230,8 @@ class DeficitRoundRobin:
     """Each visit adds weight x 4,096 bytes to a class whose deficit is zero or negative; a
     class is served while its deficit is positive; a class without an eligible head loses
     its deficit. Paused classes are passed over and keep their deficit, and a class still
-    positive when it is visited again is served from what it has left."""
+    positive when it is visited again is served from what it has left. When no class is
+    ready, the selected class stays selected with one visit's credit if it has no head."""
 
     def __init__(self, weights=(1,) * NUM_TC):
         self.weights = list(weights)
@@ -123,6 +244,9 @@ class DeficitRoundRobin:
                 self.deficit[tc] = 0
         ready = [bool(eligible[tc]) and not paused[tc] for tc in range(NUM_TC)]
         if not any(ready):
+            # A selected class without a head is parked with one visit's credit
+            if not eligible[self.current]:
+                self.deficit[self.current] = self.weights[self.current] * QUANTUM
             return None
         if ready[self.current] and self.deficit[self.current] > 0:
             return self.current
