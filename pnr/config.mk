@@ -73,19 +73,25 @@ ifeq ($(DESIGN_NAME),vg_evpipe)
 endif
 
 # Detailed routing took up to 4 ps of hold slack from the wheel's ends that the repair after
-# the global route had left at zero. The pacer therefore keeps 10 ps in hand in both hold
-# repairs. The wheel missed by 1.7 ps at 10 ps after its slot lists moved into a module of
-# their own, so it keeps 15 ps.
-ifeq ($(DESIGN_NAME),vg_pacer)
-export HOLD_SLACK_MARGIN = 10
-endif
-ifeq ($(DESIGN_NAME),vg_twheel)
+# the global route had left at zero. The wheel missed by 1.7 ps at 10 ps after its slot lists
+# moved into a module of their own, and the routed pacer by 3.2 ps at BC, so both keep 15 ps
+# in hand in both hold repairs.
+ifneq ($(filter $(DESIGN_NAME),vg_pacer vg_twheel),)
 export HOLD_SLACK_MARGIN = 15
 endif
 
-# The register-file macro has all its 212 pins on M4 along one long edge. With a 2 um halo, 78
-# of the pacer's 136 macros had only 2.1 um to the next macro on that edge, and detailed
-# routing stalled at about 11,000 violations, nearly all at those edges. We widen the channels.
+# In the platform's abstract, 78 of the macro's 210 signal pins end 24 nm from one of its
+# 96 nm supply stripes on M4, where the technology asks 72 nm next to a wide shape. The
+# router flags a wire that comes along M4 into such a pin, and no run of the pacer with that
+# abstract got its route to close. The pacer therefore takes a copy of the abstract whose
+# stripes start 72 nm from the pins (made by pnr/macro_abstract.py), and calls the router
+# once more from its wires as a safeguard.
+# The macro columns do not suit the pacer. With 16 columns of 7 macros its global route
+# failed, with 7,606 nets to cross a 45 um strip of the columns on 6,077 tracks. It keeps
+# the placer's own places with a 5 um halo, with which an earlier global route left 277
+# tracks of overflow.
 ifeq ($(DESIGN_NAME),vg_pacer)
-export MACRO_PLACE_HALO = 5 5
+  export ADDITIONAL_LEFS = $(PNR_MACRO_LEF)
+  export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
+  export MACRO_PLACE_HALO = 5 5
 endif
