@@ -7,7 +7,8 @@ working concrete cases through it and recomputing its budgets. A second reading 
 later added rows 11 to 14. The changes that bound the arbiter's deficit, restart the byte count
 by tag, give the notification scrub its own port, bound timer and byte waits at issue and move
 the pacer's coarse heads onto a RAM were read the same way, which added rows 15 to 18. A reading of
-the pacer's calendar with two fine insert families and no lap tag added row 19. Each
+the pacer's calendar with two fine insert families and no lap tag added row 19. A reading of the pacer's
+wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, which are open. Each
 row below is a fault that the plan had, with the case that
 shows it, how bad it is, what the design does about it, and the test or run that covers it.
 The tests named in the last column are in ``make test``.
@@ -202,3 +203,48 @@ The tests named in the last column are in ``make test``.
        coarse level.
      - ``pacer_walk_lag_ring`` (a copy with the ring measured from ``now`` released QPs 1,822
        to 1,912 slots early and failed it)
+   * - 20
+     - Eight classes each keep one QP in their head register, reports come 40 cycles late
+       with a correction on nearly every grant, so a correction enters the schedule pipeline
+       every cycle or two. A destroy of a ninth QP stops the walk, cascade and pops, then
+       waits for the return path and the schedule pipeline to be empty together, which never
+       happens while the corrections go on. The destroy does not complete and the calendar
+       stays stopped.
+     - high
+     - Open. The settle should wait only for the returns that were in the path at the flush
+       (a count set at the flush), and the freeze should end at the flush. The interface
+       should state a bound for a destroy's completion.
+     - none yet
+   * - 21
+     - The grant-gap rule of section Grants counts in *k* only QPs whose reference departure,
+       which leaves out negative corrections, lies before the waiting QP's. A thousand QPs of
+       a paused class placed by negative corrections just ahead of a QP of another class hold
+       the walk's single append port for hundreds of cycles while *k* stays 0.
+     - medium
+     - Open. *k* should be counted from a lower reference that applies corrections of either
+       sign and the floor.
+     - none yet
+   * - 22
+     - A destroy under the load of ``top_tx_adj_slow_class`` ends every wait in the wait
+       buffer and lets no QP wait until the destroy is done, so for a settle of thousands of
+       cycles every QP is placed at its charged departure and its correction meets it in a
+       calendar slot, where it is lost (32.8% off at 1 Gb/s in that window).
+     - medium
+     - Open. A destroy should flush only the destroyed QP's entry.
+     - none yet
+   * - 23
+     - A QP kept in its head register at 2 Gb/s with a 16,383-byte head length gets five
+       corrections of -16,319 bytes back to back, each below the 2^16 ns limit, and no cycle
+       in between raises its narrow departure to the floor. The 19-bit difference from the
+       floor wraps, the QP reads as 198 us ahead and is granted about that late.
+     - low (needs reports about 200 us late)
+     - Open. A correction in the head should be clamped at the floor.
+     - none yet
+   * - 24
+     - A report accepted within the wait buffer's time but behind two queued entries reaches
+       the check after the wait has run out, so it is not folded. The rule "a report accepted
+       within about 90 cycles of its grant is folded" cannot be checked at the ports.
+     - low
+     - Open. The wait should be timed from the take and extended while a report for the QP
+       is queued, and the rule stated in port terms.
+     - none yet

@@ -166,7 +166,22 @@ QPs returning from their class head registers and activations or corrections bot
 gives activations and corrections one issue slot in four and the returning QPs the other
 three.
 
-A correction moves the QP's departure when the schedule pipeline applies it. Activations and
+The report that follows a grant normally finds its QP waiting in the pacer's return path. A
+QP that leaves its class head register after a grant waits there for that report if its next
+departure, with the grant charged at ``len``, lies at least 384 ns ahead. The check takes the
+interval's mantissa at its lowest value, so a departure up to twice that far ahead may not
+qualify. The block then charges the grant ``len + adj`` bytes before it places the QP again,
+and the correction takes effect two cycles after the report is accepted when nothing waits
+ahead of it in the input queue. If ``len + adj`` is negative, the departure moves back by that
+many bytes' worth. Such a grant costs the schedule pipeline one operation. A QP waits at most
+96 cycles, which a report accepted within about 90 cycles of its grant meets. The buffer
+holds 64 QPs, and a QP does not wait when 60 or more are in use, when its class is unlimited,
+or while a destroy is under way. A report that meets its QP on the way into the buffer, or
+stored there without waiting, is folded in the same way. Only the first report for a QP on
+its way back is folded.
+
+A correction that does not find its QP waiting moves the QP's departure when the schedule
+pipeline applies it, and the grant costs that pipeline a second operation. Activations and
 corrections reach it in the order their reports were accepted, and at most ten wait ahead of
 a report when it is accepted. A correction is therefore applied about eight cycles after its
 report is accepted when nothing waits ahead of it, and never more than 52 cycles after,
@@ -193,6 +208,68 @@ exceptions, where ``gnt_valid_o`` falls without a transfer (a withdrawal):
 
 A withdrawn grant did not happen: nothing is charged for it. The transport may hold
 ``gnt_ready_i`` low for any number of cycles.
+
+The port does not stay idle for long while a QP has been waiting. A QP of a DCQCN or static
+class counts as due once the timebase has passed the end of the 16 ns slot that holds its
+reference departure *D*, and a QP of an unlimited class from the cycle its activating report
+is accepted and again from each of its grants. *D* bounds the pacer's own departure from above and is worked out from the
+ports alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event, in cycle *t*
+     - new *D*
+   * - create
+     - ``now(t)``
+   * - report with ``len`` above zero accepted for an empty QP
+     - ``max(D, now(t))``
+   * - grant of length L accepted
+     - ``max(D, now(t)) + L x I``
+   * - report with ``adj`` above zero accepted
+     - ``D + adj x I``
+
+``now(t)`` is the timebase in cycle *t*. ``I`` is the largest per-byte interval the QP had
+since its previous grant, taken as ``256,000 / rate`` ns times (1 + 2^-15), with the class
+``static_rate`` for static and, for DCQCN, the QP's Rc as the pacer last received it (see
+`Rates and intervals`_). An Rc changed while the class is not in DCQCN mode, by a context
+write for example, does not reach the pacer, so a class switched to DCQCN paces its QPs at
+the Rc each had when its class last left DCQCN mode until the next change of Rc. A rate
+counts from the cycle it is in force at the reaction point until 16 cycles after the next
+one replaces it, which covers the reciprocal. Negative corrections are left out, since they
+only move the pacer's departure earlier. A QP of a class whose mode has changed keeps the
+*D* of its old mode until its first grant after the commit.
+
+A due QP *q* can wait behind the QPs that the pacer hands on ahead of it. Let *k* be the
+number of other backlogged QPs, of any class and paused or not, whose *D* was less than
+``D_q + A + 16`` ns when *q* became due, where ``A`` is the largest ``allowance_ns`` of the
+classes (for an unlimited class, *k* counts every other backlogged QP). *q* counts as waiting
+once ``64 + 4k`` cycles have passed since it became due, not counting cycles inside the
+command windows below, and until its next grant.
+
+A cycle is counted when ``gnt_ready_i`` is high, no CNP request is presented, and some class
+whose ``pfc_pause_i`` bit was low in that cycle and the three before it holds a waiting QP.
+At most 8 counted cycles in a row pass without a grant. A class does not take part in the
+count, although it may still be granted:
+
+* from the acceptance of a report for one of its QPs that changes the QP's length, empties
+  it, or carries a positive ``adj``, until 64 cycles after it;
+* from a commit or a QP command, for any class or QP, until 64 cycles after it completes
+  (a command window).
+
+Cycles with ``gnt_ready_i`` low, with a CNP request presented, or in which no such class is
+left neither count nor break a run. The 64 cycles cover the calendar walk and the return of
+a QP through the pacer's schedule pipeline, and ``4k`` covers the QPs that the walk hands on
+ahead of *q*, at least one in four cycles for *q*'s part of the walk. Of the 8 cycles, 4 are
+for refilling a class's prefetch queue that ran dry and 1 is for an arbiter decision after
+the selected class lost its head. The other 3 are for a class head that is briefly not ready
+(a stale gap after an interval change, a correction being added) or that must hand back a QP
+not yet due before it can show the due QP behind it. The last wait depends on the pacer's
+return path and is measured, not derived: its longest run in the soak was 5 cycles, 6 with
+the arbiter cycle. The excluded
+windows are those in which the pacer holds a class head on purpose (a length change or a
+positive correction on its way) or stops moving QPs between its lists (a destroy). The
+causes are described in the Pacer unit document, section Runs without a grant.
 
 Transmit completions
 --------------------
@@ -281,6 +358,10 @@ unaccepted in the previous cycle.
   credited that many rounds and classes after it one round fewer.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
   a head keeps its deficit.
+* In a cycle without a grant in which no class has a head and is unpaused, the selected class
+  stays selected if it has no head, with a deficit of one visit (``weight`` x 4,096). A head
+  that it shows in the next cycle is presented at once, ahead of heads that other classes
+  show in that cycle.
 * A visit credits a class only while its deficit is zero or negative. A class that is still
   positive when it is visited (it was paused while selected) is served from what it has
   left, and counts as reaching a positive deficit in the first round. No deficit can

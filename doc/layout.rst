@@ -39,9 +39,9 @@ These two units are far past 40,000 cells at the layout size: ``vg_twheel`` has 
 cells and 25,533 registers with 4 macros, and ``vg_pacer`` 207,192 cells and 36,028 registers
 with 136 macros (``make pnr-unit-vg_twheel`` and ``make pnr-unit-vg_pacer``, in
 ``synth/<unit>/summary.txt``). Since then the calendar's slot words lost their lap tags and
-the fine level gained a second insert family, which brings the pacer to 244,950 cells,
-41,067 registers and 107 macros (``make pnr-synth PNR_TOP=vg_pacer``); that netlist has not
-been laid out. The counts below are read from the names of the registers in
+the fine level gained a second insert family, which brings the pacer to 246,837 cells,
+41,069 registers and 107 macros (``make pnr-synth PNR_TOP=vg_pacer``), laid out as given
+under Unit by unit below. The counts below are read from the names of the registers in
 the synthesized netlists. The kit's flip-flops have an inverted output only, so most registers
 also bring an inverter (the wheel has 30,411 of the smallest one).
 
@@ -202,16 +202,21 @@ defaults are these:
      - these units have more ports than the edges of their cores hold at the default spacing
        of two tracks (2,293 ports for 1,560 places on ``vg_txarb``, 3,526 for 3,464 on
        ``vg_evpipe``)
-   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx``, ``vg_np``, ``vg_txacct`` and ``vg_twheel``
+   * - ``MACRO_PLACEMENT_TCL`` for ``vg_ctx``, ``vg_np``, ``vg_txacct``, ``vg_twheel`` and
+       ``vg_pacer``
      - ``pnr/macro_columns.tcl``
      - see Macro placement below
+   * - ``ADDITIONAL_LEFS`` for ``vg_pacer``
+     - the macro's abstract with its M4 supply stripes 72 nm from the pins, written by
+       ``pnr/macro_abstract.py``
+     - see Supply stripes of the macro below
    * - ``CORE_UTILIZATION`` for ``vg_ctx``
      - 25%
      - room for a wide channel beside each of its 12 macros, as it has few cells
-   * - ``POST_DETAIL_ROUTE_TCL`` for ``vg_ctx``
+   * - ``POST_DETAIL_ROUTE_TCL`` for ``vg_ctx`` and ``vg_pacer``
      - ``pnr/reroute.tcl``, a second call of the router from the wires of the first
-     - the first call stops with about 40 violations at the macro pins, and the second
-       clears them
+     - on ``vg_ctx`` the first call stops with about 40 violations at the macro pins, and the
+       second clears them. The pacer keeps it in case its first call leaves some.
    * - ``POST_FINAL_REPORT_TCL``
      - ``pnr/final_report.tcl``
      - worst setup and hold slack and total negative slack at each corner with the worst
@@ -222,14 +227,10 @@ defaults are these:
        instances, because the flow's own repair stops at a fifth of that. It repairs to
        ``HOLD_SLACK_MARGIN`` where a unit sets one.
    * - ``HOLD_SLACK_MARGIN`` for ``vg_twheel`` and ``vg_pacer``
-     - 10 ps
-     - detailed routing took up to 4 ps of hold slack from the wheel's ends that the repairs
-       had left at zero
-   * - ``MACRO_PLACE_HALO`` for ``vg_pacer``
-     - 5 um
-     - the macro has all its pins on M4 along one long edge, and with a 2 um halo 78 of the
-       pacer's 136 macros had only 2.1 um to the next macro on that edge, where nearly all of
-       its routing violations were
+     - 15 ps
+     - the routed wires took up to 4 ps of hold slack from the wheel's ends that the repairs
+       had left at zero, and 13 ps from one of the pacer's (``build/pnr_d2`` below), which
+       was routed with 10 ps
 
 The netlist goes into the flow as its synthesis result, so the flow's own synthesis does not
 run.
@@ -267,6 +268,93 @@ closed with the placer's own result at 23,533 cells. Once the wider epoch grew i
 cells, the placer left two pin edges 4 um apart, facing each other, so it takes the columns
 too. ``vg_twheel`` did the same once its 18-bit deadlines grew it to 134,444 cells (467
 violations at one macro's pin edge), and closes with the columns.
+
+Supply stripes of the macro
+---------------------------
+
+The pacer did not close with the columns either, and the cause lies in the macro's abstract.
+Its M4 supply stripes are 96 nm wide and start 48 nm inside the pin edge, 24 nm from the end
+of each pin, while the technology asks 72 nm between an M4 shape of 25 nm width or more and
+any other. Of the 210 signal pins, 78 lie alongside a stripe in this way (52 overlap its
+height and 26 touch its edge). The router flags a wire that comes along M4 into one of
+these pins. In the routes that passed, such a pin was entered by a via from the M5 track just
+outside the pin edge, the one track that reaches it, and the last violations of the test
+designs below were at places on that edge where the router counted more nets than tracks.
+The pins' distance to the stripes is fixed by the abstract, so no macro place, halo or change
+to the power grid removes it.
+
+For the pacer, the Makefile writes a copy of the abstract whose stripes start 72 nm from the
+pins (``pnr/macro_abstract.py``, into ``<PNR_DIR>/macro/``), and ``pnr/config.mk`` gives it
+to the flow as ``ADDITIONAL_LEFS``. Of the 88 stripes, the 80 that pass a pin lose 48 nm at
+their pin end, and nothing else changes: the pins, the outline, the obstructions and the
+timing model are the platform's. The macro has no layout of its own (its GDS may be empty), so
+the abstract is all that the router sees of it, and a real macro would have to keep the same
+spacing. The other units still use the platform's abstract.
+
+We tried this on two test designs of our own, outside the repository, that put registers on
+every pin of the macros: six macros with little logic at the pacer's utilization and
+density, and twelve macros with three stages of logic between them. Every run went to the end
+of detailed routing. The counts are the violations after each call of the router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - macro places
+     - abstract
+     - router
+     - violations
+   * - six macros
+     - the macro placer's
+     - platform
+     - plain
+     - 1,289 when the count no longer fell, 450 at best
+   * - six macros
+     - columns
+     - platform
+     - plain, two seeds
+     - 26 and 21, 23 after a second call
+   * - six macros
+     - columns
+     - platform
+     - tracks moved to the pins, two seeds
+     - 0 and 0
+   * - six macros
+     - columns shifted to keep the M5 straps 2.7 um from every pin edge
+     - platform
+     - plain, tracks moved
+     - 88, 99
+   * - twelve macros
+     - columns
+     - platform
+     - plain, tracks moved
+     - 246, 246
+   * - twelve macros
+     - columns
+     - platform
+     - tracks moved, four calls
+     - 246, 77, 40, 36
+   * - twelve macros
+     - columns
+     - stripes held back
+     - plain, two runs
+     - 0 and 0 (36 and 17 s of routing), and 0 in a second call
+   * - twelve macros
+     - the macro placer's
+     - stripes held back
+     - plain
+     - 0 (12 s)
+   * - six macros
+     - the macro placer's
+     - stripes held back
+     - plain
+     - 0
+
+On the platform's abstract, cutting the M6 straps for 2.5 um across each pin edge as well
+left 89 violations on the shifted columns, and the spots that remained did not follow the
+straps. The router's setting that moves tracks to crowded pins closed the small design but
+not the one with logic between the macros. With the stripes held back, the router closed both
+designs in its first call, with the columns or with the macro placer's own places.
 
 Gate-level runs
 ===============
@@ -339,10 +427,15 @@ against the same paths of the RTL before (in brackets): the statistics read +1,3
 ``commit_status_q``, ``drain_req_q`` and ``static_tc_q`` +1,817.9, +1,870.3 and +1,812.3 ps
 (+1,882.0, +1,531.8 and +1,208.4), and the FIFO counts of ``vg_evpipe`` and ``vg_txacct``
 +1,454.5 and +1,687.9 ps (+1,349.6 and +1,697.0). ``vg_rpalu``, ``vg_recip``, ``vg_txarb``
-and ``vg_ctx`` had no unknown. The list keeps one allowance, for ``vg_pacer``, whose layout
-does not reach the proof: the default arm of the set and clear select of ``prep_busy`` in
-``u_coarse``, which its load enable never passes, and the read of the 12-entry return FIFO of
-``u_head`` with a 4-bit pointer, which wraps at 11.
+and ``vg_ctx`` had no unknown. The list keeps one allowance, for ``vg_pacer``. Its reference
+at the layout size had unknowns of both patterns. The set and clear selects in front of
+``prep_busy`` (``u_coarse``), ``claim_slot`` (``u_fine``) and ``unlink_busy``
+(``vg_pacer_list``, in both fine families, the coarse level and the eligible level) are gone,
+since each of these registers now takes one assignment under one enable. The reads past the
+end of two FIFOs remain: the 12-entry return FIFO of ``u_head``, whose 4-bit pointer wraps at
+11, and the 6-entry divert FIFO of each fine family, whose 3-bit pointer wraps at 5. We checked
+this with the reference writer's findings on the RTL at the layout size. The one routed pacer
+netlist (see Unit by unit) is of the RTL before these fixes and was proved with the allowance.
 
 Results
 =======
@@ -651,7 +744,8 @@ pnr-unit-vg_twheel`` and ``pnr-unit-vg_pacer``, with the SDC of the ports' own c
 (``clk_io``, 50 ps and 100 ps of source latency). The machine was shared, so the wall times
 below are long for 3 threads. These runs used the RTL of commit 8372321, before the 18-bit
 timer deadlines, the 8-bit byte epoch and the latest pacer fixes. The wheel's run on the
-current RTL is given under Units above; the pacer was not laid out again.
+current RTL is given under Units above, and the pacer's runs on it follow its earlier runs
+below.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden
@@ -703,7 +797,7 @@ otherwise the same.
        5 min, detailed route 5 min, finish 2.5 min
      - ``flow.log``
 
-The pacer has not closed. Its first run reached detailed routing with setup and hold met
+The pacer's runs on the RTL of commit 8372321 did not close. Its first run reached detailed routing with setup and hold met
 after the global route, but the router did not bring its violations down: 47,706 after the
 first pass, 6,293 at best, and 18,635 when it stopped because the count no longer fell. Nearly
 all of them were at the pin edges of macros with 2.1 um to their neighbour (see the halo in
@@ -720,9 +814,8 @@ route came down from 40,117 violations after the first pass to 4,064 at best, an
 11,320 because the count no longer fell. Of the 9,722 left after the fifth pass, 9,472 were
 again at the pin edges of macros, although no macro had less than 5 um to the next one there, so
 the channel is not the whole cause. In the first run the router named those places as pins
-hemmed in by obstructions or supply wires. The next things to try are the power grid's M5
-straps, which cross the pin edges every 5.4 um, and macro places that put the pins on the M4
-tracks.
+hemmed in by obstructions or supply wires. The cause turned out to be the macro's abstract
+(see Supply stripes of the macro).
 
 .. list-table::
    :header-rows: 1
@@ -771,7 +864,114 @@ One more run, on the current RTL with the macro columns of ``vg_twheel`` and 8 t
 through the clock tree and the global route with setup and hold met at 52% utilization, but
 its detailed route still stood at 20,239 violations after the third pass (30,243, 23,925,
 26,211, 20,239), most of them spacing to fixed shapes on M4 beside the macros, and was
-stopped. So the macro columns alone do not close the pacer.
+stopped. The count after three passes says little, though. On the platform's abstract the
+test designs under Supply stripes of the macro stood at 770 to 2,070 violations after their
+third pass and ended with 21 to 246.
+
+The runs on the RTL of commit d782929, before the pacer's wait buffer and narrow head loop, are
+in the table below. Each was started with ``make
+pnr-unit-vg_pacer PNR_CORES=3 SYNTH_THREADS=3 PNR_DIR=<folder>`` from one synthesis (246,837
+cells, 41,069 registers, 107 macros, -170.7 ps of setup before layout from
+``adj_held_amount[0]`` to ``head[119]`` of class head 3, in ``synth/vg_pacer/summary.txt``),
+one at a time. The first run had the settings of the earlier runs. It was stopped in its
+clock-tree stage once the test designs had pointed to a fix, so that a run with the fix could
+reach detailed routing in time. The second run, with the macro columns and the router moving
+tracks to the pins, was stopped in its global route once the test designs had shown that the
+stripes were the cause. The third run, with the columns and the stripes held back, failed in
+its global route, because the columns leave too few tracks across them. The fourth run has
+the settings of ``pnr/config.mk`` with a hold margin of 10 ps, and a fifth one
+(``build/pnr_e``) the same with 15 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_pacer``, RTL of commit d782929
+     - ``build/pnr_a``
+     - ``build/pnr_b``
+     - ``build/pnr_c``
+     - ``build/pnr_d2``
+   * - macro places, abstract
+     - the placer's with a 5 um halo, platform's
+     - columns (7 rows of 16, 16.9 um channels), platform's
+     - as ``pnr_b``, stripes held back
+     - the placer's with a 5 um halo, stripes held back
+   * - core
+     - 163,021 um2 at 40%
+     - the same
+     - the same
+     - the same
+   * - setup after placement (ideal clock, WC), worst and total
+     - -42.2, -741.9
+     - -248.3, -9,903.6
+     - -295.0, -10,092.6
+     - -37.9, -621.4
+   * - clock tree (41,283 sinks)
+     - 434.0 to 651.6 ps, 217.6 ps of skew, 8 to 15 levels
+     - 314.6 to 643.8 ps, 329.2 ps, 6 to 14 levels
+     - 370.2 to 649.0 ps, 278.8 ps, 7 to 15 levels
+     - 372.4 to 594.3 ps, 221.9 ps, 7 to 14 levels
+   * - hold after the clock tree
+     - 40,627 failing ends, -633.9 worst at first (``now_prev[0]``); the flow's repair
+       stopped at its limit of 62,651 buffers with -564.1
+     - 40,759 ends, -596.9; 56,874 buffers from the flow's repair, 142,140 from the second;
+       +2.4, with setup at -0.6 at one end (``floor_dep[375]``), 52.8% utilization
+     - 40,682 ends, -624.0; 63,543 buffers from the flow's repair (its limit), 139,101 from
+       the second; +3.1, with setup at -12.7 at 3 ends (``floor_dep[46]``), 52.7%
+     - 40,510 ends, -576.2; 62,796 buffers from the flow's repair, which reached its limit,
+       122,224 from the second; +3.8, with setup at -20.0 at 7 ends (``wen_in`` of a macro in
+       ``u_coarse.u_list``), 52.0%
+   * - global route
+     - not reached
+     - 392,013 tracks of overflow at first, 198,940 after the first extra pass, stopped
+     - 396,016 tracks at first, 117,480 after 14 extra passes, and the stage failed. 7,606
+       nets must cross the strip from x 149.9 to 194.9 um below y 189.2 um, which has 6,077
+       tracks.
+     - 70,683 tracks of overflow at first, 117 on 117 edges after 9 extra passes, all with
+       free tracks; setup +64.8 and hold +10.0 after the repair, with 12,125 more hold
+       buffers, 52.6% utilization
+   * - detailed route
+     - not reached
+     - not reached
+     - not reached
+     - 29,467 violations after the first pass, then 5,391, 1,458, 651, 413, 111 and 0; the
+       second call found none. 490,917 signal nets routed, 0 without wires
+   * - where it ended
+     - stopped by us in the clock-tree stage, in the flow's hold repair
+     - stopped by us in the global route
+     - global-route error
+     - finished; WC setup +17.8 (``now_ns_i[29]`` to ``floor_dep[446]``), WC hold +2.8,
+       BC setup +576.7, BC hold -3.2 (total -4.9) from ``rd_data_o[8]`` of a next table
+       to ``unlink_where[8]`` in ``u_fine.g_family[0].u_list``. The routed netlist is
+       proved equal to the RTL (exit 0 in 9 min, registers free, the 107 macros compared at
+       their pins, golden unknowns as don't-care under the pacer's allowance)
+   * - wall time
+     - floorplan and macros 2.3 min, placement 12 min
+     - floorplan and macros 1.1 min, placement 10 min, clock tree and repairs 17.6 min
+     - floorplan and macros 0.7 min, placement 3 min, clock tree and repairs 11.4 min,
+       global route 10.2 min
+     - floorplan and macros 1 min, placement 4 min, clock tree and repairs 12.6 min, global
+       route 5.1 min, detailed route 2.2 min, finish 1.3 min
+
+Slacks are in ps and are read from ``3_detailed_place.rpt``, ``4_1_cts.log``,
+``5_1_grt.log``, ``5_2_route.log``, ``5_route_drc.rpt`` and ``6_layout.rpt`` of each run.
+The figures of ``pnr_a`` for the macros and the clock tree are those of the earlier settings
+on the new netlist, and they match the earlier runs. The tree is as deep as before, and the
+flow's hold repair runs out of buffers again.
+
+With the stripes held back, the fourth run is the first to route the pacer with no
+violation, in two minutes of detailed routing. Setup is met at both corners and hold at WC,
+but hold at BC misses by 3.2 ps (4.9 ps in all), although the repair after the global route
+left every end at +10.0 ps or more. The routed and extracted wires took 13 ps from that path,
+more than the 4 ps they took from the wheel's ends, so the pacer needs a larger hold margin,
+as the wheel does at 15 ps.
+
+The fifth run, with 15 ps, has the same placement as the fourth. After its clock tree it had
+setup at +1.3 ps and hold at +4.3 ps with 133,147 buffers from the second repair and 4,887
+more after it, at 52.7% utilization (``4_1_cts.log``). The run was then ended by a
+termination signal from outside it, before its global route started, so it gives no routed
+figures. The same run was started again in ``build/pnr_e2`` (log in
+``build/pnr_e2/flow/vg_pacer/flow.log``) and was in its placement when these notes were
+written. Until it finishes, the 15 ps margin is untried on a routed pacer.
 
 The clock tree is the pacer's weak point. It is twice as deep as the wheel's and ends about
 500 ps later than the 100 ps that the SDC gives the ports' own clock. Every input therefore
@@ -783,8 +983,10 @@ clocks.
 
 Open items for these two units:
 
-- the pacer's detailed route, held up at the macros' pin edges
-- the equivalence check of a routed pacer, which needs a routed netlist first
+- the pacer's hold at BC, 3.2 ps short after detailed routing with the 10 ps margin, and
+  the run with 15 ps in ``build/pnr_e2``
+- whether the other units should take the abstract with the stripes held back too. They
+  route clean with the platform's, in the columns.
 - the latency of the ports' clock against the pacer's tree of about 600 ps, which is a
   question for the constraints. If the ports' clock is given the unit's own tree latency, the
   path from ``now_frac_i`` into ``floor_dep`` loses those 500 ps of setup and must be
@@ -796,8 +998,8 @@ Running it
 
 ``make pnr`` redoes only the steps whose inputs changed: synthesis when the sources, build
 list, constraints or synthesis scripts change, and a unit's layout when its netlist, the
-constraints, ``pnr/config.mk`` or a hook in ``pnr/`` change. The checks and the table always
-run. Each step can also be run alone, for one unit with ``PNR_TOP=<unit>``:
+constraints, ``pnr/config.mk``, a hook in ``pnr/`` or ``pnr/macro_abstract.py`` change. The
+checks and the table always run. Each step can also be run alone, for one unit with ``PNR_TOP=<unit>``:
 
 .. list-table::
    :header-rows: 1

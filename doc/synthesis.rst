@@ -86,8 +86,44 @@ layout.
 Results
 =======
 
+Latest runs of the full top
+---------------------------
+
+Two runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
+narrowed to 35 bits and its return path gained the wait buffer (see the pacer's unit notes,
+section Timing). The table further below is of the earlier RTL and was not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst setup slack in the top
+     - estimate after layout
+     - cells, registers, macros
+   * - narrow head loop, before the wait buffer
+     - +55.2 ps, no failing endpoint, worst path in the pacer's late correction of a class
+       head (``ring_late_match`` into ``pf_item``)
+     - -44.4 ps, timebase nanoseconds into ``u_fine.lagging_o``
+     - not recorded
+   * - current RTL (narrow loop and wait buffer)
+     - -29.2 ps at 7 endpoints (total -116.2 ps): pacer -29.2 ps (``u_fine.claim_slot`` into
+       ``u_fine.lagging_o``, the walk-lag subtract), reaction datapath -13.3 ps (its RTL did
+       not change), every other unit positive, the least the wheel at +48.9 ps and the
+       notification point at +64.9 ps
+     - -177.0 ps, timebase nanoseconds into ``u_fine.lagging_o``
+     - 754,084 cells, 134,735 registers, 1,098 macros
+
+The pacer's re-grant loop, which failed by 80.9 to 120.9 ps in the runs below, has no
+failing path in either run. The walk-lag compare into ``lagging_o`` passed in the first run
+and in the pacer-alone runs, and fails in the second, which is within the run-to-run spread
+of about 100 ps. Registering the timebase at the pacer's input, which would take its wire off
+``lagging_o``, was built and taken out again because it broke a soak test's grant-gap check.
+
+Earlier full run
+----------------
+
 The figures below come from one ``make synth`` run of every unit and the full-size top, on
-the design as it now stands (slacks in ps, area in um2). Every unit meets 3.0 ns inside the
+the RTL before the narrow head loop (slacks in ps, area in um2). Every unit meets 3.0 ns inside the
 top except the pacer, which misses it by 120.9 ps at 23 endpoints. The in-top slacks move by
 up to 100 ps from one run to the next because synthesis spends its effort on the whole
 netlist. An earlier run of the full top measured the pacer at -80.9 ps, so our best in-top

@@ -29,9 +29,10 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
      - decoding of event-trace records and ``TraceChecker``, which replays them
    * - ``pacing``
      - the exact interval ``256,000 / rate``, the nearest representable interval, the
-       pacer's next-departure rule, the window rate over windows on a grid of starts or over
-       every placement of the window, deficit round robin with its service bound, and the
-       timebase
+       pacer's next-departure rule, ``DepartureBound`` (the lowest departure a QP can have
+       with its corrections in flight), the window rate over windows on a grid of starts or
+       over every placement of the window, deficit round robin with its service bound, and
+       the timebase
    * - ``notify``
      - the notification point (N window, pending mark, queue-full drop), the check that no
        QP gets two requests within N, and the CNP rate cap

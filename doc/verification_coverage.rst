@@ -103,7 +103,7 @@ the top level. The table names the test that hits each point in ``make coverage`
      - A destroy unlinks the QP from a fine calendar slot, a coarse slot or an eligible list.
      - ``top_tx_destroy``, ``pacer_unlink``, ``pacer_proof_unlink``
    * - ``cp_destroy_pacer_prefetch``, ``_head_register``, ``_ring``
-     - ``vg_pacer_class``
+     - ``vg_pacer_class``, ``vg_pacer_queue``
      - A destroy flush kills a live prefetch entry, the head register or a live ring entry of
        the QP. A queue entry counts when its live bit falls inside the occupied part.
      - ``pacer_unlink``, ``pacer_proof_unlink``, ``pacer_proof_wrap`` (the head register also in ``top_tx_destroy``)

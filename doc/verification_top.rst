@@ -132,8 +132,9 @@ For example, the line
 
 is a CNP applied to QP 25 at 36 us in cycle 12,216. It left Rc at the class minimum of
 3,200 (100 Mb/s), alpha just below 1.0, both timers armed for 91 us and the epoch at 8. The transport and the packet builder
-write ``grants.txt`` (cycle, QPN, class, length) and ``cnp_requests.txt`` (cycle, QPN,
-class) in the same way, in decimal.
+write ``grants.txt`` (cycle taken, QPN, class, length, cycle first presented),
+``reports.txt`` (cycle accepted, QPN, class, length, ``adj``) and ``cnp_requests.txt``
+(cycle, QPN, class) in the same way, in decimal.
 
 Register tests
 --------------
@@ -450,14 +451,17 @@ and what none of them measures yet.
    * - one grant per cycle, every QP backlogged
      - ``top_tx_throughput_one_64``, ``_one_4k``, ``_spread_64`` and ``_spread_4k`` (static
        mode, one packet length per run), ``top_tx_throughput_dcqcn_settled`` and
-       ``top_tx_throughput_dcqcn`` (DCQCN mode at 32 rates, lengths mixed in every QP)
-     - unlimited classes, class weights other than 1, and grant back-pressure with every QP
-       backlogged
+       ``top_tx_throughput_dcqcn`` (DCQCN mode at 32 rates, lengths mixed in every QP),
+       ``top_tx_cold_start`` (unlimited and 400 Gb/s static classes, from the cycle every QP
+       becomes backlogged)
+     - class weights other than 1, and grant back-pressure with every QP backlogged
    * - window rate, 1 to 400 Gb/s, 64 B to 4 KB
      - ``top_tx_window_alone``, ``top_tx_window_mix``, ``top_tx_window_sweep``,
        ``top_tx_fast_slow``, ``top_tx_pause_release``, ``top_tx_mode_change``,
        ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
-       ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``
+       ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``,
+       ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, ``top_tx_alt_class_late``,
+       ``top_tx_static_lone_pause``
      - windows beyond the few hundred microseconds that each test measures, a QP in a class
        loaded to one grant per cycle (``top_tx_fast_slow`` reaches about 0.9), and head
        lengths charged above 4,194 bytes (``adj`` down to -16,383)
@@ -530,6 +534,58 @@ with those found by moving a window start in quarter cycles over random grants.
      - The same QPs and rates with the mixed lengths from the start, so the first reports
        and those after the first grants queue together.
      - As above, and the reports waiting in the transport.
+   * - ``top_tx_cold_start``
+     - Every QP is created after reset, classes 0 to 3 unlimited and 4 to 7 static at
+       400 Gb/s, then all 8,192 are made backlogged in one cycle, each with one length (162 or
+       4,194 bytes) so that no grant needs a correction. The transport queues a report for
+       every head change and presents one per cycle in order, however far behind it falls,
+       so the reports that follow the first grants wait behind the 8,192 first reports.
+     - A grant in every ready cycle from the first grant to the 8,192nd (the ramp) and over
+       the next 100,000 cycles, and every QP granted in those 100,000 cycles. The latency
+       to the first grant, the ramp counted from the backlog, and the cycle by which every
+       QP has had a grant are printed.
+   * - ``top_tx_static_lone_pause``
+     - One QP at 1 Gb/s (static rate 32,000) with 4 KB payloads (4,194 bytes on the wire)
+       alone in static class 2 with the default allowance of 256 ns. After 400 us its class
+       is paused for 100 us by PFC at a random point between two departures, then released
+       for another 400 us. The transport is always ready, so each grant is taken in the
+       cycle it is presented.
+     - Window rate within 0.5% before the pause and from the release on, no grant while the
+       class is paused, and every grant at or after a lower bound of its departure by
+       section Pacer of the interface specification: the bound moves at each grant of length
+       L to max(d, now - allowance) + L x ivl, with now taken four cycles before the grant,
+       ivl the nearest representable interval and L x ivl one fraction LSB short. The
+       first grant starts the bound from now - allowance.
+
+The results of ``top_tx_cold_start`` and ``top_tx_static_lone_pause`` come from single runs on
+the current RTL in the team's simulator (seeds 131 and 132), on the machine described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - time
+   * - ``top_tx_cold_start``
+     - passes: the first grant 18 cycles after the backlog, then 8,192 grants in 8,192
+       cycles (1.0000 per cycle, 0.9978 counted from the backlog), and 100,000 grants in the
+       next 100,000 cycles. The ramp is carried by the QPs already activated. Only 2,148 of
+       the first reports are taken in it, with ``bl_ready_o`` low in 6,060 of its cycles, and
+       its grants go to 1,616 QPs. Every QP has had a grant 40,601 cycles after the backlog.
+       The coverage simulator gives the same figures
+     - 35 s
+   * - ``top_tx_static_lone_pause``
+     - passes: worst window error 0.0079% before the pause and 0.363% from the release on,
+       where the second grant after the release follows the first by 240 ns (80 cycles)
+       less than L x ivl, within the allowance. All 25 grants after the first at or after
+       their departure's lower bound, the least margin 25.4 ns. No grant while paused. The
+       coverage simulator pauses at another point and gives 0.376% after the release and a
+       least margin of 15.5 ns over 26 grants
+     - 30 s
+
+The departure check of ``top_tx_static_lone_pause`` was run once by hand on the same grants
+with the allowance taken as 0 and once with the rate taken as 31,950 (0.16% slow). Both
+reported early grants (228 and 549 ns at worst), so the check can fail.
 
 The results below are those of the team's simulator, with the run time of each test on a
 machine with a load average of about 25 on eight cores. The coverage simulator gives the same
@@ -596,6 +652,185 @@ Head lengths go stale, nearly every report becomes a correction and takes one sc
 in four, and the grant rate settles near 0.73. The transport model sends one report per head
 change, as section Backlog reports describes, and a transport that merges the waiting reports
 of a QP would avoid this. The specification needs a rule here.
+
+Correction latency
+------------------
+
+Section Backlog reports of the interface specification says when a correction takes effect.
+It is applied about eight cycles after its report is accepted when nothing waits ahead of
+it, never more than 52 cycles after (not counting cycles in which the schedule pipeline
+issues nothing or takes a create or destroy), and a QP held in a class head register takes
+it two cycles later still. ``check_tx.py`` holds every grant of a QP with a fixed interval to
+that rule, with the bound of 52 + 2 cycles in ``CORRECTION_LIMIT_CYCLES``. A test names such
+QPs in ``tx_expect.txt`` with a ``departures`` line. These are QPs of a static class, and
+QPs of a DCQCN class with RP disabled whose Rc the test writes before their first report, so
+no CNP or byte event can change it. None of these tests creates or destroys a QP while
+traffic runs.
+
+The checker rebuilds a lower bound of each departure from the rule of section Pacer. A grant
+of length L gives d' = max(d, now - allowance) + L x ivl and an activation gives
+max(d, now - allowance), where ivl is the interval that section Rates and intervals defines
+exactly and L x ivl is truncated to 16 fraction bits. We take now four cycles before the
+grant was first presented, as the soak's departure check does. Written out, d before a grant
+is the largest, over every earlier grant or activation j, of the floor at j plus the steps
+from j on plus the corrections that landed after j. A correction lands somewhere from the
+cycle after its report to the bound. A positive correction that lands earlier can only lower
+a term, and a negative one that lands later can only lower one, so each is placed where the
+bound is lowest:
+
+* a positive correction counts only for grants first presented at least 54 cycles after its
+  report, and only in the terms of grants that it surely followed;
+* a negative correction counts for every grant presented after its report, and in the terms
+  of every grant that it may have followed.
+
+Every grant must be first presented at or after the bound. For each group of QPs the
+checker prints the grants checked, the corrections reported and how many were followed by a
+grant, and the least margin. A group whose corrections are never followed by a grant fails,
+since the check would then test nothing. The tests that declare their QPs are
+``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
+``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``,
+``top_tx_window_sweep``, both ``top_tx_throughput_dcqcn`` tests and the three tests below.
+
+``model_selftest_tx`` paces one QP by the rule at four rates, with corrections that land at
+random within 54 cycles, reports up to 60 cycles late and grants held off at random. It
+requires no early grant. It requires early grants when the checker's bound is taken as 2
+cycles on the same runs, and when the paced QP drops its positive corrections.
+
+To see the bound at work on the design we set it to 2 cycles and ran the checker again on
+the logs of the tests in the table below. ``top_tx_adj_positive`` then fails with three
+grants 3,057 to 3,660 ns early (QPs 800, 816 and 832 at cycles 10,936 to 10,940). Each came
+21 to 43 cycles after +4,032 corrections of its QP whose reports had waited behind the
+activations at the start of the test, so it is within the specification. The failure goes
+away from a bound of 44 cycles. Every other test passes with a bound of 2 cycles, the ones
+with ``+report_delay`` among them, because the block holds a QP while a positive correction
+is on its way and a negative correction is counted from its report whatever the bound, so
+there the bound only matters where a floor decides the departure. In another run we had the
+transport send zero in place of every positive ``adj`` while it logged the real value, as a
+block that loses its positive corrections would look. The checker then found 12,300 early
+grants in ``top_tx_alt_class_late`` and 10,254 in ``top_tx_adj_positive``. That change to
+the transport was for this run only and is not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_alt_alone``, ``top_tx_alt_alone_late``
+     - One QP alone in a static class at 400 Gb/s alternates 162- and 226-byte packets
+       (64- and 128-byte payloads), so it is due every 1.1 to 1.5 cycles, faster than a new
+       head length takes effect. The reports leave at once, or 40 cycles after the grant.
+     - Window rate of sent bytes within 0.5% of 400 Gb/s over every placement of a 100 us
+       window, and the departures. In the late test at least one grant must be corrected.
+   * - ``top_tx_alt_class_late``
+     - 32 QPs at 12.5 Gb/s in class 0 (DCQCN, RP disabled), each alternating 162- and
+       4,194-byte packets, with every report 60 cycles after its grant. The next departure
+       after a short packet is 104 ns away, so the long packet is charged 162 bytes and
+       corrected by +4,032, and the short one after it is charged 4,194 bytes and corrected
+       by -4,032.
+     - Window rate of sent bytes within 0.5% of 12.5 Gb/s for every QP, the departures,
+       and at least one corrected grant.
+
+The departure check found no early grant in any test. The figures are from the team's
+simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - grants checked
+     - corrections, followed by a grant
+     - least margin
+   * - ``top_tx_adj_negative``
+     - 26,360
+     - 20,706, 20,704
+     - 15.37 ns
+   * - ``top_tx_adj_negative_late``
+     - 26,348
+     - 20,693, 20,692
+     - 12.22 ns
+   * - ``top_tx_adj_mix``
+     - 5,346
+     - 1,593, 1,592
+     - 64.94 ns
+   * - ``top_tx_adj_positive``
+     - 10,315
+     - 86, 86
+     - 14.29 ns
+   * - ``top_tx_adj_slow_class``
+     - 36,994
+     - 36,993, 36,874
+     - 15.16 ns
+   * - ``top_tx_adj_slow_class_late``
+     - 6,780
+     - 6,778, 6,660
+     - 15.33 ns
+   * - ``top_tx_window_sweep``
+     - 101,464
+     - 5,120, 5,118
+     - 12.46 ns
+   * - ``top_tx_throughput_dcqcn``
+     - 68,192
+     - 15,146, 13,308
+     - 42.43 ns
+   * - ``top_tx_throughput_dcqcn_settled``
+     - 126,382
+     - none
+     - 316.06 ns
+   * - ``top_tx_alt_alone``
+     - 25,832
+     - 12,916, 12,911
+     - 267.77 ns
+   * - ``top_tx_alt_alone_late``
+     - 70,744
+     - 35,364, 35,349
+     - 258.29 ns
+   * - ``top_tx_alt_class_late``
+     - 10,939
+     - 5,015, 4,967
+     - 15.42 ns
+
+Both ``top_tx_throughput_dcqcn`` tests fail in the simulation itself (known issues), so the
+list never reaches their checker. Their figures come from running ``check_tx.py`` by hand on
+their logs.
+
+The three new tests fail on the window rate and are listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top_tx_alt_alone``
+     - fails (known issue): 86.13 to 86.15 Gb/s in every window, 78.5% below 400 Gb/s.
+       Half of the 25,000 grants are charged the length before them.
+   * - ``top_tx_alt_alone_late``
+     - fails (known issue): 235.89 to 236.28 Gb/s, 41.0% below 400 Gb/s, with 34,238 of
+       68,476 grants charged the length before them
+   * - ``top_tx_alt_class_late``
+     - fails (known issue): 10.01 to 12.88 Gb/s, every QP off by 2.73% to 19.92% (13 QPs at
+       3% or less, 15 above 5%), with 4,670 grants corrected
+
+In ``top_tx_alt_alone`` the QP is granted twice on consecutive cycles. The second grant is
+charged 162 bytes because the report of the 226-byte head came one cycle earlier, and the
+report after it carries +64. The QP is then not presented for about ten cycles, until the
+correction has reached its departure, so it sends 388 bytes every 12 cycles. The departure
+check shows every grant at least 258 ns after its bound, so it is the hold for positive
+corrections (section Backlog reports) that costs the rate, not the departure rule. With the
+reports 40 cycles late the QP is granted in runs of five cycles with 51 cycles between runs,
+and it reaches 236 Gb/s. The specification promises the window rate with corrections, and
+its own hold rule, with a correction taking about eight cycles, rules it out for this
+stimulus, so the two need to be reconciled.
+
+In ``top_tx_alt_class_late`` each QP is granted in pairs, less than 100 cycles apart, with
+about 2.7 us between pairs. The long packet's grant is charged 162 bytes, so the short one is
+legally due 104 ns later, before the +4,032 correction is even reported. The sent bytes
+are right on average but arrive early by up to one long packet's time, which costs about
+2.7% in a 100 us window. The larger errors come with 173 gaps (in 21 QPs) of about twice
+the charged gap. In the one we traced (QP 1216 at cycle 155,790) a -4,032 correction that
+followed a +4,032 one did not bring the QP back, and the next grant came 1,759 cycles later
+instead of 894. That fits the known issue of ``top_tx_adj_slow_class``, where a negative
+correction does not move a QP already placed in a calendar slot.
 
 Soak test
 ---------
@@ -694,6 +929,8 @@ Checks
        and at it.
    * - one grant per cycle
      - See below.
+   * - grant gaps
+     - See below.
    * - departures of static classes
      - A QP of a static class is eligible only once the timebase has passed its departure
        *d*, and each grant of length L moves *d* to max(*d*, now - ``allowance_ns``) + L x
@@ -732,6 +969,40 @@ returning QPs only three issue slots in four and the specification promises no g
 there. Cycles with fewer than 24 QPs backlogged are counted apart too, because the
 specification promises a grant in every cycle only with every QP backlogged or for a single
 due QP.
+
+The grant gap check holds every class mode to the rule of section Grants of the interface
+specification. The testbench keeps each QP's reference departure *D* from the ports, as the
+rule defines it: now at a create, max(*D*, now) at a report that activates the QP,
+max(*D*, now) + L x I at each grant and *D* + ``adj`` x I at a positive ``adj``. I is the
+largest interval the QP had since its previous grant, from the QP's Rc in the trace records
+or the class static rate, with a replaced rate kept for 16 cycles after its successor is in
+force. While a commit runs both parameter sets count, and the old set counts for 16 cycles
+after it. A QP of a DCQCN or static class is due from the end of the 16 ns slot that holds
+*D*, and one of an unlimited class from its activating report and again from each of its
+grants (the testbench takes the cycle after the grant). A QP follows the rule of the
+mode its class had at its last grant, so a class that changes mode keeps the old rule for
+each QP until that QP's first grant after the commit. A grant while a commit runs may come
+after the switch, so it takes the new mode's rule unless that mode is unlimited, which would
+make the QP due at once.
+
+A due QP is waiting once 64 + 4k cycles outside command windows have passed since it became
+due, and until its next grant (``DUE_CYCLES`` and ``WAIT_PER_QP``). A command window runs from
+a commit or a QP command until 64 cycles after it completes. k counts the other backlogged QPs,
+of any class and paused or not, whose *D* was below its own *D* + A + 16 ns in the cycle it
+became due, with A the largest ``allowance_ns`` of the classes (of both sets while a commit
+runs). For a QP of an unlimited class k counts every other backlogged QP.
+
+A cycle counts when the transport is ready, no CNP request is presented and a class that takes
+part, with its pause bit low in the cycle and the three sampled before it, holds a waiting QP.
+A class sits out for 64 cycles after a report that changes the length of a backlogged QP,
+empties it or carries a positive ``adj``. We do not count a report that activates a QP as a
+length change. Every class sits out in a command window. Only a grant ends a run, and the check
+fails when a run reaches B + 1 counted cycles, with B = 8 (``GAP_LIMIT``). The runs are printed
+as a histogram for each class mode and over all classes. Each failure names a waiting QP with
+the cycle it became due, and counts the waiting QPs that still follow their class's old mode
+and those whose *D* was worked out from an Rc changed outside DCQCN mode. ``+gap_due=N`` and
+``+gap_limit=N`` change the 64 and B for a debugging run, and ``+gap_verbose`` prints every
+waiting QP of a failing run with its *D*, I and k.
 
 A run can be shortened with ``+soak_cycles=N`` while debugging. The results of the three
 seeds are in the table below, each printed by its test in ``make test``. The wall times are
@@ -814,7 +1085,58 @@ about 24 on eight cores.
      - 21, 21
      - 19, 19
 
-Every check passes on all three seeds. ``cpl_ready_o`` held no completion in any of them.
+Every check passed on all three seeds in those runs. The grant gap check came later. On the
+current RTL it passes on seeds 101 and 102 and fails on seed 103, where its runs over B are
+the only errors of the simulation. A failing simulation skips the post-steps, so we ran the
+trace replay and the N rule by hand on the files of that run, and both passed. The table
+gives the runs of counted cycles without a grant, as length:number of runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``top_soak_1``
+     - ``top_soak_2``
+     - ``top_soak_3``
+   * - counted cycles, without a grant
+     - 191,047, 4,055
+     - 211,272, 5,627
+     - 145,948, 5,350
+   * - waits started, most QPs ahead (k)
+     - 408,026, 307
+     - 322,310, 297
+     - 323,463, 300
+   * - runs, DCQCN classes
+     - 1:2,406 2:4 4:1
+     - 1:2,468 2:10 3:7 4:8 5:2 6:2
+     - 1:1,498 2:10 3:11 4:12 5:2 6:3 7:6 8:4 9:3 11:2 12:4 13:1 14:1 15:1 16:1 17:1 22:1
+       23:1
+   * - runs, static classes
+     - 1:1,257
+     - 1:1,684 2:2
+     - 1:2,825 2:1
+   * - runs, unlimited classes
+     - 1:1,051 2:1
+     - 1:2,504
+     - 1:1,394 2:1
+   * - runs over B
+     - 0
+     - 0
+     - 16
+
+A run counts in a mode's row when a class of that mode held a waiting QP in each of its
+cycles, so one run can appear in several rows. Static and unlimited classes stay within two
+cycles on every seed. The table above is of a first version of the check, in which *D* of a
+DCQCN QP used the Rc at the reaction point. In all 16 runs over B of seed 103 every waiting QP
+had a *D* worked out from an Rc that a context write set while its class was static or
+unlimited. Such an Rc does not reach the pacer (section Commands of the interface
+specification), and the rule now takes the Rc as the pacer last received it. With that, an
+intermediate version of the RTL gave seed 103 two runs of 9 counted cycles while the only
+waiting QP was due by the rule of its class's mode before a commit. On the RTL as it now
+stands all three seeds pass in both simulators, seed 103 with a longest run of 2 counted
+cycles in the team's simulator, and the case of the two runs of 9 was not explained.
+
+``cpl_ready_o`` held no completion in any of the runs.
 The CNPs at ``rx_i`` that left no record went to classes not in DCQCN mode or with RP
 disabled, and ``CNP_IGNORED`` counted each of them.
 
@@ -823,7 +1145,9 @@ an unlimited class is loaded and reports activate, empty or correct QPs (13 to 1
 run), and we do not know whether the schedule pipeline's share rule accounts for all of
 them, because the specification gives no grant rate there. The grant check does not cover
 DCQCN or static classes, since the specification promises them a grant in every cycle only
-with every QP backlogged, and their departures are not seen at the ports. For static classes
+with every QP backlogged, and their departures are not seen at the ports. The grant gap check
+covers them with the reference departure, which bounds a QP's departure only from above, so
+it cannot show a pacer that grants early. For static classes
 the departure check holds every grant to the rule that no grant comes before its
 departure. It catches a grant more than about 12 ns before its departure. A pacer that runs
 fast shows this only where a QP is granted at its departures several times in a row,

@@ -8,8 +8,9 @@ in the schedule table. A backlogged QP sits in exactly one place at a time: a fi
 slot, a coarse calendar slot, an eligible list, or the flops of its class's head unit. The
 walk moves QPs whose 16 ns slot has fully passed onto per-class eligible lists, a pop engine
 fills each class's prefetch queue, and the class head register presents the QP at the front.
-When a QP leaves its head register it goes back through the schedule pipeline, which writes
-its new *d* and places it in the calendar again.
+When a QP leaves its head register after a grant, it first waits in the return path for the
+report of that grant, so that the report's correction is part of its new *d*. It then goes
+back through the schedule pipeline, which writes *d* and places the QP in the calendar again.
 
 Structure
 =========
@@ -25,14 +26,19 @@ Structure
        (rate, create, destroy, static)
    * - ``vg_pacer_report``
      - input queue of reports, creates and destroys, head-length read-modify-write, drops,
-       activations and corrections toward the schedule pipeline, length updates toward
-       queued entries, the list of positive corrections not yet applied
+       corrections offered to the return path, activations and the remaining corrections
+       toward the schedule pipeline, length updates toward queued entries, the list of
+       positive corrections not yet applied
    * - ``vg_pacer_sched``
      - schedule pipeline, sole owner of the schedule table
    * - ``vg_pacer_fine``
-     - fine calendar level with its two families of slot lists (schedule inserts and
-       cascades), the walk over both, and routing to the coarse level or straight to the
-       eligible lists
+     - fine calendar level: routing of each entry to a family, to the coarse level or straight
+       to the eligible lists, the walk's claim pointer, and the merge of the four queues toward
+       the eligible lists
+   * - ``vg_pacer_fine_family``
+     - one family of fine slot lists (schedule inserts or cascades): slot words and flags,
+       append stage, the family's walk cursors, its queues toward the eligible lists and its
+       destroy unlink (two instances in ``vg_pacer_fine``)
    * - ``vg_pacer_coarse``
      - coarse calendar level and its cascade into the fine level's cascade family
    * - ``vg_pacer_list``
@@ -45,9 +51,18 @@ Structure
    * - ``vg_pacer_elig``
      - eligible lists, pop engine, departure copy, interval and head-length copies read at pop
    * - ``vg_pacer_head``
-     - the eight class head units and the return path to the schedule pipeline
+     - the eight class head units and the return path to the schedule pipeline (release
+       registers and charge stages)
+   * - ``vg_pacer_wait``
+     - wait buffer of the return path, where a QP waits for the report of its last grant
    * - ``vg_pacer_class``
-     - one class: prefetch queue, ring, head register and the re-grant loop
+     - head register of one class and its re-grant loop (one instance per class in
+       ``vg_pacer_head``)
+   * - ``vg_pacer_near``
+     - narrow departure arithmetic of the re-grant loop (in ``vg_pacer_class``)
+   * - ``vg_pacer_queue``
+     - prefetch queue and ring of one class, with the length, interval and correction updates
+       of the queued entries (in ``vg_pacer_class``)
    * - ``vg_pacer_destroy``
      - location table and destroy sequencer
 
@@ -70,15 +85,120 @@ At a grant of length L the next departure is::
 departure units. We work it out in three places:
 
 * in the head register at the take, with the gap already multiplied out (re-grant loop);
-* in the return path when a QP leaves its head register, with the multiply and the add in
-  four stages after the pick;
+* in the return path when a QP leaves its head register, once the report of its last grant
+  has been folded in, with the multiply and the add in four stages after the wait buffer;
 * in the schedule pipeline at activation, where an empty QP that becomes backlogged gets
   ``d = max(d, now - allowance)``.
 
 The floor ``now - allowance`` is registered one cycle ahead for each class, predicted from the
 timebase step of the current cycle, so a take compares against ``now`` of its own cycle.
 
-Corrections from the report's ``adj`` field are multiplied by the interval in force in the
+Waiting for the report
+----------------------
+
+The transport sends a report after every grant, and its ``adj`` corrects the length that
+grant was charged. When a QP leaves its head register after a grant, we hold it in the wait
+buffer of the return path until that report has passed the report check, and charge it
+``L + adj`` bytes instead of L::
+
+   d' = max(d, now - allowance) + (L + adj) x ivl
+
+The correction then never reaches the schedule pipeline, and the grant costs that pipeline
+one operation (the return), where a correction applied there would cost a second one. Take
+``top_tx_adj_slow_class``: 120 QPs at 1 to 10 Gb/s report heads of 4,194 bytes and send
+162-byte packets, so every report carries ``adj`` = -4,032. Each QP now waits a few cycles
+for its report and is placed at ``base + 162 x ivl``. Without the wait it was placed at
+``base + 4,194 x ivl`` and the correction came too late to move it (see Open issues).
+
+The plan's pacer rework proposed a per-QP running total of corrections instead, charged at
+the QP's next charge. We built that first. Charged at the next take, a correction lands one
+grant late, and a 100 us window that holds only a few grants sees a whole packet's
+correction in the wrong gap (49.6% off at 1 Gb/s in ``top_tx_adj_negative``). Charged in the
+return path a few cycles after the take, it was exact for prompt reports, but a QP that moved
+between the two charge points got two corrections in one charge or none. The wait buffer puts
+each correction into the gap of the grant it belongs to, as long as the report comes within
+the wait, and it costs no schedule-pipeline operation either.
+
+The buffer has ``WAIT_DEPTH`` = 64 entries in flops (195 bits each, about 12,500 flops in
+all). Each holds the QP, ``base``, L, the interval, the seen total, the ``adj`` folded in,
+the cycle its wait runs out and a flag that says whether it still waits. A report at the
+check stage (report stage 2) is compared with every waiting entry by QPN. On a hit, its
+``adj`` is written into the entry, the entry stops waiting and leaves toward the charge
+stages, and the report's own correction is dropped. Its length, if new,
+still goes to the head-length tables and the queued entries as usual. Entries that have
+stopped waiting leave in rotation, one per cycle, whenever the return FIFO has room for
+everything between the buffer and the FIFO. An entry is picked one cycle and read the next,
+because the pick over 64 slots, the read and the add of ``adj`` do not fit in one cycle
+together.
+
+``L + adj`` can be negative when a report corrects an older grant by more than the current
+charge. We keep the sign, so ``d'`` then lies below ``base`` by the exact amount, just as the
+schedule pipeline would have moved an idle QP. The buffer sends a negative sum on inverted
+(one byte short), the sum of the partial products adds one interval back, and the add to
+``base`` subtracts the charge as an inverted operand with a carry in.
+
+A QP waits at most ``WAIT_CYCLES`` = 96 cycles and then leaves as a plain return, charged L.
+The report comes about 3 cycles after the take when the transport answers at once, and 43
+cycles after it with a 40-cycle report delay (``top_tx_adj_slow_class_late``). The limit
+leaves room for a 60-cycle delay and some queueing in front of the report port. A correction
+that comes later takes the schedule pipeline path described below, which is exact in the
+books but leaves the QP in its slot.
+
+A QP waits only where waiting can help and costs no rate:
+
+* it was granted during its stay in the head register (plain releases of a QP that was
+  never taken have no report coming);
+* its class is not unlimited, which has no gap to correct;
+* ``base`` plus a lower bound of ``L x ivl`` lies at least ``WAIT_AHEAD_SLOTS`` = 24 slots
+  (384 ns) ahead of ``now``, which covers the wait and the way into the calendar. The bound
+  takes the mantissa as 2^15, so it is at most a factor of two short, and only the slot bits
+  are added, which errs by one slot more toward not waiting. The check runs on the arrival
+  register of the buffer;
+* no destroy is under way;
+* fewer than 60 entries are in use, which keeps four entries for QPs that pass straight
+  through while the return FIFO is full. A QP that finds the buffer this full leaves at once.
+
+A QP that the head keeps after a take (the re-grant loop) does not enter the buffer at the
+take. It may leave later without a take, for instance to make way for a QP from the
+prefetch queue, and its report can still be on the way. The head unit therefore notes the
+QP of the last take in each class, and clears the note when a report for that QP passes the
+check. A QP that leaves with the note still set waits as if it had been taken.
+
+A report can also meet the QP before it has started to wait, or after its wait has run out.
+We fold the first report that meets the QP anywhere from its class head to the buffer's read
+stage:
+
+* in the release register, or in the cycle the QP enters it from the head register;
+* in the arrival register of the buffer. The fold does not depend on the wait check, which is
+  too deep to sit in front of the report path. The QP is then stored without waiting, even
+  when it would otherwise have passed straight on, and leaves in rotation with its ``adj``;
+* in any entry of the buffer that has not had a report folded yet, waiting or not, except the
+  entry being read in that cycle.
+
+A correction sent on to the schedule pipeline instead is only exact if it gets there ahead of
+the QP's return, because the return competes with it for issue slots. With the report at
+once, ``top_tx_adj_slow_class`` passes the check three cycles after the take, just as the QP
+reaches the arrival register. Before these folds were added, 12 of those corrections came
+in after the return (11 that met the QP in the arrival register, and one in the cycle it
+entered the release register). Each of those QPs was placed at its uncorrected departure
+and lost a 4,194-byte charge in its 100 us window (the 1 Gb/s QPs by 32.8%).
+
+We counted the buffer's events over whole runs with temporary probes in the simulation
+(not kept in the RTL), on the version that folded only into the release register and
+waiting entries. With the report at once, ``top_tx_adj_slow_class`` folded 96,919
+reports into waiting entries, 5,051 reports met their QP in the arrival register, and 94
+waits ran out. The buffer held up to 60 entries while all 120 QPs started, and at most 3
+in the second half of the run. With a 40-cycle delay it folded 103,229 reports and held 25
+entries on average and 43 at most in the second half. With 32 entries instead, 1,151 QPs of
+that run found the buffer full and every rate tier fell far short (the 1 Gb/s QPs by 96%),
+so the buffer has 64. With a 60-cycle delay at the same load (a run outside the test list,
+with an earlier version of the buffer), 64 entries were full for 865 QPs and the rates fell
+short as well, so the depth would have to grow for delays that long.
+
+Corrections through the schedule pipeline
+-----------------------------------------
+
+Corrections that do not meet a waiting QP are multiplied by the interval in force in the
 schedule pipeline. For an idle QP the amount is added to *d*. For a queued QP it is added to
 a pending total in the schedule entry and to the departure copy read at the pop, and it is
 sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
@@ -88,8 +208,8 @@ each correction lands exactly once even when it crosses the QP on its way back. 
 register a correction is first held for a cycle and then added from the hold register,
 because the take loop has no room for a third operand and the snooped amount arrives late in
 the cycle. The head presents nothing new while it holds a correction. A QP that leaves with a
-held correction carries it unseen, so the fold applies it, and such a QP does not go to the
-ring.
+held correction carries it unseen, so the return applies it, and such a QP does not go to
+the ring.
 
 A correction can wait behind other activations and corrections for the time the interface
 specification gives under Backlog reports, and a QP that sends short packets can be due again
@@ -102,7 +222,10 @@ pipeline has sent it on, in a ring of 16 entries plus the two report stages, and
 register does not present its QP while the QP is on the list. The corrections leave the
 schedule pipeline in the order they entered the ring, so the ring frees its oldest entry
 each time. The hold ends in the cycle the head takes the snooped amount into its hold
-register, which blocks presentation by itself from then on.
+register, which blocks presentation by itself from then on. A correction folded in the
+return path never enters the ring, because it would never reach the schedule pipeline to
+free its entry. While such a report is listed in the two report stages, its QP is in the
+return path, so the listing holds back no head register.
 
 The pending total and every amount sent on are 56-bit signed departure units. A single
 correction can be as large as 16,383 bytes at the longest interval (31.25 kb/s), about 4.3 s
@@ -189,6 +312,9 @@ Each class has ``CFG.sublists`` doubly linked eligible sub-lists with heads and 
 flops, so an append takes one cycle. The pop engine picks one class per cycle in rotation,
 among classes with a free prefetch entry and a sub-list that is not waiting for a read, and
 reads the next pointer, the departure copy, the interval and the head length of the popped QP.
+A class whose prefetch queue is empty with no pop in flight goes before the others, because
+its head is about to fall idle while a class with entries queued (or a paused class filling
+its queue) can wait.
 Two cycles later the entry is pushed into the class's prefetch queue. The credit loop (pop,
 push, load, free) is four cycles, which ``CFG.prefetch_depth`` = 4 just covers at one grant
 per cycle. A popped QP whose head length has become zero still goes through the prefetch queue
@@ -197,10 +323,10 @@ and is sent back as idle by its head register.
 Head loop
 ---------
 
-The class head register holds the QP, its length, interval, *d* and the gap ``L x ivl``.
-Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be granted again
-in the next cycle. A QP is presented (``head_valid_o``) when its slot has passed, or at once
-in an unlimited class. Once presented, ``head_o`` stays until a take.
+The class head register holds the QP, its length, interval, the low bits of *d* and the gap
+``L x ivl``. Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be
+granted again in the next cycle. A QP is presented (``head_valid_o``) when its slot has
+passed, or at once in an unlimited class. Once presented, ``head_o`` stays until a take.
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -212,9 +338,9 @@ in an unlimited class. Once presented, ``head_o`` stays until a take.
      - presents q, slot of *d* has passed
      - take of class c
    * - T
-     - forms ``d + gap`` and ``(now - allowance) + gap`` beside the compare of *d* with the
-       floor, which picks one as ``d'``, and decides to keep q because no other QP of the
-       class waits
+     - forms ``d + gap`` and ``(now - allowance) + gap`` on the low 35 bits beside the
+       compare of *d* with the floor, which picks one as ``d'``, and decides to keep q
+       because no other QP of the class waits
      -
    * - T+1
      - holds ``d'``; presents q again if the slot of ``d'`` has passed
@@ -232,10 +358,64 @@ one cycle later.
 The take path has to fit in one cycle together with the keep, ring and release decision
 that follows it. The two sums and the compare with the floor run side by side, and the two
 compares that decide whether the QP is near enough its schedule for the ring (one from *d*,
-one from the floor) run beside them too. We build the carries of these 64-bit adds and
-compares by hand as a Brent-Kung prefix tree (``tree_add``), because synthesis makes a plain
-64-bit add into a ripple chain of about 3 ns at the slow corner. It also folds a carry-select
-split back into one chain, so splitting the add in halves does not help.
+one from the floor) run beside them too. None of them is 64 bits wide. The head keeps only
+the low 35 bits of *d* (19 bits of nanoseconds and the 16-bit fraction) in ``head_near``,
+and ``vg_pacer_near`` does the loop's arithmetic on those bits with the low bits of the floor,
+``now`` and the gap. Two times less than 2^18 ns (262 us) apart are ordered correctly by the
+sign of the difference of their low bits, so the head keeps *d* within that distance of the
+floor:
+
+* In every cycle that nothing else writes ``head_near``, the head raises it to the floor. A
+  QP waiting in its head, paused or alone and slow, therefore falls no further behind
+  ``now`` than the allowance (at most 65,535 ns).
+* A taken QP stays in the head only while its gap is below 2^16 ns, which covers 4 KB
+  packets at 1 Gb/s. A QP is only taken once its slot has passed, so ``d'`` ends up less
+  than 2^16 ns ahead of ``now``. A QP with a larger gap goes back to the schedule pipeline
+  after every grant. Its way back takes about 18 cycles, far less than the gap, but a late
+  correction then finds it in the calendar, the case described under Open issues. The
+  window rate is specified from 1 Gb/s, where a 4 KB packet's gap (33.5 us) still lies
+  inside the range.
+* A correction is added in the head only if it is smaller than 2^16 ns and *d* is less than
+  2^16 ns past the floor. Otherwise the QP leaves with the correction unseen, as a QP with
+  a held correction always could, and the fold in the schedule pipeline applies it.
+* A loaded departure more than 2^16 ns behind the floor is loaded at the floor, and one
+  2^16 ns or more past the floor makes the QP far (``head_far``), described below.
+
+*d* then stays within 2^18 ns of both the floor and ``now``, also across a change of the
+allowance by up to 65,535 ns in one cycle.
+
+A QP is presented when the slot of its own departure has passed. With an allowance below
+one slot the floor can lie in the slot of ``now``, and a raised departure would wait for that
+slot. The head therefore remembers that the slot of the QP's departure has passed
+(``head_passed``) until a take, a correction or a deferred charge writes a new departure, and
+a loaded departure close behind the floor keeps its own bits instead of being raised at the
+load.
+
+A QP that leaves takes a full 64-bit departure to the release register or the ring. Its
+upper 29 bits are those of the floor moved by the carry out of the low bits: the borrow of
+``head_near - floor`` for *d*, and that borrow plus the carry of the sum for ``d'``. The full
+departure is therefore a choice among the floor's upper bits and their increments, formed
+beside the loop. For example, with the floor's low bits at 0x7_FFFF_FFF0 and its upper bits
+at 0, a ``d'`` whose sum carried out with low bits 0x10 gets upper bits 1.
+
+A take that cannot keep its QP while the release register is busy keeps it with the charge
+deferred, as a take with a stale gap does: ``head_near`` holds ``max(d, floor)`` and
+``add_pending`` is set. The gap is added once it is valid and below 2^16 ns. Otherwise the
+QP leaves with the granted length and the return path charges it. A deferred base is not
+raised to the floor, because the charge must be added to the base of its own take.
+
+A far QP keeps the departure it was loaded with in the head register. It is never due
+outside an unlimited class, so it leaves as soon as the release register takes it, and the
+calendar holds it until its slot. In an unlimited class it is presented and leaves at its
+take, because ``d'`` would stay far. Once the floor passes a far departure the QP becomes
+near, at the floor. Only the compare of the far departure with the floor is 64 bits wide,
+and it feeds only the release and the far flag.
+
+In simulation a 64-bit model of the head's departure takes every update that ``head_near``
+takes. Assertions compare it with the rebuilt departure of a near head, with every ring entry
+written and with every released base (``p_near_model``, ``p_ring_model``,
+``p_release_model``). The model runs in every simulation of the pacer and is left out of
+the proofs.
 
 The gap register follows the head two cycles behind. The first stage forms two partial
 products of the length with the halves of the mantissa, and the second adds them and
@@ -279,6 +459,167 @@ loaded only after that many prefetch loads, so it takes its turn and does not ju
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
 of their schedule.
+
+Runs without a grant
+--------------------
+
+A QP reaches its head register some cycles after its slot has passed, and a class that has
+nothing else due shows no head in the meantime. From the cycle in which ``now`` passes the
+end of the slot, the walk claims the slot, reads its words two cycles later, and a cursor
+reads the entry's next word and hands it out two cycles after that. The merge onto the
+eligible append port can add up to three cycles, and then the pop, the push into the prefetch
+queue and the load take four more before the head presents the QP. A QP that leaves its head
+register due again comes back about 18 cycles later (see Pipelines). Most runs of more than
+two cycles in the soak are this latency. A QP appended to an empty eligible list, for
+example, is presented four cycles later. It costs no rate, because the floor
+``now - allowance`` gives a late QP its time back at its next grant.
+
+Once a class has held a due QP for some cycles, these are what still leave the port without a
+grant:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - cycles
+     - where
+   * - the arbiter's selected class loses its head while another class shows one
+     - 1
+     - arbiter, which registers its selection
+   * - the class's prefetch queue ran dry while QPs wait on its eligible list (after a run of
+       grants to the class, or after a destroy)
+     - up to 4 (pop, push, load, present)
+     - pop engine
+   * - a take with a stale gap after a length or interval change
+     - 2
+     - head register, whose gap follows the head two cycles behind
+   * - a correction for the head's QP is held
+     - 1
+     - head register
+   * - the head holds a QP that is not yet due (kept at a take when nothing could be loaded),
+       a due QP has since reached the prefetch queue, and the class's release register is
+       still full
+     - until the return path picks the release register (up to 5 seen)
+     - head register and return path
+   * - a report changes the head's length
+     - about 4 from the cycle after the report leaves the input queue, more with reports back
+       to back
+     - head register (hold described under Head loop)
+   * - a positive correction for the head's QP is on its way
+     - until the schedule pipeline has sent it
+     - head register
+   * - a destroy
+     - from the freeze to the end of the settle, see Open issues
+     - destroy sequencer, which stops the walk and the pops
+   * - the walk lags behind ``now``
+     - as long as the lag
+     - walk
+
+The bound in the interface specification (Grants) counts the first five. It excludes reports
+and commands by their windows, and it allows for the walk by counting a QP as waiting only
+once every QP that could be handed on ahead of it has had its turn.
+
+Two causes were design faults and are gone. The arbiter dropped its selection in a cycle in
+which no class had a head, so a head that came back in the next cycle waited one more cycle
+for the registered decision. It now keeps the selection (Transmit arbiter, Each cycle). The
+pop engine served classes in plain rotation, so a class whose prefetch queue had run dry
+could wait up to seven cycles behind classes that were filling theirs, paused classes
+included. It now serves a dry class first, so the refill takes at most the four cycles of
+the table. The soak seldom showed the second case (four cycles in three seeds).
+
+We counted runs in the three soak seeds with a monitor on the pacer's own state, which is not
+kept in the repository. A cycle counted when the transport was ready, no CNP request was
+presented, and an unpaused class held a QP that the pacer itself took as due: on an eligible
+list, in a pop in flight, in the prefetch queue, or in the ring or head register with its
+slot passed. "Aged" counts only QPs due for at least 8 cycles there, and "other" leaves out
+runs in which a report hold or a destroy took part. The soak's traffic follows the block's
+grants, so a seed does not replay the same traffic after a change, and the totals below move
+with the traffic as much as with the RTL. The cause counts do not: cycles lost to the
+dropped selection went from 2,078, 3,557 and 9,359 to 38, 17 and 28.
+
+.. list-table:: Runs without a grant in ``top_soak_1`` to ``_3`` (runs over 2 cycles / longest)
+   :header-rows: 1
+
+   * - seed
+     - RTL
+     - counted cycles
+     - cycles without a grant
+     - DCQCN
+     - static
+     - unlimited
+     - classes of mixed modes
+     - aged, other, longest
+   * - 101
+     - before
+     - 501,884
+     - 26,798
+     - 868 / 11
+     - 48 / 9
+     - 494 / 13
+     - 324 / 33
+     - 8
+   * - 101
+     - after
+     - 520,352
+     - 58,690
+     - 3,273 / 11
+     - 611 / 9
+     - 86 / 9
+     - 1,566 / 46
+     - 4
+   * - 102
+     - before
+     - 523,369
+     - 42,882
+     - 2,052 / 38
+     - 109 / 9
+     - 87 / 10
+     - 589 / 31
+     - 5
+   * - 102
+     - after
+     - 531,348
+     - 33,689
+     - 1,062 / 24
+     - 77 / 8
+     - 134 / 10
+     - 342 / 17
+     - 4
+   * - 103
+     - before
+     - 525,102
+     - 78,034
+     - 3,588 / 16
+     - 1,012 / 23
+     - 340 / 10
+     - 2,579 / 34
+     - 4
+   * - 103
+     - after
+     - 511,733
+     - 43,864
+     - 2,289 / 19
+     - 86 / 9
+     - 273 / 9
+     - 1,222 / 24
+     - 6
+
+The runs of 4 and 5 cycles in DCQCN classes are the latency above (a QP that reaches an
+empty eligible list). The longest aged runs that were neither report holds nor destroys were
+a dry prefetch queue refilled behind a lost arbiter cycle (4) and a head that could not hand
+back its kept QP for five cycles (6). The longest runs overall came from destroys (46, 24 and
+24 cycles after the change). The bound at the ports in the interface specification has not
+been run as a check.
+
+A correction reaches the prefetch and ring entries one cycle after its snoop, because an add
+does not fit behind the fan-out of the snoop to every entry of every class. In the snoop's
+cycle each class only finds the live, occupied entry that holds the QP (``pf_match``,
+``ring_match``). In the next cycle one adder per class adds the registered amount
+(``adj_late_amount``) to that entry's departure and seen total. An entry loaded in that cycle
+takes the late correction into the hold register together with any correction snooped in the
+load cycle. An entry pushed in the snoop's own cycle is not matched, because the pop engine
+has already added the correction, and a head that holds a correction for its QP, or sees one
+arrive, does not go to the ring.
 
 Tables
 ======
@@ -430,12 +771,19 @@ Pipelines
    * - pop
      - 0 pick class and sub-list, read next, departure, interval and length, 2 patch
        updates and push into the prefetch queue
+   * - report
+     - 2 also: compare with the release registers, the QPs entering them, the buffer's
+       arrival register and its entries without a folded report, and fold ``adj`` on a hit
    * - return
-     - 0 pick a release register, 1 two partial products of ``L x ivl``, 2 their sum and the
-       scale, 3 low half of the add to ``base``, 4 high half, 5 return FIFO
+     - 0 pick a release register, 1 arrival in the wait buffer, wait check, store or pass
+       on, 2 leave toward the charge stages with ``L + adj`` as a sign and the bits below
+       it, 3 two partial products, 4 their sum and the scale, 5 low half of the add to
+       ``base``, 6 high half, 7 return FIFO. An entry stored in the buffer is picked in one
+       cycle, read in the next and goes on from stage 2.
 
-A QP that leaves its head register and is due again at once reaches its head register again
-about 18 cycles later (return 7, schedule 4, insert 3, eligible append 1, pop 3).
+A QP that leaves its head register without waiting and is due again at once reaches its head
+register again about 19 cycles later (return 8, schedule 4, insert 3, eligible append 1,
+pop 3).
 
 Hazards
 =======
@@ -492,10 +840,11 @@ Hazards
        on return by the pending-less-seen rule above. A QP with mixed packet lengths is
        therefore charged its true bytes.
    * - destroy while moves are in flight (design review, finding 1)
-     - every mover writes the location table. The sequencer stops the walk, the cascade, the
-       pops and the schedule pipeline's returns, waits until all of them are idle, reads the
-       location and unlinks the QP from that list, flushes it from the head unit, then lets
-       the returns drain before it pulses ``qp_done_o``
+     - every mover writes the location table, a cycle after its move. The sequencer stops the
+       walk, the cascade, the pops and the schedule pipeline's returns, waits until all of
+       them are idle and every location write has landed, reads the location and unlinks the
+       QP from that list, flushes it from the head unit, then lets the returns drain before
+       it pulses ``qp_done_o``
    * - destroy of a presented grant
      - the flush drops ``head_valid_o`` in the cycle after it. A take in the flush cycle is a
        grant and is counted.
@@ -503,7 +852,19 @@ Hazards
      - the load still pops the entry but leaves the head empty
    * - returns of a destroyed QP still in the return path
      - the schedule pipeline drops a return for a QP that is not created, and destroy does not
-       complete until the return path is empty, so a re-created QP never meets them
+       complete until the return path is empty, so a re-created QP never meets them. While a
+       destroy is under way every wait ends at once and no QP starts to wait, so the wait
+       buffer drains as fast as the return FIFO takes its entries.
+   * - a report for a QP between its head register and the wait buffer
+     - folded into the release register, also in the cycle the QP enters it, or into the
+       arrival register. A QP folded in the arrival register is stored without waiting rather
+       than passed straight on, so the fold does not reach the leave stage's adder.
+   * - a QP kept after a take that leaves later without a take, its report still on the way
+     - the head unit notes the QP of each class's last take until a report for it passes the
+       check, and such a QP waits as if it had been taken
+   * - two reports for one QP on its way back
+     - the first is folded and ends any wait. Later ones are corrections through the
+       schedule pipeline.
    * - stale link words of a destroyed QP (design review, finding 6)
      - lists are doubly linked, so the unlink mends both neighbours and the list's head and
        tail, and a re-created QP starts from no list
@@ -545,27 +906,55 @@ Hazards
 Open issues
 ===========
 
-A negative correction for a QP that already sits in a fine or coarse calendar slot lowers its
-*d* in the departure copy, but the QP stays in its slot and is only offered when that slot has
-passed. By then the corrected *d* is in the past and the floor at the next take absorbs the
-correction. A QP charged 4,194 bytes per packet that sends 162 therefore gets about 4% of
-its rate once it shares its class (``top_tx_adj_slow_class``). Placing the QP again at its
-corrected slot and dropping the old placement when it surfaces does not work here, because
-the next and prev tables are indexed by QPN. A second placement in the same family of lists
-overwrites the links that the old one still needs. A fix needs an unlink from a fine or
-coarse sub-list that runs beside the walk and the appends, with its own read of the next
-table, and has not been built.
+A negative correction that reaches the schedule pipeline for a QP already in a fine or coarse
+calendar slot lowers its *d* in the departure copy, but the QP stays in its slot and is only
+offered when that slot has passed. By then the corrected *d* is in the past and the floor at
+the next take absorbs the correction. The wait buffer keeps this from happening to the report
+that follows a grant when it comes within 96 cycles and the buffer has room, but a later
+report, or one for a QP that was too close to its departure to wait, still meets it. Placing
+the QP again at its corrected slot does not work, because the next and prev tables are
+indexed by QPN and a second placement in the same family of lists overwrites the links that
+the old one still needs. That fix needs an unlink from a fine or coarse sub-list that runs
+beside the walk and the appends, and has not been built.
 
-That test would not pass on the move alone. Its 120 QPs need 0.67 grants per cycle, and each
-grant costs the schedule pipeline two operations, the return of the QP and the correction
-in the report that follows. At one operation per cycle that is at most 0.5 grants per cycle,
-so corrections to queued QPs would also have to bypass the schedule pipeline's issue slot.
+A report that meets its QP past the buffer (in the entry being read, the leave register, the
+charge stages or the return FIFO), and a second report for a QP already folded, are still
+sent to the schedule pipeline. Such a correction is exact only if it issues there ahead of
+the QP's return, which nothing guarantees, because corrections get one issue slot in four
+while returns wait. Holding the returns back while a correction is on its way would need a
+signal from the report path to the head unit that the top of the pacer does not carry yet.
+
+A QP that waits cannot be granted again before its report has passed the check and the QP has
+come back through the charge stages, the schedule pipeline and the calendar, about 20 cycles
+more. In ``top_tx_adj_slow_class_late`` the report passes the check 43 cycles after the take,
+while a 10 Gb/s QP sending 162-byte packets is due every 43.2 cycles. Its grants therefore
+come about 63 cycles apart, and the eight 10 Gb/s QPs get 6.85 Gb/s (31.5% short). The 1, 2
+and 5 Gb/s QPs of that test are within 0.11% of their rates. Any scheme that places the QP at
+its corrected departure has to wait for the report in the same way, so meeting that rate with
+a 40-cycle report delay would mean granting before the correction is known. The test stays a
+known issue.
 
 With 8,192 QPs and mixed packet lengths (``top_tx_throughput_dcqcn_settled``) the pacer
-gives 0.9570 grants per cycle. Before the cascade had a port of its own, a cascade took the
-fine level's only insert port and held up the schedule pipeline's returns for up to 524
-cycles, and the test gave 0.9529. Now no run without a grant is longer than one cycle, and
+gives 0.9577 grants per cycle (0.9570 before the wait buffer). Before the cascade had a port
+of its own, a cascade took the fine level's only insert port and held up the schedule
+pipeline's returns for up to 524 cycles, and the test gave 0.9529. Now no run without a grant is longer than one cycle, and
 the remaining shortfall does not come from the calendar.
+
+A destroy stops the walk, the cascade and the pops from its freeze to the end of its settle,
+and the settle waits until the return path and the schedule pipeline are empty at the same
+time. Under traffic that can take long. In ``top_soak_3`` one destroy held the freeze for
+4,505 cycles, 4,499 of them in the settle, and the walk fell 846 slots (13.5 us) behind
+``now``, which it took another 4,000 cycles to make up. After the flush the destroyed QP is in
+no list and no head register, so the freeze could end with the flush, and the settle could
+wait only for the returns that were in the path at the flush. This is the sequencer's change
+and has not been made.
+
+A head that keeps its QP at a take because nothing can be loaded keeps it even when the QP's
+next departure is far off and another QP of the class is on its way from the eligible list.
+When that QP arrives, the head has to hand the kept one back first, and if the class's
+release register is still full, the class shows nothing until the return path picks it (up
+to five cycles in the soak). Keeping the QP only while its gap is below two slots, and
+otherwise releasing it at the take when the release register is free, would avoid this.
 
 Configuration limits
 ====================
@@ -577,42 +966,163 @@ other cycle.
 Timing
 ======
 
-``make synth SYNTH_TOPS=vg_pacer`` at the ASAP7 slow corner against 3.0 ns puts the worst
-register-to-register path of the pacer on its own at -89.7 ps in the last run, with 54
-failing endpoints, all in the class head units. Earlier runs of the same target on nearby
-versions of the RTL gave -213.2 ps, -208.7 ps, -129.2 ps and -48.3 ps on the same take-loop
-paths, so the figure moves by 100 ps and more between runs. In the same run
-``make synth SYNTH_TOPS=vg_top`` put the worst path of the pacer inside the top at -125.3 ps
-(schedule pipeline, write forwarding into the correction multiply). The paths below zero in
-the unit run:
+``make synth SYNTH_TOPS=vg_pacer`` times the pacer on its own at the ASAP7 slow corner against
+3.0 ns, and ``make synth SYNTH_TOPS=vg_top`` times it inside the full top. The figure of the
+unit run moves by 100 ps and more from one run to the next on nearby RTL, because synthesis
+spends its effort on the whole unit, so one run says little about a path within about 100 ps
+of zero. The three changes below were each measured on their own branch of the RTL, and the
+integrated RTL is given at the end.
 
-.. list-table::
+Calendar and destroy
+--------------------
+
+Before these changes the unit run gave -177.6 ps with 2,334 failing endpoints. Nearly all of
+them started at the destroy sequencer's QPN register and ran through the read of the location
+table, and the unlink requests decoded from it, into the coarse level's tails, valid bits,
+sub-list turns and link tables. The walk-lag compare into ``lagging_o`` was not among the 200
+worst endpoints in any of four runs and is unchanged.
+
+.. list-table:: Failing paths of the calendar and destroy units
    :header-rows: 1
 
    * - from
      - to
      - worst slack (ps)
-   * - ``head``
-     - ``head`` (departure, take loop)
-     - -89.7
-   * - ``u_sched.adj_snoop_amount_o``
-     - ``ring_item`` (correction added to a queued entry)
-     - -82.3
-   * - ``head``
-     - ``ring_item`` (departure of a QP sent to the ring)
-     - -81.5
-   * - ``u_sched.adj_snoop_amount_o``
-     - ``pf_item``
-     - -44.5
-   * - ``gap``
-     - ``head``
-     - -36.4
-   * - ``adj_held_amount``
-     - ``head``
-     - -26.7
-   * - ``gap``
-     - ``ring_item``
-     - -15.3
+     - change
+   * - ``u_destroy.qpn``
+     - coarse level's tails, valid bits, sub-list turns and link tables, through the location
+       read and the unlink requests
+     - -177.6
+     - location read a cycle ahead of the unlink
+   * - ``u_coarse.u_casc_fifo`` read pointer
+     - location table, through the routing of a cascaded entry
+     - -35.9
+     - location writes a cycle late
+   * - ``u_coarse.u_casc_fifo`` read pointer
+     - coarse entry count, through the same routing
+     - -43.3
+     - none. Later runs passed it, and in the last run the worst path of the coarse level
+       was this routing into a coarse tail, at +73.6 ps.
+   * - ``u_fine`` walk cursor read valid
+     - read enable of the next table
+     - -13.7
+     - cursor of a returning word decoded a cycle early
+   * - ``u_elig.pop_sub``
+     - location table, through the popped QPN (second run, once the paths above had gone)
+     - -9.9
+     - location writes a cycle late
 
-The worst path still runs through chains of full adders, so synthesis rebuilds part of each
-hand-built carry tree as a ripple chain. These paths are open, and layout will add to them.
+After these changes no failing path started or ended in the calendar or destroy units,
+whose worst slacks were +73.6 ps (``u_coarse``), +168.4 ps (``u_fine``) and +560.1 ps
+(``u_destroy``).
+
+What the one-cycle delays change
+--------------------------------
+
+Every move is written to the location table one cycle after the list took or handed out the
+QP. The write stage holds one move per mover, and the destroy sequencer counts the lists as
+drained only once it is empty. A destroy then reads the table in one cycle (``ST_LOCATE``)
+and unlinks in the next, one cycle later than before. The sequencer reads the table only after
+the lists have drained, and no list moves from then until the unlink is done. The unlink
+therefore finds the QP where a direct read in the cycle after the drain would have, and a
+destroy takes one cycle longer. Simulation checks in ``vg_pacer_destroy`` report any move in
+the cycle the lists drained, and any append or pop other than an eligible append while the
+sequencer locates and unlinks. Since the write
+stage keeps the order of the moves, two moves of one QP in consecutive cycles still land in
+order.
+
+A walk cursor's next-table read returns two cycles after it was issued. The cursor it belongs
+to, and the bank it returns on, are now decoded and registered in the first of these cycles
+rather than compared in the second. The same cursor sees the word in the same cycle as
+before, so this changes no behaviour. With both changes in place, the tests that destroy no
+QP gave the same figures as before, and the tests that do destroy QPs passed with their
+destroys a cycle longer.
+
+Class heads
+-----------
+
+The re-grant loop works on 35 bits of the departure (``vg_pacer_near``), described under Head
+loop. The unit run gave these paths in the class heads before and after, on the RTL without
+the wait buffer:
+
+.. list-table:: Class head paths, ``make synth SYNTH_TOPS=vg_pacer``
+   :header-rows: 1
+
+   * - from
+     - to
+     - before (ps)
+     - after (ps)
+   * - ``gap``
+     - ``head`` (take loop)
+     - -83.1
+     - none below zero
+   * - ``gap``
+     - ``ring_item`` (departure of a QP sent to the ring)
+     - -64.6
+     - none below zero
+   * - ``head``
+     - ``head`` (take loop)
+     - -39.0
+     - none below zero
+   * - ``head``
+     - ``ring_item``
+     - -18.9
+     - none below zero
+   * - ``pf_rd``
+     - ``head_near`` (load: read pointer, compare of the entry with the floor)
+     - none below zero
+     - -70.2
+   * - ``ring_late_match``
+     - ``ring_item`` and ``pf_item`` (late correction: entry choice, 64-bit add, write)
+     - (correction added in the snoop cycle)
+     - -68.3
+   * - ``pf_late_match``
+     - ``pf_item``
+     - (correction added in the snoop cycle)
+     - -10.0
+
+That run's worst path was -70.2 ps with 68 failing endpoints, all in the class heads, and its
+layout estimate +56.7 ps. Synthesis builds most wide adds as chains of full adders, whether
+the RTL writes ``+`` or a Brent-Kung tree (``tree_add``). The narrow loop uses a Kogge-Stone
+tree of its own (``near_sum``), which stayed a tree. The late correction adds on a 64-bit
+Kogge-Stone tree (``fast_sum``), which synthesis turned back into a chain in one run.
+Intermediate versions gave -387.0 ps (plain ``+`` for the correction sums), -265.0 and
+-253.2 ps (the late correction added in every queued entry on the Brent-Kung tree), -192.3 ps
+(a Kogge-Stone adder in every queued entry) and -177.2 ps (the matched entry taken into
+registers in the snoop cycle), and none of them was kept.
+
+The full top on the same RTL (narrow loop, no wait buffer, timebase not registered) gave
++55.2 ps with no failing endpoint. Its worst path lay in the pacer, on the late correction of
+a class head (``ring_late_match`` into ``pf_item``). Its layout estimate was -44.4 ps, from the
+timebase's nanoseconds (``u_twheel.u_timebase.ns_q``) into the fine calendar's lateness flag
+(``u_fine.lagging_o``). Registering the timebase where it enters ``vg_pacer`` would take
+that wire off the flag, with the whole pacer seeing ``now`` one cycle late. That change was
+built and then taken out again: with it, ``top_soak_1`` failed the grant-gap check, with a QP
+of a class just switched to static mode granted 5,479 cycles after it became due, and
+``top_tx_cnp_effect_loaded`` had too few grants near its limit to measure. The estimate path
+is therefore open.
+
+Wait buffer
+-----------
+
+On the RTL with the wait buffer and the old head loop the unit run gave -94.4 ps with 34
+failing endpoints, 33 in the class head units and one at the floor input, and no endpoint of
+the wait buffer, the release registers or the charge stages among the 200 worst. Two earlier
+versions of the buffer failed by 15 to 54 ps, once where the wait check sat behind the
+release pick and once where the leaving entry was picked and read in one cycle, which is why
+both are now split. The buffer adds about 12,850 registers and 46,500 cells (area 257,803 to
+264,770 um2). The folds into the arrival register and into a QP entering its release register
+came later and have not been through synthesis on their own. The fold into a QP entering its
+release register puts the class's release decision, and with it the take, in front of the
+report path's push into the activation FIFO.
+
+Integrated RTL
+--------------
+
+``make synth SYNTH_TOPS=vg_top`` on the current RTL (narrow loop, wait buffer with its later
+folds, timebase not registered) gave -29.2 ps at 7 endpoints. The pacer's worst path is the
+walk-lag subtract from ``u_fine.claim_slot`` into ``u_fine.lagging_o``, which the pacer-alone
+runs had never shown among their 200 worst endpoints, and the reaction datapath, whose RTL did
+not change, came out at -13.3 ps in the same run. No path of the re-grant loop or of the wait
+buffer failed. The layout estimate was -177.0 ps on the timebase's path into ``lagging_o``.
+The pacer-alone run has not been repeated on this RTL.

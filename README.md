@@ -11,10 +11,12 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the layout of the pacer has not closed, the full-size top misses 3.0 ns in the
-pacer before layout, and two pacing figures of the requirements are not met with mixed packet
-lengths (a QP that shares its class loses its length corrections, and one grant per cycle is
-not sustained). Each is in the known-issues list below with its figure.
+still missing: the layout of the pacer has not closed, the full top's timing estimate after
+layout is below zero on the timebase's path into the pacer, one grant per cycle is not
+sustained with packet lengths mixed in every QP, the window rate misses 0.5% for a QP whose
+lengths alternate with corrections on their way and for a 10 Gb/s QP whose reports come 40
+cycles late, and a destroy can be held up for as long as corrections keep coming (design
+review, row 20). Each is in the known-issues list below with its figure.
 
 ## Block diagram
 
@@ -68,7 +70,7 @@ It builds every testbench in the simulator and prints one line per test and a cl
 |---|---|---|
 | `make lint` | the two linters and the format check on each shipped file list | yes |
 | `make elab` | synthesis reads the whole design and finds no unintended latch, loop, undriven or multiply driven net | yes |
-| `make mutants` | the 31 one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree | yes |
+| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree | yes |
 | `make coverage` | the whole suite again in the simulator that counts line, branch and cover-point coverage (`doc/verification_coverage.rst`) | yes |
 | `make formal` | the proofs at the proof size with their covers (`doc/verification_formal.rst`) | yes |
 | `make synth` | synthesis of every unit and the full-size top at the ASAP7 slow corner (`doc/synthesis.rst`) | no |
@@ -104,8 +106,10 @@ Everything listed here is in the RTL and exercised by `make test`.
 - Pacer with 48-bit departure times and a 16-bit fraction, a 2,048-slot fine calendar with
   separate sub-lists and append ports for new placements and for cascades from the coarse
   level, a coarse level, linked lists built on one shared module, four-way split lists, per-class
-  prefetch and head registers with a one-cycle re-grant loop, the backlog-report path with
-  the `adj` correction, and destroy.
+  prefetch and head registers with a one-cycle re-grant loop on a 35-bit departure, the
+  backlog-report path with the `adj` correction, a wait buffer that holds a QP leaving its
+  head register until its next report so that the report's correction is folded into its
+  next departure, and destroy.
 - Transmit arbiter: CNP first, deficit round robin by bytes over unpaused classes, grant
   withdrawal on pause, a deficit bounded by construction and a stated service bound.
 - Notification point with the N window, pending mark, stamping at acceptance, a scrub with
@@ -124,7 +128,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9570 and 0.7323 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9569 and 0.7297 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -132,7 +136,13 @@ target named. The targets are the requirements' figures.
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
 | window rate error, 162 and 4,194-byte packets alternating at 200 Gb/s with late head reports | 0.020% | 0.5% | `make test`: `top_tx_adj_mix` |
 | window rate error, QPs at 40 to 80 Gb/s alternating 162 and 4,194-byte packets, alone or sharing a class with seven 1 Gb/s QPs, positive corrections | worst 0.105% | 0.5% | `make test`: `top_tx_adj_positive` |
-| window rate error, 120 QPs of one class at 1 to 10 Gb/s, heads reported at 4,194 bytes and 162-byte packets sent, corrections at once and 40 cycles late | worst 96.1% (fails, known issue) | 0.5% | `make test`: `top_tx_adj_slow_class`, `top_tx_adj_slow_class_late` |
+| window rate error, 120 QPs of one class at 1 to 10 Gb/s, heads reported at 4,194 bytes and 162-byte packets sent, corrections at once | worst 0.0996% (was 96.1%) | 0.5% | `make test`: `top_tx_adj_slow_class` |
+| the same with corrections 40 cycles late | 1 to 5 Gb/s within 0.11%, 10 Gb/s QPs at 6.85 Gb/s, 31.5% low (fails, known issue) | 0.5% | `make test`: `top_tx_adj_slow_class_late` |
+| window rate error, one QP alone at 400 Gb/s, 162- and 226-byte packets alternating, reports at once and 40 cycles late | 78.5% and 41.0% low (fail, known issues) | 0.5% | `make test`: `top_tx_alt_alone`, `top_tx_alt_alone_late` |
+| window rate error, 32 QPs at 12.5 Gb/s in one class, 162- and 4,194-byte packets alternating, reports 60 cycles late | 2.7% to 19.9% off (fails, known issue) | 0.5% | `make test`: `top_tx_alt_class_late` |
+| window rate error, a lone 1 Gb/s QP with 4 KB packets in a static class, before and after its class is paused for 100 us | 0.0079% and 0.363%, no grant before its departure | 0.5% | `make test`: `top_tx_static_lone_pause` |
+| grants per cycle, 8,192 QPs of unlimited and 400 Gb/s static classes backlogged at once after reset, one report per cycle | 1.0000 over the first 8,192 grants and the next 100,000 cycles | 1 | `make test`: `top_tx_cold_start` |
+| grants earlier than the departure that the specification's rule gives with every correction reported 54 cycles before (Backlog reports), in every test that sets its rates | none | none | `make test`: the `departures` check of `top_tx_adj_*`, `top_tx_window_sweep`, `top_tx_alt_*` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
 | CNP at rx to the new rate at the pacer | 20 cycles, and 19 in a loaded class | 32 cycles | `make test`: `top_tx_cnp_effect`, `top_tx_cnp_effect_loaded` |
 | CE-marked packet to CNP request | 7 cycles | 64 cycles | `make test`: `top_tx_np_latency` |
@@ -150,17 +160,17 @@ target named. The targets are the requirements' figures.
 | timer lateness at that load | 0 us at the event trace | 4 us (specification) | `make test`: `top_rp_load` |
 | timer lateness at the wheel, same load | worst 0.74 us | 4 us | `make test`: `twheel_load` |
 | completion back-pressure, 8,192 QPs cut every 50 us, completions every cycle | 0 cycles | none | `make test`: `top_rp_bytes` |
-| every feature at once for 2 ms on three seeds (480 QPNs): RP state, grants, N rule, statistics, drain, no grant of a static class before its departure | every check passes | no failure | `make test`: `top_soak_1`, `top_soak_2`, `top_soak_3` |
+| every feature at once for 2 ms on three seeds (480 QPNs): RP state, grants, N rule, statistics, drain, no grant of a static class before its departure, the grant-gap rule of section Grants (at most 8 counted cycles without a grant) | every check passes; the longest run without a grant is 2 counted cycles on seed 3 | no failure | `make test`: `top_soak_1`, `top_soak_2`, `top_soak_3` |
 | Jain's index, two line-rate QPs of one class under grant back-pressure | 1.000000 | reported | `make test`: `top_tx_fair_backpressure` |
 | Jain's index and queue depth, four senders through a RED switch model | 0.99996, mean 153 B, max 3,366 B | reported | `make test`: `top_tx_red` |
 | reciprocal worst relative error over all 2^24 rates | 1.53e-5 (2^-16.0) | 2^-15 (specification) | `make test`: `recip_sweep` |
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
-| mutants of the 31-row table (M08 left it with its line, in the calendar's walk) | 29 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
-| line and branch coverage of rtl/, whole suite | 99.8% of lines (3,433 of 3,441), 99.6% of branches (1,486 of 1,492) | 90% each | `make coverage` |
+| mutants of the 30-row table (M08 and M18 left it with their lines, in the calendar's walk and the list unlink) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
+| line and branch coverage of rtl/, whole suite | 99.7% of lines (3,660 of 3,670), 99.6% of branches (1,599 of 1,606) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
-| proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 1,725 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | 35 min 36 s, with nothing else on the machine (the proofs, 1,725 s, run beside the mutants and coverage) | half an hour (aim) | `.ci/run` from a clean clone |
+| proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 2,004 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
+| CI wall time on 8 cores | 49 min 48 s, with one other simulation on the machine for its first 5 minutes (the proofs, 2,004 s, run beside the mutants and coverage; `top_tx_red` alone took 849 s in the coverage simulator) | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. They are of the RTL before the
@@ -185,7 +195,7 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 | units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 10 of the 11 units, all but the pacer | every unit | `make pnr` |
 | least slack over the closed units | WC setup +12.2 ps (`vg_twheel`), WC hold +23.2 ps (`vg_twheel`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
 | `vg_np` layout | closed: WC setup +446.5 ps, WC hold +36.8 ps, BC hold +7.7 ps, 47,400 nets routed, no DRC violation, routed netlist proved equal without the unknown allowance | closed | `make pnr-unit-vg_np` |
-| `vg_pacer` layout | not closed: detailed routing stalls at the macros' pin edges, 4,064 violations at best (setup +4.3 ps and hold +10.0 ps after the global route), on the RTL before the latest pacer fixes. The calendar's slot words without lap tags bring the pacer from 136 to 107 macros at the layout size (244,950 cells, was 207,192), which has not been laid out | closed | `make pnr-unit-vg_pacer`, `make pnr-synth PNR_TOP=vg_pacer` |
+| `vg_pacer` layout | not closed: 107 macros, every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance; on the RTL before the wait buffer and the narrow head loop | closed | `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2` |
 | top at the layout size, synthesized | 521,711 cells, 104,977 registers, 156 macros | reported | `make pnr-top` |
 | `top_cnp_port` on the synthesized top | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
 | synthesized top from unknown state through reset | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
@@ -193,23 +203,27 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 ## Known issues
 
 Every test in `make test` passes in the team's simulator and in the simulator that counts
-coverage, except four that are marked as known issues in the test list and reported as such
-(`top_tx_adj_slow_class`, `top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn_settled`,
-`top_tx_throughput_dcqcn`). The list below holds the targets not yet met, the checks not yet
-run and the weaknesses we know of.
+coverage, except those marked as known issues in the test list and reported as such
+(`top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn`,
+`top_tx_alt_alone`, `top_tx_alt_alone_late`, `top_tx_alt_class_late`). The list below holds the targets not yet met, the checks not yet run
+and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | in synthesis of the full top at the slow corner (before layout) the pacer misses 3.0 ns in the class head's re-grant loop (`head` back into `head` in `vg_pacer_class`), -120.9 ps in the last run and -80.9 ps at best, after two rounds of restructuring. Every other unit has positive slack in the top, the notification point the least at +26.1 ps. The top's estimate after layout is -13.7 ps |
-| layout | the pacer's unit layout does not close: detailed routing stalls at the pin edges of its register-file macros (best run, on the RTL before the latest pacer fixes: setup +4.3 ps and hold +10.0 ps after the global route, then 4,064 violations at best, stopped at 11,320). Every other unit closes (`make pnr`), and the whole-top layout of the first attempt did not close either |
-| pacer corrections in a shared class | a correction (`adj`) does not move a QP already placed in a calendar slot. With heads reported at 4,194 bytes and 162-byte packets sent by 120 QPs of one class at 1 to 10 Gb/s, each QP delivers about 4% of Rc (`top_tx_adj_slow_class`, `_late`). A fix needs an unlink beside the calendar walk and the appends, and that test's load also needs more than the schedule pipeline's one operation per cycle. Corrections of QPs in head registers and positive corrections are within 0.5% |
-| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9570 grants per cycle (`top_tx_throughput_dcqcn_settled`). The cascade now has its own append port, so no run without a grant is longer than one cycle (it was 524 cycles while a cascade held the only insert port, 0.9529 grants per cycle), and the rest of the shortfall lies outside the calendar. From a cold start the transport's reports never catch up and every grant needs a correction, 0.7323 grants per cycle (`top_tx_throughput_dcqcn`); the specification has no rule yet for a transport with a backlog of reports (for example one waiting report per QP, with corrections added) |
-| grant gaps | the specification states no bound on runs of cycles without a grant while the transport is ready and an unpaused class holds a due backlogged QP. The soak checks one grant per cycle only for unlimited classes; a check of every class mode against a bound of 2 cycles, run on this RTL, saw runs of up to 68 cycles and 1,900 to 4,700 runs over 2 per seed, mostly in DCQCN classes, so the bound and the check wait for the pacer's head and return path to change |
+| setup timing | synthesis of the full top at the slow corner (before layout) on the RTL with the narrow head loop but before the wait buffer gave +55.2 ps with no failing endpoint, its worst path in the pacer's late correction of a class head. Its estimate after layout is -44.4 ps, on the timebase's path into the fine calendar's lateness flag. Registering the timebase at the pacer's input was built and taken out again, because it broke `top_soak_1`'s grant-gap check. The same target on the RTL with the wait buffer gave -29.2 ps in the pacer (the walk-lag subtract from `claim_slot` into `lagging_o` in the fine level), -13.3 ps in the reaction datapath (whose RTL did not change; the figure moves by 100 ps from run to run) and an estimate of -177.0 ps on the timebase's path. Earlier runs gave the pacer -120.9 ps and -80.9 ps in its re-grant loop, which now has no failing path |
+| layout | the pacer's unit layout does not close, at BC hold only. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins (the platform's ends 78 of its pins 24 nm from a 96 nm stripe, where the technology asks 72 nm), the pacer routed with no DRC violation for the first time: WC setup +17.8 ps, WC hold +2.8 ps, BC setup +576.7 ps, BC hold -3.2 ps (total -4.9 ps), routed netlist proved equal under the allowance (`make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`, RTL before the wait buffer and the narrow head loop). A run with a 15 ps hold margin had not routed when these notes were written. The other ten units close with the platform's abstract |
+| corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (design review, row 24) |
+| alternating lengths | a positive correction on its way keeps the QP from being presented. One QP alone at 400 Gb/s with 162- and 226-byte packets alternating therefore gets 86.1 Gb/s with reports at once and 236 Gb/s with reports 40 cycles late (`top_tx_alt_alone`, `_late`), and 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are 2.7% to 19.9% off (`top_tx_alt_class_late`). A correction small enough to be charged at the next take instead of holding the head has not been built |
+| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`), and 0.7297 from a cold start, where the transport's reports never catch up and every grant needs a correction (`top_tx_throughput_dcqcn`) |
+| destroy under corrections | the destroy sequencer waits for the return path and the schedule pipeline to be empty together, so corrections that keep entering the schedule pipeline hold a destroy and the stopped calendar for as long as they come (design review, row 20). During a destroy no QP waits in the wait buffer, so corrections of that time can be lost to QPs in calendar slots (row 22). Neither has a test yet |
+| grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit, so that case passes without an explanation. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
+| narrow head loop | a held QP whose departure gets several large negative corrections in a row can wrap the 19-bit difference from the floor and be granted about 198 us late (design review, row 23, needs reports about 200 us late). `vg_pacer_class` keeps a simulation model of the full departure that reports it |
+| wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
-| correction latency | the specification bounds the time from a report to its correction at 52 cycles (Backlog reports), read from the queue depths; no test or proof checks it yet |
-| equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt` (an unused select arm and a FIFO read past its end, both traced), and its layout does not reach the proof. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
+| correction latency | the checker holds every grant to the departure that the corrections reported 54 cycles before it give (Backlog reports). That is a lower bound only, so it finds a correction applied too late only when the grant comes early, and the cycles in which the schedule pipeline issues nothing, which the bound leaves out, cannot be seen at the ports |
+| equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt`, for the return FIFO and the fine level's divert FIFOs, which are read past their end. The unused select arms of the coarse level, the fine claim pointer and the list unlink are fixed in the RTL. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
 | hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided |
-| mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer) |
+| mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer). The argument for M27 was written before the narrow head loop gave `add_pending` the further job of a deferred charge and has not been made again. M18 left the table with its line, in the list unlink |
