@@ -173,12 +173,20 @@ interval's mantissa at its lowest value, so a departure up to twice that far ahe
 qualify. The block then charges the grant ``len + adj`` bytes before it places the QP again,
 and the correction takes effect two cycles after the report is accepted when nothing waits
 ahead of it in the input queue. If ``len + adj`` is negative, the departure moves back by that
-many bytes' worth. Such a grant costs the schedule pipeline one operation. A QP waits at most
-96 cycles, which a report accepted within about 90 cycles of its grant meets. The buffer
-holds 64 QPs, and a QP does not wait when 60 or more are in use, when its class is unlimited,
-or while a destroy is under way. A report that meets its QP on the way into the buffer, or
-stored there without waiting, is folded in the same way. Only the first report for a QP on
-its way back is folded.
+many bytes' worth. Such a grant costs the schedule pipeline one operation.
+
+The wait is timed from the grant and ends 96 cycles after the cycle the grant is accepted. A
+report for the QP accepted before then extends the wait until the report leaves the input
+queue, but to no more than 64 cycles after the report was accepted. A report accepted no more
+than 95 cycles after its grant is therefore folded whenever its QP waits, however many
+reports are queued ahead of it, as long as it leaves the input queue within 64 cycles. The
+one issue slot in four that activations and corrections get ensures that, except while a
+destroy stops the schedule pipeline. A QP that leaves its class head register 96 or more
+cycles after its last grant does not wait. The buffer holds 64 QPs, and a QP does not wait
+when 60 or more are in use or when its class is unlimited. A destroy ends the wait of the
+destroyed QP only. A report that meets its QP on the way into the buffer, or stored there
+without waiting, is folded in the same way. Only the first report for a QP on its way back
+is folded.
 
 A correction that does not find its QP waiting moves the QP's departure when the schedule
 pipeline applies it, and the grant costs that pipeline a second operation. Activations and
@@ -1332,9 +1340,9 @@ A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD
      - destroy
      - destroys the QP; completes only after the pacer has removed it from every list,
        prefetch FIFO and head register and withdrawn any presented grant. No grant for the
-       QP is presented from the cycle ``CMD_BUSY`` falls. While the pacer removes the QP its
-       calendar walk and list pops stop, and heads already loaded keep being granted; a
-       destroy takes about 25 cycles plus the time to finish the slot being walked.
+       QP is presented from the cycle ``CMD_BUSY`` falls. ``CMD_BUSY`` falls at most
+       2n + 96 cycles after the destroy's trace record, where n is the number of QPs
+       backlogged in that cycle (see `Destroy time`_).
      - ``BAD_QPN``, ``MISSING``
    * - 3
      - context read
@@ -1381,6 +1389,21 @@ A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD
      - ``BAD_PARAM`` (commit)
 
 A command with an error changes no state.
+
+Destroy time
+------------
+
+While the pacer removes a destroyed QP, its calendar walk, cascade and list pops stop, and
+QPs already loaded into class heads keep being granted. The pacer first lets every QP that
+the walk, a cascade or its schedule pipeline has started to move reach its list. Each
+backlogged QP moves at most twice in that time (once by a cascade and once onto an
+eligible list) and each of those moves takes one cycle, which gives the 2n. It then unlinks
+the QP, flushes it from the class heads and the return path, and restarts the walk and the
+pops. Last, it waits for the QPs that were already between the return path's wait buffer
+and the schedule pipeline at the flush, at most 12, which the schedule pipeline takes
+within 16 cycles because corrections get at most one issue slot in four. The 96 cycles
+also cover the rate update's way to the pacer and the fixed steps of the sequence. Grants,
+reports and corrections that arrive during a destroy do not lengthen it.
 
 Commit
 ------
