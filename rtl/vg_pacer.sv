@@ -444,7 +444,7 @@ module vg_pacer
 
   // Head registers
   logic flush;
-  logic ret_empty;
+  logic [RET_AHEAD_W-1:0] ret_ahead;
 
   vg_pacer_head #(
       .CFG   (CFG),
@@ -483,10 +483,11 @@ module vg_pacer
       .fold_qpn_i    (fold_qpn),
       .fold_adj_i    (fold_adj),
       .fold_hit_o    (fold_hit),
-      .drain_i       (freeze),
+      .accept_valid_i(bl_valid_i && bl_ready_o),
+      .accept_qpn_i  (bl_i.qpn),
       .flush_i       (flush),
       .flush_qpn_i   (unlink_qpn),
-      .ret_empty_o   (ret_empty),
+      .ret_ahead_o   (ret_ahead),
       .ret_valid_o   (ret_valid),
       .ret_ready_i   (ret_ready),
       .ret_o         (ret)
@@ -519,7 +520,8 @@ module vg_pacer
       .fine_idle_i     (fine_idle),
       .coarse_idle_i   (coarse_idle),
       .elig_idle_i     (elig_idle),
-      .ret_empty_i     (ret_empty),
+      .ret_ahead_i     (ret_ahead),
+      .ret_issue_i     (ret_valid && ret_ready),
       .unlink_fine_o   (unlink_fine),
       .unlink_cascade_o(unlink_cascade),
       .unlink_coarse_o (unlink_coarse),

@@ -1,7 +1,8 @@
 // Destroy sequencer of the pacer and the table of where each QP is linked. A destroy stops
-// the walks and pops, lets every move in flight land, unlinks the QP from the one list the
-// location table names, flushes it from the head unit, and lets the QPs already on their
-// way back to the schedule pipeline drain before it reports completion.
+// the walks, pops and the schedule pipeline, lets every move in flight land, unlinks the QP
+// from the one list the location table names and flushes it from the head unit, which ends
+// the stop. It reports completion once the returns that were past the wait buffer at the
+// flush have entered the schedule pipeline, behind the destroy's own table write.
 module vg_pacer_destroy
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -35,7 +36,10 @@ module vg_pacer_destroy
     input  logic fine_idle_i,
     input  logic coarse_idle_i,
     input  logic elig_idle_i,
-    input  logic ret_empty_i,
+
+    // Returns toward the schedule pipeline
+    input logic [RET_AHEAD_W-1:0] ret_ahead_i,
+    input logic                   ret_issue_i,
 
     // Unlink and flush
     output logic             unlink_fine_o,
@@ -149,10 +153,28 @@ module vg_pacer_destroy
   logic [QPN_W-1:0] qpn;
   vg_pc_loc_e where;
   logic drained;
+  logic [RET_AHEAD_W-1:0] settle_count;
+  logic settled;
 
   assign drained = sched_idle_i && fine_idle_i && coarse_idle_i && elig_idle_i &&
                    (move_pending == '0);
   assign req_pop = (state == ST_IDLE) && req_pending;
+
+  // Settle
+  // The flush takes the QP out of the release registers and the wait buffer. Only the returns
+  // already past the buffer can still carry it, and they reach the schedule pipeline in order,
+  // after the destroy, which goes first there. Later returns and corrections do not count.
+  assign settled = (settle_count == '0) || ((settle_count == RET_AHEAD_W'(1)) && ret_issue_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_count <= '0;
+    end else if (state == ST_FLUSH) begin
+      settle_count <= ret_ahead_i;
+    end else if (ret_issue_i && settle_count != '0) begin
+      settle_count <= settle_count - RET_AHEAD_W'(1);
+    end
+  end
 
   // The location is read a cycle ahead, because the read of the whole table does not fit in
   // front of the unlink's paths into the lists. ST_LOCATE waits out that cycle.
@@ -192,7 +214,7 @@ module vg_pacer_destroy
           state <= ST_SETTLE;
         end
         default: begin
-          if (ret_empty_i && sched_idle_i) begin
+          if (settled) begin
             state  <= ST_IDLE;
             done_o <= 1'b1;
           end
@@ -207,8 +229,8 @@ module vg_pacer_destroy
     end
   end
 
-  assign freeze_o = (state != ST_IDLE);
-  assign sched_freeze_o = (state != ST_IDLE) && (state != ST_SETTLE);
+  assign freeze_o = (state != ST_IDLE) && (state != ST_SETTLE);
+  assign sched_freeze_o = freeze_o;
   assign unlink_fine_o = (state == ST_UNLINK) && (where == LOC_FINE);
   assign unlink_cascade_o = (state == ST_UNLINK) && (where == LOC_CASCADE);
   assign unlink_coarse_o = (state == ST_UNLINK) && (where == LOC_COARSE);
@@ -269,6 +291,22 @@ module vg_pacer_destroy
   endproperty
   assert property (p_no_move_when_drained)
   else $error("vg_pacer_destroy: a list moved in the cycle the lists drained");
+
+  // The schedule pipeline is stopped at the flush, so the count starts from every return
+  property p_flush_frozen;
+    @(posedge clk_i) disable iff (!rst_ni) state == ST_FLUSH |-> !ret_issue_i;
+  endproperty
+  assert property (p_flush_frozen)
+  else $error("vg_pacer_destroy: a return entered the schedule pipeline in the flush cycle");
+
+  // At most 18 returns, three in four issue slots while corrections also wait
+  localparam int unsigned SETTLE_LIMIT = 32;
+
+  property p_settle_bounded;
+    @(posedge clk_i) disable iff (!rst_ni) state == ST_FLUSH |-> ##[1:SETTLE_LIMIT] state == ST_IDLE;
+  endproperty
+  assert property (p_settle_bounded)
+  else $error("vg_pacer_destroy: settle longer than %0d cycles", SETTLE_LIMIT);
 `endif
 
 endmodule

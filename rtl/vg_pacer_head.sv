@@ -54,11 +54,14 @@ module vg_pacer_head
     input  logic signed [ADJ_W-1:0] fold_adj_i,
     output logic                    fold_hit_o,
 
+    // Reports accepted at the pacer's port
+    input logic             accept_valid_i,
+    input logic [QPN_W-1:0] accept_qpn_i,
+
     // Destroy flush
-    input  logic             drain_i,
-    input  logic             flush_i,
-    input  logic [QPN_W-1:0] flush_qpn_i,
-    output logic             ret_empty_o,
+    input  logic                   flush_i,
+    input  logic [      QPN_W-1:0] flush_qpn_i,
+    output logic [RET_AHEAD_W-1:0] ret_ahead_o,
 
     // QPs back to the schedule pipeline
     output logic       ret_valid_o,
@@ -129,6 +132,7 @@ module vg_pacer_head
         .rel_ivl_o(rel_new[cls].ivl),
         .rel_seen_o(rel_new[cls].seen)
     );
+    assign rel_new[cls].taken = '0;
     assign rel_new[cls].owed = 1'b0;
     assign rel_new[cls].folded = 1'b0;
     assign rel_new[cls].adj = '0;
@@ -140,6 +144,7 @@ module vg_pacer_head
   logic [TC_W-1:0] rel_turn;
   logic pick_valid;
   logic [TC_W-1:0] pick;
+  logic [NUM_TC-1:0] rel_killed;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -164,7 +169,7 @@ module vg_pacer_head
       rel_full <= '0;
       rel_turn <= '0;
     end else begin
-      rel_full <= (rel_full & ~rel_pick) | rel_valid;
+      rel_full <= (rel_full & ~rel_pick & ~rel_killed) | rel_valid;
       if (pick_valid) begin
         rel_turn <= pick + TC_W'(1);
       end
@@ -177,6 +182,8 @@ module vg_pacer_head
   // the check, so that such a QP can wait for the report as well.
   logic [NUM_TC-1:0] taken;
   logic [NUM_TC-1:0][QPN_W-1:0] taken_qpn;
+  logic [NUM_TC-1:0][WAIT_STAMP_W-1:0] taken_stamp;
+  logic [WAIT_STAMP_W-1:0] wait_stamp;
   logic [NUM_TC-1:0] class_take;
   logic [NUM_TC-1:0] reported;
   vg_pc_rel_t [NUM_TC-1:0] rel_owed;
@@ -190,6 +197,7 @@ module vg_pacer_head
       class_take[cls] = take_i && (take_tc_i == TC_W'(cls));
       reported[cls] = fold_valid_i && (fold_qpn_i == taken_qpn[cls]);
       rel_owed[cls] = rel_new[cls];
+      rel_owed[cls].taken = class_take[cls] ? wait_stamp : taken_stamp[cls];
       rel_owed[cls].owed = class_take[cls] ||
           (taken[cls] && !reported[cls] && (taken_qpn[cls] == rel_new[cls].qpn));
       rel_new_hit[cls] = fold_valid_i && rel_valid[cls] && (rel_new[cls].qpn == fold_qpn_i);
@@ -201,9 +209,11 @@ module vg_pacer_head
     end
   end
 
-  // A report for a QP still in its release register, or entering it, is folded there
+  // A report for a QP still in its release register, or entering it, is folded there. A
+  // destroyed QP is dropped there at the flush.
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
+      rel_killed[cls] = flush_i && rel_full[cls] && (rel_reg[cls].qpn == flush_qpn_i);
       rel_hit[cls] = fold_valid_i && rel_full[cls] && !rel_reg[cls].folded &&
                      (rel_reg[cls].qpn == fold_qpn_i);
       rel_now[cls] = rel_reg[cls];
@@ -236,7 +246,8 @@ module vg_pacer_head
   always_ff @(posedge clk_i) begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
       if (class_take[cls]) begin
-        taken_qpn[cls] <= head_o[cls].qpn;
+        taken_qpn[cls]   <= head_o[cls].qpn;
+        taken_stamp[cls] <= wait_stamp;
       end
       if (rel_valid[cls]) begin
         rel_reg[cls] <= rel_owed[cls];
@@ -252,7 +263,7 @@ module vg_pacer_head
   logic pipe_room;
   logic leave_valid;
   vg_pc_leave_t leave;
-  logic wait_empty;
+  logic wait_reading;
 
   assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - STAGES - 3));
 
@@ -262,7 +273,11 @@ module vg_pacer_head
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_slot_i    (now_slot_i),
-      .drain_i       (drain_i),
+      .stamp_o       (wait_stamp),
+      .flush_i       (flush_i),
+      .flush_qpn_i   (flush_qpn_i),
+      .accept_valid_i(accept_valid_i),
+      .accept_qpn_i  (accept_qpn_i),
       .arrive_valid_i(pick_valid),
       .arrive_i      (rel_now[pick]),
       .arrive_room_o (wait_room),
@@ -273,7 +288,7 @@ module vg_pacer_head
       .leave_room_i  (pipe_room),
       .leave_valid_o (leave_valid),
       .leave_o       (leave),
-      .empty_o       (wait_empty)
+      .reading_o     (wait_reading)
   );
 
   // Charge the last grant
@@ -358,7 +373,13 @@ module vg_pacer_head
       .count_o     (ret_count)
   );
 
-  assign ret_empty_o = (rel_full == '0) && wait_empty && (stage_valid == '0) && !ret_valid_o;
+  // Returns already past the wait buffer, for the destroy's settle
+  always_comb begin
+    ret_ahead_o = RET_AHEAD_W'(wait_reading) + RET_AHEAD_W'(leave_valid) + RET_AHEAD_W'(ret_count);
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      ret_ahead_o = ret_ahead_o + RET_AHEAD_W'(stage_valid[stage]);
+    end
+  end
 
   // Checks
 `ifndef SYNTHESIS

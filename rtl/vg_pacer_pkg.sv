@@ -36,11 +36,29 @@ package vg_pacer_pkg;
     logic signed [PEND_W-1:0] seen;
   } vg_pc_ret_t;
 
+  // Wait buffer of the return path
+  // A report 40 cycles late passes the check 43 cycles after the take, and the wait leaves
+  // room for 60 cycles and some queueing. A QP waits only if its departure lies far enough
+  // ahead to cover the wait and the way into the calendar (384 ns).
+  localparam int unsigned WAIT_DEPTH = 64;
+  localparam int unsigned WAIT_CYCLES = 96;
+  localparam int unsigned WAIT_AHEAD_SLOTS = 24;
+
+  // A report accepted for a waiting QP keeps it waiting until the report is checked, for at
+  // most WAIT_QUEUED_CYCLES. The cycle stamp must hold the longest wait.
+  localparam int unsigned WAIT_QUEUED_CYCLES = 64;
+  localparam int unsigned WAIT_STAMP_W = 8;
+
+  // Returns between the wait buffer's read and the schedule pipeline, at most 18
+  localparam int unsigned RET_AHEAD_W = 5;
+
   // QP on its way from a head register to the charge stages, with what its return needs.
   // owed marks a QP granted in its head visit whose report has not yet passed the report
-  // check, and folded one whose report has passed and left its adj here.
+  // check, and folded one whose report has passed and left its adj here. taken is the wait
+  // buffer's cycle stamp of the QP's last take.
   typedef struct packed {
     logic [QPN_W-1:0] qpn;
+    logic [WAIT_STAMP_W-1:0] taken;
     logic [DEP_W-1:0] base;
     logic [LEN_W-1:0] len;
     vg_ivl_t ivl;
@@ -61,14 +79,6 @@ package vg_pacer_pkg;
     vg_ivl_t ivl;
     logic signed [PEND_W-1:0] seen;
   } vg_pc_leave_t;
-
-  // Wait buffer of the return path
-  // A report 40 cycles late passes the check 43 cycles after the take, and the wait leaves
-  // room for 60 cycles and some queueing. A QP waits only if its departure lies far enough
-  // ahead to cover the wait and the way into the calendar (384 ns).
-  localparam int unsigned WAIT_DEPTH = 64;
-  localparam int unsigned WAIT_CYCLES = 96;
-  localparam int unsigned WAIT_AHEAD_SLOTS = 24;
 
   // Report path to the schedule pipeline
   typedef struct packed {

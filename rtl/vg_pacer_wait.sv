@@ -1,7 +1,9 @@
 // Wait buffer of the pacer's return path. A QP charged for a grant and due well ahead waits
 // here for the report that follows the grant, so the report's correction can be folded into
-// the length charged before the departure is worked out. A QP whose report does not come
-// within WAIT_CYCLES, or that would gain nothing by waiting, leaves as a plain return.
+// the length charged before the departure is worked out. The wait runs WAIT_CYCLES from the
+// take, and longer while a report for the QP is in the report path's input queue. A QP whose
+// report does not come in time, or that would gain nothing by waiting, leaves as a plain
+// return.
 module vg_pacer_wait
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -15,8 +17,16 @@ module vg_pacer_wait
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [SLOT_W-1:0] now_slot_i,
-    input logic              drain_i,
+    input  logic [      SLOT_W-1:0] now_slot_i,
+    output logic [WAIT_STAMP_W-1:0] stamp_o,
+
+    // Destroy flush of one QP
+    input logic             flush_i,
+    input logic [QPN_W-1:0] flush_qpn_i,
+
+    // Report accepted at the pacer's port
+    input logic             accept_valid_i,
+    input logic [QPN_W-1:0] accept_qpn_i,
 
     // QPs picked from the release registers
     input  logic       arrive_valid_i,
@@ -33,16 +43,16 @@ module vg_pacer_wait
     input  logic         leave_room_i,
     output logic         leave_valid_o,
     output vg_pc_leave_t leave_o,
-
-    output logic empty_o
+    output logic         reading_o
 );
 
-  localparam int unsigned STAMP_W = $clog2(WAIT_CYCLES + 1);
+  localparam int unsigned STAMP_W = WAIT_STAMP_W;
   localparam int unsigned SUM_W = LEN_W + 2;
 
   typedef struct packed {
     vg_pc_rel_t rel;
     logic [STAMP_W-1:0] expiry;
+    logic extended;
   } entry_t;
 
   // Arrival register
@@ -80,6 +90,11 @@ module vg_pacer_wait
   logic [SLOT_W-1:0] lead;
   logic far_ahead;
   logic arrival_waits;
+  logic arrival_killed;
+  logic arrival_marked;
+  logic [STAMP_W-1:0] arrival_age;
+  logic arrival_fresh;
+  logic [STAMP_W-1:0] arrival_expiry;
 
   assign gap_floor = SLOT_W'(scale_product(
       32'(arrival.len) << (IVL_MANT_W - 1), arrival.ivl.exp
@@ -87,9 +102,50 @@ module vg_pacer_wait
   assign lead = arrival.base[DEP_W-1:SLOT_LSB] + gap_floor - now_slot_i;
   assign far_ahead = !lead[SLOT_W-1] && (lead >= SLOT_W'(WAIT_AHEAD_SLOTS)) &&
                      arrival.ivl.mant[IVL_MANT_W-1];
-  assign arrival_waits = arrival_valid && arrival.owed && far_ahead && !drain_i &&
-                         (count < COUNT_W'(LIMIT));
+  assign arrival_waits = arrival_valid && arrival.owed && far_ahead &&
+                         (arrival_fresh || arrival_marked) && (count < COUNT_W'(LIMIT));
   assign arrive_room_o = (32'(count) + 32'(arrival_valid)) < DEPTH;
+
+  // Wait from the take
+  // The wait ends WAIT_CYCLES after the take. A report accepted for the QP before then keeps
+  // it waiting until WAIT_QUEUED_CYCLES after the acceptance, which covers the report's time
+  // in the input queue. A kept QP that leaves its head long after its take does not wait,
+  // unless its report has just been accepted.
+  logic [STAMP_W-1:0] take_expiry;
+  logic [STAMP_W-1:0] queued_expiry;
+
+  assign take_expiry = arrival.taken + STAMP_W'(WAIT_CYCLES);
+  assign queued_expiry = stamp + STAMP_W'(WAIT_QUEUED_CYCLES);
+  assign arrival_age = stamp - arrival.taken;
+  assign arrival_fresh = (arrival_age < STAMP_W'(WAIT_CYCLES));
+  assign arrival_marked = accept_valid_i && (arrival.qpn == accept_qpn_i);
+  assign arrival_expiry = (arrival_marked && (!arrival_fresh ||
+                           (take_expiry - stamp) < STAMP_W'(WAIT_QUEUED_CYCLES))) ?
+                          queued_expiry : take_expiry;
+
+  // Destroy flush
+  // The destroyed QP is dropped here, in the arrival register or in the cycle after the flush,
+  // when it may have been picked from its release register in the flush cycle. The entry being
+  // read has already left and is counted downstream by the destroy.
+  logic flush_q;
+  logic [DEPTH-1:0] flushed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
+
+  assign arrival_killed = arrival_valid && (flush_i || flush_q) && (arrival.qpn == flush_qpn_i);
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      flushed[index] = flush_i && valid[index] && (entry[index].rel.qpn == flush_qpn_i) &&
+                       !(picked_valid && picked_index == INDEX_W'(index));
+    end
+  end
 
   // Reports for buffered QPs
   // A report is folded into any entry that has not had one yet, waiting or not, because a
@@ -123,12 +179,26 @@ module vg_pacer_wait
     end
   end
 
+  // Reports accepted for waiting QPs
+  // Only the first report accepted extends the wait. It folds when it reaches the check, so a
+  // second one matters only when the first was dropped there.
+  logic [DEPTH-1:0] marked;
+  logic [DEPTH-1:0] extend;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      marked[index] = accept_valid_i && waiting[index] && (entry[index].rel.qpn == accept_qpn_i);
+      extend[index] = marked[index] && !entry[index].extended &&
+                      ((entry[index].expiry - stamp) < STAMP_W'(WAIT_QUEUED_CYCLES));
+    end
+  end
+
   // Waits that end without a report
   logic [DEPTH-1:0] expire;
 
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
-      expire[index] = waiting[index] && (drain_i || entry[index].expiry == stamp);
+      expire[index] = waiting[index] && (entry[index].expiry == stamp) && !extend[index];
     end
   end
 
@@ -158,7 +228,7 @@ module vg_pacer_wait
   logic out_any;
 
   always_comb begin
-    ready = valid & ~waiting;
+    ready = valid & ~waiting & ~flushed;
     if (picked_valid) begin
       ready[picked_index] = 1'b0;
     end
@@ -189,8 +259,8 @@ module vg_pacer_wait
 
   assign take_out = leave_room_i && out_any;
   assign bypass = leave_room_i && !out_any && !picked_valid && arrival_valid && !arrival_waits &&
-                  !arrival_met;
-  assign store = arrival_valid && !bypass;
+                  !arrival_met && !arrival_killed;
+  assign store = arrival_valid && !bypass && !arrival_killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,8 +317,9 @@ module vg_pacer_wait
       turn    <= '0;
     end else begin
       stamp   <= stamp + STAMP_W'(1);
-      count   <= count + COUNT_W'(store) - COUNT_W'(picked_valid);
-      waiting <= waiting & ~hit & ~expire;
+      count   <= count + COUNT_W'(store) - COUNT_W'(picked_valid) - COUNT_W'(flushed != '0);
+      waiting <= waiting & ~hit & ~expire & ~flushed;
+      valid   <= valid & ~flushed;
       if (take_out) begin
         turn <= (out_index == INDEX_W'(DEPTH - 1)) ? '0 : out_index + INDEX_W'(1);
       end
@@ -269,18 +340,26 @@ module vg_pacer_wait
         entry[index].rel.folded <= 1'b1;
         entry[index].rel.adj <= fold_adj_i;
       end
+      if (marked[index]) begin
+        entry[index].extended <= 1'b1;
+      end
+      if (extend[index]) begin
+        entry[index].expiry <= queued_expiry;
+      end
     end
     if (store) begin
       entry[free_index].rel <= arrival_stored;
-      entry[free_index].expiry <= stamp + STAMP_W'(WAIT_CYCLES);
+      entry[free_index].expiry <= arrival_expiry;
+      entry[free_index].extended <= arrival_marked;
     end
   end
 
-  assign empty_o = !arrival_valid && (count == '0) && !picked_valid && !leave_valid_o;
+  assign stamp_o   = stamp;
+  assign reading_o = picked_valid;
 
   logic unused_bits;
 
-  assign unused_bits = ^{out.owed, out.folded};
+  assign unused_bits = ^{out.owed, out.folded, out.taken};
 
 
   // Checks
@@ -327,8 +406,9 @@ module vg_pacer_wait
   assert property (p_waiting_valid)
   else $error("vg_pacer_wait: free slot marked waiting");
 
-  // Every wait ends within WAIT_CYCLES, and a ready entry leaves within DEPTH cycles in which
-  // the charge stages have room, because the rotation passes every slot in that many exits
+  // Every wait ends within WAIT_CYCLES and the extension for a queued report, and a ready
+  // entry leaves within DEPTH cycles in which the charge stages have room, because the
+  // rotation passes every slot in that many exits
   logic [DEPTH-1:0][7:0] ready_turns;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,10 +429,15 @@ module vg_pacer_wait
     property p_wait_ends;
       @(posedge clk_i) disable iff (!rst_ni) $rose(
           waiting[index]
-      ) |-> ##[1:WAIT_CYCLES] !waiting[index];
+      ) |-> ##[1:WAIT_CYCLES+WAIT_QUEUED_CYCLES] !waiting[index];
     endproperty
     assert property (p_wait_ends)
-    else $error("vg_pacer_wait: slot %0d waited longer than %0d cycles", index, WAIT_CYCLES);
+    else
+      $error(
+          "vg_pacer_wait: slot %0d waited longer than %0d cycles",
+          index,
+          WAIT_CYCLES + WAIT_QUEUED_CYCLES
+      );
 
     property p_leaves;
       @(posedge clk_i) disable iff (!rst_ni) 32'(ready_turns[index]) < DEPTH;
