@@ -328,6 +328,7 @@ module vg_pacer_sched
   logic do_insert;
   logic [DEP_W-1:0] moved;
   logic [DEP_W-1:0] floor_dep;
+  logic unlimited;
   logic signed [PEND_W-1:0] pend_sum;
 
   // Subtraction as an inverted operand and a carry in
@@ -336,6 +337,7 @@ module vg_pacer_sched
   assign s3_flipped = s3_scaled ^ {DEP_W{s3_negative}};
   assign moved = cur.dep + s3_flipped + DEP_W'(s3_negative);
   assign floor_dep = floor_i[cur.cls];
+  assign unlimited = (prm_i[cur.cls].mode == MODE_UNLIMITED);
   assign pend_sum = cur.pend + PEND_W'(s3_flipped) + PEND_W'(s3_negative);
 
   always_comb begin
@@ -352,9 +354,11 @@ module vg_pacer_sched
         next_entry = '0;
         next_entry.dep = cur.dep;
       end
+      // An unlimited QP is placed at the floor, so a lead it kept from a paced mode does not
+      // hold it back once its class is paced again
       OP_RET: begin
         wr_en = op_s3.valid && cur.created;
-        next_entry.dep = op_s3.dep + widen(cur.pend - op_s3.seen);
+        next_entry.dep = unlimited ? floor_dep : op_s3.dep + widen(cur.pend - op_s3.seen);
         next_entry.pend = '0;
         next_entry.linked = (s3_hlen.len != '0);
         do_insert = wr_en && next_entry.linked;
@@ -369,7 +373,9 @@ module vg_pacer_sched
           end
         end
         if (op_s3.activate && !cur.linked) begin
-          if (op_s3.adjust) begin
+          if (unlimited) begin
+            next_entry.dep = floor_dep;
+          end else if (op_s3.adjust) begin
             next_entry.dep = ($signed(moved - floor_dep) < 0) ? floor_dep : moved;
           end else begin
             next_entry.dep = ($signed(cur.dep - floor_dep) < 0) ? floor_dep : cur.dep;
