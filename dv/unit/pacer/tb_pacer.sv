@@ -19,6 +19,10 @@ module tb_pacer;
   localparam int LEN_WINDOW = 16;
   localparam int CREATE_SETTLE = 4;
 
+  // A destroy ends within 2 cycles per backlogged QP and this many more, from the cycle it
+  // reaches the pacer
+  localparam int DESTROY_CYCLES = 64;
+
   // No latency is given for the first offer of an activated QP, so this bound is loose. It still
   // catches an activation that returning QPs starve.
   localparam int SHARE_OFFER_CYCLES = 256;
@@ -118,6 +122,10 @@ module tb_pacer;
   bit dump_takes = 1'b0;
   bit measure_on = 1'b0;
   int measure_class = -1;
+  int report_delay = 0;
+  int claim_len = 0;
+  bit destroy_bound_on = 1'b0;
+  bit wait_rule_on = 1'b0;
   vg_mode_e class_mode[NUM_TC];
   int allowance[NUM_TC];
   longint cycle_limit = 400_000;
@@ -177,6 +185,7 @@ module tb_pacer;
   int adj_acc[NUM_QP];
   int rep_pending[NUM_QP];
   vg_backlog_t rep_q[$];
+  int rep_at[$];
   vg_ivl_upd_t ivl_q[$];
   logic [GEN_W-1:0] next_gen[NUM_QP];
 
@@ -193,6 +202,8 @@ module tb_pacer;
   int destroy_outstanding = -1;
   int destroy_sent_cycle = 0;
   int destroy_latency_max = 0;
+  int destroy_backlog = 0;
+  int destroy_bound_max = 0;
   int destroys_done = 0;
   int creates_done = 0;
   int destroy_state[5];
@@ -352,6 +363,11 @@ module tb_pacer;
 
   // Transport side
 
+  // Head length the transport reports, which with claim_len set is larger than it sends
+  function automatic int claimed(input int len);
+    return (claim_len > 0 && len > 0) ? claim_len : len;
+  endfunction
+
   function automatic void push_report(input int q, input int tc, input int len, input int adj);
     vg_backlog_t r;
     if (adj > 16_383) adj = 16_383;
@@ -361,6 +377,7 @@ module tb_pacer;
     r.len = LEN_W'(len);
     r.adj = ADJ_W'(adj);
     rep_q.push_back(r);
+    rep_at.push_back(cycle + report_delay);
     if (q < NUM_QP) rep_pending[q]++;
   endfunction
 
@@ -375,7 +392,7 @@ module tb_pacer;
       $display("trace %0d: arrival len %0d, queue %0d", cycle, len, pkts[q].size());
     pkts[q].push_back(len);
     if (pkts[q].size() == 1) begin
-      push_report(q, qp_tc[q], len, adj_acc[q] + noise());
+      push_report(q, qp_tc[q], claimed(len), adj_acc[q] + noise());
       adj_acc[q] = 0;
     end
   endfunction
@@ -395,7 +412,7 @@ module tb_pacer;
     if (quiet_grants && pkts[q].size() != 0 && pkts[q][0] == len_force[q] && adj_acc[q] == 0 &&
         rep_pending[q] == 0)
       return;
-    push_report(q, qp_tc[q], pkts[q].size() ? pkts[q][0] : 0, adj_acc[q] + noise());
+    push_report(q, qp_tc[q], claimed(pkts[q].size() ? pkts[q][0] : 0), adj_acc[q] + noise());
     adj_acc[q] = 0;
   endfunction
 
@@ -452,6 +469,8 @@ module tb_pacer;
         destroying[q] = 1'b1;
         create_waiting[q] = 1'b0;
         destroy_sent_cycle = cycle;
+        destroy_backlog = 0;
+        for (int k = 0; k < NUM_QP; k++) destroy_backlog += int'(created[k] && len_force[k] != 0);
         if (trace_qp >= 0) $display("trace %0d: destroy QP %0d", cycle, q);
         if (offered(q)) destroy_state[0]++;
         else if (len_force[q] == 0) destroy_state[3]++;
@@ -567,6 +586,18 @@ module tb_pacer;
     end
     if (cycle - destroy_sent_cycle > destroy_latency_max)
       destroy_latency_max = cycle - destroy_sent_cycle;
+    if (destroy_bound_on) begin
+      if (cycle - destroy_sent_cycle - 2 * destroy_backlog > destroy_bound_max)
+        destroy_bound_max = cycle - destroy_sent_cycle - 2 * destroy_backlog;
+      if (cycle - destroy_sent_cycle > 2 * destroy_backlog + DESTROY_CYCLES)
+        fail($sformatf(
+             "destroy of QP %0d took %0d cycles with %0d QPs backlogged, bound %0d",
+             q,
+             cycle - destroy_sent_cycle,
+             destroy_backlog,
+             2 * destroy_backlog + DESTROY_CYCLES
+             ));
+    end
     destroying[q] = 1'b0;
     created[q] = 1'b0;
     done_cycle[q] = cycle;
@@ -581,6 +612,7 @@ module tb_pacer;
     for (int k = rep_q.size() - 1; k >= 0; k--)
     if (int'(rep_q[k].qpn) == q) begin
       rep_q.delete(k);
+      rep_at.delete(k);
       rep_pending[q]--;
     end
   endfunction
@@ -848,9 +880,10 @@ module tb_pacer;
       ivl_upd   <= ivl_q.pop_front();
     end else ivl_valid <= 1'b0;
     if (!bl_valid || bl_ready) begin
-      if (rep_q.size() != 0 && rst_n && !roll(report_gap_pct)) begin
+      if (rep_q.size() != 0 && rst_n && rep_at[0] <= cycle && !roll(report_gap_pct)) begin
         bl_valid <= 1'b1;
         bl <= rep_q.pop_front();
+        void'(rep_at.pop_front());
       end else bl_valid <= 1'b0;
     end
     if (rst_n) arbitrate();
@@ -901,6 +934,77 @@ module tb_pacer;
         if (u_dut.u_fine.ins_i.cls == 1 && !lag[SLOT_BITS-1] && lag >= SLOT_BITS'(LAG_SLOTS) &&
             !ahead[SLOT_BITS-1] && ahead >= SLOT_BITS'(CFG.cal_fine_slots))
           lag_inserts++;
+      end
+    end
+  end
+
+  // Report wait rule. A QP that waits in the return path's buffer for the report of its
+  // grant is timed from the take. A report accepted no more than 95 cycles after the take must
+  // be folded if it reaches the check by 96 cycles after the take, or, when it was accepted
+  // once the QP had reached the buffer, within 64 cycles of its acceptance. Reports are matched
+  // to the check in acceptance order per QP, so the phases that use this send no report that
+  // the pacer drops, and destroyed QPs are left out.
+  bit rule_skip[NUM_QP];
+  bit rule_waited[NUM_QP];
+  bit rule_done[NUM_QP];
+  int rule_take[NUM_QP];
+  int rule_store[NUM_QP];
+  int rule_acc[NUM_QP][$];
+  int rule_cycle = 0;
+  int rule_checked = 0;
+  int rule_folded = 0;
+  int rule_missed = 0;
+  int rule_queued_max = 0;
+
+  always @(posedge clk) begin
+    int q, a, c;
+    bit due;
+    rule_cycle++;
+    if (wait_rule_on && rst_n) begin
+      if (ivl_valid && ivl_upd.op == RU_DESTROY) rule_skip[int'(ivl_upd.qpn)] = 1'b1;
+      if (u_dut.fold_valid) begin
+        q = int'(u_dut.fold_qpn);
+        if (q < NUM_QP && rule_acc[q].size() != 0 && !rule_skip[q]) begin
+          a = rule_acc[q].pop_front();
+          c = rule_cycle;
+          if (c - a > rule_queued_max) rule_queued_max = c - a;
+          if (rule_waited[q] && !rule_done[q] && a >= rule_take[q] && a - rule_take[q] <= 95) begin
+            due = (c - rule_take[q] <= 96) || (a >= rule_store[q] && c - a <= 64);
+            if (due) begin
+              rule_checked++;
+              if (u_dut.fold_hit) rule_folded++;
+              else begin
+                rule_missed++;
+                fail($sformatf(
+                     "report of QP %0d accepted %0d cycles after its take and checked %0d cycles after acceptance was not folded into its wait",
+                     q,
+                     a - rule_take[q],
+                     c - a
+                     ));
+              end
+            end
+          end
+          if (u_dut.fold_hit) rule_done[q] = 1'b1;
+        end
+      end
+      if (bl_valid && bl_ready && int'(bl.qpn) < NUM_QP)
+        rule_acc[int'(bl.qpn)].push_back(rule_cycle);
+      if (u_dut.u_head.u_wait.store && u_dut.u_head.u_wait.arrival_waits &&
+          !u_dut.u_head.u_wait.arrival_met) begin
+        q = int'(u_dut.u_head.u_wait.arrival.qpn);
+        if (q < NUM_QP) begin
+          rule_waited[q] = 1'b1;
+          rule_store[q]  = rule_cycle;
+        end
+      end
+      if (take) begin
+        q = int'(head[take_tc].qpn);
+        if (q < NUM_QP) begin
+          rule_take[q]   = rule_cycle;
+          rule_waited[q] = 1'b0;
+          rule_done[q]   = 1'b0;
+          rule_store[q]  = rule_cycle;
+        end
       end
     end
   end
@@ -1159,6 +1263,109 @@ module tb_pacer;
     while (rep_pending[q] != 0) @(negedge clk);
     create_one(q, int'($urandom_range(3, 0)), random_rate(unlink_rate_low, unlink_rate_high));
     arrive(q, random_len());
+  endtask
+
+  // Destroys under a stream of corrections. Each class keeps one QP at 400 Gb/s in its head
+  // register (classes 0 to 3 unlimited), and the transport reports 4,194 bytes but sends 162,
+  // so every grant brings a correction of -4,032 bytes report_delay cycles later. The first
+  // destroys come while every head is taken, when a correction enters the schedule pipeline
+  // nearly every cycle. The rest come at 60% takes, below one report per cycle. Sixteen QPs
+  // at 1 to 3 Gb/s in classes 4 to 7 wait in the return path for their reports. Idle QPs and
+  // QPs parked in the calendar at 1 Gb/s are destroyed one after another. Every destroy must
+  // end within its bound, the slow QPs' reports must keep being folded, and each slow QP must
+  // get its rate in 162-byte packets within 2% when the reports come 40 cycles late. A
+  // correction it loses costs it a whole charge of 4,194 bytes (33.5 us at 1 Gb/s).
+  task automatic phase_destroy_busy(input int cycles);
+    int victims[$];
+    int gap_cycles;
+    int start_takes[24];
+    longint start_ns;
+    real window_ns, rate_gbps, got_gbps, worst;
+    set_modes(MODE_UNLIMITED, MODE_UNLIMITED, MODE_UNLIMITED, MODE_UNLIMITED, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    report_delay = 40;
+    void'($value$plusargs("report_delay=%d", report_delay));
+    claim_len = LEN_LARGE;
+    for (int q = 0; q < 8; q++) create_one(q, q, RATE_400G);
+    for (int q = 8; q < 24; q++) create_one(q, 4 + q % 4, random_rate(RATE_1G, 3 * RATE_1G));
+    for (int q = 100; q < 124; q++) begin
+      create_one(q, q % 8, RATE_1G);
+      victims.push_back(q);
+    end
+    fixed_len = 1'b1;
+    for (int q = 0; q < NUM_QP; q++) refill_len[q] = LEN_SMALL;
+    refill = 1'b1;
+    refill_limit = 24;
+    take_pct = 100;
+    destroy_bound_on = 1'b1;
+    for (int q = 0; q < 24; q++) begin
+      arrive(q, LEN_SMALL);
+      arrive(q, LEN_SMALL);
+    end
+    // Half of the victims are backlogged once, so they sit in the calendar at 1 Gb/s
+    for (int k = 0; k < victims.size(); k += 2) arrive(victims[k], LEN_SMALL);
+    wait_cycles(2_000);
+    for (int k = 0; k < 2; k++) begin
+      int q;
+      q = victims.pop_back();
+      destroy_outstanding = q;
+      send_ivl(RU_DESTROY, q, qp_tc[q], qp_rate[q]);
+      while (destroy_outstanding >= 0 && cycle - destroy_sent_cycle < 20_000) @(negedge clk);
+      if (destroy_outstanding >= 0) begin
+        fail($sformatf("the destroy of QP %0d did not complete in 20,000 cycles", q));
+        return;
+      end
+      wait_cycles(500);
+    end
+
+    // The reports queued at the transport go first. Then fewer takes, below one report per
+    // cycle, so the reports do not queue without end.
+    take_pct = 0;
+    while (rep_q.size() != 0 && cycle - destroy_sent_cycle < 20_000) @(negedge clk);
+    take_pct = 60;
+    wait_rule_on = 1'b1;
+
+    // A correction lost while the reports queued at the transport delays a 1 Gb/s QP by
+    // 33.5 us (11,200 cycles), so the rates are measured from after that
+    wait_cycles(12_000);
+    for (int q = 8; q < 24; q++) start_takes[q] = qp_takes[q];
+    start_ns   = longint'(now_ns);
+    gap_cycles = cycles / victims.size();
+    foreach (victims[k]) begin
+      destroy_outstanding = victims[k];
+      send_ivl(RU_DESTROY, victims[k], qp_tc[victims[k]], qp_rate[victims[k]]);
+      while (destroy_outstanding >= 0 && cycle - destroy_sent_cycle < 20_000) @(negedge clk);
+      if (destroy_outstanding >= 0) begin
+        fail($sformatf("the destroy of QP %0d did not complete in 20,000 cycles", victims[k]));
+        break;
+      end
+      wait_cycles(gap_cycles);
+    end
+    window_ns = real'(longint'(now_ns) - start_ns);
+    worst = 0.0;
+    for (int q = 8; q < 24; q++) begin
+      rate_gbps = real'(qp_rate[q]) * 31.25e3 / 1.0e9;
+      got_gbps  = real'(qp_takes[q] - start_takes[q]) * real'(LEN_SMALL) * 8.0 / window_ns;
+      if ((rate_gbps - got_gbps) / rate_gbps > worst) worst = (rate_gbps - got_gbps) / rate_gbps;
+      // A report that comes more than 95 cycles after its grant need not be folded
+      if (report_delay <= 40 &&
+          ((got_gbps - rate_gbps) / rate_gbps > 0.02 || (rate_gbps - got_gbps) / rate_gbps > 0.02))
+        fail($sformatf(
+             "QP %0d got %.3f Gb/s of %.3f Gb/s through the destroys", q, got_gbps, rate_gbps));
+    end
+    $display(
+        "MEASURED: pacer destroys under corrections, slow QPs at most %.2f%% below their rates",
+        100.0 * worst);
+    $display(
+        "MEASURED: pacer destroys under corrections, report delay %0d: %0d destroys, longest %0d cycles, at most %0d cycles over 2 per backlogged QP (bound %0d); reports under the wait rule %0d, folded %0d, missed %0d, longest from acceptance to check %0d cycles",
+        report_delay, destroys_done, destroy_latency_max, destroy_bound_max, DESTROY_CYCLES,
+        rule_checked, rule_folded, rule_missed, rule_queued_max);
+    if (rule_checked == 0) fail("no report fell under the wait rule");
+    destroy_bound_on = 1'b0;
+    wait_rule_on = 1'b0;
+    claim_len = 0;
+    report_delay = 0;
+    drain(100_000);
   endtask
 
   // Steady QPs at mixed rates and lengths, every head taken, lateness and window rates
@@ -1916,6 +2123,10 @@ module tb_pacer;
       "walk_divert": begin
         cycle_limit = cycles + 300_000;
         phase_walk_divert(cycles);
+      end
+      "destroy_busy": begin
+        cycle_limit = cycles + 200_000;
+        phase_destroy_busy(cycles);
       end
       "walk_lag_ring": begin
         cycle_limit = cycles + 500_000;
