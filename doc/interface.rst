@@ -176,17 +176,20 @@ ahead of it in the input queue. If ``len + adj`` is negative, the departure move
 many bytes' worth. Such a grant costs the schedule pipeline one operation.
 
 The wait is timed from the grant and ends 96 cycles after the cycle the grant is accepted. A
-report for the QP accepted before then extends the wait until the report leaves the input
-queue, but to no more than 64 cycles after the report was accepted. A report accepted no more
-than 95 cycles after its grant is therefore folded whenever its QP waits, however many
-reports are queued ahead of it, as long as it leaves the input queue within 64 cycles. The
-one issue slot in four that activations and corrections get ensures that, except while a
-destroy stops the schedule pipeline. A QP that leaves its class head register 96 or more
-cycles after its last grant does not wait. The buffer holds 64 QPs, and a QP does not wait
-when 60 or more are in use or when its class is unlimited. A destroy ends the wait of the
-destroyed QP only. A report that meets its QP on the way into the buffer, or stored there
-without waiting, is folded in the same way. Only the first report for a QP on its way back
-is folded.
+report accepted while the QP waits extends the wait until the report has left the input queue,
+to at most 64 cycles after the report was accepted. A QP that leaves its class head register at
+the grant, rather than being presented again from it, starts to wait within 9 cycles of the
+grant (2 when no other class's QP leaves at the same time). For such a QP a report accepted
+from 9 to 95 cycles after the grant is folded if it leaves the input queue within 62 cycles of
+being accepted, however many reports are queued ahead of it. For any QP that waits, a report
+accepted within 95 cycles of the grant is folded if it leaves the input queue within 94 cycles
+of the grant. The one issue slot in four that activations and corrections get keeps reports
+well inside these limits, except while a destroy stops the schedule pipeline. A QP that leaves
+its class head register 96 or more cycles after its last grant does not wait. The buffer holds
+64 QPs, and a QP does not wait when 60 or more are in use or when its class is unlimited. A
+destroy ends the wait of the destroyed QP only. A report that meets its QP on the way into the
+buffer, or stored there without waiting, is folded in the same way. Only the first report for a
+QP on its way back is folded.
 
 A correction that does not find its QP waiting moves the QP's departure when the schedule
 pipeline applies it, and the grant costs that pipeline a second operation. Activations and
@@ -1403,7 +1406,10 @@ pops. Last, it waits for the QPs that were already between the return path's wai
 and the schedule pipeline at the flush, at most 12, which the schedule pipeline takes
 within 16 cycles because corrections get at most one issue slot in four. The 96 cycles
 also cover the rate update's way to the pacer and the fixed steps of the sequence. Grants,
-reports and corrections that arrive during a destroy do not lengthen it.
+reports and corrections that arrive during a destroy do not lengthen it. Measured from the
+trace record to the fall of ``CMD_BUSY`` with a probe that is not kept in the RTL, the 55
+destroys of ``top_soak_3`` took at most 54 cycles and the 48 of ``top_tx_destroy`` at most
+38.
 
 Commit
 ------
