@@ -8,10 +8,10 @@ later added rows 11 to 14. The changes that bound the arbiter's deficit, restart
 by tag, give the notification scrub its own port, bound timer and byte waits at issue and move
 the pacer's coarse heads onto a RAM were read the same way, which added rows 15 to 18. A reading of
 the pacer's calendar with two fine insert families and no lap tag added row 19. A reading of the pacer's
-wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, which are open. Each
-row below is a fault that the plan had, with the case that
-shows it, how bad it is, what the design does about it, and the test or run that covers it.
-The tests named in the last column are in ``make test``.
+wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, of which 21 and 23 are
+open. Each row below is a fault that the plan had, with the case that shows it, how bad it
+is, what the design does about it, and the test or run that covers it. The tests named in the
+last column are in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -211,10 +211,12 @@ The tests named in the last column are in ``make test``.
        happens while the corrections go on. The destroy does not complete and the calendar
        stays stopped.
      - high
-     - Open. The settle should wait only for the returns that were in the path at the flush
-       (a count set at the flush), and the freeze should end at the flush. The interface
-       should state a bound for a destroy's completion.
-     - none yet
+     - The flush drops the QP from the release registers and the wait buffer, and the
+       sequencer counts the returns already past the buffer. The settle waits for that many
+       returns only, and the freeze ends with the flush. The interface specification bounds a
+       destroy at 2n + 96 cycles from its trace record (Commands, Destroy time).
+     - ``pacer_destroy_busy`` (the RTL before took up to 134 cycles in it, 86 over its bound
+       of 64 plus 2 per backlogged QP, and failed it)
    * - 21
      - The grant-gap rule of section Grants counts in *k* only QPs whose reference departure,
        which leaves out negative corrections, lies before the waiting QP's. A thousand QPs of
@@ -230,8 +232,10 @@ The tests named in the last column are in ``make test``.
        cycles every QP is placed at its charged departure and its correction meets it in a
        calendar slot, where it is lost (32.8% off at 1 Gb/s in that window).
      - medium
-     - Open. A destroy should flush only the destroyed QP's entry.
-     - none yet
+     - A destroy ends the wait of the destroyed QP only, and other QPs keep waiting.
+     - ``pacer_destroy_busy``, 1 to 3 Gb/s QPs within 2% of their rates (0.52% seen). The RTL
+       before was 47.8% short and missed 39 folds, and a copy with the new sequencer that
+       still ended every wait during a destroy was 53.5% short and missed 45
    * - 23
      - A QP kept in its head register at 2 Gb/s with a 16,383-byte head length gets five
        corrections of -16,319 bytes back to back, each below the 2^16 ns limit, and no cycle
@@ -245,6 +249,8 @@ The tests named in the last column are in ``make test``.
        the check after the wait has run out, so it is not folded. The rule "a report accepted
        within about 90 cycles of its grant is folded" cannot be checked at the ports.
      - low
-     - Open. The wait should be timed from the take and extended while a report for the QP
-       is queued, and the rule stated in port terms.
-     - none yet
+     - The wait is timed from the take, and a report accepted for a waiting QP extends it to
+       64 cycles after the acceptance. The interface specification states the rule (Backlog
+       reports).
+     - ``pacer_destroy_wait_late``, reports 93 cycles after the grant, 4,830 folded of 4,830
+       (the RTL before missed 89 of 2,593, some of them through row 22)

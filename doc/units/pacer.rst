@@ -90,6 +90,13 @@ departure units. We work it out in three places:
 * in the schedule pipeline at activation, where an empty QP that becomes backlogged gets
   ``d = max(d, now - allowance)``.
 
+In an unlimited class the schedule pipeline sets *d* to ``now - allowance`` at every return and
+activation. Otherwise a lead kept from an earlier paced mode would hold the QP back once its
+class is paced again. With the destroy and wait changes of the design review (rows 20, 22 and
+24) but without this rule, ``top_soak_1`` and ``top_soak_3`` failed their grant-gap checks
+that way: a QP of a class switched from unlimited to DCQCN was placed at a departure 13 us
+ahead and granted about 3,000 cycles after it was due.
+
 The floor ``now - allowance`` is registered one cycle ahead for each class, predicted from the
 timebase step of the current cycle, so a take compares against ``now`` of its own cycle.
 
@@ -119,10 +126,11 @@ between the two charge points got two corrections in one charge or none. The wai
 each correction into the gap of the grant it belongs to, as long as the report comes within
 the wait, and it costs no schedule-pipeline operation either.
 
-The buffer has ``WAIT_DEPTH`` = 64 entries in flops (195 bits each, about 12,500 flops in
+The buffer has ``WAIT_DEPTH`` = 64 entries in flops (203 bits each, about 13,000 flops in
 all). Each holds the QP, ``base``, L, the interval, the seen total, the ``adj`` folded in,
-the cycle its wait runs out and a flag that says whether it still waits. A report at the
-check stage (report stage 2) is compared with every waiting entry by QPN. On a hit, its
+the stamp of its take, the cycle its wait runs out, whether a report has extended the wait,
+and a flag that says whether it still waits. A report at the check stage (report stage 2) is
+compared with every waiting entry by QPN. On a hit, its
 ``adj`` is written into the entry, the entry stops waiting and leaves toward the charge
 stages, and the report's own correction is dropped. Its length, if new,
 still goes to the head-length tables and the queued entries as usual. Entries that have
@@ -137,12 +145,27 @@ schedule pipeline would have moved an idle QP. The buffer sends a negative sum o
 (one byte short), the sum of the partial products adds one interval back, and the add to
 ``base`` subtracts the charge as an inverted operand with a carry in.
 
-A QP waits at most ``WAIT_CYCLES`` = 96 cycles and then leaves as a plain return, charged L.
-The report comes about 3 cycles after the take when the transport answers at once, and 43
-cycles after it with a 40-cycle report delay (``top_tx_adj_slow_class_late``). The limit
-leaves room for a 60-cycle delay and some queueing in front of the report port. A correction
-that comes later takes the schedule pipeline path described below, which is exact in the
-books but leaves the QP in its slot.
+A wait is timed from the take. The buffer counts cycles in an 8-bit stamp, and the head unit
+copies the stamp into the release entry at a take, or from the class's note of its last take
+when a kept QP leaves later. A QP stops waiting ``WAIT_CYCLES`` = 96 cycles after its take and
+then leaves as a plain return, charged L. The report comes about 3 cycles after the take when
+the transport answers at once, and 43 cycles after it with a 40-cycle report delay
+(``top_tx_adj_slow_class_late``). A report can also sit in the input queue, behind reports that
+wait for room in the activation FIFO, for instance while a destroy stops the schedule
+pipeline. So every report accepted at the pacer's port is compared with the waiting entries
+and the arrival register, and a hit extends that QP's wait to ``WAIT_QUEUED_CYCLES`` = 64
+cycles after the acceptance, once per wait. The report then normally ends the wait at the
+check. A report accepted while its QP is still in its head or release register gets no
+extension and must reach the check within 96 cycles of the take, which it does unless the
+input queue holds it for about 90 cycles. A correction that comes too late takes the schedule
+pipeline path described below, which is exact in the books but leaves the QP in its slot.
+
+Take ``pacer_destroy_wait_late``, where every report comes 93 cycles after its grant and 24
+destroys stop the schedule pipeline: all 4,830 reports that fell under the rule of the
+interface specification (Backlog reports) were folded. On the RTL before, which timed the
+wait from the QP's arrival in the buffer and ended every wait during a destroy, the same test
+missed 89 of 2,593. The first misses it printed were reports accepted 94 or 95 cycles after
+the take.
 
 A QP waits only where waiting can help and costs no rate:
 
@@ -154,7 +177,8 @@ A QP waits only where waiting can help and costs no rate:
   takes the mantissa as 2^15, so it is at most a factor of two short, and only the slot bits
   are added, which errs by one slot more toward not waiting. The check runs on the arrival
   register of the buffer;
-* no destroy is under way;
+* its take lies fewer than 96 cycles back, unless a report for it is accepted in the cycle it
+  arrives (a kept QP that leaves long after its take);
 * fewer than 60 entries are in use, which keeps four entries for QPs that pass straight
   through while the return FIFO is full. A QP that finds the buffer this full leaves at once.
 
@@ -509,7 +533,7 @@ grant:
      - until the schedule pipeline has sent it
      - head register
    * - a destroy
-     - from the freeze to the end of the settle, see Open issues
+     - from the freeze to the flush, bounded in the interface specification (Destroy time)
      - destroy sequencer, which stops the walk and the pops
    * - the walk lags behind ``now``
      - as long as the lag
@@ -841,20 +865,25 @@ Hazards
        therefore charged its true bytes.
    * - destroy while moves are in flight (design review, finding 1)
      - every mover writes the location table, a cycle after its move. The sequencer stops the
-       walk, the cascade, the pops and the schedule pipeline's returns, waits until all of
-       them are idle and every location write has landed, reads the location and unlinks the
-       QP from that list, flushes it from the head unit, then lets the returns drain before
-       it pulses ``qp_done_o``
+       walk, the cascade, the pops and the schedule pipeline, waits until all of them are
+       idle and every location write has landed, reads the location and unlinks the QP from
+       that list, and flushes it from the head unit. The stop ends with the flush. The
+       destroy ends once the returns that were past the wait buffer at the flush have reached
+       the schedule pipeline (returns of a destroyed QP, below)
    * - destroy of a presented grant
      - the flush drops ``head_valid_o`` in the cycle after it. A take in the flush cycle is a
        grant and is counted.
    * - a flushed QP loaded into a head register in the flush cycle
      - the load still pops the entry but leaves the head empty
    * - returns of a destroyed QP still in the return path
-     - the schedule pipeline drops a return for a QP that is not created, and destroy does not
-       complete until the return path is empty, so a re-created QP never meets them. While a
-       destroy is under way every wait ends at once and no QP starts to wait, so the wait
-       buffer drains as fast as the return FIFO takes its entries.
+     - the flush drops the QP from its release register and from the wait buffer, and from the
+       buffer's arrival register in the flush cycle and the next (it may have been picked in
+       the flush cycle). Returns already past the buffer (the entry being read, the leave
+       register, the charge stages and the return FIFO, at most 12) reach the schedule
+       pipeline in order, after the destroy, which goes first there, and are dropped as not
+       created. The sequencer counts them at the flush and pulses ``qp_done_o`` once that
+       many returns have issued, so a re-created QP never meets them. Other QPs keep waiting
+       in the buffer throughout.
    * - a report for a QP between its head register and the wait buffer
      - folded into the release register, also in the cycle the QP enters it, or into the
        arrival register. A QP folded in the arrival register is stored without waiting rather
@@ -940,14 +969,10 @@ of its own, a cascade took the fine level's only insert port and held up the sch
 pipeline's returns for up to 524 cycles, and the test gave 0.9529. Now no run without a grant is longer than one cycle, and
 the remaining shortfall does not come from the calendar.
 
-A destroy stops the walk, the cascade and the pops from its freeze to the end of its settle,
-and the settle waits until the return path and the schedule pipeline are empty at the same
-time. Under traffic that can take long. In ``top_soak_3`` one destroy held the freeze for
-4,505 cycles, 4,499 of them in the settle, and the walk fell 846 slots (13.5 us) behind
-``now``, which it took another 4,000 cycles to make up. After the flush the destroyed QP is in
-no list and no head register, so the freeze could end with the flush, and the settle could
-wait only for the returns that were in the path at the flush. This is the sequencer's change
-and has not been made.
+A report accepted while its QP is still in its head or release register is not marked, so it
+extends no wait (see Waiting for the report). The wait stamp has 8 bits, so a kept QP whose
+report has not passed the check 256 cycles after its take can read as freshly taken when it
+leaves, and wait up to 96 cycles more.
 
 A head that keeps its QP at a take because nothing can be loaded keeps it even when the QP's
 next departure is far off and another QP of the class is on its way from the eligible list.
