@@ -1141,6 +1141,19 @@ came later and have not been through synthesis on their own. The fold into a QP 
 release register puts the class's release decision, and with it the take, in front of the
 report path's push into the activation FIFO.
 
+Destroy settle and report marks
+-------------------------------
+
+The flush compares the destroyed QPN with every entry of the wait buffer and keeps a match out
+of that cycle's pick of the leaving entry, and every report accepted at the port is compared
+with the waiting entries to extend their waits. ``make synth SYNTH_TOPS=vg_pacer`` on the RTL
+with these changes gave -108.0 ps at 46 endpoints, all of them in the class heads (the late
+correction into ``ring_item`` and ``pf_item``, and ``head_near``), none in the wait buffer,
+the destroy sequencer or the schedule pipeline among the 200 worst endpoints. The destroy
+sequencer's worst path had +686.7 ps and the schedule pipeline's +151.6 ps. The layout
+estimate was +41.5 ps, and its list of paths holds the flush compare from ``u_destroy.qpn``
+through the pick into the buffer's rotation pointer at +74.7 ps. The area was 265,143.6 um2.
+
 Integrated RTL
 --------------
 
