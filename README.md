@@ -15,8 +15,7 @@ still missing: the layout of the pacer has not closed, the full top's timing est
 layout is below zero on the timebase's path into the pacer, one grant per cycle is not
 sustained with packet lengths mixed in every QP, the window rate misses 0.5% for a QP whose
 lengths alternate with corrections on their way and for a 10 Gb/s QP whose reports come 40
-cycles late, and a destroy can be held up for as long as corrections keep coming (design
-review, row 20). Each is in the known-issues list below with its figure.
+cycles late. Each is in the known-issues list below with its figure.
 
 ## Block diagram
 
@@ -212,11 +211,10 @@ and the weaknesses we know of.
 |---|---|
 | setup timing | synthesis of the full top at the slow corner (before layout) on the RTL with the narrow head loop but before the wait buffer gave +55.2 ps with no failing endpoint, its worst path in the pacer's late correction of a class head. Its estimate after layout is -44.4 ps, on the timebase's path into the fine calendar's lateness flag. Registering the timebase at the pacer's input was built and taken out again, because it broke `top_soak_1`'s grant-gap check. The same target on the RTL with the wait buffer gave -29.2 ps in the pacer (the walk-lag subtract from `claim_slot` into `lagging_o` in the fine level), -13.3 ps in the reaction datapath (whose RTL did not change; the figure moves by 100 ps from run to run) and an estimate of -177.0 ps on the timebase's path. Earlier runs gave the pacer -120.9 ps and -80.9 ps in its re-grant loop, which now has no failing path |
 | layout | the pacer's unit layout does not close, at BC hold only. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins (the platform's ends 78 of its pins 24 nm from a 96 nm stripe, where the technology asks 72 nm), the pacer routed with no DRC violation for the first time: WC setup +17.8 ps, WC hold +2.8 ps, BC setup +576.7 ps, BC hold -3.2 ps (total -4.9 ps), routed netlist proved equal under the allowance (`make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`, RTL before the wait buffer and the narrow head loop). A run with a 15 ps hold margin had not routed when these notes were written. The other ten units close with the platform's abstract |
-| corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (design review, row 24) |
+| corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
 | alternating lengths | a positive correction on its way keeps the QP from being presented. One QP alone at 400 Gb/s with 162- and 226-byte packets alternating therefore gets 86.1 Gb/s with reports at once and 236 Gb/s with reports 40 cycles late (`top_tx_alt_alone`, `_late`), and 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are 2.7% to 19.9% off (`top_tx_alt_class_late`). A correction small enough to be charged at the next take instead of holding the head has not been built |
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`), and 0.7297 from a cold start, where the transport's reports never catch up and every grant needs a correction (`top_tx_throughput_dcqcn`) |
-| destroy under corrections | the destroy sequencer waits for the return path and the schedule pipeline to be empty together, so corrections that keep entering the schedule pipeline hold a destroy and the stopped calendar for as long as they come (design review, row 20). During a destroy no QP waits in the wait buffer, so corrections of that time can be lost to QPs in calendar slots (row 22). Neither has a test yet |
-| grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit, so that case passes without an explanation. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
+| grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | narrow head loop | a held QP whose departure gets several large negative corrections in a row can wrap the 19-bit difference from the floor and be granted about 198 us late (design review, row 23, needs reports about 200 us late). `vg_pacer_class` keeps a simulation model of the full departure that reports it |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
