@@ -436,6 +436,19 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
      - ``pacer_proof_adj`` at full size, with three reports right after reset: one for a
        swept QP that was never created, then two for QPs the sweep has not reached, so that
        both kinds of not-created drop fall in one cycle. Every drop must be counted.
+   * - ``pacer_destroy_busy``
+     - Each class keeps one QP at 400 Gb/s in its head register (classes 0 to 3 unlimited),
+       and the transport reports 4,194 bytes but sends 162, so every grant brings a
+       correction of -4,032 bytes 40 cycles later. Sixteen QPs at 1 to 3 Gb/s in classes 4 to
+       7 wait in the return path for their reports. 24 QPs, idle or parked in the calendar
+       at 1 Gb/s, are destroyed one at a time, the first two while every head is taken and
+       the rest at 60% takes. Each destroy must end within 64 cycles plus 2 per backlogged QP
+       of its ``RU_DESTROY``. Every report under the wait rule of the interface specification
+       (Backlog reports) must be folded where the report path checks it, and each slow QP
+       must get its rate within 2% over the destroys.
+   * - ``pacer_destroy_wait_late``
+     - ``pacer_destroy_busy`` with every report 93 cycles after its grant. The rates are
+       measured, not checked.
 
 Results
 -------
@@ -470,15 +483,20 @@ Results
      - ``pacer_proof_line_rate``, ``pacer_rates``, ``pacer_proof_modes``,
        ``pacer_proof_adj``, ``pacer_walk_divert``, ``pacer_adj_pop``
    * - destroy to ``qp_done_o``
-     - none
-     - at most 93 cycles (full size), 32 (proof size)
-     - ``pacer_unlink``, ``pacer_unlink_slow``, ``pacer_proof_unlink``
+     - 64 cycles plus 2 per backlogged QP (``pacer_destroy_busy``)
+     - at most 30 cycles (full size), 24 (proof size), 19 under a correction in nearly every
+       cycle
+     - ``pacer_unlink``, ``pacer_unlink_slow``, ``pacer_proof_unlink``,
+       ``pacer_destroy_busy``
+   * - reports folded under the wait rule
+     - all
+     - 5,374 of 5,374 (reports 40 cycles late), 4,830 of 4,830 (93 cycles late)
+     - ``pacer_destroy_busy``, ``pacer_destroy_wait_late``
 
-The list module alone measured 49 and 52 cycles in the two full-size tests. The rise to 83 and
-86 came with the class heads' longer return path (a five-stage charge and a deeper return
-FIFO), which we have not traced further. With the fixes to corrections and creates the same
-tests measure 93 (``pacer_unlink``) and 77 (``pacer_unlink_slow``), which we have not traced
-either. The specification states no bound.
+Until the destroy sequencer waited only for the returns already past the wait buffer, the
+full-size tests measured up to 93 cycles, because the settle waited for the whole return
+path and the schedule pipeline to be empty. The interface specification bounds a destroy from
+its trace record (Commands, Destroy time).
 
 Gaps
 ----
