@@ -327,9 +327,10 @@ A class with entries queued and no load (a paused class filling its queue, say) 
 With rotation after the dry classes, a class granted on every cycle lost one pop in three to
 classes that were only topping up, and its head fell empty three cycles later. Putting the
 loading class ahead of the dry ones as well did better in
-``top_tx_throughput_dcqcn_settled``, but it starved a class whose head had run empty beside a
-class granted on every cycle, and ``pacer_walk_divert`` took a QP 287.7 ns after its
-departure, beyond the 256 ns allowance.
+``top_tx_throughput_dcqcn_settled`` (0.9792 grants per cycle against 0.9675, both with an
+earlier change to the release registers), but it can starve a class whose head has run empty.
+With no head that class is never selected, so a class granted on every cycle beside it loads
+on every cycle and keeps the pops for good.
 
 A popped QP whose head length has become zero still goes through the prefetch queue
 and is sent back as idle by its head register.
