@@ -974,7 +974,7 @@ probes in the simulation (not kept). In every one of them the arbiter had kept a
 selected after its take, the head of that class held a QP whose slot had not passed, and
 another class showed a head. No cycle was lost to a missing head, a held correction, a
 length change, a positive correction on its way, a stalled schedule pipeline or insert FIFO,
-a full wait buffer or ``bl_ready_o``. The table splits them by why the head kept its QP at
+or a low ``bl_ready_o``. The table splits them by why the head kept its QP at
 the take.
 
 .. list-table:: Cycles without a grant in ``top_tx_throughput_dcqcn_settled``
@@ -1005,8 +1005,8 @@ leaves a class with nothing more to send (``head_next_o``). The pop order moved 
 row little, and it goes up and down with the traffic. We also tried draining the release
 register of the selected class first. With eight such picks allowed in a row past another
 full register, the third row fell to 10 and the test gave 0.9675, but from a cold start 84
-QPs went without a grant in the window against 14 without it. With two picks it gave 0.9682 and
-none starved. This change belongs to the return path and has not been made.
+QPs went without a grant in the window against 14 without it. With two picks it gave 0.9682
+and none starved. This change belongs to the return path and has not been made.
 
 From a cold start (``top_tx_throughput_dcqcn``) the reports never catch up, and the pacer
 gives 0.7304 grants per cycle. The transport reports once per grant and the report port
