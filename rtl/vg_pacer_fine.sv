@@ -67,7 +67,6 @@ module vg_pacer_fine
 
   // Claim pointer
   logic [SLOT_W-1:0] claim_slot;
-  logic [SLOT_W-1:0] walk_lag;
   logic snap;
   logic claim;
   logic claim_q;
@@ -75,13 +74,35 @@ module vg_pacer_fine
   logic [2:1] word_rd_valid;
 
   assign claim_coarse_o = claim_slot[SLOT_W-1:FI-1];
-  assign walk_lag = now_slot_i - claim_slot;
 
-  // The walk is more than two slots behind, so due QPs may be waiting in passed slots
+  // The walk is more than two slots behind, so due QPs may be waiting in passed slots. The lag
+  // is subtracted over two cycles, low half first, so that neither the timebase's long wire
+  // nor a full-width carry chain has to fit in one cycle. The flag therefore follows the lag
+  // one cycle late.
+  localparam int unsigned LAG_LOW_W = SLOT_W / 2;
+  localparam int unsigned LAG_HIGH_W = SLOT_W - LAG_LOW_W;
+
+  logic [LAG_LOW_W:0] lag_low_next;
+  logic [LAG_LOW_W:0] lag_low;
+  logic [LAG_HIGH_W-1:0] lag_now_high;
+  logic [LAG_HIGH_W-1:0] lag_claim_high;
+  logic [LAG_HIGH_W-1:0] lag_high;
+  logic [SLOT_W-1:0] walk_lag;
+
+  assign lag_low_next = {1'b0, now_slot_i[LAG_LOW_W-1:0]} - {1'b0, claim_slot[LAG_LOW_W-1:0]};
+  assign lag_high = lag_now_high - lag_claim_high - LAG_HIGH_W'(lag_low[LAG_LOW_W]);
+  assign walk_lag = {lag_high, lag_low[LAG_LOW_W-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lag_low <= '0;
+      lag_now_high <= '0;
+      lag_claim_high <= '0;
       lagging_o <= 1'b0;
     end else begin
+      lag_low <= lag_low_next;
+      lag_now_high <= now_slot_i[SLOT_W-1:LAG_LOW_W];
+      lag_claim_high <= claim_slot[SLOT_W-1:LAG_LOW_W];
       lagging_o <= !walk_lag[SLOT_W-1] && (walk_lag > SLOT_W'(2));
     end
   end
