@@ -33,6 +33,8 @@ module vg_rpalu
   localparam int unsigned STEP_W = STAGE_W + RATE_W;
   localparam int unsigned HAI_SPLIT = STAGE_W / 2;
   localparam int unsigned HAI_PART_W = HAI_SPLIT + RATE_W;
+  localparam int unsigned HAI_DIGIT_W = 2;
+  localparam int unsigned HAI_MULTIPLE_W = RATE_W + HAI_DIGIT_W;
   localparam int unsigned STEP_FULL_W = STEP_W + RATE_FRAC_W;
   localparam int unsigned SUM_W = STEP_FULL_W + 2;
   localparam int unsigned CMP_W = SUM_W + 1;
@@ -57,6 +59,7 @@ module vg_rpalu
     logic additive;
     logic [RATE_W-1:0] r_ai;
     logic [RATE_W-1:0] r_hai;
+    logic [HAI_MULTIPLE_W-1:0] r_hai_triple;
     logic [FULL_W-1:0] min_full;
     logic [FULL_W-1:0] max_full;
     logic bounds_inverted;
@@ -189,6 +192,8 @@ module vg_rpalu
     end
     stage1_d.r_ai = in_i.prm.r_ai;
     stage1_d.r_hai = in_i.prm.r_hai;
+    stage1_d.r_hai_triple = HAI_MULTIPLE_W'(in_i.prm.r_hai) +
+        (HAI_MULTIPLE_W'(in_i.prm.r_hai) << 1);
     // Bounds in units of R and T
     stage1_d.min_full = {in_i.prm.min_rate, RATE_FRAC_W'(0)};
     stage1_d.max_full = {in_i.prm.max_rate, RATE_FRAC_W'(0)};
@@ -225,9 +230,34 @@ module vg_rpalu
   assign alpha_raised = (alpha_raised_sum > {1'b0, ALPHA_ONE}) ?
       ALPHA_ONE : alpha_raised_sum[ALPHA_W-1:0];
 
-  // The hyper step leaves here as two partial products, and stage 3 adds both into its sums
-  assign hai_step_low = stage1_q.hai_steps[HAI_SPLIT-1:0] * stage1_q.r_hai;
-  assign hai_step_high = stage1_q.hai_steps[STAGE_W-1:HAI_SPLIT] * stage1_q.r_hai;
+  // The hyper step leaves here as two partial products, and stage 3 adds both into its sums.
+  // Each product is taken in two-bit digits, whose multiples of R_HAI are picked from
+  // 0, 1, 2 and 3 times R_HAI (the triple formed in stage 1), so only one add follows the
+  // selects. A plain four-row multiply here came out as one long carry chain.
+  function automatic logic [HAI_PART_W-1:0] hai_product(
+      input logic [HAI_SPLIT-1:0] steps, input logic [RATE_W-1:0] r_hai,
+      input logic [HAI_MULTIPLE_W-1:0] r_hai_triple);
+    logic [HAI_PART_W-1:0] sum;
+    logic [HAI_MULTIPLE_W-1:0] multiple;
+    sum = '0;
+    for (int digit = 0; digit < HAI_SPLIT / HAI_DIGIT_W; digit++) begin
+      case (steps[digit*HAI_DIGIT_W+:HAI_DIGIT_W])
+        2'd1: multiple = HAI_MULTIPLE_W'(r_hai);
+        2'd2: multiple = HAI_MULTIPLE_W'(r_hai) << 1;
+        2'd3: multiple = r_hai_triple;
+        default: multiple = '0;
+      endcase
+      sum = sum + (HAI_PART_W'(multiple) << (digit * HAI_DIGIT_W));
+    end
+    return sum;
+  endfunction
+
+  assign hai_step_low = hai_product(
+      stage1_q.hai_steps[HAI_SPLIT-1:0], stage1_q.r_hai, stage1_q.r_hai_triple
+  );
+  assign hai_step_high = hai_product(
+      stage1_q.hai_steps[STAGE_W-1:HAI_SPLIT], stage1_q.r_hai, stage1_q.r_hai_triple
+  );
 
   assign capped_avg = stage1_q.capped_sum[FULL_W:1];
   assign capped_floor = (capped_avg < stage1_q.min_full) ? stage1_q.min_full : capped_avg;
