@@ -89,7 +89,7 @@ Results
 Latest runs of the full top
 ---------------------------
 
-Two runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
+These runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
 narrowed to 35 bits and its return path gained the wait buffer (see the pacer's unit notes,
 section Timing). The table further below is of the earlier RTL and was not run again.
 
@@ -105,19 +105,41 @@ section Timing). The table further below is of the earlier RTL and was not run a
        head (``ring_late_match`` into ``pf_item``)
      - -44.4 ps, timebase nanoseconds into ``u_fine.lagging_o``
      - not recorded
-   * - current RTL (narrow loop and wait buffer)
-     - -29.2 ps at 7 endpoints (total -116.2 ps): pacer -29.2 ps (``u_fine.claim_slot`` into
-       ``u_fine.lagging_o``, the walk-lag subtract), reaction datapath -13.3 ps (its RTL did
-       not change), every other unit positive, the least the wheel at +48.9 ps and the
-       notification point at +64.9 ps
+   * - narrow loop and wait buffer
+     - -29.2 ps at 7 endpoints (total -116.2 ps). Pacer -29.2 ps (``u_fine.claim_slot`` into
+       ``u_fine.lagging_o``, the walk-lag subtract), then -21.9 ps on a class head's late
+       correction (``pf_late_match`` into ``pf_item``) and -1.4 ps into ``adj_held_amount``.
+       Reaction datapath -13.3 ps (``stage1_q`` into ``stage2_q``, the hyper step). Every
+       other unit positive, the least the wheel at +48.9 ps and the notification point at
+       +64.9 ps.
      - -177.0 ps, timebase nanoseconds into ``u_fine.lagging_o``
      - 754,084 cells, 134,735 registers, 1,098 macros
+   * - walk lag subtracted over two cycles, hyper step from two-bit digits
+     - -54.4 ps at 15 endpoints (total -515.4 ps), all in the pacer, from the ring read of
+       class 3's queue into its gap register (``u_queue.ring_rd`` into ``gap``). Reaction
+       datapath +194.4 ps, wheel +2.5 ps (timebase fraction into ``ns_q``), notification
+       point +118.4 ps, every other unit above +300 ps.
+     - +74.1 ps, claim pointer into a fine family's flag read (``u_fine.claim_slot`` into
+       ``flag_rd``)
+     - 739,720 cells, 134,878 registers, 1,098 macros
 
-The pacer's re-grant loop, which failed by 80.9 to 120.9 ps in the runs below, has no
-failing path in either run. The walk-lag compare into ``lagging_o`` passed in the first run
-and in the pacer-alone runs, and fails in the second, which is within the run-to-run spread
-of about 100 ps. Registering the timebase at the pacer's input, which would take its wire off
-``lagging_o``, was built and taken out again because it broke a soak test's grant-gap check.
+The RTL of the second row was run twice, and that of the third with two and with three
+threads, and both gave the same figures each time. The difference between the two rows
+therefore comes from the RTL and not from the run. The class-head path that fails in the
+third row did not change and was not among the 200 worst endpoints of the second row (all
+above +121.9 ps), so it moved by at least 176 ps with its own logic unchanged.
+
+In the third row, no register of the walk-lag subtract or of the hyper step is among the 200
+worst endpoints (the 200th at +57.9 ps). The pacer's unit notes (Timing, Walk lag) describe
+the lag subtract and what its extra cycle changes. The hyper step of the reaction datapath
+was a 4 x 24-bit multiply that synthesis built as one ripple chain of full adders. Its four
+bits are now taken as two digits that each pick 0, 1, 2 or 3 times ``r_hai``, with the triple
+formed in stage 1, so one 28-bit add follows the selects.
+
+The pacer's re-grant loop, which failed by 80.9 to 120.9 ps in the runs below, has no failing
+path in any of these runs. Registering the timebase at the pacer's input, which would have
+taken its wire off ``lagging_o``, was built and taken out again because it broke a soak test's
+grant-gap check.
 
 Earlier full run
 ----------------

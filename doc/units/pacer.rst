@@ -1099,8 +1099,8 @@ timebase's nanoseconds (``u_twheel.u_timebase.ns_q``) into the fine calendar's l
 that wire off the flag, with the whole pacer seeing ``now`` one cycle late. That change was
 built and then taken out again: with it, ``top_soak_1`` failed the grant-gap check, with a QP
 of a class just switched to static mode granted 5,479 cycles after it became due, and
-``top_tx_cnp_effect_loaded`` had too few grants near its limit to measure. The estimate path
-is therefore open.
+``top_tx_cnp_effect_loaded`` had too few grants near its limit to measure. The flag's own
+subtract now spans two cycles instead (see Walk lag).
 
 Wait buffer
 -----------
@@ -1116,13 +1116,60 @@ came later and have not been through synthesis on their own. The fold into a QP 
 release register puts the class's release decision, and with it the take, in front of the
 report path's push into the activation FIFO.
 
+Walk lag
+--------
+
+The lateness flag (``lagging_o`` of ``vg_pacer_fine``) has one reader, the take decision of
+each class head. While the flag is set, a take sends a QP to the ring only if it is within
+64 ns of its schedule (see Head loop). The flag was registered from a 44-bit subtract of the
+claim pointer from ``now`` in one cycle. Synthesis built that subtract as a ripple chain of 44
+full adders, which missed by 29.2 ps from the claim pointer in the full top and by 177.0 ps in
+the layout estimate, with the timebase's wire in front of it.
+
+The subtract now spans two cycles. The first registers the low 22 bits of ``now`` less the
+claim pointer with their borrow, together with the upper 22 bits of both, and the second
+subtracts the upper halves and sets the flag. The timebase's wire ends at these registers,
+and the rest of the pacer still sees ``now`` in its own cycle, so nothing else moves.
+
+The flag is the same function of ``now`` and the claim pointer as before, a cycle later, so
+it rises and falls one cycle later. With ``TB_INC`` below 16 ns per cycle (3.003 ns at
+333 MHz) the lag grows by at most one slot per cycle, because ``now`` then enters at most one
+new slot per cycle and the claim pointer only moves forward between timebase loads. A late rise therefore gives one cycle in which a class sees a
+walk three slots behind as not lagging, and a take in that cycle can put a QP that is far
+behind its schedule on the ring. Every take may already do so while the walk is one or two
+slots behind. For that one entry, the ring count misses the QPs of three passed slots instead
+of two. A late fall keeps the ring closed to such QPs for one more cycle, which only sends
+them through the lists, as the threshold that lags ``now`` by a cycle already does. At a
+faster timebase step the walk can fall further behind in that cycle, by the slots ``now``
+crosses in it.
+
+The 25 pacer unit tests, ``pacer_walk_lag_ring`` among them, and ``top_tx_window_mix``,
+``top_tx_pause_release``, ``top_tx_cnp_effect``, ``top_tx_cnp_effect_loaded``,
+``top_soak_1`` and ``top_tx_throughput_one_64`` passed on this RTL. No register of the
+subtract was among the 200 worst endpoints of the full top run below, and the layout
+estimate no longer ends on the flag.
+
 Integrated RTL
 --------------
 
-``make synth SYNTH_TOPS=vg_top`` on the current RTL (narrow loop, wait buffer with its later
-folds, timebase not registered) gave -29.2 ps at 7 endpoints. The pacer's worst path is the
-walk-lag subtract from ``u_fine.claim_slot`` into ``u_fine.lagging_o``, which the pacer-alone
-runs had never shown among their 200 worst endpoints, and the reaction datapath, whose RTL did
-not change, came out at -13.3 ps in the same run. No path of the re-grant loop or of the wait
-buffer failed. The layout estimate was -177.0 ps on the timebase's path into ``lagging_o``.
-The pacer-alone run has not been repeated on this RTL.
+``make synth SYNTH_TOPS=vg_top`` on the RTL before the walk-lag change (narrow loop, wait
+buffer with its later folds, timebase not registered) gave -29.2 ps at 7 endpoints. The
+pacer's worst path was the walk-lag subtract from ``u_fine.claim_slot`` into
+``u_fine.lagging_o``, which the pacer-alone runs had never shown among their 200 worst
+endpoints, followed by a class head's late correction (``pf_late_match`` into ``pf_item``,
+-21.9 ps). The reaction datapath came out at -13.3 ps in the same run. No path of the
+re-grant loop or of the wait buffer failed. The layout estimate was -177.0 ps on the
+timebase's path into ``lagging_o``.
+
+With the lag subtract over two cycles (and the reaction datapath's hyper step changed), the
+same run gave -54.4 ps at 15 endpoints, all from the ring read of class 3's queue into the
+class's gap register (``u_queue.ring_rd`` into ``gap``). These paths were above +121.9 ps in
+the run before, and their logic did not change. The layout estimate was +74.1 ps, from the
+claim pointer into a fine family's flag read (``flag_rd``).
+
+``make synth SYNTH_TOPS=vg_pacer`` on the same RTL gave the pacer alone -26.6 ps at one
+endpoint, the cascade FIFO's read pointer into the coarse entry count (``u_coarse.count``),
+and +4.6 ps next on a class head's load (``pf_rd`` into ``head_near``). No register of the lag
+subtract and no gap register was among its 200 worst endpoints (the 200th at +81.4 ps). Its
+layout estimate was +65.8 ps, from ``now_ns_i`` into a write enable of the coarse level's
+next table.

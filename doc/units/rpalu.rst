@@ -115,13 +115,14 @@ Pipeline
    * - 1
      - 14 partial products of R x ``~alpha`` (16 x 4 each)
      - timer and byte cases of the stage counters, each with ``hi``, ``lo``, the choice of
-       fast, additive or hyper, and ``lo`` - F; ``max_rate`` x 2^8 + R + 1
+       fast, additive or hyper, and ``lo`` - F; ``max_rate`` x 2^8 + R + 1; 3 x ``r_hai``
      - alpha shifted by ``g_shift``, 1.0 shifted, the bits shifted out; counters,
        ``inc_flag`` and CNP target
    * - 2
      - sum of the partial products, R and 2^24 - 1, giving the cut R
-     - two partial products of (``lo`` - F) x ``r_hai`` (4 x 24 each), R for a target
-       capped at ``max_rate``, and every operand of the stage 3 sums except the step
+     - two partial products of (``lo`` - F) x ``r_hai`` (4 x 24 each, one add of two
+       multiples picked by two-bit digits), R for a target capped at ``max_rate``, and every
+       operand of the stage 3 sums except the step
      - raised and decayed alpha, capped at 1.0
    * - 3
      - floor at ``min_rate``
@@ -140,12 +141,16 @@ same-QP event three cycles behind depends on the previous result. Stage 1 theref
 out both a timer and a byte increase from the old counters and lets the flags pick one, and
 alpha is chosen in stage 2 from flags that are already registered. Every product is split so
 that no stage holds more than a short multiply, and ``rate_changed`` compares each candidate
-rate with the old ``rc`` beside the selects instead of after them.
+rate with the old ``rc`` beside the selects instead of after them. Each 4 x 24 product of the
+hyper step takes its four bits as two digits, and each digit picks 0, 1, 2 or 3 times
+``r_hai``, so a single 28-bit add follows the selects. Written as a plain multiply, it came
+out of synthesis of the full top as one ripple chain and missed by 13.3 ps.
 
-``make synth SYNTH_TOPS=vg_rpalu`` at the ASAP7 slow corner gives the unit on its own +198 ps
-of setup slack with 900 ps of the period given to the far side of every port, +393 ps
-between registers, and +308 ps by the estimate after layout. The worst path is the
-``max_rate`` x 2^8 + R + 1 add of stage 1, from the ``rc_frac`` port.
+``make synth SYNTH_TOPS=vg_rpalu`` at the ASAP7 slow corner gives the unit on its own
++141.8 ps of setup slack with 900 ps of the period given to the far side of every port,
++541.4 ps between registers, and +115.6 ps by the estimate after layout. The worst path is
+the ``max_rate`` x 2^8 + R + 1 add of stage 1, from the ``in_i`` port. Inside the full top
+(``make synth SYNTH_TOPS=vg_top``) the unit has +194.4 ps.
 
 Fractions
 =========
