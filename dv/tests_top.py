@@ -140,6 +140,18 @@ TESTS = [
     Test("top_tx_static_lone_pause", plusargs=["+test=tx_static_lone_pause"], post=[TX_CHECK],
          seed=132, **TB),
 
+    # Destroys under a stream of corrections and in a loaded class, and corrections back to
+    # back in a class head
+    Test("top_tx_destroy_corr_storm", plusargs=["+test=tx_destroy_corr_storm"], post=[TX_CHECK],
+         seed=151, **TB),
+    Test("top_tx_destroy_slow_class", plusargs=["+test=tx_destroy_slow_class"], post=[TX_CHECK],
+         seed=152, **TB),
+    Test("top_tx_destroy_corr_storm_busy", plusargs=["+test=tx_destroy_corr_storm",
+                                                     "+per_class=2", "+fast_gbps=80", "+step=4"],
+         post=[TX_CHECK], seed=154, **TB),
+    Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
+         **TB),
+
     # Timer and byte events held back by overload at the ports
     Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121, **TB),
     Test("top_rp_byte_alias_overload", plusargs=["+test=rp_byte_alias_overload"],

@@ -36,6 +36,17 @@ NOW_LAG = 4
 DEPARTURE_FRACTION = Fraction(1, 1 << 16)
 
 
+# Interface specification, section Grants: a QP counts as waiting 64 + 4k cycles after it is
+# due, and at most 8 counted cycles in a row pass without a grant. A report that changes the
+# length, empties the QP or carries a positive adj keeps its class out of the count for 64
+# cycles.
+WAIT_CYCLES = 64
+RUN_CYCLES = 8
+REPORT_WINDOW_CYCLES = 64
+SLOT_NS = 16
+REFERENCE_MARGIN = 1 + Fraction(1, 1 << 15)
+
+
 def read_rows(path, width):
     rows = []
     if not os.path.exists(path):
@@ -160,6 +171,74 @@ class Checker:
                 self.fail(f"{label}: no grant was held to a departure bound")
             if reported and not counted:
                 self.fail(f"{label}: no correction was followed by a grant")
+
+    def latest(self, label, qpn, rate, allowance_ns, stamp_cycle, stamp_ns, last):
+        """Every grant of a lone QP of a static or DCQCN class at a fixed rate, gnt_ready_i high
+        and no CNP request, comes by the latest cycle the grant-gap rule allows after its
+        reference departure D. The timebase is taken from a TIME_LO read sampled at
+        stamp_cycle, and now is placed one cycle early, so a deadline is never too early."""
+        ivl = Fraction(256_000, rate) * REFERENCE_MARGIN
+
+        def now(cycle):
+            return stamp_ns + (cycle - stamp_cycle - 1) * self.ns_per_cycle
+
+        def deadline(d, windows):
+            slot_end = (d // SLOT_NS + 1) * SLOT_NS
+            due = stamp_cycle + 1 + int((slot_end - stamp_ns) // self.ns_per_cycle)
+            while now(due) <= slot_end:
+                due += 1
+            end = due + WAIT_CYCLES + RUN_CYCLES + 1
+            end += sum(REPORT_WINDOW_CYCLES + 1 for w in windows if w + REPORT_WINDOW_CYCLES >= due)
+            return due, end
+
+        events = [(cycle, 0, (length, adj)) for cycle, length, adj in self.load_reports()[qpn]]
+        events += [(taken, 1, (length, 0)) for _, taken, length in self.load_shown()[qpn]]
+        events.sort(key=lambda e: (e[0], e[1]))
+        d = None
+        head = 0
+        windows = []
+        checked = 0
+        worst = None
+        late = []
+        for cycle, kind, (length, adj) in events:
+            if kind == 0:
+                if length != head or adj > 0:
+                    windows.append(cycle)
+                if length and not head and d is not None:
+                    d = max(d, now(cycle))
+                elif length and d is None:
+                    d = now(cycle)
+                if d is not None and adj > 0:
+                    d += adj * ivl
+                head = length
+                continue
+            if d is None:
+                continue
+            due, end = deadline(d, windows)
+            checked += 1
+            if worst is None or cycle - end > worst[0]:
+                worst = (cycle - end, cycle, due)
+            if cycle > end:
+                late.append((cycle, due, end))
+            d = max(d, now(cycle)) + length * ivl
+            windows = [w for w in windows if w + REPORT_WINDOW_CYCLES >= cycle]
+        if head and d is not None:
+            due, end = deadline(d, windows)
+            if end < last:
+                late.append((None, due, end))
+        if worst:
+            print(f"MEASURED: latest grant {label}: QP {qpn}, {checked} grants held to the "
+                  f"grant-gap rule, closest {-worst[0]} cycles before its deadline (grant at "
+                  f"cycle {worst[1]}, due at {worst[2]})")
+        if not checked:
+            self.fail(f"{label}: no grant of QP {qpn} was held to the grant-gap rule")
+        for cycle, due, end in late[:10]:
+            if cycle is None:
+                self.fail(f"{label}: QP {qpn} due at cycle {due} and not granted by cycle {end} "
+                          f"nor by the end of the run at {last}")
+            else:
+                self.fail(f"{label}: QP {qpn} due at cycle {due}, granted at cycle {cycle}, "
+                          f"{cycle - end} cycles after the latest cycle {end}")
 
     def rate(self, label, qpn, rate, first, last, pattern=None):
         grants = self.load_grants()[qpn]
@@ -315,6 +394,8 @@ def main():
             checker.departures(words[1], int(words[2]), int(words[3]), int(words[4]))
         elif kind == "departure":
             checker.departure(words[1], int(words[2]), int(words[3]), int(words[4]))
+        elif kind == "latest":
+            checker.latest(words[1], *(int(w) for w in words[2:8]))
         elif kind == "jain":
             checker.jain(words[1], int(words[2]), int(words[3]), float(words[4]),
                          [int(w) for w in words[5:]])

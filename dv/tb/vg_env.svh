@@ -20,6 +20,12 @@ class vg_env;
   // Cycle at which the last CMD write was accepted
   longint unsigned cmd_start;
 
+  // Last command: the edge that performed its CMD write, the last CMD_STATUS sample that read
+  // it busy and the first that read it done
+  longint unsigned cmd_performed;
+  longint unsigned cmd_busy_sample;
+  longint unsigned cmd_done_sample;
+
   function new(virtual vg_tb_if vif, int unsigned num_qp, string wd);
     st = new(vif, num_qp);
     st.wd = wd;
@@ -110,9 +116,16 @@ class vg_env;
     if (op == regs.OP_DESTROY) st.destroying[qpn] = 1'b1;
     axi.write(regs.CMD, 32'(op & 4'hf) | (32'(tc & 7) << 8));
     cmd_start = axi.aw_cycle > axi.w_cycle ? axi.aw_cycle : axi.w_cycle;
+    cmd_performed = cmd_start + 1;
+    cmd_busy_sample = cmd_performed;
+    cmd_done_sample = 0;
     limit = vif.cycle + 4 * st.num_qp + 4000;
     do begin
       axi.read(regs.CMD_STATUS, value);
+
+      // A read samples the registers on the second edge after its AR handshake
+      if (value[31]) cmd_busy_sample = axi.ar_cycle + 2;
+      else cmd_done_sample = axi.ar_cycle + 2;
       if (vif.cycle > limit) begin
         st.error($sformatf("command %0d for QP %0d still busy", op, qpn));
         break;
