@@ -26,6 +26,14 @@ class vg_env;
   longint unsigned cmd_busy_sample;
   longint unsigned cmd_done_sample;
 
+  // Destroys held to the completion bound: the last one's trace record, its QP count and
+  // bound, and the totals for the summary
+  longint unsigned destroy_record;
+  int unsigned destroy_backlogged;
+  longint unsigned destroy_limit;
+  int unsigned destroys_checked;
+  longint signed destroy_least_margin;
+
   function new(virtual vg_tb_if vif, int unsigned num_qp, string wd);
     st = new(vif, num_qp);
     st.wd = wd;
@@ -112,6 +120,7 @@ class vg_env;
                          output vg_pkg::vg_status_e status, input bit check_done = 1'b1);
     logic [31:0] value;
     longint unsigned limit;
+    int unsigned records = trace.records.size();
     axi.write(regs.CMD_QPN, 32'(qpn));
     if (op == regs.OP_DESTROY) st.destroying[qpn] = 1'b1;
     axi.write(regs.CMD, 32'(op & 4'hf) | (32'(tc & 7) << 8));
@@ -134,15 +143,48 @@ class vg_env;
     status = vg_pkg::vg_status_e'(value[3:0]);
     if (value[11:8] != 4'(op))
       st.error($sformatf("CMD_STATUS opcode %0d, expected %0d", value[11:8], op));
+    if (op == regs.OP_DESTROY && (value[31] || status == vg_pkg::ST_OK))
+      check_destroy_time(qpn, records, value[31]);
     if (status == vg_pkg::ST_OK) begin
       if (op == regs.OP_CREATE) begin
         st.created[qpn] = 1'b1;
         st.qp_tc[qpn]   = tc;
       end
-      if (op == regs.OP_DESTROY) st.created[qpn] = 1'b0;
+      if (op == regs.OP_DESTROY) begin
+        st.created[qpn] = 1'b0;
+        tp.forget(qpn);
+      end
     end
     if (op == regs.OP_DESTROY) st.destroying[qpn] = 1'b0;
   endtask
+
+  // Interface specification, section Commands: CMD_BUSY falls at most 2n + 96 cycles after
+  // the destroy's trace record, n being the QPs backlogged in that cycle. n is counted from
+  // the reports from the CMD write on, so it is never too small, and the bound is broken only
+  // when a CMD_STATUS sample read the command busy that late.
+  function void check_destroy_time(int unsigned qpn, int unsigned from, bit busy);
+    longint signed margin;
+    destroy_record = 0;
+    for (int i = from; i < trace.records.size(); i++)
+    if (trace.records[i].cfg && !trace.records[i].ctx.created && trace.records[i].qpn == qpn) begin
+      destroy_record = trace.cycles[i];
+      break;
+    end
+    if (destroy_record == 0) begin
+      st.error($sformatf("destroy of QP %0d: no trace record after %0d cycles%s", qpn,
+                         cmd_busy_sample - cmd_performed, busy ? " busy" : ""));
+      return;
+    end
+    destroy_backlogged = tp.backlogged_since(cmd_performed);
+    destroy_limit = 2 * destroy_backlogged + 96;
+    margin = longint'(destroy_record + destroy_limit) - longint'(cmd_busy_sample);
+    if (destroys_checked == 0 || margin < destroy_least_margin) destroy_least_margin = margin;
+    destroys_checked++;
+    if (margin <= 0)
+      st.error($sformatf(
+               "destroy of QP %0d: CMD_BUSY still high %0d cycles after its trace record, the bound is %0d (2 x %0d backlogged QPs + 96)",
+               qpn, cmd_busy_sample - destroy_record, destroy_limit, destroy_backlogged));
+  endfunction
 
   task automatic command_expect(int unsigned op, int unsigned qpn, int unsigned tc,
                                 vg_pkg::vg_status_e expected);
@@ -294,6 +336,10 @@ class vg_env;
   endtask
 
   function void finish();
+    if (destroys_checked != 0)
+      $display(
+          "MEASURED: %0d destroys held to the completion bound of 2n + 96 cycles after the trace record, least margin %0d cycles",
+          destroys_checked, destroy_least_margin);
     trace.close();
     tp.close_log();
     pb.close_log();

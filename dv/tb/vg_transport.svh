@@ -24,6 +24,10 @@ class vg_transport;
   // QPs with a non-zero report accepted since the last reset
   bit reported[int];
 
+  // QPs whose last accepted report had a non-zero length, and when each was last emptied
+  bit backlogged[int];
+  longint unsigned emptied_at[int];
+
   // Length reported for every head of a QP in place of the packet's own, corrected by adj
   int unsigned report_len[int];
 
@@ -104,6 +108,8 @@ class vg_transport;
     reports.delete();
     report_due.delete();
     reported.delete();
+    backlogged.delete();
+    emptied_at.delete();
     cpl_q.delete();
     cpl_due.delete();
     report_presented = 1'b0;
@@ -147,6 +153,19 @@ class vg_transport;
     int unsigned n = reports.size() + cpl_q.size();
     foreach (sendq[q]) n += sendq[q].size();
     return n;
+  endfunction
+
+  // QPs the block may hold as backlogged in some cycle from `since` on. A report takes a few
+  // cycles to reach the pacer, so a QP emptied less than 64 cycles before still counts.
+  function int unsigned backlogged_since(longint unsigned since);
+    int unsigned n = backlogged.size();
+    foreach (emptied_at[q]) if (!backlogged.exists(q) && emptied_at[q] + 64 > since) n++;
+    return n;
+  endfunction
+
+  function void forget(int unsigned qpn);
+    backlogged.delete(qpn);
+    emptied_at.delete(qpn);
   endfunction
 
   function void take_grant(vg_pkg::vg_grant_t g);
@@ -220,7 +239,13 @@ class vg_transport;
           );
         if (!st.is_created(r.qpn)) bl_not_created++;
         else if (st.qp_tc[r.qpn] != r.tc) bl_bad_class++;
-        else if (r.len != 0) reported[r.qpn] = 1'b1;
+        else if (r.len != 0) begin
+          reported[r.qpn]   = 1'b1;
+          backlogged[r.qpn] = 1'b1;
+        end else begin
+          backlogged.delete(r.qpn);
+          emptied_at[r.qpn] = vif.cycle;
+        end
         report_presented = 1'b0;
         st.progress();
       end

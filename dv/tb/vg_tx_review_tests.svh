@@ -25,7 +25,8 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     if (marks_fd != 0) $fclose(marks_fd);
   endtask
 
-  // Destroy with its duration taken from the CMD_STATUS samples around its completion
+  // Destroy with its duration taken from the CMD_STATUS samples around its completion. The
+  // environment holds it to the completion bound.
   task automatic timed_destroy(int unsigned q, output longint unsigned done);
     env.destroy(q);
     done = env.cmd_done_sample != 0 ? env.cmd_done_sample : vif.cycle;
@@ -33,19 +34,11 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
       $display("MEASURED: destroy of QP %0d still busy %0d cycles after its CMD write", q,
                env.cmd_busy_sample - env.cmd_performed);
     else
-      $display("MEASURED: destroy of QP %0d busy for more than %0d cycles, done within %0d", q,
-               env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed);
+      $display(
+          "MEASURED: destroy of QP %0d busy more than %0d cycles after its CMD write and done within %0d, trace record after %0d, bound %0d after the record with %0d QPs backlogged",
+          q, env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed,
+          env.destroy_record - env.cmd_performed, env.destroy_limit, env.destroy_backlogged);
   endtask
-
-  // Interface specification, section Commands: a destroy takes about 25 cycles plus the time
-  // to finish the slot being walked. A slot holds at most every created QP and the walk hands
-  // out one a cycle.
-  function void check_destroy_bound(int unsigned q, int unsigned created);
-    longint unsigned limit = 25 + created;
-    if (env.cmd_done_sample == 0 || env.cmd_busy_sample - env.cmd_performed >= limit)
-      st.error($sformatf("destroy of QP %0d busy %0d cycles or more, the bound is %0d",
-                         q, env.cmd_busy_sample - env.cmd_performed + 1, limit));
-  endfunction
 
   task automatic wait_until(longint unsigned cycle);
     if (vif.cycle < cycle) idle_wait(cycle - vif.cycle);
@@ -115,7 +108,6 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     if (!keep_victim) begin
       stop_backlog(VICTIM);
       timed_destroy(VICTIM, done);
-      check_destroy_bound(VICTIM, fast.size() + slow.size() + victim.size());
     end
     ended = vif.cycle;
     wait_until(first + RUN_CYCLES);
