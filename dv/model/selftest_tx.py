@@ -8,9 +8,10 @@ from fractions import Fraction
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from vgmodel.notify import CnpRateCap, NotificationPoint, PortReplay  # noqa: E402
-from vgmodel.pacing import (UNITS_PER_NS, DepartureBound, cycle_ns,  # noqa: E402
-                            every_window_rates, gbps, interval_exact, interval_nearest,
-                            jain_index, next_departure, sliding_window_rates, window_rate)
+from vgmodel.pacing import (SMALL_POSITIVE_NS, UNITS_PER_NS, DepartureBound,  # noqa: E402
+                            cycle_ns, every_window_rates, gbps, interval_exact,
+                            interval_nearest, jain_index, next_departure, reference_interval,
+                            sliding_window_rates, window_rate)
 from vgmodel.rp import reset_params  # noqa: E402
 
 failures = 0
@@ -133,16 +134,22 @@ def pacing_cases():
     check("departures at 10 Gb/s", window_rate([(t, 4194) for t in times]), 320_000)
 
 
-def paced_run(rng, rate, allowance_ns, limit, drop_positive=False):
+def paced_run(rng, rate, allowance_ns, limit, drop_positive=False, small_late=False,
+              drop_small=False):
     """One QP paced by the departure rule with corrections that land 1 to `limit` cycles
-    after their reports, grants held off at random and reports 1 to 60 cycles late. Returns
-    the (shown, taken, length) grants and the (cycle, length, adj) reports."""
+    after their reports, grants held off at random and reports 1 to 60 cycles late. With
+    `small_late` a positive correction below SMALL_POSITIVE_NS is charged instead in the
+    departure that follows the first grant taken `limit` or more cycles after its report, the
+    latest the rule allows, and with `drop_small` it is never charged. Returns the (shown,
+    taken, length) grants and the (cycle, length, adj) reports."""
     tb_inc = 50_381_707
     unit = UNITS_PER_NS >> 16
     mant, exp = interval_nearest(rate)
     ivl = mant << exp
+    reference = reference_interval(rate)
     d = 0
     landing = {}
+    small = []
     reports = [(1000, 162, 0)]
     grants = []
     shown = None
@@ -162,16 +169,25 @@ def paced_run(rng, rate, allowance_ns, limit, drop_positive=False):
             grants.append((shown, cycle, charged))
             shown = None
             d = max(d, now - allowance_ns * UNITS_PER_NS) + charged * ivl // unit * unit
+            for entry in [e for e in small if cycle >= e[0] + limit]:
+                small.remove(entry)
+                if not drop_small:
+                    d += entry[1] * ivl // unit * unit
             if sent != charged:
+                adj = sent - charged
                 report_at = max(report_at + 1, cycle + rng.randint(1, 60))
-                reports.append((report_at, charged, sent - charged))
-                landing.setdefault(report_at + rng.randint(1, limit), []).append(sent - charged)
+                reports.append((report_at, charged, adj))
+                if small_late and 0 < adj and adj * reference < SMALL_POSITIVE_NS:
+                    small.append((report_at, adj))
+                else:
+                    landing.setdefault(report_at + rng.randint(1, limit), []).append(adj)
     return grants, sorted(reports)
 
 
-def early_grants(rate, allowance, limit, grants, reports):
+def early_grants(rate, allowance, limit, grants, reports, reference=None):
     mant, exp = interval_nearest(rate)
-    model = DepartureBound(50_381_707, mant, exp, allowance, limit, 4, 4)
+    reference = reference_interval(rate) if reference is None else reference
+    model = DepartureBound(50_381_707, mant, exp, allowance, limit, 4, 4, reference)
     events = sorted([(c, 1, (n, a)) for c, n, a in reports] +
                     [(s, 0, (t, n)) for s, t, n in grants], key=lambda e: e[:2])
     early = 0
@@ -201,11 +217,82 @@ def departure_cases():
         early, _ = early_grants(rate, allowance, 54, grants, reports)
         check(f"{name}, positive corrections lost: early grants found", early > 0, True)
 
+        # Positive corrections below 128 ns charged one grant late, the latest the rule allows
+        grants, reports = paced_run(rng, rate, allowance, 54, small_late=True)
+        small = sum(1 for c, _, a in reports if 0 < a and a * reference_interval(rate) < 128)
+        early, model = early_grants(rate, allowance, 54, grants, reports)
+        check(f"{name}, {small} small positive corrections charged one grant late: early grants "
+              f"over {model.checked}", early, 0)
+        if small:
+            # Held to the rule before it let a grant overtake a small correction
+            early, _ = early_grants(rate, allowance, 54, grants, reports, Fraction(10**9))
+            check(f"{name}, the same grants under the earlier rule: early grants found",
+                  early > 0, True)
+
+            grants, reports = paced_run(rng, rate, allowance, 54, small_late=True,
+                                        drop_small=True)
+            early, _ = early_grants(rate, allowance, 54, grants, reports)
+            check(f"{name}, small positive corrections never charged: early grants found",
+                  early > 0, True)
+
+
+def small_correction_case():
+    """One QP at 400 Gb/s, allowance 0, granted 1,000 bytes in the cycle each departure
+    passes. After its third grant a report corrects it by +5,000 bytes (102 ns, below 128 ns),
+    and the pacer charges that in the departure that follows the first grant taken 54 or more
+    cycles after the report, or never. Returns the margins as (cycle, margin in ns) and the
+    cycle of that grant."""
+    rate = 12_800_000
+    tb_inc = 50_381_707
+    mant, exp = interval_nearest(rate)
+    unit = UNITS_PER_NS >> 16
+    step = 1000 * (mant << exp) // unit * unit
+    amount = 5000 * (mant << exp) // unit * unit
+
+    def run(charged, reference):
+        model = DepartureBound(tb_inc, mant, exp, 0, 54, 4, 4, reference)
+        d = None
+        pending = None
+        margins = []
+        last_chance = None
+        for cycle in range(100, 600):
+            now = cycle * tb_inc * (UNITS_PER_NS >> 24) // unit * unit
+            if d is None:
+                model.report(cycle, 1000, 0)
+                d = now
+                continue
+            if now < d:
+                continue
+            margins.append((cycle, Fraction(model.grant(cycle, cycle, 1000)[1], UNITS_PER_NS)))
+            d = max(d, now) + step
+            if pending is not None and cycle >= pending + 54:
+                pending = None
+                last_chance = cycle
+                if charged:
+                    d += amount
+            if len(margins) == 3:
+                pending = cycle + 2
+                model.report(pending, 1000, 5000)
+        return margins, last_chance
+
+    margins, last_chance = run(True, reference_interval(rate))
+    check("+5,000 bytes at 400 Gb/s charged one grant late: early grants",
+          sum(1 for _, m in margins if m < 0), 0)
+    margins, _ = run(True, Fraction(10**9))
+    check("the same grants under the earlier rule: the grant that takes the correction is early",
+          [c for c, m in margins if m < 0][:1], [last_chance])
+    margins, _ = run(False, reference_interval(rate))
+    early = [c for c, m in margins if m < 0]
+    check("+5,000 bytes never charged: the first early grant is the one after the last chance",
+          early[:1] and early[0] > last_chance and
+          early[0] == min(c for c, _ in margins if c > last_chance), True)
+
 
 def main():
     notify_cases()
     pacing_cases()
     departure_cases()
+    small_correction_case()
     if failures:
         print(f"TEST FAILED: {failures} cases")
         return 1

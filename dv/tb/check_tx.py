@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from vgmodel.notify import PortReplay, spacing_violations  # noqa: E402
 from vgmodel.pacing import (UNITS_PER_NS, DepartureBound, cycle_ns,  # noqa: E402
                             every_window_rates, gbps, interval_nearest, interval_value,
-                            jain_index, next_departure)
+                            jain_index, next_departure, reference_interval)
 
 TOLERANCE = Fraction(5, 1000)
 QUEUE_DEPTH = 64
@@ -21,7 +21,9 @@ STALE_CYCLES = 40_000
 OCCUPANCY_SLACK = 4
 
 # Interface specification, section Backlog reports: a correction reaches the schedule
-# pipeline within 52 cycles of its report, and a QP in a class head register two cycles later
+# pipeline within 52 cycles of its report, and a QP in a class head register two cycles later.
+# A positive correction below 128 ns is charged at the latest after the first grant taken
+# that many cycles after its report.
 CORRECTION_LIMIT_CYCLES = 52 + 2
 
 # A grant's departure is computed within this many cycles of the grant, with now taken at
@@ -44,7 +46,6 @@ WAIT_CYCLES = 64
 RUN_CYCLES = 8
 REPORT_WINDOW_CYCLES = 64
 SLOT_NS = 16
-REFERENCE_MARGIN = 1 + Fraction(1, 1 << 15)
 
 
 def read_rows(path, width):
@@ -117,7 +118,8 @@ class Checker:
         with its corrections landing anywhere inside their limit."""
         mant, exp = interval_nearest(rate)
         model = DepartureBound(self.tb_inc, mant, exp, allowance_ns, CORRECTION_LIMIT_CYCLES,
-                               DEPARTURE_EARLY_CYCLES, DEPARTURE_LATE_CYCLES)
+                               DEPARTURE_EARLY_CYCLES, DEPARTURE_LATE_CYCLES,
+                               reference_interval(rate))
         events = [(cycle, 1, (length, adj)) for cycle, length, adj in self.load_reports()[qpn]]
         events += [(shown, 0, (taken, length)) for shown, taken, length in self.load_shown()[qpn]]
 
@@ -177,7 +179,7 @@ class Checker:
         and no CNP request, comes by the latest cycle the grant-gap rule allows after its
         reference departure D. The timebase is taken from a TIME_LO read sampled at
         stamp_cycle, and now is placed one cycle early, so a deadline is never too early."""
-        ivl = Fraction(256_000, rate) * REFERENCE_MARGIN
+        ivl = reference_interval(rate)
 
         def now(cycle):
             return stamp_ns + (cycle - stamp_cycle - 1) * self.ns_per_cycle

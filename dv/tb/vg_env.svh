@@ -171,8 +171,12 @@ class vg_env;
       break;
     end
     if (destroy_record == 0) begin
-      st.error($sformatf("destroy of QP %0d: no trace record after %0d cycles%s", qpn,
-                         cmd_busy_sample - cmd_performed, busy ? " busy" : ""));
+      st.error($sformatf(
+               "destroy of QP %0d: no trace record after %0d cycles%s",
+               qpn,
+               cmd_busy_sample - cmd_performed,
+               busy ? " busy" : ""
+               ));
       return;
     end
     destroy_backlogged = tp.backlogged_since(cmd_performed);
@@ -183,7 +187,11 @@ class vg_env;
     if (margin <= 0)
       st.error($sformatf(
                "destroy of QP %0d: CMD_BUSY still high %0d cycles after its trace record, the bound is %0d (2 x %0d backlogged QPs + 96)",
-               qpn, cmd_busy_sample - destroy_record, destroy_limit, destroy_backlogged));
+               qpn,
+               cmd_busy_sample - destroy_record,
+               destroy_limit,
+               destroy_backlogged
+               ));
   endfunction
 
   task automatic command_expect(int unsigned op, int unsigned qpn, int unsigned tc,
@@ -339,7 +347,9 @@ class vg_env;
     if (destroys_checked != 0)
       $display(
           "MEASURED: %0d destroys held to the completion bound of 2n + 96 cycles after the trace record, least margin %0d cycles",
-          destroys_checked, destroy_least_margin);
+          destroys_checked,
+          destroy_least_margin
+      );
     trace.close();
     tp.close_log();
     pb.close_log();

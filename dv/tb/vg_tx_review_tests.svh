@@ -31,13 +31,21 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     env.destroy(q);
     done = env.cmd_done_sample != 0 ? env.cmd_done_sample : vif.cycle;
     if (env.cmd_done_sample == 0)
-      $display("MEASURED: destroy of QP %0d still busy %0d cycles after its CMD write", q,
-               env.cmd_busy_sample - env.cmd_performed);
+      $display(
+          "MEASURED: destroy of QP %0d still busy %0d cycles after its CMD write",
+          q,
+          env.cmd_busy_sample - env.cmd_performed
+      );
     else
       $display(
           "MEASURED: destroy of QP %0d busy more than %0d cycles after its CMD write and done within %0d, trace record after %0d, bound %0d after the record with %0d QPs backlogged",
-          q, env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed,
-          env.destroy_record - env.cmd_performed, env.destroy_limit, env.destroy_backlogged);
+          q,
+          env.cmd_busy_sample - env.cmd_performed,
+          env.cmd_done_sample - env.cmd_performed,
+          env.destroy_record - env.cmd_performed,
+          env.destroy_limit,
+          env.destroy_backlogged
+      );
   endtask
 
   task automatic wait_until(longint unsigned cycle);
@@ -114,19 +122,18 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
 
     // Grants go on after the destroy, the calendar's QPs included
     foreach (fast[i])
-    if (count_grants(fast[i], ended, vif.cycle) == 0)
-      st.error($sformatf("QP %0d not granted after the destroy", fast[i]));
+      if (count_grants(fast[i], ended, vif.cycle) == 0)
+        st.error($sformatf("QP %0d not granted after the destroy", fast[i]));
     foreach (slow[i])
-    if (count_grants(slow[i], ended, vif.cycle) == 0)
-      st.error($sformatf("QP %0d not granted after the destroy", slow[i]));
+      if (count_grants(slow[i], ended, vif.cycle) == 0)
+        st.error($sformatf("QP %0d not granted after the destroy", slow[i]));
     $display("MEASURED: destroy from cycle %0d to %0d, run from %0d to %0d", started, ended, first,
              vif.cycle);
     if (demand <= 0.9)
       foreach (fast[i])
         expect_rate($sformatf("%0dG_%0d_lengths_after_40_cycles_destroy", fast_gbps, count),
                     fast[i], fast_rate, first, vif.cycle, lengths);
-    foreach (slow[i])
-      expect_rate("1G_4194B_calendar_destroy", slow[i], GBPS, first, vif.cycle);
+    foreach (slow[i]) expect_rate("1G_4194B_calendar_destroy", slow[i], GBPS, first, vif.cycle);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -141,7 +148,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     localparam int unsigned SPACING = 14_000;
     localparam int unsigned OTHER_RATE = 5 * GBPS;
     int unsigned tier_gbps[4] = '{1, 2, 5, 10};
-    int unsigned tier_qps[4] = '{64, 32, 16, 8};
+    int unsigned tier_qps [4] = '{64, 32, 16, 8};
     int unsigned qpns[$], rates[$], others[$];
     int unsigned delay = 10;
     longint unsigned first, done;
@@ -194,8 +201,8 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
         keep_others ? 0 : ROUNDS, env.tp.adjusted, int'(WIRE_64) - int'(WIRE_4K), delay);
     if (env.tp.adjusted == 0) st.error("no grant was corrected, so adj was never negative");
     foreach (qpns[i])
-      expect_rate($sformatf("%0dG_charged_4194_sent_162_after_%0d_destroys", rates[i] / GBPS,
-                            delay), qpns[i], rates[i], first, vif.cycle, $sformatf("%0d", WIRE_64));
+      expect_rate($sformatf("%0dG_charged_4194_sent_162_after_%0d_destroys", rates[i] / GBPS, delay
+                  ), qpns[i], rates[i], first, vif.cycle, $sformatf("%0d", WIRE_64));
     foreach (qpns[i])
       expect_departures($sformatf("%0dG_charged_4194_after_%0d_destroys", rates[i] / GBPS, delay),
                         qpns[i], rates[i]);
@@ -237,7 +244,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     foreach (env.tp.report_due[i]) env.tp.report_due[i] = vif.cycle;
 
     limit = vif.cycle + HELD * 22_000 + 10_000;
-    seen = count_grants(QPN, 0, vif.cycle);
+    seen  = count_grants(QPN, 0, vif.cycle);
     while (fifth == 0 && vif.cycle < limit) begin
       @(posedge vif.clk);
       if (vif.cycle % 10_000 == 0) st.progress();

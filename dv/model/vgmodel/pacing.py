@@ -69,6 +69,16 @@ def activation_departure(d, now, allowance_ns):
 UNITS_PER_NS = 1 << 40
 TIMEBASE_FRACTION = 1 << 24
 
+# A positive correction whose adj x I lies below this holds nothing back and is charged one
+# grant late at the latest, I being the interval of the grant-gap rule
+SMALL_POSITIVE_NS = 128
+REFERENCE_MARGIN = 1 + Fraction(1, 1 << 15)
+
+
+def reference_interval(rate):
+    """I of the grant-gap rule in ns per byte: 256,000 / rate times (1 + 2^-15)."""
+    return Fraction(BYTES_PER_NS_LSB, max(rate, 1)) * REFERENCE_MARGIN
+
 
 class DepartureBound:
     """Lower bound of one QP's departure at each of its grants, for a QP whose interval does
@@ -81,12 +91,18 @@ class DepartureBound:
     negative one never by landing late, so each is placed where the bound is lowest: a
     positive one is counted at a grant shown `limit` or more cycles after its report and
     joins only the terms it surely follows, and a negative one is counted at every grant
-    shown after its report and joins every term it may follow. The computation of a grant's
-    departure is taken as anywhere from `early` cycles before the grant is shown to `late`
-    cycles after it is taken, and now as the timebase `early` cycles before it is shown."""
+    shown after its report and joins every term it may follow. A positive one whose
+    adj x `reference` lies below SMALL_POSITIVE_NS ns can be overtaken: it is charged at the
+    latest in the departure that follows the first grant taken `limit` or more cycles after
+    its report, so it is counted only from the grant after that one. The computation of a
+    grant's departure is taken as anywhere from `early` cycles before the grant is shown to
+    `late` cycles after it is taken, and now as the timebase `early` cycles before it is
+    shown. `reference` is I of the grant-gap rule in ns per byte."""
 
-    def __init__(self, tb_inc, mant, exp, allowance_ns, limit, early, late):
+    def __init__(self, tb_inc, mant, exp, allowance_ns, limit, early, late, reference):
         self.tb_inc = tb_inc
+        self.reference = Fraction(reference)
+        self.small = []
         self.ivl = mant << exp
         self.allowance = allowance_ns * UNITS_PER_NS
         self.limit = limit
@@ -134,7 +150,19 @@ class DepartureBound:
             self.add_term(cycle, cycle)
         if adj:
             self.reported += 1
-            (self.positive if adj > 0 else self.negative).append((cycle, self.correction(adj)))
+            if 0 < adj and adj * self.reference < SMALL_POSITIVE_NS:
+                self.small.append([cycle, self.correction(adj), False])
+            else:
+                (self.positive if adj > 0 else self.negative).append(
+                    (cycle, self.correction(adj)))
+
+    def join_positive(self, cycle, amount):
+        if self.merged is not None:
+            self.merged += amount
+        for term in self.terms:
+            if cycle + 1 > term[1]:
+                term[2] += amount
+        self.counted += 1
 
     def grant(self, shown, taken, length):
         """The bound for a grant first shown at cycle `shown` and taken at `taken`, as
@@ -149,13 +177,13 @@ class DepartureBound:
             self.negative_open.append((cycle, amount))
             self.counted += 1
         while self.positive and self.positive[0][0] + self.limit <= shown:
-            cycle, amount = self.positive.pop(0)
-            if self.merged is not None:
-                self.merged += amount
-            for term in self.terms:
-                if cycle + 1 > term[1]:
-                    term[2] += amount
-            self.counted += 1
+            self.join_positive(*self.positive.pop(0))
+
+        # Small positive corrections whose last chance to be charged was an earlier grant
+        for cycle, amount, charged in self.small:
+            if charged:
+                self.join_positive(cycle, amount)
+        self.small = [entry for entry in self.small if not entry[2]]
 
         result = None
         bases = [term[2] for term in self.terms]
@@ -168,9 +196,13 @@ class DepartureBound:
 
         self.add_term(shown, taken)
         self.steps += self.step(length)
+        for entry in self.small:
+            if taken >= entry[0] + self.limit:
+                entry[2] = True
 
         # Terms that every later correction joins fold into one
-        settled = min([shown] + [cycle for cycle, _ in self.positive])
+        settled = min([shown] + [cycle for cycle, _ in self.positive] +
+                      [cycle for cycle, _, _ in self.small])
         reach = min([shown] + [cycle for cycle, _ in self.negative]) + self.limit
         keep = []
         for term in self.terms:
