@@ -680,6 +680,9 @@ bound is lowest:
 
 * a positive correction counts only for grants first presented at least 54 cycles after its
   report, and only in the terms of grants that it surely followed;
+* a positive correction whose ``adj`` x I is below 128 ns, with I the interval of section
+  Grants, can be overtaken by grants, so it counts only from the grant after the first one
+  taken 54 or more cycles after its report, in the same terms;
 * a negative correction counts for every grant presented after its report, and in the terms
   of every grant that it may have followed.
 
@@ -694,7 +697,15 @@ since the check would then test nothing. The tests that declare their QPs are
 ``model_selftest_tx`` paces one QP by the rule at four rates, with corrections that land at
 random within 54 cycles, reports up to 60 cycles late and grants held off at random. It
 requires no early grant. It requires early grants when the checker's bound is taken as 2
-cycles on the same runs, and when the paced QP drops its positive corrections.
+cycles on the same runs, and when the paced QP drops its positive corrections. In a further
+run at each rate the paced QP charges every positive correction below 128 ns in the departure
+after the first grant taken 54 or more cycles after its report, the latest the rule allows,
+and the selftest requires no early grant there, early grants when the same grants are held
+to the rule without that case, and early grants when those corrections are never charged.
+Only the 400 Gb/s run has such corrections (359 of them). A directed case at 400 Gb/s with a
++5,000-byte correction (102 ns) requires the grant that takes the correction one grant late
+to pass, the same grant to fail under the older rule, and the grant after it to be the first
+to fail when the correction is never charged.
 
 To see the bound at work on the design we set it to 2 cycles and ran the checker again on
 the logs of the tests in the table below. ``top_tx_adj_positive`` then fails with three
@@ -831,6 +842,100 @@ the charged gap. In the one we traced (QP 1216 at cycle 155,790) a -4,032 correc
 followed a +4,032 one did not bring the QP back, and the next grant came 1,759 cycles later
 instead of 894. That fits the known issue of ``top_tx_adj_slow_class``, where a negative
 correction does not move a QP already placed in a calendar slot.
+
+Destroys and corrections in a class head
+----------------------------------------
+
+Section Commands of the interface specification bounds a destroy: ``CMD_BUSY`` falls at most
+2n + 96 cycles after the destroy's trace record, where n is the number of QPs backlogged in
+that cycle. The environment holds every destroy of every top-level test to this bound. It
+takes the first record after the ``CMD`` write that is a config record of the QP with
+``created`` clear, and counts n from the accepted reports. A QP emptied less than 64 cycles
+before the write still counts, so n is never too small. The busy bit is only seen by polling
+``CMD_STATUS``, so a destroy fails when a sample read it busy 2n + 96 or more cycles after
+the record, and a destroy with no record fails too. Every test that destroys a QP prints how
+many destroys were checked and the least margin. On the current RTL ``top_tx_destroy`` gave
+48 destroys with a least margin of 161 cycles, ``top_cov_destroy_in_flight`` 8 with 64 and
+``top_soak_3`` 45 with 202.
+
+For a lone QP of a static or DCQCN class at a fixed rate, a ``latest`` line makes
+``check_tx.py`` hold every grant to section Grants from the other side. It keeps *D* as the
+section defines it and requires each grant by the cycle the QP became due plus 64 + 8 + 1
+cycles (k is 0), with 65 cycles more for each report window (a report that changes the
+length, empties the QP or carries a positive ``adj``) that ends after the due cycle. The
+test reads ``TIME_LO`` and writes the cycle of its sample, and the checker takes now one
+cycle early from there, so a deadline is never too early. A QP still due and not granted at
+the end of the run fails as well. The test must keep ``gnt_ready_i`` high and present no CNP
+request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_destroy_corr_storm``
+     - Every class (DCQCN, RP disabled) keeps one QP at 40 Gb/s in its head register. Each
+       cycles through eleven lengths from 162 to 322 bytes and its reports leave 40 cycles
+       after the grant, so nearly every grant is corrected. Two QPs per class at 1 Gb/s with
+       4,194-byte packets wait in the calendar. A ninth QP of class 0 at 1 Gb/s is destroyed
+       30,000 cycles into a run of 150,000.
+     - At least 80% of the fast QPs' grants corrected, the destroy bound, a grant of every
+       QP after the destroy, and the window rate of every QP over the whole run.
+   * - ``top_tx_destroy_corr_storm_busy``
+     - The same with two QPs per class at 80 Gb/s and eleven lengths from 162 to 202 bytes
+       (``+per_class=2 +fast_gbps=80 +step=4``). They ask for 2.64 grants per cycle.
+     - As above, except the fast QPs' window rates, which are checked only below 0.9 grants
+       per cycle asked.
+   * - ``top_tx_destroy_slow_class``
+     - The load of ``top_tx_adj_slow_class`` with the reports 10 cycles after their grants.
+       Eight QPs of class 1 at 5 Gb/s are destroyed in turn every 14,000 cycles, re-created
+       and backlogged again, ten destroys in all.
+     - The window rate of the 120 QPs within 0.5% and their departures.
+   * - ``top_tx_head_neg_wrap``
+     - One QP alone in a static class at 2 Gb/s, reported at 16,383 bytes and sending 64, so
+       every report corrects its grant by -16,319 bytes (-65.3 us). The reports of its first
+       five grants are held and accepted back to back 60 us after the fifth grant, 60 to
+       322 us after their grants.
+     - The ``latest`` check, five reports accepted in consecutive cycles.
+
+The report delay of ``top_tx_destroy_slow_class`` is what lets the destroys show. With the
+reports at once a report still meets its QP on the way back to the schedule pipeline, and the
+test passed with its ten destroys (worst window 0.25%). With 10 cycles it fails as below and
+passes without the destroys (``+keep_others``, worst window 0.14%). With 20 cycles the 1 Gb/s
+QPs were 32.8% low with the destroys, but the 10 Gb/s QPs missed by 0.73% without them.
+
+The load of ``top_tx_destroy_corr_storm`` does not hold a destroy up on the current RTL. With
+one QP per DCQCN class kept in its head register the destroy was done within 39 cycles of its
+``CMD`` write at every load we tried, up to 23,694 grants in 30,000 cycles with 96.7% of them
+corrected. Two or more QPs per class, which pass through the return path after their grants,
+gave destroys of 89 to 764 cycles, and only two QPs per class at 80 Gb/s held it past the
+testbench's polling limit. These runs were made with the plusargs above and are not in the
+list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the current RTL
+   * - ``top_tx_destroy_corr_storm``
+     - passes: destroy done within 39 cycles of its ``CMD`` write (margin 123 cycles),
+       14,880 of 14,888 fast grants corrected, window rates within 0.20% (40 Gb/s) and
+       0.16% (1 Gb/s)
+   * - ``top_tx_destroy_corr_storm_busy``
+     - fails (known issue): ``CMD_BUSY`` still high 36,758 cycles after the trace record
+       against a bound of 162, and one fast QP of each class and all 16 calendar QPs are not
+       granted after the testbench gives up
+   * - ``top_tx_destroy_slow_class``
+     - fails (known issue): 10 of the 120 QPs off, worst windows 16.3% low at 2 Gb/s (2 of
+       32 QPs), 12.7% at 5 Gb/s (6 of 16) and 3.2% at 10 Gb/s (2 of 8), the 1 Gb/s QPs within
+       0.23%, no early departure, destroys done within 59 to 89 cycles of their ``CMD``
+       write (least margin 279 cycles)
+   * - ``top_tx_head_neg_wrap``
+     - fails (known issue): the pacer's assertion that its narrow departure matches the
+       full-width model fires in every cycle from 9 cycles after the fifth report is accepted
+       to the QP's next grant, which comes 65,743 cycles (197 us) after the latest cycle the
+       rule allows
 
 Soak test
 ---------
