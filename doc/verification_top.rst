@@ -886,7 +886,8 @@ request.
      - The same with two QPs per class at 80 Gb/s and eleven lengths from 162 to 202 bytes
        (``+per_class=2 +fast_gbps=80 +step=4``). They ask for 2.64 grants per cycle.
      - As above, except the fast QPs' window rates, which are checked only below 0.9 grants
-       per cycle asked.
+       per cycle asked. Without the destroy (``+keep_victim``) the calendar QPs are within
+       0.30% on the current RTL.
    * - ``top_tx_destroy_slow_class``
      - The load of ``top_tx_adj_slow_class`` with the reports 10 cycles after their grants.
        Eight QPs of class 1 at 5 Gb/s are destroyed in turn every 14,000 cycles, re-created
