@@ -27,9 +27,8 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
 
   // Destroy with its duration taken from the CMD_STATUS samples around its completion. The
   // environment holds it to the completion bound.
-  task automatic timed_destroy(int unsigned q, output longint unsigned done);
+  task automatic timed_destroy(int unsigned q);
     env.destroy(q);
-    done = env.cmd_done_sample != 0 ? env.cmd_done_sample : vif.cycle;
     if (env.cmd_done_sample == 0)
       $display(
           "MEASURED: destroy of QP %0d still busy %0d cycles after its CMD write",
@@ -60,15 +59,15 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
   // 30,000 cycles into the run. +per_class=N, +fast_gbps=N and +step=N change the fast QPs
   // and their lengths, and +keep_victim leaves the destroy out.
   //
-  // The fast QPs' window rates are checked only while they ask for fewer grants than the
-  // port can give, 0.9 per cycle, since their rates cannot all be met beyond that.
+  // The fast QPs' window rates are checked only while they ask for 0.9 grants per cycle or
+  // fewer, since the port gives one grant per cycle and their rates cannot all be met beyond.
   task automatic test_destroy_corr_storm();
     localparam int unsigned VICTIM = 4200;
     int unsigned fast_gbps = 40, step = 16, per_class = 1, count = 11;
     int unsigned fast_rate, pattern[$];
     int unsigned fast[$], slow[$], victim[$];
     string lengths = "";
-    longint unsigned first, started, ended, done, fast_grants = 0;
+    longint unsigned first, started, ended, fast_grants = 0;
     real mean_len = 0.0, demand;
     bit keep_victim = $test$plusargs("keep_victim");
     void'($value$plusargs("fast_gbps=%d", fast_gbps));
@@ -115,7 +114,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     started = vif.cycle;
     if (!keep_victim) begin
       stop_backlog(VICTIM);
-      timed_destroy(VICTIM, done);
+      timed_destroy(VICTIM);
     end
     ended = vif.cycle;
     wait_until(first + RUN_CYCLES);
@@ -151,7 +150,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     int unsigned tier_qps [4] = '{64, 32, 16, 8};
     int unsigned qpns[$], rates[$], others[$];
     int unsigned delay = 10;
-    longint unsigned first, done;
+    longint unsigned first;
     bit keep_others = $test$plusargs("keep_others");
     void'($value$plusargs("report_delay=%d", delay));
 
@@ -186,7 +185,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
       wait_until(first + (round + 1) * SPACING);
       if (keep_others) continue;
       stop_backlog(q);
-      timed_destroy(q, done);
+      timed_destroy(q);
       env.wait_cycles($urandom_range(40, 0));
       env.create(q, 1);
       set_rate(q, OTHER_RATE);
