@@ -855,8 +855,8 @@ before the write still counts, so n is never too small. The busy bit is only see
 ``CMD_STATUS``, so a destroy fails when a sample read it busy 2n + 96 or more cycles after
 the record, and a destroy with no record fails too. Every test that destroys a QP prints how
 many destroys were checked and the least margin. On the current RTL ``top_tx_destroy`` gave
-48 destroys with a least margin of 161 cycles, ``top_cov_destroy_in_flight`` 8 with 64 and
-``top_soak_3`` 45 with 202.
+48 destroys with a least margin of 161 cycles, ``top_cov_destroy_in_flight`` 8 with 64, and
+the three soak seeds 42 with 422, 29 with 184 and 45 with 202.
 
 For a lone QP of a static or DCQCN class at a fixed rate, a ``latest`` line makes
 ``check_tx.py`` hold every grant to section Grants from the other side. It keeps *D* as the
