@@ -216,7 +216,7 @@ and the weaknesses we know of.
 | corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (design review, row 24) |
 | alternating lengths | a positive correction on its way keeps the QP from being presented. One QP alone at 400 Gb/s with 162- and 226-byte packets alternating therefore gets 86.1 Gb/s with reports at once and 236 Gb/s with reports 40 cycles late (`top_tx_alt_alone`, `_late`), and 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are 2.7% to 19.9% off (`top_tx_alt_class_late`). A correction small enough to be charged at the next take instead of holding the head has not been built |
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`), and 0.7297 from a cold start, where the transport's reports never catch up and every grant needs a correction (`top_tx_throughput_dcqcn`) |
-| destroy under corrections | the destroy sequencer waits for the return path and the schedule pipeline to be empty together, so corrections that keep entering the schedule pipeline hold a destroy and the stopped calendar for as long as they come (design review, row 20). During a destroy no QP waits in the wait buffer, so corrections of that time can be lost to QPs in calendar slots (row 22). `top_tx_destroy_corr_storm_busy` and `top_tx_destroy_slow_class` show both (Top-level testbench, section Destroys and corrections in a class head) |
+| destroy under corrections | the destroy sequencer waits for the return path and the schedule pipeline to be empty together, so corrections that keep entering the schedule pipeline hold a destroy and the stopped calendar for as long as they come (design review, row 20). During a destroy no QP waits in the wait buffer, so corrections of that time can be lost to QPs in calendar slots (row 22). Neither has a test yet |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit, so that case passes without an explanation. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | narrow head loop | a held QP whose departure gets several large negative corrections in a row can wrap the 19-bit difference from the floor and be granted about 198 us late (design review, row 23, needs reports about 200 us late). `vg_pacer_class` keeps a simulation model of the full departure that reports it. `top_tx_head_neg_wrap` holds five such reports 60 to 322 us and the QP is granted 197 us after the grant-gap rule's latest cycle |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
