@@ -218,7 +218,7 @@ and the weaknesses we know of.
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`), and 0.7297 from a cold start, where the transport's reports never catch up and every grant needs a correction (`top_tx_throughput_dcqcn`) |
 | destroy under corrections | the destroy sequencer waits for the return path and the schedule pipeline to be empty together, so corrections that keep entering the schedule pipeline hold a destroy and the stopped calendar for as long as they come (design review, row 20). During a destroy no QP waits in the wait buffer, so corrections of that time can be lost to QPs in calendar slots (row 22). Neither has a test yet |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit, so that case passes without an explanation. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
-| narrow head loop | a held QP whose departure gets several large negative corrections in a row can wrap the 19-bit difference from the floor and be granted about 198 us late (design review, row 23, needs reports about 200 us late). `vg_pacer_class` keeps a simulation model of the full departure that reports it. `top_tx_head_neg_wrap` holds five such reports 60 to 322 us and the QP is granted 197 us after the grant-gap rule's latest cycle |
+| narrow head loop | a held QP whose departure gets several large negative corrections in a row can wrap the 19-bit difference from the floor and be granted about 198 us late (design review, row 23, needs reports about 200 us late). `vg_pacer_class` keeps a simulation model of the full departure that reports it |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
