@@ -160,6 +160,14 @@ TESTS = [
          "departure: the pacer's departure model assertion fires and the QP is granted 65,743 "
          "cycles (197 us) after the latest cycle of the grant-gap rule", **TB),
 
+    # Length switches at 400 Gb/s with their corrections, and destroys under the full load and
+    # of a QP held in its class head
+    Test("top_tx_alt_jump", plusargs=["+test=tx_alt_jump"], post=[TX_CHECK], seed=155, **TB),
+    Test("top_tx_destroy_loaded", plusargs=["+test=tx_destroy_loaded"], seed=156, timeout=1800,
+         **TB),
+    Test("top_tx_destroy_granted", plusargs=["+test=tx_destroy_granted"], seed=157,
+         timeout=1800, **TB),
+
     # Timer and byte events held back by overload at the ports
     Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121, **TB),
     Test("top_rp_byte_alias_overload", plusargs=["+test=rp_byte_alias_overload"],

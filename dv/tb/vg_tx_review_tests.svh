@@ -15,6 +15,9 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
       "tx_destroy_corr_storm": test_destroy_corr_storm();
       "tx_destroy_slow_class": test_destroy_slow_class();
       "tx_head_neg_wrap": test_head_neg_wrap();
+      "tx_alt_jump": test_alt_jump();
+      "tx_destroy_loaded": test_destroy_loaded();
+      "tx_destroy_granted": test_destroy_granted();
       default: handled = 1'b0;
     endcase
     if (!handled) begin
@@ -290,4 +293,444 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     end
     return text == "" ? "none" : text;
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // One QP alone in a static class at 400 Gb/s sends runs of 162-byte packets and runs of
+  // 4,194-byte packets in turn, reported at once. A new length applies only a few cycles after
+  // its report, so the first grants of each long run are charged 162 bytes and corrected by
+  // +4,032 (80.6 ns each). +short_run=N and +long_run=N set the runs.
+  task automatic test_alt_jump();
+    localparam int unsigned TC = 3;
+    localparam int unsigned QPN = 900;
+    int unsigned short_run = 120, long_run = 24;
+    int unsigned qpns[$], pattern[$];
+    int unsigned rate;
+    longint unsigned first, grants;
+    string lengths = "";
+    void'($value$plusargs("short_run=%d", short_run));
+    void'($value$plusargs("long_run=%d", long_run));
+
+    bring_up();
+    env.tp.report_delay = 0;
+    class_ctrl(TC, vg_pkg::MODE_STATIC);
+    env.commit_expect(vg_pkg::ST_OK);
+    rate = regs.class_params(TC).static_rate;
+    if (rate != 400 * GBPS)
+      st.error($sformatf("class %0d static rate %0d, not 400 Gb/s", TC, rate));
+    create_range(QPN, 1, TC, qpns);
+    repeat (short_run) pattern.push_back(WIRE_64);
+    repeat (long_run) pattern.push_back(WIRE_4K);
+    foreach (pattern[i]) lengths = {lengths, i == 0 ? "" : ",", $sformatf("%0d", pattern[i])};
+    keep_backlogged(QPN, pattern, 6);
+
+    env.wait_cycles(5000);
+    first = vif.cycle;
+    env.tp.adjusted = 0;
+    idle_wait(150_000);
+
+    // The stimulus: corrections after the switches to long packets
+    grants = count_grants(QPN, first, vif.cycle);
+    $display(
+        "MEASURED: %0d grants in %0d cycles, %0d switches to %0d-byte packets, %0d grants charged a length other than the packet sent",
+        grants, vif.cycle - first, grants / pattern.size(), WIRE_4K, env.tp.adjusted);
+    if (env.tp.adjusted == 0) st.error("every switch was reported in time, so adj was never used");
+    expect_rate("400G_162_4194_runs", QPN, rate, first, vif.cycle, lengths);
+    expect_departures("400G_162_4194_runs", QPN, rate);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // The load of tx_throughput_dcqcn with +settle on QPs 0 to count - 1, class q % classes, in
+  // DCQCN mode. Every QP ends up backlogged with 162- to 4,194-byte packets mixed and its
+  // reports in time.
+  task automatic load_classes(int unsigned classes, int unsigned count, ref int unsigned qpns[$],
+                              ref int unsigned rate_of[int]);
+    localparam int unsigned ROUNDS = 4;
+    int unsigned lengths[4] = '{WIRE_64, WIRE_1K, WIRE_4K, 600};
+    real mean_len = real'(WIRE_64 + WIRE_1K + WIRE_4K + 600) / 4.0;
+    real fair = 1e9 / NS_PER_CYCLE / real'(st.num_qp) * mean_len * 8.0 / 31_250.0;
+    longint unsigned limit;
+
+    for (int c = 0; c < classes; c++) class_ctrl(c, vg_pkg::MODE_DCQCN, 1'b0);
+    for (int r = 0; r < ROUNDS; r++) begin
+      int unsigned rates[8];
+      for (int c = 0; c < classes; c++) begin
+        rates[c] = int'(fair * (2.1 + 0.05 * (4 * c + r)));
+        env.write_shadow(regs.class_addr(c, regs.MAX_RATE), rates[c]);
+      end
+      env.commit_expect(vg_pkg::ST_OK);
+      for (int unsigned q = r * count / ROUNDS; q < (r + 1) * count / ROUNDS; q++) begin
+        env.create(q, q % classes);
+        qpns.push_back(q);
+        rate_of[q] = rates[q%classes];
+        if (q % 256 == 0) st.progress();
+      end
+    end
+
+    // First reports all taken before any grant
+    limit = vif.cycle + 100_000;
+    env.tp.hold = 1'b1;
+    foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_1K}, 3);
+    while (env.tp.reports.size() != 0 && vif.cycle < limit) @(posedge vif.clk);
+    if (env.tp.reports.size() != 0) st.error("the first reports were not all taken");
+    env.wait_cycles(2000);
+    env.tp.hold = 1'b0;
+    env.wait_cycles(3 * st.num_qp + 8000);
+
+    // Mixed lengths from here on
+    foreach (qpns[i]) begin
+      keep_pattern[qpns[i]].delete();
+      for (int k = 0; k < 4; k++) keep_pattern[qpns[i]].push_back(lengths[(qpns[i]+k)%4]);
+    end
+    env.wait_cycles(2 * st.num_qp);
+  endtask
+
+  // Port watch of the loaded tests. Every cycle is logged as 0 (transport not ready or a CNP
+  // request presented), 1 (grant), 2 (no grant while a backlogged QP is due) or 3 (no grant,
+  // nothing due). D of section Grants is kept for every watched QP from the grant log.
+  localparam byte PORT_OFF = 0;
+  localparam byte PORT_GRANT = 1;
+  localparam byte PORT_DUE = 2;
+  localparam byte PORT_NONE = 3;
+  byte port_log[$];
+  longint unsigned watch_first;
+  bit watching;
+  real watch_stamp_ns;
+  longint unsigned watch_stamp_cycle;
+
+  // Grant-gap rule: cycles counted, the longest counted run and the command window in force
+  bit in_command;
+  longint unsigned command_end;
+  longint unsigned counted_cycles;
+  int unsigned counted_longest;
+  longint unsigned counted_longest_at;
+  longint unsigned waiting_seen;
+  int unsigned unwatch[$];
+
+  function real now_ns(longint unsigned cycle);
+    return watch_stamp_ns + (real'(cycle) - real'(watch_stamp_cycle)) * NS_PER_CYCLE;
+  endfunction
+
+  // First cycle whose timebase has passed the end of the 16 ns slot holding d
+  function longint unsigned due_cycle(real d);
+    real slot_end = ($floor(d / 16.0) + 1.0) * 16.0;
+    longint signed c = longint'($floor((slot_end - watch_stamp_ns) / NS_PER_CYCLE)) +
+        longint'(watch_stamp_cycle);
+    while (now_ns(c) <= slot_end) c++;
+    return c + 1;
+  endfunction
+
+  task automatic watch_port(int unsigned qpns[$], int unsigned rate_of[int]);
+    real ivl[int], d[int];
+    longint unsigned due_at[int], wait_from[int];
+    int unsigned head[int], tc_of[int];
+    int unsigned due_list[longint unsigned][$];
+    int unsigned wait_list[longint unsigned][$];
+    bit is_due[int], is_waiting[int];
+    int unsigned not_due = 0, run = 0;
+    int unsigned waiting[8];
+    longint unsigned clock = 0, last_change[8];
+    int unsigned wait_cycles = 64 + 4 * (qpns.size() - 1);
+
+    foreach (qpns[i]) begin
+      int unsigned q = qpns[i];
+      ivl[q] = 256_000.0 / real'(rate_of[q]) * (1.0 + 2.0 ** -15);
+      tc_of[q] = st.qp_tc[q];
+      head[q] = env.tp.backlog(q) != 0 ? env.tp.sendq[q][0] : 0;
+    end
+    for (int c = 0; c < 8; c++) last_change[c] = 0;
+    foreach (env.tp.grant_log[g]) begin
+      int unsigned q = env.tp.grant_log[g].qpn;
+      real t = now_ns(env.tp.grant_log[g].cycle);
+      if (!ivl.exists(q)) continue;
+      if (!d.exists(q) || d[q] < t) d[q] = t;
+      d[q] += real'(env.tp.grant_log[g].len) * ivl[q];
+    end
+    watch_first = vif.cycle + 1;
+    foreach (ivl[q]) begin
+      if (!d.exists(q)) d[q] = now_ns(vif.cycle);
+      due_at[q] = due_cycle(d[q]);
+      if (due_at[q] > vif.cycle) begin
+        due_list[due_at[q]].push_back(q);
+        not_due++;
+      end else begin
+        is_due[q] = 1'b1;
+        wait_from[q] = clock + wait_cycles;
+        wait_list[wait_from[q]].push_back(q);
+      end
+    end
+
+    while (watching) begin
+      @(posedge vif.clk);
+      if (vif.pfc_pause != 0) st.error("a class was paused in a test without pause");
+
+      // Destroyed QPs leave the watch
+      while (unwatch.size() != 0) begin
+        int unsigned q = unwatch.pop_front();
+        if (!ivl.exists(q)) continue;
+        if (!is_due[q]) not_due--;
+        if (is_waiting[q]) waiting[tc_of[q]]--;
+        ivl.delete(q);
+        is_due[q] = 1'b0;
+        is_waiting[q] = 1'b0;
+      end
+
+      // QPs falling due this cycle start their wait
+      if (due_list.exists(vif.cycle)) begin
+        int unsigned falling[$] = due_list[vif.cycle];
+        foreach (falling[i]) begin
+          int unsigned q = falling[i];
+          if (!ivl.exists(q) || is_due[q] || due_at[q] != vif.cycle) continue;
+          is_due[q] = 1'b1;
+          not_due--;
+          wait_from[q] = clock + wait_cycles;
+          wait_list[wait_from[q]].push_back(q);
+        end
+        due_list.delete(vif.cycle);
+      end
+
+      // The wait clock stops inside command windows
+      if (in_command && vif.cycle > command_end) in_command = 1'b0;
+      if (!in_command) clock++;
+      if (wait_list.exists(clock)) begin
+        int unsigned starting[$] = wait_list[clock];
+        foreach (starting[i]) begin
+          int unsigned q = starting[i];
+          if (!ivl.exists(q) || !is_due[q] || is_waiting[q] || wait_from[q] != clock) continue;
+          is_waiting[q] = 1'b1;
+          waiting[tc_of[q]]++;
+          waiting_seen++;
+        end
+        wait_list.delete(clock);
+      end
+
+      // Reports that change the length, empty the QP or carry a positive adj
+      if (vif.bl_valid && vif.bl_ready && ivl.exists(vif.bl.qpn)) begin
+        int unsigned q = vif.bl.qpn;
+        if (vif.bl.len != head[q] || env.tp.adj_value(vif.bl.adj) > 0)
+          last_change[tc_of[q]] = vif.cycle;
+        head[q] = vif.bl.len;
+      end
+
+      // Grant: the QP's D moves and it is due again later
+      if (vif.gnt_valid && vif.gnt_ready && ivl.exists(vif.gnt.qpn)) begin
+        int unsigned q = vif.gnt.qpn;
+        real t = now_ns(vif.cycle);
+        if (!is_due[q]) not_due--;
+        if (is_waiting[q]) waiting[tc_of[q]]--;
+        is_due[q] = 1'b0;
+        is_waiting[q] = 1'b0;
+        d[q] = (d[q] > t ? d[q] : t) + real'(vif.gnt.len) * ivl[q];
+        due_at[q] = due_cycle(d[q]);
+        due_list[due_at[q]].push_back(q);
+        not_due++;
+      end
+
+      // Port state of the cycle
+      if (!vif.gnt_ready || vif.cnp_valid) port_log.push_back(PORT_OFF);
+      else if (vif.gnt_valid) port_log.push_back(PORT_GRANT);
+      else if (ivl.size() > not_due) port_log.push_back(PORT_DUE);
+      else port_log.push_back(PORT_NONE);
+
+      // Counted cycles of the grant-gap rule
+      if (vif.gnt_valid && vif.gnt_ready) run = 0;
+      else if (vif.gnt_ready && !vif.cnp_valid && !in_command) begin
+        bit counted = 1'b0;
+        for (int c = 0; c < 8; c++)
+        if (waiting[c] != 0 && vif.cycle > last_change[c] + 64) counted = 1'b1;
+        if (counted) begin
+          counted_cycles++;
+          run++;
+          if (run > counted_longest) begin
+            counted_longest = run;
+            counted_longest_at = vif.cycle - run + 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Grants, ready cycles without a grant and the longest run without a grant while a QP is
+  // due, over cycles first to last of the port watch
+  function string port_summary(longint unsigned first, longint unsigned last,
+                               output int unsigned longest_due);
+    longint unsigned grants = 0, idle = 0, ready = 0;
+    int unsigned run = 0;
+    longest_due = 0;
+    for (longint unsigned c = first; c <= last; c++) begin
+      byte s;
+      if (c < watch_first || c - watch_first >= port_log.size()) continue;
+      s = port_log[c-watch_first];
+      if (s != PORT_OFF) ready++;
+      if (s == PORT_GRANT) grants++;
+      if (s == PORT_DUE || s == PORT_NONE) idle++;
+      if (s == PORT_DUE) begin
+        run++;
+        if (run > longest_due) longest_due = run;
+      end else if (s != PORT_OFF) run = 0;
+    end
+    return $sformatf(
+        "%0d grants in %0d ready cycles (%0.4f per cycle), %0d ready cycles without a grant, longest run without a grant while a QP was due %0d cycles",
+        grants, ready, ready == 0 ? 0.0 : real'(grants) / real'(ready), idle, longest_due);
+  endfunction
+
+  task automatic start_watch(int unsigned qpns[$], int unsigned rate_of[int]);
+    logic [31:0] stamp;
+    axi.read(regs.TIME_LO, stamp);
+    watch_stamp_cycle = axi.ar_cycle + 2;
+    watch_stamp_ns = real'(stamp);
+    watching = 1'b1;
+    fork
+      watch_port(qpns, rate_of);
+    join_none
+    @(posedge vif.clk);
+  endtask
+
+  // Destroy inside its command window, which lasts until 64 cycles after CMD_BUSY was seen low
+  task automatic windowed_destroy(int unsigned q);
+    in_command  = 1'b1;
+    command_end = '1;
+    timed_destroy(q);
+    command_end = env.cmd_done_sample + 64;
+    unwatch.push_back(q);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // The load of tx_throughput_dcqcn with +settle, 8,192 QPs over the 8 classes, and one QP
+  // destroyed every 12,000 cycles at a random point. Around each destroy we log grants per
+  // cycle and the longest run without a grant while a QP is due, and hold the port to the
+  // grant-gap rule throughout.
+  task automatic test_destroy_loaded();
+    localparam int unsigned DESTROYS = 6;
+    localparam int unsigned SPACING = 12_000;
+    localparam int unsigned AROUND = 2000;
+    localparam int unsigned TAIL = 20_000;
+    int unsigned qpns[$], rate_of[int], victims[$];
+    longint unsigned first, last_done = 0;
+    longint unsigned span_first[$], span_last[$];
+    bit granted[int];
+    int unsigned starved = 0, longest, worst_quiet;
+    string text;
+
+    bring_up();
+    axi.max_delay = 0;
+    load_classes(8, st.num_qp, qpns, rate_of);
+    start_watch(qpns, rate_of);
+    first = vif.cycle;
+
+    for (int i = 0; i < DESTROYS; i++) begin
+      int unsigned q = 1000 + 1001 * i;
+      wait_until(first + (i + 1) * SPACING + $urandom_range(4000, 0));
+      span_first.push_back(vif.cycle);
+      windowed_destroy(q);
+      stop_backlog(q);
+      victims.push_back(q);
+      span_last.push_back(env.cmd_done_sample);
+      last_done = env.cmd_done_sample;
+    end
+    wait_until(last_done + TAIL);
+    watching = 1'b0;
+    @(posedge vif.clk);
+
+    // Each destroy against the same span just before it
+    for (int i = 0; i < DESTROYS; i++) begin
+      int unsigned quiet;
+      text = port_summary(span_first[i] - AROUND, span_first[i] - 1, quiet);
+      $display("MEASURED: %0d cycles before destroy %0d: %s", AROUND, i, text);
+      text = port_summary(span_first[i], span_last[i] + 64, longest);
+      $display("MEASURED: destroy %0d of QP %0d, cycles %0d to %0d (CMD write to CMD_BUSY seen low + 64): %s",
+               i, victims[i], span_first[i], span_last[i] + 64, text);
+      text = port_summary(span_last[i] + 65, span_last[i] + 64 + AROUND, quiet);
+      $display("MEASURED: %0d cycles after destroy %0d: %s", AROUND, i, text);
+    end
+    text = port_summary(first, span_first[0] - 1, worst_quiet);
+    $display("MEASURED: before the first destroy, cycles %0d to %0d: %s", first, span_first[0] - 1,
+             text);
+
+    // Grant-gap rule: at most 8 counted cycles in a row without a grant
+    $display(
+        "MEASURED: grant-gap rule: %0d QPs became waiting, %0d cycles counted, longest counted run without a grant %0d cycles from cycle %0d",
+        waiting_seen, counted_cycles, counted_longest, counted_longest_at);
+    if (counted_longest > 8)
+      st.error($sformatf(
+               "%0d counted cycles in a row without a grant from cycle %0d, the grant-gap rule allows 8",
+               counted_longest, counted_longest_at));
+
+    // Every QP left is still served after the destroys
+    foreach (victims[i]) granted[victims[i]] = 1'b1;
+    foreach (env.tp.grant_log[g])
+    if (env.tp.grant_log[g].cycle > last_done) granted[env.tp.grant_log[g].qpn] = 1'b1;
+    foreach (qpns[i]) if (!granted.exists(qpns[i])) starved++;
+    if (starved != 0)
+      st.error($sformatf("%0d QPs not granted in the %0d cycles after the last destroy", starved,
+                         TAIL));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // A QP alone in static class 7 at 400 Gb/s with 162-byte packets stays in its class head
+  // while classes 0 to 6 carry the load of tx_throughput_dcqcn. It is destroyed, re-created
+  // and backlogged again in four rounds. Grants of the QP are counted from the destroy's CMD
+  // write, its trace record and the fall of CMD_BUSY, which lies after the last CMD_STATUS
+  // read that saw it high and no later than the first that saw it low.
+  task automatic test_destroy_granted();
+    localparam int unsigned TC = 7;
+    localparam int unsigned ROUNDS = 4;
+    int unsigned victim = st.num_qp - 1;
+    int unsigned qpns[$], rate_of[int], rate;
+    longint unsigned after_write = 0, after_record = 0, after_busy = 0, after_done = 0;
+
+    bring_up();
+    axi.max_delay = 0;
+    class_ctrl(TC, vg_pkg::MODE_STATIC);
+    load_classes(7, st.num_qp - 1, qpns, rate_of);
+    rate = regs.class_params(TC).static_rate;
+    if (rate != 400 * GBPS)
+      st.error($sformatf("class %0d static rate %0d, not 400 Gb/s", TC, rate));
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned earlier, write_cycle, record, busy, done;
+      int unsigned from = env.tp.grant_log.size();
+      int unsigned n_write = 0, n_record = 0, n_busy = 0, n_done = 0;
+      env.create(victim, TC);
+      env.wait_cycles(200);
+      env.tp.sendq.delete(victim);
+      keep_backlogged(victim, '{WIRE_64}, 6);
+      env.wait_cycles(3000 + $urandom_range(1000, 0));
+
+      // The stimulus: the QP is granted in the cycles just before its destroy
+      earlier = count_grants(victim, vif.cycle - 1000, vif.cycle);
+      if (earlier == 0) st.error($sformatf("QP %0d not granted in the 1,000 cycles before its destroy", victim));
+
+      timed_destroy(victim);
+      write_cycle = env.cmd_performed;
+      record = env.destroy_record;
+      busy = env.cmd_busy_sample;
+      done = env.cmd_done_sample;
+      stop_backlog(victim);
+      idle_wait(2000);
+
+      for (int g = from; g < env.tp.grant_log.size(); g++) begin
+        vg_grant_rec_t r = env.tp.grant_log[g];
+        if (r.qpn != victim || r.cycle < write_cycle) continue;
+        n_write++;
+        if (r.cycle > record) n_record++;
+        if (r.shown > busy) n_busy++;
+        if (done != 0 && r.shown >= done) n_done++;
+      end
+      $display(
+          "MEASURED: round %0d: QP %0d granted %0d times in the 1,000 cycles before its destroy, CMD write at %0d, trace record %0d, CMD_BUSY high at %0d and low at %0d; grants taken from the CMD write %0d, after the trace record %0d, shown after the last busy read %0d, shown from the first done read on %0d",
+          round, victim, earlier, write_cycle, record, busy, done, n_write, n_record, n_busy, n_done);
+      after_write += n_write;
+      after_record += n_record;
+      after_busy += n_busy;
+      after_done += n_done;
+      if (done == 0) st.error($sformatf("destroy %0d of QP %0d never seen complete", round, victim));
+      if (n_done != 0)
+        st.error($sformatf(
+                 "destroy %0d: %0d grants of QP %0d presented after CMD_BUSY fell", round, n_done,
+                 victim));
+    end
+    $display(
+        "MEASURED: %0d destroys of a QP kept in its class head: %0d grants from the CMD write, %0d after the trace record, %0d shown after the last busy read, %0d shown after CMD_BUSY fell",
+        ROUNDS, after_write, after_record, after_busy, after_done);
+  endtask
 endclass
