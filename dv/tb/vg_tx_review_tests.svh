@@ -595,14 +595,15 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // The load of tx_throughput_dcqcn with +settle, 8,192 QPs over the 8 classes, and one QP
-  // destroyed every 12,000 cycles at a random point. Around each destroy we log grants per
-  // cycle and the longest run without a grant while a QP is due, and hold the port to the
-  // grant-gap rule throughout.
+  // The load of tx_throughput_dcqcn with +settle, 8,192 QPs over the 8 classes, and 24 QPs
+  // (+destroys=N) destroyed one by one, 4,000 to 7,000 cycles apart so that they land at
+  // random points of the calendar walk. Around each destroy we log grants per cycle and the
+  // longest run without a grant while a QP is due, and hold the port to the grant-gap rule
+  // throughout.
   task automatic test_destroy_loaded();
-    localparam int unsigned DESTROYS = 6;
-    localparam int unsigned SPACING = 12_000;
+    localparam int unsigned SPACING = 4000;
     localparam int unsigned AROUND = 2000;
+    int unsigned destroys = 24;
     localparam int unsigned TAIL = 20_000;
     int unsigned qpns[$], rate_of[int], victims[$];
     longint unsigned first, last_done = 0;
@@ -611,15 +612,18 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     int unsigned starved = 0, longest, worst_quiet;
     string text;
 
+    int unsigned longest_any = 0;
+    void'($value$plusargs("destroys=%d", destroys));
+
     bring_up();
     axi.max_delay = 0;
     load_classes(8, st.num_qp, qpns, rate_of);
     start_watch(qpns, rate_of);
     first = vif.cycle;
 
-    for (int i = 0; i < DESTROYS; i++) begin
-      int unsigned q = 1000 + 1001 * i;
-      wait_until(first + (i + 1) * SPACING + $urandom_range(4000, 0));
+    for (int i = 0; i < destroys; i++) begin
+      int unsigned q = (1000 + 337 * i) % st.num_qp;
+      wait_until(vif.cycle + SPACING + $urandom_range(3000, 0));
       span_first.push_back(vif.cycle);
       windowed_destroy(q);
       stop_backlog(q);
@@ -632,7 +636,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     @(posedge vif.clk);
 
     // Each destroy against the same span just before it
-    for (int i = 0; i < DESTROYS; i++) begin
+    for (int i = 0; i < destroys; i++) begin
       int unsigned quiet;
       text = port_summary(span_first[i] - AROUND, span_first[i] - 1, quiet);
       $display("MEASURED: %0d cycles before destroy %0d: %s", AROUND, i, text);
@@ -641,7 +645,11 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
                i, victims[i], span_first[i], span_last[i] + 64, text);
       text = port_summary(span_last[i] + 65, span_last[i] + 64 + AROUND, quiet);
       $display("MEASURED: %0d cycles after destroy %0d: %s", AROUND, i, text);
+      if (longest > longest_any) longest_any = longest;
     end
+    $display(
+        "MEASURED: %0d destroys, longest run without a grant while a QP was due from a CMD write to 64 cycles after CMD_BUSY was seen low: %0d cycles",
+        destroys, longest_any);
     text = port_summary(first, span_first[0] - 1, worst_quiet);
     $display("MEASURED: before the first destroy, cycles %0d to %0d: %s", first, span_first[0] - 1,
              text);
