@@ -692,7 +692,8 @@ grant, and the least margin. A group whose corrections are never followed by a g
 since the check would then test nothing. The tests that declare their QPs are
 ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
 ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``,
-``top_tx_window_sweep``, both ``top_tx_throughput_dcqcn`` tests and the three tests below.
+``top_tx_window_sweep``, both ``top_tx_throughput_dcqcn`` tests, the three tests below
+and ``top_tx_alt_jump``.
 
 ``model_selftest_tx`` paces one QP by the rule at four rates, with corrections that land at
 random within 54 cycles, reports up to 60 cycles late and grants held off at random. It
@@ -937,6 +938,96 @@ list.
        full-width model fires in every cycle from 9 cycles after the fifth report is accepted
        to the QP's next grant, which comes 65,743 cycles (197 us) after the latest cycle the
        rule allows
+
+Length switches and destroys under load
+---------------------------------------
+
+These three tests come from the design review. The first asks whether grants that overtake
+their positive corrections can make a lone QP fast over a window. The other two destroy QPs
+while every other QP of the block is backlogged, once to see how long the port goes without
+a grant during the destroy and once for a QP that the pacer keeps in its class head.
+
+``top_tx_alt_jump`` sends runs of 120 packets of 162 bytes and 24 packets of 4,194 bytes in
+turn, each reported at once (``+short_run=N`` and ``+long_run=N`` change the runs). The QP is
+due every 1.1 cycles during a short run, and a new head length applies only some cycles
+after its report, so the first grants of each long run are charged 162 bytes and corrected by
++4,032 (80.6 ns at 400 Gb/s). The window rate uses the lengths sent.
+
+The two destroy tests build the load of ``top_tx_throughput_dcqcn`` with ``+settle`` and read
+``TIME_LO`` once to place the timebase. From then on the testbench keeps *D* of section Grants
+for every QP from the grants and the reports, and logs every cycle as a grant, a ready cycle
+without a grant while some backlogged QP is due, a ready cycle with none due, or a cycle
+without ``gnt_ready_i`` or with a CNP request. The same watch applies the grant-gap rule. A
+QP counts as waiting from 64 + 4k cycles after it is due with k taken as every other
+backlogged QP, which is never fewer than the rule's k, and the wait stops inside a command
+window. Each command window runs from the ``CMD`` write to 64 cycles after the first
+``CMD_STATUS`` read that saw the command done. A class is left out for 64 cycles after a
+report that changes a length, empties a QP or carries a positive ``adj``. Note that with
+8,192 QPs a QP waits 32,828 cycles before it counts, and with mixed lengths every class gets
+a report that changes a length far more often than every 64 cycles. The rule therefore counts
+no cycle under this load. The test still applies it and prints the count.
+
+For ``top_tx_destroy_granted`` the fall of ``CMD_BUSY`` lies after the last ``CMD_STATUS``
+read that saw it high and no later than the first that saw it low. The test polls with no
+added AXI delay, so the two reads are 5 cycles apart. A grant of the destroyed QP first shown
+at or after the first read that saw the command done fails. Grants taken after the ``CMD``
+write, after the destroy's trace record and shown after the last busy read are printed per
+destroy. Use case 4 of the requirements says that a destroyed QP is granted no further
+packets, and the interface specification places that point at the fall of ``CMD_BUSY``, so
+grants between the trace record and the fall are measured and not failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_alt_jump``
+     - One QP alone in static class 3 at 400 Gb/s, 162- and 4,194-byte packets in runs of 120
+       and 24, reports at once, 150,000 cycles measured.
+     - At least one grant corrected, every 100 us window within 0.5%, and the departure
+       check with the rule for positive corrections below 128 ns.
+   * - ``top_tx_destroy_loaded``
+     - 8,192 QPs over the 8 DCQCN classes at 2.1 to 3.65 times their fair share, 162 to
+       4,194 bytes mixed in every QP with reports in time. 24 QPs of all classes are
+       destroyed one at a time, 4,000 to 7,000 cycles apart (``+destroys=N``).
+     - The destroy bound, the grant-gap rule, and a grant of every QP left in the 20,000
+       cycles after the last destroy. Grants per ready cycle and the longest run without a
+       grant while a QP is due are printed for each destroy's command window and for the
+       2,000 cycles before and after it.
+   * - ``top_tx_destroy_granted``
+     - The same load on classes 0 to 6 (8,191 QPs). QP 8191 is alone in static class 7 at
+       400 Gb/s with 162-byte packets, so it stays in its class head. It is destroyed 3,000
+       to 4,000 cycles after it is backlogged, then re-created, four times.
+     - The QP granted in the 1,000 cycles before each destroy, the destroy bound, and no
+       grant of the QP shown from the first read that saw the destroy done. The
+       transport model also fails any grant of a QP that is no longer created.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the current RTL
+   * - ``top_tx_alt_jump``
+     - passes: 174 of 26,944 grants corrected over 187 switches, one per switch, windows
+       399.90 to 400.08 Gb/s (worst 0.026%), least departure margin 12.17 ns
+   * - ``top_tx_destroy_loaded``
+     - passes: destroys done within 644 cycles of their ``CMD`` write (least margin 15,832
+       cycles), no cycle counted by the grant-gap rule. Inside the command windows 0.16 to
+       0.71 grants per ready cycle and runs without a grant while QPs were due of 26 to
+       584 cycles. In the 2,000 cycles after each window at least 1,898 grants and no such
+       run over 1 cycle
+   * - ``top_tx_destroy_granted``
+     - passes: 498 to 577 grants of the QP in the 1,000 cycles before each destroy, 72
+       grants after the ``CMD`` writes and 51 after the trace records (6 to 17 per destroy),
+       none shown after the last busy read
+
+Of the 24 destroys of ``top_tx_destroy_loaded``, 21 were seen done 94 to 109 cycles after
+their ``CMD`` write and held the port back for runs of 26 to 46 cycles. The other three took
+up to 214, 324 and 644 cycles, with runs of 149, 155 and 584 cycles. The bound of section
+Destroy time is 16,480 cycles at this load and the grant-gap rule does not count inside a
+command window, so the specification allows these runs. The results were taken with
+``nice -n 10 python3 dv/run_tests.py -j 2`` and the test names above.
 
 Soak test
 ---------
