@@ -706,7 +706,8 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
 
       // The stimulus: the QP is granted in the cycles just before its destroy
       earlier = count_grants(victim, vif.cycle - 1000, vif.cycle);
-      if (earlier == 0) st.error($sformatf("QP %0d not granted in the 1,000 cycles before its destroy", victim));
+      if (earlier == 0)
+        st.error($sformatf("QP %0d not granted in the 1,000 cycles before its destroy", victim));
 
       timed_destroy(victim);
       write_cycle = env.cmd_performed;
