@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from vgmodel.notify import PortReplay, spacing_violations  # noqa: E402
 from vgmodel.pacing import (UNITS_PER_NS, DepartureBound, cycle_ns,  # noqa: E402
                             every_window_rates, gbps, interval_nearest, interval_value,
-                            jain_index, next_departure)
+                            jain_index, next_departure, reference_interval)
 
 TOLERANCE = Fraction(5, 1000)
 QUEUE_DEPTH = 64
@@ -21,7 +21,9 @@ STALE_CYCLES = 40_000
 OCCUPANCY_SLACK = 4
 
 # Interface specification, section Backlog reports: a correction reaches the schedule
-# pipeline within 52 cycles of its report, and a QP in a class head register two cycles later
+# pipeline within 52 cycles of its report, and a QP in a class head register two cycles later.
+# A positive correction below 128 ns is charged at the latest after the first grant taken
+# that many cycles after its report.
 CORRECTION_LIMIT_CYCLES = 52 + 2
 
 # A grant's departure is computed within this many cycles of the grant, with now taken at
@@ -34,6 +36,16 @@ DEPARTURE_LATE_CYCLES = 4
 # short for the pacer's truncation
 NOW_LAG = 4
 DEPARTURE_FRACTION = Fraction(1, 1 << 16)
+
+
+# Interface specification, section Grants: a QP counts as waiting 64 + 4k cycles after it is
+# due, and at most 8 counted cycles in a row pass without a grant. A report that changes the
+# length, empties the QP or carries a positive adj keeps its class out of the count for 64
+# cycles.
+WAIT_CYCLES = 64
+RUN_CYCLES = 8
+REPORT_WINDOW_CYCLES = 64
+SLOT_NS = 16
 
 
 def read_rows(path, width):
@@ -106,7 +118,8 @@ class Checker:
         with its corrections landing anywhere inside their limit."""
         mant, exp = interval_nearest(rate)
         model = DepartureBound(self.tb_inc, mant, exp, allowance_ns, CORRECTION_LIMIT_CYCLES,
-                               DEPARTURE_EARLY_CYCLES, DEPARTURE_LATE_CYCLES)
+                               DEPARTURE_EARLY_CYCLES, DEPARTURE_LATE_CYCLES,
+                               reference_interval(rate))
         events = [(cycle, 1, (length, adj)) for cycle, length, adj in self.load_reports()[qpn]]
         events += [(shown, 0, (taken, length)) for shown, taken, length in self.load_shown()[qpn]]
 
@@ -160,6 +173,74 @@ class Checker:
                 self.fail(f"{label}: no grant was held to a departure bound")
             if reported and not counted:
                 self.fail(f"{label}: no correction was followed by a grant")
+
+    def latest(self, label, qpn, rate, allowance_ns, stamp_cycle, stamp_ns, last):
+        """Every grant of a lone QP of a static or DCQCN class at a fixed rate, gnt_ready_i high
+        and no CNP request, comes by the latest cycle the grant-gap rule allows after its
+        reference departure D. The timebase is taken from a TIME_LO read sampled at
+        stamp_cycle, and now is placed one cycle early, so a deadline is never too early."""
+        ivl = reference_interval(rate)
+
+        def now(cycle):
+            return stamp_ns + (cycle - stamp_cycle - 1) * self.ns_per_cycle
+
+        def deadline(d, windows):
+            slot_end = (d // SLOT_NS + 1) * SLOT_NS
+            due = stamp_cycle + 1 + int((slot_end - stamp_ns) // self.ns_per_cycle)
+            while now(due) <= slot_end:
+                due += 1
+            end = due + WAIT_CYCLES + RUN_CYCLES + 1
+            end += sum(REPORT_WINDOW_CYCLES + 1 for w in windows if w + REPORT_WINDOW_CYCLES >= due)
+            return due, end
+
+        events = [(cycle, 0, (length, adj)) for cycle, length, adj in self.load_reports()[qpn]]
+        events += [(taken, 1, (length, 0)) for _, taken, length in self.load_shown()[qpn]]
+        events.sort(key=lambda e: (e[0], e[1]))
+        d = None
+        head = 0
+        windows = []
+        checked = 0
+        worst = None
+        late = []
+        for cycle, kind, (length, adj) in events:
+            if kind == 0:
+                if length != head or adj > 0:
+                    windows.append(cycle)
+                if length and not head and d is not None:
+                    d = max(d, now(cycle))
+                elif length and d is None:
+                    d = now(cycle)
+                if d is not None and adj > 0:
+                    d += adj * ivl
+                head = length
+                continue
+            if d is None:
+                continue
+            due, end = deadline(d, windows)
+            checked += 1
+            if worst is None or cycle - end > worst[0]:
+                worst = (cycle - end, cycle, due)
+            if cycle > end:
+                late.append((cycle, due, end))
+            d = max(d, now(cycle)) + length * ivl
+            windows = [w for w in windows if w + REPORT_WINDOW_CYCLES >= cycle]
+        if head and d is not None:
+            due, end = deadline(d, windows)
+            if end < last:
+                late.append((None, due, end))
+        if worst:
+            print(f"MEASURED: latest grant {label}: QP {qpn}, {checked} grants held to the "
+                  f"grant-gap rule, closest {-worst[0]} cycles before its deadline (grant at "
+                  f"cycle {worst[1]}, due at {worst[2]})")
+        if not checked:
+            self.fail(f"{label}: no grant of QP {qpn} was held to the grant-gap rule")
+        for cycle, due, end in late[:10]:
+            if cycle is None:
+                self.fail(f"{label}: QP {qpn} due at cycle {due} and not granted by cycle {end} "
+                          f"nor by the end of the run at {last}")
+            else:
+                self.fail(f"{label}: QP {qpn} due at cycle {due}, granted at cycle {cycle}, "
+                          f"{cycle - end} cycles after the latest cycle {end}")
 
     def rate(self, label, qpn, rate, first, last, pattern=None):
         grants = self.load_grants()[qpn]
@@ -315,6 +396,8 @@ def main():
             checker.departures(words[1], int(words[2]), int(words[3]), int(words[4]))
         elif kind == "departure":
             checker.departure(words[1], int(words[2]), int(words[3]), int(words[4]))
+        elif kind == "latest":
+            checker.latest(words[1], *(int(w) for w in words[2:8]))
         elif kind == "jain":
             checker.jain(words[1], int(words[2]), int(words[3]), float(words[4]),
                          [int(w) for w in words[5:]])

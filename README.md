@@ -204,7 +204,8 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 Every test in `make test` passes in the team's simulator and in the simulator that counts
 coverage, except those marked as known issues in the test list and reported as such
 (`top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn`,
-`top_tx_alt_alone`, `top_tx_alt_alone_late`, `top_tx_alt_class_late`). The list below holds the targets not yet met, the checks not yet run
+`top_tx_alt_alone`, `top_tx_alt_alone_late`, `top_tx_alt_class_late`,
+`top_tx_destroy_corr_storm_busy`, `top_tx_destroy_slow_class`, `top_tx_head_neg_wrap`). The list below holds the targets not yet met, the checks not yet run
 and the weaknesses we know of.
 
 | issue | reason or status |
