@@ -622,15 +622,17 @@ figures except where noted, since its random numbers differ.
        of it
      - 13 s
    * - ``top_tx_throughput_dcqcn_settled``
-     - fails (known issue): 1.0000 grants per cycle at 1,122 bytes, 0.9638 with mixed
-       lengths, in 2,172 single missed cycles, every QP granted. The coverage simulator has
-       not been run on this RTL
-     - 48 s
+     - fails (known issue): 1.0000 grants per cycle at 1,122 bytes, 0.9529 with mixed
+       lengths, in 573 single missed cycles and about ten runs of 79 or more cycles with no
+       grant at all. The longest run is 524 cycles (500 in the coverage simulator), and
+       5,648 QPs (5,623) were eligible by the departure rule in it
+     - 27 s
    * - ``top_tx_throughput_dcqcn``
-     - fails (known issue): 0.7304 grants per cycle, 14 QPs without a grant. The waiting
-       reports grow from 23,749 to 43,682 in the window and 33,606 of 43,822 grants are
-       charged a stale length. The coverage simulator has not been run on this RTL
-     - 42 s
+     - fails (known issue): 0.7318 grants per cycle, 11 QPs without a grant (0.7325 and 13,
+       12 in the coverage simulator, before the wait for positive corrections). The
+       waiting reports grow from 23,684 to 43,897 in the window and 33,987 of 43,950
+       grants are charged a stale length
+     - 28 s
 
 A QP placed in a calendar slot keeps that slot when a correction arrives, which is on the
 known issues list. A negative correction therefore leaves the QP waiting out the full charged

@@ -117,7 +117,7 @@ TESTS = [
          "after the start, every grant needs a correction and about 0.73 grants per cycle are "
          "left", **TB),
     Test("top_tx_throughput_dcqcn_settled", plusargs=["+test=tx_throughput_dcqcn", "+settle"],
-         post=[TX_CHECK], seed=115, known_issue="with packet lengths mixed in every QP about 0.96 "
+         post=[TX_CHECK], seed=115, known_issue="with packet lengths mixed in every QP about 0.95 "
          "grants per cycle, with reports in time and no correction", **TB),
 
     # Alternating lengths with corrections in flight, one QP at 400 Gb/s and 32 in a class

@@ -35,7 +35,6 @@ module vg_pacer_class
     // Arbiter
     output logic  head_valid_o,
     output head_t head_o,
-    output logic  head_next_o,
     input  logic  take_i,
 
     // Updates, already filtered to this class
@@ -353,13 +352,6 @@ module vg_pacer_class
     end
   end
 
-
-  // The class has more to send after a take in this cycle: another QP is queued or listed,
-  // or this one stays with a short gap. Without it the arbiter gives up the class after the
-  // take rather than keep it selected for a cycle with nothing to present. It says nothing
-  // about a QP that is merely late to arrive, because a class that leaves with deficit left
-  // gets no new credit at its next visit.
-  assign head_next_o = candidate || list_nonempty || (gap_ok && gap_small);
 
   // Granted QP going to the ring
   assign ring_push = to_ring;

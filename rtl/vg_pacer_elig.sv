@@ -207,36 +207,16 @@ module vg_pacer_elig
     end
   end
 
-  // A class whose queue has run dry goes first, because its head is about to fall idle. Next
-  // comes a class that loaded its head from the queue in the last cycle. A class granted on
-  // consecutive cycles needs a pop in every one of them, because its queue covers no more than
-  // the four-cycle credit loop, so one pop given to a class that is only topping up its queue
-  // leaves its head empty three cycles later. A class with entries queued and no load can wait.
-  logic [NUM_TC-1:0][PF_CNT_W-1:0] pf_free_q;
-  logic [NUM_TC-1:0] pf_push_q;
-  logic [NUM_TC-1:0] class_loaded;
+  // A class whose prefetch queue has run dry goes first. Its head is about to fall idle, while
+  // a class with entries queued can wait a few cycles without losing a grant.
   logic [NUM_TC-1:0] class_dry;
   logic [NUM_TC-1:0] class_first;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_free_q <= {NUM_TC{PF_CNT_W'(CFG.prefetch_depth)}};
-      pf_push_q <= '0;
-    end else begin
-      pf_free_q <= pf_free_i;
-      pf_push_q <= pf_push_o;
-    end
-  end
-
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
-      class_loaded[cls] = (pf_free_i[cls] + PF_CNT_W'(pf_push_q[cls])) != pf_free_q[cls];
       class_dry[cls] = (32'(pf_free_i[cls]) == CFG.prefetch_depth) && (inflight[cls] == '0);
     end
     class_first = class_ready & class_dry;
-    if (class_first == '0) begin
-      class_first = class_ready & class_loaded;
-    end
     if (class_first == '0) begin
       class_first = class_ready;
     end

@@ -29,7 +29,6 @@ module vg_pacer_head
     // Arbiter
     output logic  [NUM_TC-1:0] head_valid_o,
     output head_t [NUM_TC-1:0] head_o,
-    output logic  [NUM_TC-1:0] head_next_o,
     input  logic               take_i,
     input  logic  [  TC_W-1:0] take_tc_i,
 
@@ -110,7 +109,6 @@ module vg_pacer_head
         .walk_lagging_i(walk_lagging_i),
         .head_valid_o(head_valid_o[cls]),
         .head_o(head_o[cls]),
-        .head_next_o(head_next_o[cls]),
         .take_i(take_i && take_tc_i == TC_W'(cls)),
         .len_snoop_i(len_snoop_i && len_upd_i.cls == TC_W'(cls)),
         .len_upd_i(len_upd_i),

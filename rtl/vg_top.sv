@@ -160,7 +160,6 @@ module vg_top
 
   // Pacer heads and CNP requests
   logic [NUM_TC-1:0] head_valid;
-  logic [NUM_TC-1:0] head_next;
   vg_head_t [NUM_TC-1:0] head;
   logic take;
   logic [TC_W-1:0] take_tc;
@@ -452,7 +451,6 @@ module vg_top
       .ivl_i             (ivl_upd),
       .head_valid_o      (head_valid),
       .head_o            (head),
-      .head_next_o       (head_next),
       .take_i            (take),
       .take_tc_i         (take_tc),
       .qp_done_o         (qp_done),
@@ -477,7 +475,6 @@ module vg_top
       .pfc_i             (pfc_pause_i),
       .head_valid_i      (head_valid),
       .head_i            (head),
-      .head_next_i       (head_next),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (np_cnp_valid),

@@ -20,7 +20,6 @@ module vg_txarb
     // Class heads from the pacer
     input  logic  [NUM_TC-1:0] head_valid_i,
     input  head_t [NUM_TC-1:0] head_i,
-    input  logic  [NUM_TC-1:0] head_next_i,
     output logic               take_o,
     output logic  [  TC_W-1:0] take_tc_o,
 
@@ -339,9 +338,6 @@ module vg_txarb
     for (int k = 1; k <= MAX_ROUNDS; k++) begin
       taken_short |= other_fewest[k] ? taken_credit[k-1] : '0;
     end
-    if (taken_positive[0]) begin
-      taken_short = taken_credit[0];
-    end
     for (int c = 0; c < NUM_TC; c++) begin
       if (sel_onehot_q[c]) begin
         other_state.deficit[c] = taken_short;
@@ -387,16 +383,7 @@ module vg_txarb
     end
   end
 
-  // A class stays selected after its take only if it will show a head in the next cycle.
-  // Otherwise the next cycle would go without a grant, because heads of other classes are
-  // only picked up by the registered decision. A class that leaves with deficit left keeps
-  // it, unchanged, for its next visit.
-  logic own_next;
-  logic own_stays;
-
-  assign own_next = (sel_onehot_q & head_next_i) != '0;
-  assign own_stays = own_wins && (own_next || other_ready == '0);
-  assign taken_state = own_stays ? own_state : other_state;
+  assign taken_state = own_wins ? own_state : other_state;
 
   // Held grant
   arb_state_t hold_state;

@@ -6,9 +6,7 @@ Transmit arbiter (``vg_txarb``)
 notification point or to the head of one traffic class. The pacer offers one head per class
 (``head_valid_i``, ``head_i``). The arbiter keeps a registered selected class and presents
 that class's head as the grant, so a class can be granted in consecutive cycles while the
-pacer shows its next head in the cycle after each take. The pacer also says per class
-whether a take in this cycle leaves it a head to show in the next (``head_next_i``), and the
-arbiter keeps a class selected after a take only when it does.
+pacer shows its next head in the cycle after each take.
 
 Registered state
 ================
@@ -51,8 +49,7 @@ At the clock edge the selection and deficits move on:
   was a take.
 
 The decision keeps the selected class while it still has a head, is not paused and its
-deficit is above zero. After a take it also needs ``head_next_i`` of that class, unless no
-other class is eligible. Otherwise the classes that have a head and are not paused are looked
+deficit is above zero. Otherwise the classes that have a head and are not paused are looked
 at in round-robin order starting after ``sel_q``, so the old class comes last. Each visit
 adds ``weight`` x 4,096 to a deficit that is zero or negative. A class whose deficit is still
 not positive after one visit needs more rounds, and when every class is in that state we do
@@ -69,9 +66,8 @@ is served ahead of classes that show a head in the same cycle. None of them had 
 idle cycle, so the service and byte share bounds, which are stated for classes with a head in
 every cycle, do not change.
 
-A class can only be positive at a visit if it was paused while selected, or if it left after
-a take with deficit left because the pacer had no next head for it. It then takes its turn
-with what it has left and gets no new credit, because crediting it again let a class of
+A class can only be positive at a visit if it was paused while selected. It then takes its
+turn with what it has left and gets no new credit, because crediting it again let a class of
 weight 255 overflow its deficit after three such pauses. In the logic this only changes the
 first-round value of a positive class (``visit_credit``); its round flags are the same
 either way. Deficits therefore lie between -16,383 and 255 x 4,096, so four rounds always
@@ -119,9 +115,7 @@ Three decisions are built side by side and ``gnt_ready_i`` picks one at the end:
 
 After a take, only the selected class's numbers depend on the head length. That class comes
 last in the visiting order, so it is selected again only if it needs fewer rounds than
-every other eligible class (or keeps a positive deficit, or is alone), and, unless it is
-alone, only with ``head_next_i`` set. A class that leaves with a positive deficit keeps it
-unchanged for its next visit instead of being credited the rounds the others needed. We therefore search
+every other eligible class (or keeps a positive deficit, or is alone). We therefore search
 over the other classes without the length, and the length only chooses between that result
 and "the old class wins after *r* rounds". For example, with the old class needing 2 rounds
 after its packet and the best other class needing 2 as well, the other class wins, because
@@ -173,21 +167,15 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 307.3
      - 817.3
      - not run
-   * - parked selection
+   * - parked selection (current)
      - 4,092
      - 569
      - 96.3
      - 690.6
      - not run
-   * - class kept only with ``head_next_i`` (current)
-     - 4,060
-     - 566
-     - 185.6
-     - 767.3
-     - not run
 
-The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the last
-two rows from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
+The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
+row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
 on paths that start at registers, and the run-to-run spread of synthesis is larger than that.
 The parked selection puts a multiplexer behind the test that no class has an unpaused head,
 which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The full top has not been synthesized with the rule yet.

@@ -57,7 +57,6 @@ module fv_calendar
   logic bl_ready;
   logic [NUM_TC-1:0] head_valid;
   vg_head_t [NUM_TC-1:0] head;
-  logic [NUM_TC-1:0] head_next;
   logic take;
   logic [TC_W-1:0] take_tc;
   logic qp_done;
@@ -91,7 +90,6 @@ module fv_calendar
       .ivl_i             (ivl_i),
       .head_valid_o      (head_valid),
       .head_o            (head),
-      .head_next_o       (head_next),
       .take_i            (take),
       .take_tc_i         (take_tc),
       .qp_done_o         (qp_done),
@@ -115,7 +113,6 @@ module fv_calendar
       .pfc_i             (pfc_i),
       .head_valid_i      (head_valid),
       .head_i            (head),
-      .head_next_i       (head_next),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (1'b0),

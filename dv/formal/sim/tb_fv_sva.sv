@@ -31,7 +31,6 @@ module tb_fv_sva;
   // Arbiter
   logic [NUM_TC-1:0] pfc;
   logic [NUM_TC-1:0] head_valid;
-  logic [NUM_TC-1:0] head_next;
   vg_head_t [NUM_TC-1:0] head;
   logic arb_cnp_valid;
   vg_cnpreq_t arb_cnp;
@@ -68,7 +67,6 @@ module tb_fv_sva;
       .pfc_i             (pfc),
       .head_valid_i      (head_valid),
       .head_i            (head),
-      .head_next_i       (head_next),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (arb_cnp_valid),
@@ -210,7 +208,6 @@ module tb_fv_sva;
     if (!rst_n) begin
       pfc <= '0;
       head_valid <= '0;
-      head_next <= '0;
       head <= '0;
       arb_cnp_valid <= 1'b0;
       arb_cnp <= '0;
@@ -243,7 +240,6 @@ module tb_fv_sva;
         arb_cnp_valid <= chance(20);
         arb_cnp <= '{qpn: QPN_W'($urandom), tc: TC_W'($urandom)};
       end
-      head_next <= NUM_TC'($urandom);
       builder_ready <= chance(80);
       gnt_ready <= chance(75);
 
@@ -561,7 +557,6 @@ module tb_fv_sva;
   logic cal_ivl_valid;
   vg_ivl_upd_t cal_ivl;
   logic [NUM_TC-1:0] cal_head_valid;
-  logic [NUM_TC-1:0] cal_head_next;
   vg_head_t [NUM_TC-1:0] cal_head;
   logic cal_take;
   logic [TC_W-1:0] cal_take_tc;
@@ -609,7 +604,6 @@ module tb_fv_sva;
       .ivl_i             (cal_ivl),
       .head_valid_o      (cal_head_valid),
       .head_o            (cal_head),
-      .head_next_o       (cal_head_next),
       .take_i            (cal_take),
       .take_tc_i         (cal_take_tc),
       .qp_done_o         (cal_done),
@@ -633,7 +627,6 @@ module tb_fv_sva;
       .pfc_i             (cal_pfc),
       .head_valid_i      (cal_head_valid),
       .head_i            (cal_head),
-      .head_next_i       (cal_head_next),
       .take_o            (cal_take),
       .take_tc_o         (cal_take_tc),
       .cnp_valid_i       (1'b0),

@@ -127,7 +127,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9638 and 0.7304 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9569 and 0.7297 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -214,7 +214,7 @@ and the weaknesses we know of.
 | layout | the pacer's unit layout does not close, at BC hold only. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins (the platform's ends 78 of its pins 24 nm from a 96 nm stripe, where the technology asks 72 nm), the pacer routed with no DRC violation for the first time: WC setup +17.8 ps, WC hold +2.8 ps, BC setup +576.7 ps, BC hold -3.2 ps (total -4.9 ps), routed netlist proved equal under the allowance (`make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`, RTL before the wait buffer and the narrow head loop). A run with a 15 ps hold margin had not routed when these notes were written. The other ten units close with the platform's abstract |
 | corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
 | alternating lengths | a positive correction on its way keeps the QP from being presented. One QP alone at 400 Gb/s with 162- and 226-byte packets alternating therefore gets 86.1 Gb/s with reports at once and 236 Gb/s with reports 40 cycles late (`top_tx_alt_alone`, `_late`), and 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are 2.7% to 19.9% off (`top_tx_alt_class_late`). A correction small enough to be charged at the next take instead of holding the head has not been built |
-| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9638 grants per cycle (`top_tx_throughput_dcqcn_settled`): a class granted on consecutive cycles finds its release register full or its prefetch queue a pop short (pacer unit document, Open issues). From a cold start 0.7304 (`top_tx_throughput_dcqcn`), because the transport's reports never catch up: corrections get one schedule slot in four, and the rule that would let them catch up has not been chosen |
+| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`), and 0.7297 from a cold start, where the transport's reports never catch up and every grant needs a correction (`top_tx_throughput_dcqcn`) |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | narrow head loop | a held QP whose departure gets several large negative corrections in a row can wrap the 19-bit difference from the floor and be granted about 198 us late (design review, row 23, needs reports about 200 us late). `vg_pacer_class` keeps a simulation model of the full departure that reports it |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
