@@ -145,16 +145,10 @@ TESTS = [
     Test("top_tx_destroy_corr_storm", plusargs=["+test=tx_destroy_corr_storm"], post=[TX_CHECK],
          seed=151, **TB),
     Test("top_tx_destroy_slow_class", plusargs=["+test=tx_destroy_slow_class"], post=[TX_CHECK],
-         seed=152, known_issue="with the ten destroys 10 of the 120 QPs miss their rates, the "
-         "worst windows 16.3% low at 2 Gb/s, 12.7% at 5 Gb/s and 3.2% at 10 Gb/s, and without "
-         "them all are within 0.14%, as when a destroy ends every wait in the wait buffer",
-         **TB),
+         seed=152, **TB),
     Test("top_tx_destroy_corr_storm_busy", plusargs=["+test=tx_destroy_corr_storm",
                                                      "+per_class=2", "+fast_gbps=80", "+step=4"],
-         post=[TX_CHECK], seed=154, known_issue="CMD_BUSY is still high 36,758 cycles after the "
-         "destroy's trace record against a bound of 162, and after the testbench gives up one "
-         "fast QP of each class and all 16 calendar QPs get no grant, as when the settle never sees the return path and the schedule "
-         "pipeline empty together", **TB),
+         post=[TX_CHECK], seed=154, **TB),
     Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
          known_issue="five -16,319-byte corrections back to back wrap the head's narrow "
          "departure: the pacer's departure model assertion fires and the QP is granted 65,743 "
