@@ -333,30 +333,15 @@ Eligible lists and prefetch
 ---------------------------
 
 Each class has ``CFG.sublists`` doubly linked eligible sub-lists with heads and tails in
-flops, so an append takes one cycle. The pop engine picks one class per cycle, among classes
-with a free prefetch entry not yet covered by a pop in flight and a sub-list that is not
-waiting for a read, and reads the next pointer, the departure copy, the interval and the head
-length of the popped QP. Two cycles later the entry is pushed into the class's prefetch
-queue. The credit loop (pop, push, load, free) is four cycles, which ``CFG.prefetch_depth`` =
-4 just covers at one grant per cycle, so a class granted on consecutive cycles needs a pop in
-every one of them. The pick therefore goes, in this order, to:
-
-* a class whose prefetch queue is empty with no pop in flight, because its head is about to
-  fall idle;
-* a class that loaded its head from the prefetch queue in the previous cycle, seen as a rise
-  of its free count that no push explains;
-* any other class, in rotation.
-
-A class with entries queued and no load (a paused class filling its queue, say) can wait.
-With rotation after the dry classes, a class granted on every cycle lost one pop in three to
-classes that were only topping up, and its head fell empty three cycles later. Putting the
-loading class ahead of the dry ones as well did better in
-``top_tx_throughput_dcqcn_settled`` (0.9792 grants per cycle against 0.9675, both with an
-earlier change to the release registers), but it can starve a class whose head has run empty.
-With no head that class is never selected, so a class granted on every cycle beside it loads
-on every cycle and keeps the pops for good.
-
-A popped QP whose head length has become zero still goes through the prefetch queue
+flops, so an append takes one cycle. The pop engine picks one class per cycle in rotation,
+among classes with a free prefetch entry and a sub-list that is not waiting for a read, and
+reads the next pointer, the departure copy, the interval and the head length of the popped QP.
+A class whose prefetch queue is empty with no pop in flight goes before the others, because
+its head is about to fall idle while a class with entries queued (or a paused class filling
+its queue) can wait.
+Two cycles later the entry is pushed into the class's prefetch queue. The credit loop (pop,
+push, load, free) is four cycles, which ``CFG.prefetch_depth`` = 4 just covers at one grant
+per cycle. A popped QP whose head length has become zero still goes through the prefetch queue
 and is sent back as idle by its head register.
 
 Head loop
@@ -484,16 +469,6 @@ slow QPs fall due together once per 1.3 us and the fast one must catch up within
 allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate lost for
 good.
 
-Each class therefore tells the arbiter whether it has more to send after a take in the
-current cycle (``head_next_o``): a QP in the prefetch queue or the ring, a non-empty eligible
-list, or a head QP that stays with a gap below 32 ns. The arbiter keeps a class selected
-after a take only with this set (Transmit arbiter, Each cycle), and otherwise moves to a
-class whose head is already shown. The signal does not cover a QP that is only late (a pop in
-flight, a release register that is busy), because a class that leaves with deficit left gets
-no new credit at its next visit and would lose its byte share. With those cases included,
-class 0 of ``top_tx_arb_pause`` (weight 255) fell 61,625,538 bytes short of its weight over
-66 whole rounds, against a bound of 4,193.
-
 A length update that changes the head's length holds back a new presentation from the
 cycle after the report leaves the input queue until the head has the new length (about four
 cycles). The transport reports after every grant, and without the hold a QP granted on
@@ -532,13 +507,11 @@ grant:
    * - cause
      - cycles
      - where
-   * - the arbiter's selected class loses its head while another class shows one, although
-       ``head_next_o`` was set at the take
+   * - the arbiter's selected class loses its head while another class shows one
      - 1
      - arbiter, which registers its selection
-   * - the class's prefetch queue ran dry while QPs wait on its eligible list (a short list
-       whose sub-lists wait for their reads, after a switch to a class whose queue was not
-       full, or after a destroy)
+   * - the class's prefetch queue ran dry while QPs wait on its eligible list (after a run of
+       grants to the class, or after a destroy)
      - up to 4 (pop, push, load, present)
      - pop engine
    * - a take with a stale gap after a length or interval change
@@ -547,9 +520,9 @@ grant:
    * - a correction for the head's QP is held
      - 1
      - head register
-   * - the head holds a QP that is not yet due (kept at a take when nothing could be loaded,
-       or with its charge deferred because the release register was full), a due QP has
-       since reached the prefetch queue, and the class's release register is still full
+   * - the head holds a QP that is not yet due (kept at a take when nothing could be loaded),
+       a due QP has since reached the prefetch queue, and the class's release register is
+       still full
      - until the return path picks the release register (up to 5 seen)
      - head register and return path
    * - a report changes the head's length
@@ -991,71 +964,28 @@ a 40-cycle report delay would mean granting before the correction is known. The 
 known issue.
 
 With 8,192 QPs and mixed packet lengths (``top_tx_throughput_dcqcn_settled``) the pacer
-gives 0.9638 grants per cycle. Before the cascade had a port of its own, a cascade took the
+gives 0.9569 grants per cycle. Before the cascade had a port of its own, a cascade took the
 fine level's only insert port and held up the schedule pipeline's returns for up to 524
-cycles, and the test gave 0.9529. No run without a grant is longer than one cycle, and the
-shortfall does not come from the calendar. The lengths of all QPs of a class follow one
-pattern in step, so a class's eligible list now and then runs empty while its QPs wait out
-4,194-byte gaps.
+cycles, and the test gave 0.9529. Now no run without a grant is longer than one cycle, and
+the remaining shortfall does not come from the calendar.
 
-We counted the cycles without a grant in the test's 60,000-cycle window with temporary
-probes in the simulation (not kept). In every one of them the arbiter had kept a class
-selected after its take, the head of that class held a QP whose slot had not passed, and
-another class showed a head. No cycle was lost to a missing head, a held correction, a
-length change, a positive correction on its way, a stalled schedule pipeline or insert FIFO,
-or a low ``bl_ready_o``. The table splits them by why the head kept its QP at
-the take.
+We counted the 2,585 cycles without a grant in the test's 60,000-cycle window with temporary
+probes in the simulation (not kept). In every one the arbiter had kept a class selected after
+its take, the head of that class held a QP whose slot had not passed, and another class
+showed a head. No cycle was lost to a missing head, a held correction, a length change, a
+stalled schedule pipeline or a low ``bl_ready_o``. In a run with a slightly different pop
+order (2,581 cycles), the head kept its QP because the eligible list was empty in 1,118 of
+them, because the pop for the class came late in 830, and because the class's release
+register was full in 633. The lengths of all QPs of a class follow one pattern in step, so a
+whole class waits out its 4,194-byte gaps at the same time.
 
-.. list-table:: Cycles without a grant in ``top_tx_throughput_dcqcn_settled``
-   :header-rows: 1
-
-   * - head kept its QP because
-     - before
-     - now
-   * - nothing to load, eligible list empty
-     - 1,118
-     - 0
-   * - nothing to load, QPs on the eligible list (pop late)
-     - 830
-     - 968
-   * - release register full, charge deferred
-     - 633
-     - 1,204
-   * - all
-     - 2,581
-     - 2,172
-   * - grants per cycle
-     - 0.9569
-     - 0.9638
-
-The split before comes from a run with an early version of the pop order, which gave 2,581
-cycles against the 2,585 of the unchanged RTL. The first row is gone because the arbiter now
-leaves a class with nothing more to send (``head_next_o``). The pop order moved the second
-row little, and it goes up and down with the traffic. We also tried draining the release
-register of the selected class first. With eight such picks allowed in a row past another
-full register, the third row fell to 10 and the test gave 0.9675, but from a cold start 84
-QPs went without a grant in the window against 14 without it. With two picks it gave 0.9682
-and none starved. This change belongs to the return path and has not been made.
-
-From a cold start (``top_tx_throughput_dcqcn``) the reports never catch up, and the pacer
-gives 0.7304 grants per cycle. The transport reports once per grant and the report port
-takes at most one report per cycle, so the reports after the first grants wait behind the
-8,192 first reports. Each QP is granted again before its report is taken, at the length of
-its last report, so nearly every report then carries a correction (33,606 of 43,822 grants
-were charged a stale length). Each correction takes a schedule pipeline operation, and while
-returns wait the corrections get one issue slot in four. Grants are then limited to about
-three per four cycles, one report is added per grant, and about one is taken per four
-cycles, so the reports waiting in the transport grow (23,749 at the start of the window,
-43,682 at the end). With activations and corrections ahead of the returns instead, an
-earlier version of the arbiter change gave 1.0000 with 85 reports waiting and no stale
-grant, because the grants then slow down until the reports have caught up. That rule broke
-``pacer_share``, whose transport sends corrections that follow no grant: an activated QP
-waited 11,868 cycles for its first offer (limit 256). A transport that merges its waiting
-reports per QP bounds the queue to one report per QP, but by a simple rate model it settles
-near the same rate, because a merged report still carries a correction. The rule the
-specification needs is a share in which corrections from late reports can outpace the grants
-that cause them, together with a bound that still holds against a transport like the one of
-``pacer_share``. It has not been chosen.
+Two changes were tried and not kept. An arbiter that leaves a class after its take unless the
+class says it has more to send, with a pop order that favours the class that loaded its head
+last, gave 0.9638. But the class leaving with deficit left then lost share, and a 1 Gb/s QP
+sharing an oversubscribed class with faster QPs had a window 0.526% low in
+``top_tx_destroy_corr_storm_busy`` (0.41% without the change). Draining the selected class's
+release register first gave up to 0.9682 but starved QPs from a cold start when more than two
+such picks were allowed in a row.
 
 A report accepted while its QP is still in its head or release register is not marked, so it
 extends no wait (see Waiting for the report). The wait stamp has 8 bits, so a kept QP whose
@@ -1299,9 +1229,3 @@ and +4.6 ps next on a class head's load (``pf_rd`` into ``head_near``). No regis
 subtract and no gap register was among its 200 worst endpoints (the 200th at +81.4 ps). Its
 layout estimate was +65.8 ps, from ``now_ns_i`` into a write enable of the coarse level's
 next table.
-
-``make synth SYNTH_TOPS=vg_pacer`` on the RTL with ``head_next_o`` and the pop order of
-Eligible lists and prefetch gave -96.6 ps at 46 endpoints: the late correction of a class
-head (``ring_late_match`` into ``pf_item``, logic unchanged), the fine walk's next-table read
-enable (-14.8 ps) and paths from ``now_ns_i``. No endpoint of the eligible lists or of
-``head_next_o`` was among the 200 worst. The full top has not been run on this RTL.
