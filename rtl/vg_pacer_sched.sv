@@ -73,7 +73,9 @@ module vg_pacer_sched
   localparam int unsigned INS_DEPTH = 8;
   localparam int unsigned INS_CNT_W = $clog2(INS_DEPTH + 1);
   localparam int unsigned CTL_DEPTH = 4;
-  localparam int unsigned SHARE_W = 2;
+  localparam int unsigned SHARE_W = 3;
+  localparam logic [2**SHARE_W-1:0] REPORT_SLOTS = 8'b0100_1001;
+  localparam logic [2**SHARE_W-1:0] RUN_SLOTS = 8'b0101_1101;
 
   typedef struct packed {
     logic created;
@@ -144,6 +146,8 @@ module vg_pacer_sched
   logic [INS_CNT_W-1:0] ins_count;
   logic room;
   logic [SHARE_W-1:0] share_count;
+  logic after_correction;
+  logic correction_run;
   logic rep_turn;
   op_t op_s0;
   op_t op_s1;
@@ -152,8 +156,12 @@ module vg_pacer_sched
 
   assign room = !freeze_i && (ins_count <= INS_CNT_W'(INS_DEPTH - 4));
 
-  // Activations get every fourth issue slot while they wait, so grants cannot starve them
-  assign rep_turn = (share_count == '0);
+  // While returns wait, reports get three issue slots in eight, or five in eight while
+  // corrections follow corrections. A run of corrections is the backlog of stale reports after
+  // a cold start, which must drain for the grant rate to recover. Activations get no more,
+  // because they would fill one class faster than its returns can drain it.
+  assign correction_run = after_correction && !rep_i.activate;
+  assign rep_turn = correction_run ? RUN_SLOTS[share_count] : REPORT_SLOTS[share_count];
 
   // The class of a correction is read a stage ahead of the write forwarding, so a report does
   // not issue right behind a create, whose class it could miss
@@ -197,6 +205,14 @@ module vg_pacer_sched
       share_count <= '0;
     end else if (op_s0.valid) begin
       share_count <= share_count + SHARE_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_correction <= 1'b0;
+    end else if (rep_ready_o) begin
+      after_correction <= !rep_i.activate;
     end
   end
 
