@@ -163,8 +163,11 @@ reports wait behind earlier activations. A new head length applies to every gran
 report is accepted. A grant already presented keeps the length it shows until it is taken
 and is charged that length. The pacer's schedule pipeline takes one operation per cycle. While
 QPs returning from their class head registers and activations or corrections both wait, it
-gives activations and corrections one issue slot in four and the returning QPs the other
-three.
+gives activations and corrections three issue slots in eight and the returning QPs the other
+five. A correction gets five slots in eight instead when the report the pipeline took before
+it was also a correction, so that the reports queued behind the activations of a cold start
+can drain. A report then waits at most three issue slots for its turn, and a returning QP
+waits at most three issue slots in a row, not counting creates and destroys.
 
 The report that follows a grant normally finds its QP waiting in the pacer's return path. A
 QP that leaves its class head register after a grant waits there for that report if its next
@@ -183,8 +186,8 @@ grant (2 when no other class's QP leaves at the same time). For such a QP a repo
 from 9 to 95 cycles after the grant is folded if it leaves the input queue within 62 cycles of
 being accepted, however many reports are queued ahead of it. For any QP that waits, a report
 accepted within 95 cycles of the grant is folded if it leaves the input queue within 94 cycles
-of the grant. The one issue slot in four that activations and corrections get keeps reports
-well inside these limits, except while a destroy stops the schedule pipeline. A QP that leaves
+of the grant. The issue slots that activations and corrections get keep reports well inside
+these limits, except while a destroy stops the schedule pipeline. A QP that leaves
 its class head register 96 or more cycles after its last grant does not wait. The buffer holds
 64 QPs, and a QP does not wait when 60 or more are in use or when its class is unlimited. A
 destroy ends the wait of the destroyed QP only. A report that meets its QP on the way into the
@@ -1404,7 +1407,7 @@ eligible list) and each of those moves takes one cycle, which gives the 2n. It t
 the QP, flushes it from the class heads and the return path, and restarts the walk and the
 pops. Last, it waits for the QPs that were already between the return path's wait buffer
 and the schedule pipeline at the flush, at most 12, which the schedule pipeline takes
-within 16 cycles because corrections get at most one issue slot in four. The 96 cycles
+within 32 cycles because reports get at most five issue slots in eight. The 96 cycles
 also cover the rate update's way to the pacer and the fixed steps of the sequence. Grants,
 reports and corrections that arrive during a destroy do not lengthen it. Measured from the
 trace record to the fall of ``CMD_BUSY`` with a probe that is not kept in the RTL, the 55

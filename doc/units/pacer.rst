@@ -257,6 +257,76 @@ or 2^48 units. A 40-bit total holds only 8.4 ms, which a correction of 16,383 by
 any rate below about 15.6 Mb/s, and the wrapped amount moves the QP the wrong way
 (``pacer_adj_slow``).
 
+Issue share of the schedule pipeline
+------------------------------------
+
+Creates and destroys always issue first. When returning QPs and reports (activations and
+corrections) both wait, a three-bit count of issued operations picks the winner. Reports go
+first at counts 0, 3 and 6. When the report at the front is a correction and the report
+issued before it was a correction too, they go first at counts 0, 2, 3, 4 and 6 instead.
+Returns always have counts 1, 5 and 7, so they get at least three slots in eight and never
+wait more than three slots in a row, and a report waits at most three slots for its turn.
+The interface specification gives the bounds this leads to.
+
+The share has to serve two loads that pull opposite ways. At a cold start of 8,192 backlogged
+QPs (``top_tx_throughput_dcqcn``) the reports that follow the first grants queue in the
+transport behind the 8,192 activations. Their head lengths are stale by the time they arrive,
+so nearly every one is a correction that costs a slot. The report port takes one report per
+cycle, the same as the grant rate, so this queue only shrinks while the corrections take
+slots from the returns. With one slot in four for reports the queue grew for as long as we
+ran the test. In ``pacer_share``, on the other hand, the transport floods one class with
+activations of empty QPs (its corrections are mostly folded in the wait buffer). Each
+activated QP has to go back through the return path before the class head can take the next
+one. Once activations got one slot in two, they arrived faster than that class could take
+them, and the first offer fell further behind as the test ran. We therefore hold activations
+to three slots in eight and give the extra slots only to a run of corrections, which is what
+the backlog after a cold start looks like.
+
+We measured these shares with the rule changed in the RTL for each run. Only the last one is
+in the repository. The grant rate and the reports waiting in the transport are those of the
+window of ``top_tx_throughput_dcqcn``, and the worst first offer is that of ``pacer_share``
+(limit 256 cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - reports go first
+     - grants per cycle
+     - reports waiting at the window's start and end
+     - worst first offer (cycles)
+   * - one slot in four
+     - 0.7307
+     - 23,690 and 43,637
+     - 55
+   * - three slots in eight
+     - 0.6187
+     - 12,209 and 21,284
+     - 64
+   * - one slot in two
+     - 0.9741
+     - 3,193 and 1,712
+     - 4,570
+   * - every slot
+     - 0.9706
+     - 1 and 1
+     - 10,527
+   * - three in eight, runs of corrections one in two
+     - 0.8600
+     - 8,755 and 2,264
+     - 64
+   * - three in eight, runs of corrections five in eight
+     - 0.9024
+     - 7,761 and 2,060
+     - 64
+
+Three further shares showed where the limits lie. Runs of corrections at three slots in four
+gave no more than five in eight (0.9056). Raising activations to seven slots in sixteen, with
+runs of corrections at fifteen in sixteen, gave 0.9696 and a worst first offer of 736 cycles.
+Giving runs of either kind seven slots in eight gave 0.9846 with the queue drained before the
+window, and a first offer of 593 cycles, because ``pacer_share`` sends its activations in
+runs as well. Even with every report in time the test stays below one grant per cycle (0.9706
+above, 0.9569 in ``top_tx_throughput_dcqcn_settled``), so the share cannot make it pass.
+
 Calendar
 --------
 
@@ -949,8 +1019,8 @@ beside the walk and the appends, and has not been built.
 A report that meets its QP past the buffer (in the entry being read, the leave register, the
 charge stages or the return FIFO), and a second report for a QP already folded, are still
 sent to the schedule pipeline. Such a correction is exact only if it issues there ahead of
-the QP's return, which nothing guarantees, because corrections get one issue slot in four
-while returns wait. Holding the returns back while a correction is on its way would need a
+the QP's return, which nothing guarantees, because a return can take the slot ahead of the
+correction (see Issue share of the schedule pipeline). Holding the returns back while a correction is on its way would need a
 signal from the report path to the head unit that the top of the pacer does not carry yet.
 
 A QP that waits cannot be granted again before its report has passed the check and the QP has
