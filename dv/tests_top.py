@@ -113,9 +113,9 @@ TESTS = [
     Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK], seed=117,
          **TB),
     Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
-         seed=114, known_issue="with packet lengths mixed in every QP the reports never catch up "
-         "after the start, every grant needs a correction and about 0.73 grants per cycle are "
-         "left", **TB),
+         seed=114, known_issue="with packet lengths mixed in every QP the reports queued behind "
+         "the activations of the start drain only inside the window, 0.90 grants per cycle, and "
+         "with every report in time the rate is that of the settled run", **TB),
     Test("top_tx_throughput_dcqcn_settled", plusargs=["+test=tx_throughput_dcqcn", "+settle"],
          post=[TX_CHECK], seed=115, known_issue="with packet lengths mixed in every QP about 0.95 "
          "grants per cycle, with reports in time and no correction", **TB),
