@@ -159,9 +159,9 @@ at zero.
 ``bl_ready_o`` is high except while the pacer's report path is full; the transport must hold
 the report until it is accepted. Reports, creates and destroys wait in one queue in arrival
 order, and ``bl_ready_o`` is low while three or more entries wait, which happens only while
-reports wait behind earlier activations. A new head length applies to every grant presented from four cycles after the
+reports wait behind earlier activations. A new head length applies to every grant presented from five cycles after the
 report is accepted. A grant already presented keeps the length it shows until it is taken
-and is charged that length. The pacer's schedule pipeline takes one operation per cycle. While
+and is charged that length, and a report does not keep the QP from being presented. The pacer's schedule pipeline takes one operation per cycle. While
 QPs returning from their class head registers and activations or corrections both wait, it
 gives activations and corrections one issue slot in four and the returning QPs the other
 three.
@@ -188,9 +188,19 @@ report is accepted when nothing waits ahead of it, and never more than 52 cycles
 not counting cycles in which the schedule pipeline issues nothing or takes a create or
 destroy. A QP held in a class head register takes the correction two cycles after the
 schedule pipeline. A negative correction that arrives after the QP's next grant was taken
-moves the departure that follows that grant. From the cycle after a report with a positive
-``adj`` leaves the input queue until the correction has reached the QP's departure, the QP is
-not newly presented, so no later grant overtakes a correction that moves the departure later.
+moves the departure that follows that grant.
+
+A positive correction whose ``adj x I`` is 128 ns or more keeps its QP from being newly
+presented, from the cycle after its report leaves the input queue until the correction has
+reached the QP's departure. A smaller positive correction holds nothing back, and a grant can
+overtake it. The block charges it in the departure that follows the QP's first grant taken 54
+or more cycles after the report is accepted at the latest (cycles counted as above). That
+grant and the ones before it can come up to the correction's ``adj x I`` before *D* (section
+Grants), and from the QP's next grant on *D* holds again. ``I`` is the interval of the table
+in section Grants. Several such corrections still to be charged add up. For example, a QP at
+400 Gb/s with 162- and 226-byte packets alternating gets a correction of 64 bytes (about
+1.3 ns) after nearly every grant, and each is charged one grant late.
+
 A report for a QPN at or above ``num_qp``, for a QP that is
 not created, or whose ``tc`` differs from the QP's class is dropped and counted (`Port drop
 counters`_).
