@@ -159,9 +159,13 @@ at zero.
 ``bl_ready_o`` is high except while the pacer's report path is full; the transport must hold
 the report until it is accepted. Reports, creates and destroys wait in one queue in arrival
 order, and ``bl_ready_o`` is low while three or more entries wait, which happens only while
-reports wait behind earlier activations. A new head length applies to every grant presented from five cycles after the
-report is accepted. A grant already presented keeps the length it shows until it is taken
-and is charged that length, and a report does not keep the QP from being presented. The pacer's schedule pipeline takes one operation per cycle. While
+reports wait behind earlier activations. A new head length applies to every grant presented
+from five cycles after the report is accepted. A grant already presented keeps the length it
+shows until it is taken and is charged that length. A report whose length differs from the head length in force by
+``n`` bytes with ``n x I`` of 128 ns or more keeps the QP from being newly presented, from the
+cycle after it leaves the input queue until the length is applied (``I`` as in section
+Grants). A smaller change does not hold the QP when ``n x I`` is below 64 ns, and may in
+between. The pacer's schedule pipeline takes one operation per cycle. While
 QPs returning from their class head registers and activations or corrections both wait, it
 gives activations and corrections one issue slot in four and the returning QPs the other
 three.
@@ -192,10 +196,10 @@ moves the departure that follows that grant.
 
 A positive correction whose ``adj x I`` is 128 ns or more keeps its QP from being newly
 presented, from the cycle after its report leaves the input queue until the correction has
-reached the QP's departure. A smaller positive correction holds nothing back, and a grant can
-overtake it. The block charges it in the departure that follows the QP's first grant taken 54
-or more cycles after the report is accepted at the latest (cycles counted as above). That
-grant and the ones before it can come up to the correction's ``adj x I`` before *D* (section
+reached the QP's departure. A smaller positive correction can be overtaken by a grant, and one
+below 64 ns never holds the QP by itself. The block charges it in the departure that follows
+the QP's first grant taken 54 or more cycles after the report is accepted at the latest
+(cycles counted as above). That grant and the ones before it can come up to the correction's ``adj x I`` before *D* (section
 Grants), and from the QP's next grant on *D* holds again. ``I`` is the interval of the table
 in section Grants. Several such corrections still to be charged add up. For example, a QP at
 400 Gb/s with 162- and 226-byte packets alternating gets a correction of 64 bytes (about

@@ -138,50 +138,86 @@ module vg_pacer_class
   logic presented;
   logic add_pending;
   logic adj_held;
+  logic adj_big;
+  logic adj_early;
+  logic pend_live;
+  logic charge_used_live;
   logic signed [PEND_W-1:0] adj_held_amount;
   logic len_pending;
   logic [LEN_W-1:0] len_next;
   logic [DEP_W-1:0] gap;
-  logic [LEN_W-1:0] gap_len;
-  vg_ivl_t gap_ivl;
   vg_ivl_t head_ivl;
   logic gap_ok;
   logic gap_small;
-  logic gap_near_ok;
-  logic [NEAR_W-1:0] gap_near;
+  logic len_switch;
+  logic [DEP_W-1:0] charge;
+  logic signed [PEND_W-1:0] charge_used;
+  logic charge_fits;
   logic due;
 
-  assign head_ivl = mode_ivl(mode_q, head.ivl, class_ivl_q);
-  assign gap_ok = (gap_len == head.len) && (gap_ivl == head_ivl);
+  assign head_ivl  = mode_ivl(mode_q, head.ivl, class_ivl_q);
   assign gap_small = (gap < RING_GAP);
-  assign gap_near_ok = (gap[DEP_W-1:KEEP_GAP_LSB] == '0);
-  assign gap_near = gap[NEAR_W-1:0];
 
-  // A report that changes the head's length holds back a new presentation until the length
-  // is applied, so the loop does not grant several packets at a stale length. A presented
-  // head is not withdrawn.
+  // Size of corrections and length changes
+  // A correction or length change that may reach 128 ns (2^LATE_LOG) at the head's interval
+  // is large. With the mantissa taken at its top, n bytes at the interval stay below
+  // 2^(msb + exp - 23) ns, so n may be large when it has a bit at or above LATE_BIT - exp.
+  localparam int unsigned LATE_LOG = 7;
+  localparam int unsigned LATE_BIT = LATE_LOG + 24;
+  localparam int unsigned LATE_LSB = LATE_LOG + DEP_FRAC_W;
+
+  logic [LEN_W-1:0] large_mask;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < LEN_W; bit_index++) begin
+      large_mask[bit_index] = (32'(bit_index) + 32'(head_ivl.exp) >= LATE_BIT);
+    end
+  end
+
+  function automatic logic len_large(input logic [LEN_W-1:0] new_len,
+                                     input logic [LEN_W-1:0] old_len, input logic [LEN_W-1:0] mask);
+    logic [  LEN_W:0] difference;
+    logic [LEN_W-1:0] magnitude;
+    difference = {1'b0, new_len} - {1'b0, old_len};
+    magnitude  = difference[LEN_W] ? LEN_W'(-difference) : difference[LEN_W-1:0];
+    return (magnitude & mask) != '0;
+  endfunction
+
+  // A new length that has reached the head is applied at the next take, or in the next
+  // cycle that nothing is presented. A small change holds nothing back: the head may still
+  // present the old length in the first cycle after the snoop, and holds a new presentation
+  // only once the length has waited longer (len_late). The grants it overtakes are corrected
+  // through adj. A large change holds a new presentation from report stage 1 on, because its
+  // correction would come too late for a QP that is not kept in its head.
+  logic len_late;
   logic len_change;
 
   always_comb begin
-    len_change = len_pending && (len_next != head.len);
-    if (len_snoop_i && len_upd_i.qpn == head.qpn && len_upd_i.len != head.len) begin
+    len_change = len_pending && (len_next != head.len) &&
+        (len_late || len_large(len_next, head.len, large_mask));
+    if (len_snoop_i && len_upd_i.qpn == head.qpn && len_large(
+            len_upd_i.len, head.len, large_mask
+        )) begin
       len_change = 1'b1;
     end
     for (int stage = 0; stage < 2; stage++) begin
-      if (flight_valid_i[stage] && flight_i[stage].qpn == head.qpn &&
-          flight_i[stage].len != head.len) begin
+      if (flight_valid_i[stage] && flight_i[stage].qpn == head.qpn && len_large(
+              flight_i[stage].len, head.len, large_mask
+          )) begin
         len_change = 1'b1;
       end
     end
   end
 
-  // A positive correction on its way moves the departure later, so the head waits for it
+  // Large positive corrections on their way hold the head until they arrive. A smaller one
+  // is charged at a take after it arrives.
   logic later_ahead;
 
   always_comb begin
     later_ahead = 1'b0;
     for (int slot = 0; slot < LATER_SLOTS; slot++) begin
-      if (later_valid_i[slot] && later_i[slot].qpn == head.qpn) begin
+      if (later_valid_i[slot] && later_i[slot].qpn == head.qpn &&
+          ((later_i[slot].adj & large_mask) != '0)) begin
         later_ahead = 1'b1;
       end
     end
@@ -193,7 +229,7 @@ module vg_pacer_class
   logic head_slot_passed;
   logic head_passed;
 
-  assign due = head_full && !add_pending && !adj_held && (head.len != '0) && !len_change &&
+  assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
                !later_ahead && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
@@ -227,7 +263,7 @@ module vg_pacer_class
       .clk_i        (clk_i),
       .floor_i      (floor_i),
       .now_slot_i   (now_slot_i[NEAR_SLOT_W-1:0]),
-      .gap_i        (gap_near),
+      .gap_i        (charge[NEAR_W-1:0]),
       .head_near_i  (head_near),
       .head_dep_i   (head.dep),
       .slot_passed_o(head_slot_passed),
@@ -281,13 +317,16 @@ module vg_pacer_class
   assign must_leave = empty_now;
 
   // Corrections for the head
-  // A correction for the QP in the head is held for a cycle and added from the hold register,
-  // because the loop has no room for a third operand and the snooped amount arrives late. The
-  // head presents nothing new while a correction is held. A QP that leaves with a correction
-  // unapplied takes it along unseen, and the schedule pipeline folds it in. Such a QP does not
-  // go to the ring, where it would stay unseen until it next returns. A held correction of
-  // 2^16 ns or more, or one for a head already that far past the floor, is never added here
-  // and makes the QP leave.
+  // A snooped correction for the QP in the head is added to the pending amount. A positive
+  // amount below 128 ns is charged at the next take, which adds the charge register (the gap
+  // plus that amount) after the max with the floor, and the head keeps presenting meanwhile.
+  // A larger positive amount is added to the departure from the pending register, and the head
+  // presents nothing new until then. A negative amount is added in the next cycle without a
+  // take, clamped at the floor, and holds nothing back, since it only makes the QP due
+  // earlier. A QP that leaves with a pending amount takes it along unseen, and the schedule
+  // pipeline folds it in. Such a QP does not go to the ring, where it would stay unseen until
+  // it next returns. A pending amount of 2^16 ns or more either way, or one for a head already
+  // that far past the floor, makes the QP leave.
   logic adj_hit;
   logic load_adj_hit;
   logic load_late_hit;
@@ -295,6 +334,10 @@ module vg_pacer_class
   logic adj_stuck;
 
   assign adj_hit = adj_snoop_i && head_full && (head.qpn == adj_qpn_i);
+  assign adj_held = pend_live || charge_used_live;
+  assign adj_big = pend_live && !adj_held_amount[PEND_W-1] &&
+                   (adj_held_amount[PEND_W-2:LATE_LSB] != '0);
+  assign adj_early = pend_live && adj_held_amount[PEND_W-1];
   assign adj_small = (adj_held_amount[PEND_W-1:REACH_LSB] == '0) ||
                      (adj_held_amount[PEND_W-1:REACH_LSB] == '1);
   assign adj_stuck = adj_held && (head_far || near_ahead || !adj_small);
@@ -306,7 +349,7 @@ module vg_pacer_class
   logic stuck;
 
   assign stuck = adj_stuck || (head_far && (mode_q != MODE_UNLIMITED)) ||
-                 (add_pending && (head_far || (gap_ok && !gap_near_ok)));
+                 (add_pending && (head_far || (gap_ok && !charge_fits)));
 
   // A taken QP stays when nothing could be loaded in its place this cycle, because leaving
   // would only cost an empty cycle. A slow QP makes way for a waiting ring entry, which is
@@ -318,8 +361,8 @@ module vg_pacer_class
   logic keep_charge;
 
   assign stay_ok = !must_leave && (gap_ok || !len_pending);
-  assign keep_fits = !head_far && (!gap_ok || gap_near_ok) && !adj_stuck;
-  assign keep_charge = gap_ok && gap_near_ok && !head_far;
+  assign keep_fits = !head_far && (!gap_ok || charge_fits) && !adj_stuck;
+  assign keep_charge = gap_ok && charge_fits && !head_far;
 
   always_comb begin
     keep = 1'b0;
@@ -428,38 +471,63 @@ module vg_pacer_class
   assign load_adj_hit = adj_snoop_i && (load_entry.qpn == adj_qpn_i);
   assign stays = !head_killed && !load && !to_ring && !release_head;
   assign keep_take = stays && keep && take_i;
-  assign apply_adj = stays && !keep_take && adj_held && !adj_stuck;
-  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok && gap_near_ok &&
+  assign apply_adj = stays && !keep_take && (adj_big || adj_early) && !adj_stuck;
+  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok && charge_fits &&
                      !head_far;
   assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
                      !add_pending;
   // A far QP whose departure the floor has passed becomes near at the floor
   assign far_lands = head_far && far_below && (keep_take || !add_pending);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adj_held <= 1'b0;
-      adj_held_amount <= '0;
+  // Charge and pending correction
+  logic consume;
+  logic signed [PEND_W-1:0] load_pend;
+
+  assign consume = (keep_take && keep_charge) || apply_gap;
+
+  always_comb begin
+    if (load_adj_hit && load_late_hit) begin
+      load_pend = fast_pend(adj_amount_i, adj_late_amount);
+    end else if (load_late_hit) begin
+      load_pend = adj_late_amount;
+    end else if (load_adj_hit) begin
+      load_pend = adj_amount_i;
     end else begin
-      if (load) begin
-        adj_held <= load_adj_hit || load_late_hit;
-        if (load_adj_hit && load_late_hit) begin
-          adj_held_amount <= fast_pend(adj_amount_i, adj_late_amount);
-        end else begin
-          adj_held_amount <= load_late_hit ? adj_late_amount : adj_amount_i;
-        end
-      end else if (!stays) begin
-        adj_held <= 1'b0;
-      end else if (adj_hit) begin
-        adj_held <= 1'b1;
-        adj_held_amount <= (adj_held && !apply_adj) ? fast_pend(
-            adj_held_amount, adj_amount_i
-        ) : adj_amount_i;
-      end else if (apply_adj) begin
-        adj_held <= 1'b0;
-      end
+      load_pend = '0;
     end
   end
+
+  vg_pacer_charge #(
+      .FIT_LSB(KEEP_GAP_LSB)
+  ) u_charge (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_len_i      (head.len),
+      .head_ivl_i      (head_ivl),
+      .len_next_i      (len_next),
+      .len_snoop_i     (len_snoop_i && head.qpn == len_upd_i.qpn),
+      .len_snoop_len_i (len_upd_i.len),
+      .load_i          (load),
+      .load_gap_valid_i(load_gap_valid),
+      .load_gap_i      (load_gap),
+      .load_len_i      (load_entry.len),
+      .load_ivl_i      (mode_ivl(mode_q, load_entry.ivl, class_ivl_q)),
+      .load_pend_i     (load_pend),
+      .stays_i         (stays),
+      .consume_i       (consume),
+      .apply_i         (apply_adj),
+      .len_switch_i    (len_switch),
+      .adj_hit_i       (adj_hit),
+      .adj_amount_i    (adj_amount_i),
+      .gap_o           (gap),
+      .gap_ok_o        (gap_ok),
+      .charge_o        (charge),
+      .charge_fits_o   (charge_fits),
+      .charge_used_o   (charge_used),
+      .pend_o          (adj_held_amount),
+      .pend_live_o     (pend_live),
+      .used_live_o     (charge_used_live)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -493,7 +561,7 @@ module vg_pacer_class
         if (far_lands) begin
           head_far <= 1'b0;
         end
-        if (far_lands || keep_take || apply_adj || apply_gap) begin
+        if (far_lands || keep_take || (apply_adj && !adj_early) || apply_gap) begin
           head_passed <= 1'b0;
         end else if (head_slot_passed) begin
           head_passed <= 1'b1;
@@ -510,6 +578,14 @@ module vg_pacer_class
       if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && stays) begin
         len_pending <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_late <= 1'b0;
+    end else begin
+      len_late <= len_pending && stays && !len_switch;
     end
   end
 
@@ -542,6 +618,8 @@ module vg_pacer_class
       end
       if (apply_adj) begin
         head.seen <= fast_pend(head.seen, adj_held_amount);
+      end else if (consume) begin
+        head.seen <= fast_pend(head.seen, charge_used);
       end
       if (ivl_snoop_i && head.qpn == ivl_qpn_i) begin
         head.ivl <= ivl_upd_i;
@@ -549,42 +627,8 @@ module vg_pacer_class
     end
   end
 
-  // Gap of the head
-  // The gap follows the head two cycles behind, because the multiply does not fit in one
-  // cycle with the scale. The first stage forms two partial products, the second adds them
-  // and scales. A load brings its own gap when it has one, and that gap is kept until the
-  // pipeline has caught up with the new head.
-  localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
-  localparam int unsigned MANT_HIGH_W = IVL_MANT_W - MANT_LOW_W;
-
-  logic [LEN_W+MANT_HIGH_W-1:0] product_high;
-  logic [LEN_W+MANT_LOW_W-1:0] product_low;
-  logic [LEN_W-1:0] product_len;
-  vg_ivl_t product_ivl;
-  logic [31:0] product;
-
-  always_ff @(posedge clk_i) begin
-    product_high <= (LEN_W + MANT_HIGH_W)'(head.len) *
-        (LEN_W + MANT_HIGH_W)'(head_ivl.mant[IVL_MANT_W-1:MANT_LOW_W]);
-    product_low <= (LEN_W + MANT_LOW_W)'(head.len) *
-        (LEN_W + MANT_LOW_W)'(head_ivl.mant[MANT_LOW_W-1:0]);
-    product_len <= head.len;
-    product_ivl <= head_ivl;
-  end
-
-  assign product = (32'(product_high) << MANT_LOW_W) + 32'(product_low);
-
-  always_ff @(posedge clk_i) begin
-    if (load && load_gap_valid) begin
-      gap <= load_gap;
-      gap_len <= load_entry.len;
-      gap_ivl <= mode_ivl(mode_q, load_entry.ivl, class_ivl_q);
-    end else if (!gap_ok || (product_len == head.len && product_ivl == head_ivl)) begin
-      gap <= scale_product(product, product_ivl.exp);
-      gap_len <= product_len;
-      gap_ivl <= product_ivl;
-    end
-  end
+  // A new length switches the gap with it
+  assign len_switch = (keep_take && len_pending && keep_charge) || apply_len;
 
   // The head unit has already filtered updates by class
   logic unused_bits;
@@ -637,10 +681,16 @@ module vg_pacer_class
   logic [DEP_W-1:0] model_load;
   logic [DEP_W-1:0] model_offset;
   logic [DEP_W-1:0] model_load_offset;
+  logic [DEP_W-1:0] model_adj_sum;
+  logic [DEP_W-1:0] model_adj_offset;
+  logic [DEP_W-1:0] model_adj;
 
   assign model_offset = model_dep - floor_i;
   assign model_load_offset = load_entry.dep - floor_i;
   assign model_base = model_offset[DEP_W-1] ? floor_i : model_dep;
+  assign model_adj_sum = model_dep + widen(adj_held_amount);
+  assign model_adj_offset = model_adj_sum - floor_i;
+  assign model_adj = model_adj_offset[DEP_W-1] ? floor_i : model_adj_sum;
   assign model_load = (model_load_offset[DEP_W-1] &&
                        model_load_offset[DEP_W-2:REACH_LSB] != '1) ? floor_i : load_entry.dep;
 
@@ -652,11 +702,11 @@ module vg_pacer_class
     end else if (head_far) begin
       model_dep <= head.dep;
     end else if (keep_take) begin
-      model_dep <= keep_charge ? model_base + gap : model_base;
+      model_dep <= keep_charge ? model_base + charge : model_base;
     end else if (apply_adj) begin
-      model_dep <= model_dep + widen(adj_held_amount);
+      model_dep <= model_adj;
     end else if (apply_gap) begin
-      model_dep <= model_dep + gap;
+      model_dep <= model_dep + charge;
     end else if (!add_pending) begin
       model_dep <= model_base;
     end

@@ -140,8 +140,18 @@ module vg_pacer_near
   assign floor_sum = near_sum(floor_near, gap_i, 1'b0);
   assign own_threshold = near_sum(head_near_i, ~threshold, 1'b1);
   assign floor_threshold = near_sum(floor_near, ~threshold, 1'b1);
+  // A held correction is added beside its compare with the floor, which takes the three
+  // operands through one carry-save row, and a sum below the floor is clamped to it. Corrections
+  // back to back then never walk the departure out of the narrow range.
+  logic [NEAR_W-1:0] adj_save;
+  logic [NEAR_W-1:0] adj_carry;
+  logic [  NEAR_W:0] adj_offset;
+
   assign adj_sum = near_sum(head_near_i, adj_i, 1'b0);
-  assign adj_sum_o = adj_sum[NEAR_W-1:0];
+  assign adj_save = head_near_i ^ adj_i ^ ~floor_near;
+  assign adj_carry = (head_near_i & adj_i) | (head_near_i & ~floor_near) | (adj_i & ~floor_near);
+  assign adj_offset = near_sum(adj_save, {adj_carry[NEAR_W-2:0], 1'b0}, 1'b1);
+  assign adj_sum_o = adj_offset[NEAR_W-1] ? floor_near : adj_sum[NEAR_W-1:0];
 
   assign below_floor_o = below;
   assign ahead_o = !below && (offset[NEAR_W-2:REACH_LSB] != '0);
@@ -218,6 +228,8 @@ module vg_pacer_near
     own_threshold[NEAR_W],
     floor_threshold[NEAR_W],
     adj_sum[NEAR_W],
+    adj_offset[NEAR_W],
+    adj_carry[NEAR_W-1],
     slot_age[NEAR_W]
   };
 

@@ -95,13 +95,14 @@ package vg_pacer_pkg;
   } vg_pc_snoop_t;
 
   // Positive corrections on their way to the schedule pipeline: a ring of those past the
-  // report check and the two report stages ahead of it
+  // report check and the two report stages ahead of it, with their bytes
   localparam int unsigned LATER_RING = 16;
   localparam int unsigned LATER_SLOTS = LATER_RING + 2;
 
   typedef struct packed {
     logic [QPN_W-1:0] qpn;
     logic [TC_W-1:0]  cls;
+    logic [LEN_W-1:0] adj;
   } vg_pc_later_t;
 
   // Interval in force for a class mode

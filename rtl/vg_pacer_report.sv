@@ -311,15 +311,16 @@ module vg_pacer_report
   );
 
   // Reports between issue and the length update, so a head does not grant at a length that
-  // is about to change
+  // is about to change by much
   assign flight_valid_o[0] = op_s1.valid && !op_s1.ctl;
   assign flight_o[0] = '{qpn: op_s1.qpn, cls: op_s1.cls, len: op_s1.len};
   assign flight_valid_o[1] = op_s2.valid && !op_s2.ctl;
   assign flight_o[1] = '{qpn: op_s2.qpn, cls: op_s2.cls, len: op_s2.len};
 
   // Positive corrections ahead of the schedule pipeline
-  // A head register must not grant a QP whose departure such a correction is about to move
-  // later, so every one is listed from issue until the schedule pipeline has applied it.
+  // A head register must not grant a QP whose departure a large correction is about to move
+  // later, so every positive one is listed from issue until the schedule pipeline has applied
+  // it, and the head judges its size against the QP's interval.
   // They reach the schedule pipeline in the order they pass the check, so the ring frees its
   // oldest entry each time.
   localparam int unsigned LATER_PTR_W = $clog2(LATER_RING);
@@ -351,7 +352,7 @@ module vg_pacer_report
 
   always_ff @(posedge clk_i) begin
     if (later_push) begin
-      later_item[later_wr] <= '{qpn: op_s2.qpn, cls: op_s2.cls};
+      later_item[later_wr] <= '{qpn: op_s2.qpn, cls: op_s2.cls, adj: LEN_W'(op_s2.adj)};
     end
   end
 
@@ -362,8 +363,8 @@ module vg_pacer_report
   };
   assign later_o = {
     later_item,
-    vg_pc_later_t'{qpn: op_s2.qpn, cls: op_s2.cls},
-    vg_pc_later_t'{qpn: op_s1.qpn, cls: op_s1.cls}
+    vg_pc_later_t'{qpn: op_s2.qpn, cls: op_s2.cls, adj: LEN_W'(op_s2.adj)},
+    vg_pc_later_t'{qpn: op_s1.qpn, cls: op_s1.cls, adj: LEN_W'(op_s1.adj)}
   };
 
   // Updates for entries already past the table read

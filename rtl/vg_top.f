@@ -28,6 +28,7 @@ rtl/vg_pacer_pkg.sv
 rtl/vg_pacer_list.sv
 rtl/vg_pacer_chase.sv
 rtl/vg_pacer_near.sv
+rtl/vg_pacer_charge.sv
 rtl/vg_pacer_queue.sv
 rtl/vg_pacer_class.sv
 rtl/vg_pacer_coarse.sv

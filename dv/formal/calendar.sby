@@ -48,6 +48,7 @@ memory_map -formal
 ../../rtl/vg_pacer_pkg.sv
 ../../rtl/vg_pacer_chase.sv
 ../../rtl/vg_pacer_near.sv
+../../rtl/vg_pacer_charge.sv
 ../../rtl/vg_pacer_queue.sv
 ../../rtl/vg_pacer_class.sv
 ../../rtl/vg_pacer_coarse.sv
@@ -72,6 +73,7 @@ vg_ram_1r1w.sv
 vg_pacer_pkg.sv
 vg_pacer_chase.sv
 vg_pacer_near.sv
+vg_pacer_charge.sv
 vg_pacer_queue.sv
 vg_pacer_class.sv
 vg_pacer_coarse.sv

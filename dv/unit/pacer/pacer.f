@@ -13,6 +13,7 @@ rtl/vg_pacer_coarse.sv
 rtl/vg_pacer_chase.sv
 rtl/vg_pacer_elig.sv
 rtl/vg_pacer_near.sv
+rtl/vg_pacer_charge.sv
 rtl/vg_pacer_queue.sv
 rtl/vg_pacer_class.sv
 rtl/vg_pacer_head.sv
