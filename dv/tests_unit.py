@@ -96,6 +96,7 @@ TESTS = [
     Test("pacer_sweep_drops", seed=22, plusargs=["+phase=adj", "+sweep_drops", "+cycles=20000"],
          **PACER),
     Test("pacer_create_adj", seed=23, plusargs=["+phase=create_adj", "+cycles=4000"], **PACER),
+    Test("pacer_adj_burst", seed=25, plusargs=["+phase=adj_burst", "+cycles=2000"], **PACER),
     Test("pacer_create_early", seed=15,
          plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
          **PACER),

@@ -1423,6 +1423,45 @@ module tb_pacer;
     refill = 1'b0;
   endtask
 
+  // Back-to-back negative corrections for a QP kept in its head register. QP 0 sends
+  // 16,383-byte packets at 2 Gb/s, so its gap (65.5 us) is just below the head's 2^16 ns limit.
+  // 6 us after a take, when its departure lies less than 2^16 ns past the floor, five reports
+  // with adj = -16,319 move the departure about 326 us into the past. Each correction alone is
+  // below the limit. The QP must be taken again within `cycles`, where a head that added them
+  // to its narrow departure without the floor read it as far ahead.
+  task automatic phase_adj_burst(input int cycles);
+    int start_takes, burst_cycle, wait_max;
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    refill_len[0] = 16_383;
+    create_one(0, 0, 2 * RATE_1G);
+    refill   = 1'b1;
+    take_pct = 100;
+    lost_on  = 1'b1;
+    lost_ns  = 20_000;
+    arrive(0, 16_383);
+    arrive(0, 16_383);
+    wait_max = 0;
+    for (int trial = 0; trial < 3; trial++) begin
+      start_takes = qp_takes[0];
+      while (qp_takes[0] == start_takes) @(negedge clk);
+      wait_cycles(2_000);
+      for (int k = 0; k < 5; k++) push_report(0, 0, 16_383, -16_319);
+      start_takes = qp_takes[0];
+      burst_cycle = cycle;
+      while (qp_takes[0] == start_takes && cycle - burst_cycle < cycles) @(negedge clk);
+      if (qp_takes[0] == start_takes) begin
+        fail($sformatf(
+             "QP 0 not taken within %0d cycles of five corrections of -16,319 bytes", cycles));
+        break;
+      end
+      if (cycle - burst_cycle > wait_max) wait_max = cycle - burst_cycle;
+    end
+    $display("MEASURED: pacer adj_burst, QP 0 taken again up to %0d cycles after the corrections",
+             wait_max);
+    refill = 1'b0;
+  endtask
+
   // A create that the schedule pipeline takes late, right before a correction of the new QP.
   // QP 0 is parked in the coarse calendar, so its destroy holds the schedule pipeline for an
   // unlink, while QP 1 is created in a static class and reported with a correction. The
@@ -1896,6 +1935,10 @@ module tb_pacer;
       "adj_slow": begin
         cycle_limit = cycles + 100_000;
         phase_adj_slow(cycles);
+      end
+      "adj_burst": begin
+        cycle_limit = 400_000;
+        phase_adj_burst(cycles);
       end
       "create_adj": begin
         cycle_limit = cycles * 8 + 1_000_000;
