@@ -8,7 +8,8 @@ later added rows 11 to 14. The changes that bound the arbiter's deficit, restart
 by tag, give the notification scrub its own port, bound timer and byte waits at issue and move
 the pacer's coarse heads onto a RAM were read the same way, which added rows 15 to 18. A reading of
 the pacer's calendar with two fine insert families and no lap tag added row 19. A reading of the pacer's
-wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, which are open. Each
+wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, of which all but row 23
+are open. The change that lets a grant overtake a small correction added row 25. Each
 row below is a fault that the plan had, with the case that
 shows it, how bad it is, what the design does about it, and the test or run that covers it.
 The tests named in the last column are in ``make test``.
@@ -238,8 +239,12 @@ The tests named in the last column are in ``make test``.
        in between raises its narrow departure to the floor. The 19-bit difference from the
        floor wraps, the QP reads as 198 us ahead and is granted about that late.
      - low (needs reports about 200 us late)
-     - Open. A correction in the head should be clamped at the floor.
-     - none yet
+     - A negative correction is added to the narrow departure clamped at the floor, so each
+       one lands no lower than the floor. The compare with the floor runs beside the sum,
+       through one carry-save row.
+     - ``pacer_adj_burst`` (five corrections 6 us after a take. Before the fix the QP was not
+       taken within 2,000 cycles and the full-width model check failed. After it, the QP is
+       taken 12 cycles after the corrections)
    * - 24
      - A report accepted within the wait buffer's time but behind two queued entries reaches
        the check after the wait has run out, so it is not folded. The rule "a report accepted
@@ -248,3 +253,18 @@ The tests named in the last column are in ``make test``.
      - Open. The wait should be timed from the take and extended while a report for the QP
        is queued, and the rule stated in port terms.
      - none yet
+   * - 25
+     - A small positive correction (below 128 ns at the QP's interval) no longer holds the
+       head and is charged at a take after it reaches the head. A QP in its head register
+       with several such corrections pending, or one whose take comes more than 54 cycles
+       after the report, is granted before the departure the old rule of the interface
+       specification gives, by up to the sum of those corrections.
+     - low
+     - The interface specification now states the bound (section Backlog reports): the
+       correction is charged in the departure after the first grant taken 54 or more cycles
+       after its report at the latest, and each such grant can come early by the sum of the
+       corrections still to be charged. A pending amount of 128 ns or more in the head holds
+       it, as does a correction of that size on its way.
+     - ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, and the departure checks once they
+       follow the new rule (``top_tx_window_sweep``'s 354 Gb/s QP was up to 55.9 ns early
+       against the old one)

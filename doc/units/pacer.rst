@@ -60,6 +60,9 @@ Structure
        ``vg_pacer_head``)
    * - ``vg_pacer_near``
      - narrow departure arithmetic of the re-grant loop (in ``vg_pacer_class``)
+   * - ``vg_pacer_charge``
+     - gap of a class head, the charge of its next take and its pending correction (in
+       ``vg_pacer_class``)
    * - ``vg_pacer_queue``
      - prefetch queue and ring of one class, with the length, interval and correction updates
        of the queued entries (in ``vg_pacer_class``)
@@ -204,28 +207,29 @@ a pending total in the schedule entry and to the departure copy read at the pop,
 sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
 Every queued entry carries the total it has seen. When the QP comes back from its head
 register, the schedule pipeline adds the part it has not seen (pending total less seen), so
-each correction lands exactly once even when it crosses the QP on its way back. In the head
-register a correction is first held for a cycle and then added from the hold register,
-because the take loop has no room for a third operand and the snooped amount arrives late in
-the cycle. The head presents nothing new while it holds a correction. A QP that leaves with a
-held correction carries it unseen, so the return applies it, and such a QP does not go to
-the ring.
+each correction lands exactly once even when it crosses the QP on its way back. The head
+register handles a correction for its QP as described under Corrections in the head. A QP
+that leaves with a correction not yet charged carries it unseen, so the return applies it,
+and such a QP does not go to the ring.
 
 A correction can wait behind other activations and corrections for the time the interface
 specification gives under Backlog reports, and a QP that sends short packets can be due again
-well inside that time. For a negative
-correction that only costs the QP the chance of an earlier grant. A positive one would be
-overtaken by a grant that comes too early, which is one whole packet early in the window rate
-(0.8% at 40 Gb/s with 162- and 4,194-byte packets, ``top_tx_adj_positive``). So the report
-path lists every positive correction from report stage 1 until one cycle after the schedule
-pipeline has sent it on, in a ring of 16 entries plus the two report stages, and a head
-register does not present its QP while the QP is on the list. The corrections leave the
-schedule pipeline in the order they entered the ring, so the ring frees its oldest entry
-each time. The hold ends in the cycle the head takes the snooped amount into its hold
-register, which blocks presentation by itself from then on. A correction folded in the
-return path never enters the ring, because it would never reach the schedule pipeline to
-free its entry. While such a report is listed in the two report stages, its QP is in the
-return path, so the listing holds back no head register.
+well inside that time. For a negative correction that only costs the QP the chance of an
+earlier grant. A large positive one would be overtaken by a grant that comes too early, which
+is one whole packet early in the window rate (0.8% at 40 Gb/s with 162- and 4,194-byte
+packets, ``top_tx_adj_positive``). So the report path lists every positive correction from
+report stage 1 until one cycle after the schedule pipeline has sent it on, in a ring of 16
+entries plus the two report stages, with its bytes. A head register does not present its QP
+while the QP is on the list with a correction that may reach 128 ns at the QP's interval.
+The head tests this without a multiply: with the mantissa at its top, ``adj x ivl`` is below
+2^(msb + exp - 23) ns, where msb is the highest set bit of ``adj`` and exp the interval's
+exponent, so a bit of ``adj`` at position 31 - exp or above may be large. A listed
+correction is then at least 64 ns, and one that is not listed is below 128 ns. The
+corrections leave the schedule pipeline in the order they entered the ring, so the ring frees
+its oldest entry each time. A correction folded in the return path never enters the ring,
+because it would never reach the schedule pipeline to free its entry. While such a report is
+listed in the two report stages, its QP is in the return path, so the listing holds back no
+head register.
 
 The pending total and every amount sent on are 56-bit signed departure units. A single
 correction can be as large as 16,383 bytes at the longest interval (31.25 kb/s), about 4.3 s
@@ -351,9 +355,11 @@ passed, or at once in an unlimited class. Once presented, ``head_o`` stays until
 
 A gap of 3.24 ns advances *d* slightly faster than the 3.003 ns clock, so q runs ahead of
 ``now`` and stops at each slot boundary until that slot has passed, which gives exactly the
-configured rate. If the gap is not yet valid at the take (the length or interval has just
-changed), the take stores ``base`` and adds the gap in the next cycle, and q is presented
-one cycle later.
+configured rate. The take adds the charge register rather than the gap itself (see
+Corrections in the head), which holds the gap plus any small positive correction waiting to
+be charged. If the charge is not yet valid at the take (the interval has just changed), the
+take stores ``base`` and adds the charge in a later cycle, and q is presented again only
+after that.
 
 The take path has to fit in one cycle together with the keep, ring and release decision
 that follows it. The two sums and the compare with the floor run side by side, and the two
@@ -375,9 +381,11 @@ floor:
   correction then finds it in the calendar, the case described under Open issues. The
   window rate is specified from 1 Gb/s, where a 4 KB packet's gap (33.5 us) still lies
   inside the range.
-* A correction is added in the head only if it is smaller than 2^16 ns and *d* is less than
-  2^16 ns past the floor. Otherwise the QP leaves with the correction unseen, as a QP with
-  a held correction always could, and the fold in the schedule pipeline applies it.
+* A correction is kept in the head only while the pending amount is smaller than 2^16 ns
+  either way and *d* is less than 2^16 ns past the floor. Otherwise the QP leaves with the
+  correction unseen and the fold in the schedule pipeline applies it. A pending amount
+  added to ``head_near`` is clamped at the floor, so negative corrections back to back
+  cannot walk *d* out of the range (design review, row 23, ``pacer_adj_burst``).
 * A loaded departure more than 2^16 ns behind the floor is loaded at the floor, and one
   2^16 ns or more past the floor makes the QP far (``head_far``), described below.
 
@@ -387,9 +395,9 @@ allowance by up to 65,535 ns in one cycle.
 A QP is presented when the slot of its own departure has passed. With an allowance below
 one slot the floor can lie in the slot of ``now``, and a raised departure would wait for that
 slot. The head therefore remembers that the slot of the QP's departure has passed
-(``head_passed``) until a take, a correction or a deferred charge writes a new departure, and
-a loaded departure close behind the floor keeps its own bits instead of being raised at the
-load.
+(``head_passed``) until a take, a positive correction or a deferred charge writes a new
+departure, and a loaded departure close behind the floor keeps its own bits instead of being
+raised at the load. A negative correction keeps the flag, because it only moves *d* earlier.
 
 A QP that leaves takes a full 64-bit departure to the release register or the ring. Its
 upper 29 bits are those of the floor moved by the carry out of the low bits: the borrow of
@@ -400,7 +408,7 @@ at 0, a ``d'`` whose sum carried out with low bits 0x10 gets upper bits 1.
 
 A take that cannot keep its QP while the release register is busy keeps it with the charge
 deferred, as a take with a stale gap does: ``head_near`` holds ``max(d, floor)`` and
-``add_pending`` is set. The gap is added once it is valid and below 2^16 ns. Otherwise the
+``add_pending`` is set. The charge is added once it is valid and below 2^16 ns. Otherwise the
 QP leaves with the granted length and the return path charges it. A deferred base is not
 raised to the floor, because the charge must be added to the base of its own take.
 
@@ -421,7 +429,9 @@ The gap register follows the head two cycles behind. The first stage forms two p
 products of the length with the halves of the mantissa, and the second adds them and
 scales. ``gap_len`` and ``gap_ivl`` record what the gap was computed from, and the gap is
 used only while they match the head (``gap_ok``). A gap loaded with its QP stays until the
-pipeline has caught up with the new head. The class mode and static interval are taken one
+pipeline has caught up with the new head. A second multiply of the same shape works on a new
+length from the cycle its update reaches the head, so the take that switches the head to
+that length also has its gap and the next take can charge it. The class mode and static interval are taken one
 cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
 and would otherwise sit in front of the multiply. A change of either marks every queued gap
 of the class stale.
@@ -445,13 +455,61 @@ slow QPs fall due together once per 1.3 us and the fast one must catch up within
 allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate lost for
 good.
 
-A length update that changes the head's length holds back a new presentation from the
-cycle after the report leaves the input queue until the head has the new length (about four
-cycles). The transport reports after every grant, and without the hold a QP granted on
-consecutive cycles would be charged the stale length for several packets, with the
-difference arriving later through ``adj``. A presented head is not withdrawn, so the grant
-in the report's own cycle can still carry the old length. Reports that repeat the current
-length, which is the usual case, neither hold the head nor mark the queued gaps stale.
+A length update for the head's QP is taken as pending in the cycle after the report's length
+update (report stage 3) and applied at the next take, or in a cycle in which the head
+presents nothing. The head may still present the old length in the first cycle it holds the
+pending length, and from the second it presents nothing new until the length is applied.
+A new length therefore applies to every grant presented from five cycles after the report is
+accepted, as the interface specification states. A small change holds nothing back while it
+is in the report path. The transport reports after every grant, so a QP granted on
+consecutive cycles is charged the stale length for a few packets, and the difference arrives
+later through ``adj``, which is charged as described below. A large change, whose bytes may
+reach 128 ns at the head's interval by the test used for corrections below, holds a new
+presentation from report stage 1 until the length is in place, as every change did before.
+Its correction would be large too, and a QP that shares its class leaves its head after the
+grant, so the correction would meet it in the ring or the calendar. In
+``top_tx_adj_positive`` (162- and 4,194-byte packets at 40 to 80 Gb/s) that hold keeps the
+stale grants at 55. Without it there were 2,858, and the QPs that share their class with
+seven 1 Gb/s QPs were 0.65% off at 50 Gb/s. Reports that repeat the current length, which is
+the usual case, do not mark the queued gaps stale.
+
+Corrections in the head
+-----------------------
+
+A correction for the QP in the head register is snooped from the schedule pipeline and
+added to a pending amount (``adj_held_amount``), which ``vg_pacer_charge`` keeps with the gap
+and the charge. What happens next depends on its sign and size:
+
+* A positive pending amount below 128 ns is charged at the next take. The take adds the
+  charge register to ``max(d, floor)``, and the charge holds the gap plus that amount. The
+  head keeps presenting its QP meanwhile.
+* A positive pending amount of 128 ns or more is added to ``head_near`` in the next cycle
+  without a take, and the head presents nothing new until then, as a large correction on its
+  way through the report path also holds it.
+* A negative pending amount is added to ``head_near`` in the next cycle without a take,
+  clamped at the floor. It holds nothing back, since it only makes the QP due earlier. A
+  take in between leaves it for the departure after that take.
+
+The charge is worked out one cycle ahead, so the take adds two registers as it did with the
+gap alone. In every cycle each outcome of the cycle (a take that charges, an add of the
+pending amount, a length switch, nothing) has its charge and its pending amount formed from
+registers beside the others, and the take only picks one of them. ``charge_used`` records
+the part of the pending amount that the charge holds, so a take that charges it leaves the
+rest pending, and a correction snooped in the take's cycle joins the next charge. A
+correction reaches the charge two cycles after its snoop, as it used to reach ``head_near``,
+so a take from then on charges it in the departure that follows.
+
+A correction charged one grant late moves a 100 us window by at most its own amount, so
+128 ns is below the 0.5% tolerance of a window at every rate. A large one cannot wait: at
+1 Gb/s with 4 KB packets a correction of -4,032 bytes is 32 us, and charged at the next take
+it put whole packets into the wrong window (49.6% off in ``top_tx_adj_negative``). That is
+why a negative correction moves the departure at once and a large positive one holds the
+head. Take one QP at 400 Gb/s with 162- and 226-byte packets alternating
+(``top_tx_alt_alone``). It is due every 1.1 to 1.5 cycles, so nearly every grant carries the
+length before it, and its report corrects it by +64 or -64 bytes (about 1.3 ns) a few cycles
+later. When the head held its QP for every length report and every positive correction on
+its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and got
+86.1 Gb/s. Now it is presented whenever its slot has passed.
 
 The ring (four entries per class) gives a fast QP a short way back. A ring entry records how
 many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
@@ -616,10 +674,10 @@ does not fit behind the fan-out of the snoop to every entry of every class. In t
 cycle each class only finds the live, occupied entry that holds the QP (``pf_match``,
 ``ring_match``). In the next cycle one adder per class adds the registered amount
 (``adj_late_amount``) to that entry's departure and seen total. An entry loaded in that cycle
-takes the late correction into the hold register together with any correction snooped in the
-load cycle. An entry pushed in the snoop's own cycle is not matched, because the pop engine
-has already added the correction, and a head that holds a correction for its QP, or sees one
-arrive, does not go to the ring.
+takes the late correction into its pending amount together with any correction snooped in
+the load cycle. An entry pushed in the snoop's own cycle is not matched, because the pop engine
+has already added the correction, and a head with a correction pending for its QP, or one
+arriving, does not go to the ring.
 
 Tables
 ======
@@ -822,8 +880,10 @@ Hazards
        presented. The take still charges the old length. A length of zero is never presented
        again and sends the QP back as idle.
    * - a length change on its way through the report path while the head re-grants its QP
-     - the head compares its QP with the reports in report stages 1 and 2 and in the length
-       update, and presents nothing new until the changed length is in place
+     - a large change (128 ns or more at the head's interval) holds a new presentation from
+       report stage 1 until the length is in place. Before a small one, grants carry the old
+       length and are corrected through ``adj``, and once it has been pending in the head for
+       a cycle the head presents nothing new until it is in place
    * - departures near zero after reset, or across the 2^48 ns wrap
      - every time comparison (slot passed, floor, walk and cascade pointers) is a difference
        taken modulo its width
@@ -832,8 +892,9 @@ Hazards
        length before it queues the activation, and a returning QP reads head-length copy B, so
        whichever of the two comes second sees the other.
    * - a positive correction still on its way while the QP is due in its head register
-     - the head compares its QP with the list of positive corrections and presents nothing
-       new until the correction is in its hold register
+     - one that may reach 128 ns holds the head: the head compares its QP with the list of
+       positive corrections and presents nothing new until the correction has reached its
+       departure. A smaller one is charged at a take after it reaches the head
    * - a correction for a QP that is queued, popped, held in a head register or on its way
        back
      - added in place through the departure copy and the update path, and the rest folded in
@@ -931,8 +992,11 @@ while a 10 Gb/s QP sending 162-byte packets is due every 43.2 cycles. Its grants
 come about 63 cycles apart, and the eight 10 Gb/s QPs get 6.85 Gb/s (31.5% short). The 1, 2
 and 5 Gb/s QPs of that test are within 0.11% of their rates. Any scheme that places the QP at
 its corrected departure has to wait for the report in the same way, so meeting that rate with
-a 40-cycle report delay would mean granting before the correction is known. The test stays a
-known issue.
+a 40-cycle report delay would mean granting before the correction is known. Charging the
+correction a grant late, as a class head now does with small ones, does not help either. At
+10 Gb/s the correction of -4,032 bytes is 3.2 us, twenty times the 162-byte gap. A QP placed
+without waiting sits in the calendar at its charged 4,194 bytes, and the correction then
+meets it in its slot, the first case above. The test stays a known issue.
 
 With 8,192 QPs and mixed packet lengths (``top_tx_throughput_dcqcn_settled``) the pacer
 gives 0.9577 grants per cycle (0.9570 before the wait buffer). Before the cascade had a port
@@ -1115,6 +1179,22 @@ both are now split. The buffer adds about 12,850 registers and 46,500 cells (are
 came later and have not been through synthesis on their own. The fold into a QP entering its
 release register puts the class's release decision, and with it the take, in front of the
 report path's push into the activation FIFO.
+
+Charge register
+---------------
+
+The take now adds the charge register where it added the gap register, so the re-grant loop
+has no new operand and no new adder. ``keep_charge`` reads a flop (``charge_fits``) where it
+reduced the upper bits of the gap. Beside the loop, ``vg_pacer_charge`` adds, per class, a
+second 14 x 16 multiply in two stages, six 64-bit sums of registers for the charge
+candidates and the pending amount (seven in all, where the old hold register had one), and
+about 200 flops. The take only drives the multiplexers in front of the charge, pending and
+gap registers, and the zero tests of the pending amount are taken before those
+multiplexers. The add of a held correction into
+``head_near``, which is a path of its own from ``head_near`` back to it, gains a carry-save
+row and a 35-bit prefix compare with the floor beside its sum, and a 2:1 multiplexer behind
+it. The test of a length change against the interval adds a 15-bit subtract per report stage
+in front of ``head_valid_o``. None of this has been through synthesis yet.
 
 Integrated RTL
 --------------
