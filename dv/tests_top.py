@@ -121,19 +121,14 @@ TESTS = [
          "grants per cycle, with reports in time and no correction", **TB),
 
     # Alternating lengths with corrections in flight, one QP at 400 Gb/s and 32 in a class
-    Test("top_tx_alt_alone", plusargs=["+test=tx_alt_alone"], post=[TX_CHECK], seed=141,
-         known_issue="every second grant is charged the length before it, and its +64-byte "
-         "correction keeps the QP from being presented for about 10 cycles, so the window rate "
-         "is 86.1 Gb/s, 78.5% below 400 Gb/s", **TB),
+    Test("top_tx_alt_alone", plusargs=["+test=tx_alt_alone"], post=[TX_CHECK], seed=141, **TB),
     Test("top_tx_alt_alone_late", plusargs=["+test=tx_alt_alone", "+report_delay=40"],
-         post=[TX_CHECK], seed=142, known_issue="half the grants carry a +64-byte correction "
-         "that keeps the QP from being presented, window rate 235.9 to 236.3 Gb/s, 41.0% below "
-         "400 Gb/s", **TB),
+         post=[TX_CHECK], seed=142, **TB),
     Test("top_tx_alt_class_late", plusargs=["+test=tx_alt_class", "+report_delay=60"],
          post=[TX_CHECK], seed=143, known_issue="each QP is granted in pairs under 100 cycles "
          "apart, and 173 gaps in 21 QPs are twice the 2.7 us charged, as when a -4,032 "
-         "correction does not move a QP in a calendar slot, window rates 10.0 to 12.9 Gb/s, "
-         "every QP 2.7% to 19.9% off 12.5 Gb/s", **TB),
+         "correction does not move a QP in a calendar slot, window rates 8.5 to 12.9 Gb/s, "
+         "the worst window of every QP 31.8% to 31.9% off 12.5 Gb/s", **TB),
 
     # Grant ramp of 8,192 QPs backlogged at once, and a lone static QP across a pause
     Test("top_tx_cold_start", plusargs=["+test=tx_cold_start"], seed=131, **TB),
