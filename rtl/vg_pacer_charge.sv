@@ -1,8 +1,8 @@
 // Charge of a class head register: the gap L x ivl of the head's length, and the charge that
-// the next take adds, which is the gap plus the positive correction waiting for the QP. Both
-// are registers, worked out a cycle ahead for every outcome of the cycle, so the take only
-// picks among them. A second multiply follows a new length from its snoop on, so the take
-// that switches the head to that length also has its gap.
+// the next take adds, which is a gap plus the positive correction waiting for the QP. Both
+// are registers, worked out a cycle ahead for every outcome of the cycle from registers only,
+// so the take only picks among them. A second multiply follows a new length from report
+// stage 1 on, so the take that switches the head to that length also has its gap.
 module vg_pacer_charge
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -15,9 +15,8 @@ module vg_pacer_charge
     // Head
     input logic    [LEN_W-1:0] head_len_i,
     input vg_ivl_t             head_ivl_i,
-    input logic    [LEN_W-1:0] len_next_i,
-    input logic                len_snoop_i,
-    input logic    [LEN_W-1:0] len_snoop_len_i,
+    input logic                flight_i,
+    input logic    [LEN_W-1:0] flight_len_i,
 
     // Load of a new head
     input logic                     load_i,
@@ -39,6 +38,7 @@ module vg_pacer_charge
 
     output logic        [ DEP_W-1:0] gap_o,
     output logic                     gap_ok_o,
+    output logic                     charge_ok_o,
     output logic        [ DEP_W-1:0] charge_o,
     output logic                     charge_fits_o,
     output logic signed [PEND_W-1:0] charge_used_o,
@@ -79,27 +79,36 @@ module vg_pacer_charge
   assign gap_ok  = (gap_len == head_len_i) && (gap_ivl == head_ivl_i);
 
   // Gap of a new length
+  // The length of the newest report for the head's QP in report stage 1 is taken into a
+  // register, multiplied in the next cycle and scaled into gap_new in the one after, which is
+  // the cycle its length update has become pending in the head. Each stage is a register, so
+  // the QPN compare and the scale stay out of the multiply and the charge.
+  logic [LEN_W-1:0] new_len;
   logic [LEN_W+MANT_HIGH_W-1:0] product_new_high;
   logic [LEN_W+MANT_LOW_W-1:0] product_new_low;
   logic [LEN_W-1:0] product_new_len;
   vg_ivl_t product_new_ivl;
-  logic [LEN_W-1:0] new_len;
   logic [31:0] product_new;
   logic [DEP_W-1:0] gap_new;
-
-  assign new_len = len_snoop_i ? len_snoop_len_i : len_next_i;
+  logic [LEN_W-1:0] gap_new_len;
+  vg_ivl_t gap_new_ivl;
 
   always_ff @(posedge clk_i) begin
+    if (flight_i) begin
+      new_len <= flight_len_i;
+    end
     product_new_high <= (LEN_W + MANT_HIGH_W)'(new_len) *
         (LEN_W + MANT_HIGH_W)'(head_ivl_i.mant[IVL_MANT_W-1:MANT_LOW_W]);
     product_new_low <= (LEN_W + MANT_LOW_W)'(new_len) *
         (LEN_W + MANT_LOW_W)'(head_ivl_i.mant[MANT_LOW_W-1:0]);
     product_new_len <= new_len;
     product_new_ivl <= head_ivl_i;
+    gap_new <= scale_product(product_new, product_new_ivl.exp);
+    gap_new_len <= product_new_len;
+    gap_new_ivl <= product_new_ivl;
   end
 
   assign product_new = (32'(product_new_high) << MANT_LOW_W) + 32'(product_new_low);
-  assign gap_new = scale_product(product_new, product_new_ivl.exp);
 
   always_ff @(posedge clk_i) begin
     if (load_i && load_gap_valid_i) begin
@@ -108,8 +117,8 @@ module vg_pacer_charge
       gap_ivl <= load_ivl_i;
     end else if (len_switch_i) begin
       gap <= gap_new;
-      gap_len <= product_new_len;
-      gap_ivl <= product_new_ivl;
+      gap_len <= gap_new_len;
+      gap_ivl <= gap_new_ivl;
     end else if (!gap_ok || (product_len == head_len_i && product_ivl == head_ivl_i)) begin
       gap <= scale_product(product, product_ivl.exp);
       gap_len <= product_len;
@@ -118,30 +127,75 @@ module vg_pacer_charge
   end
 
   // Charge candidates
-  // Each holds the gap the register will hold next cycle plus the positive part of what will
-  // be pending, and the part it used. Only the positive part is charged, because a negative
-  // correction moves the departure at once.
+  // Each holds a gap register plus the positive part of what will be pending, the part it
+  // used, and the length and interval of the gap. Only the positive part is charged, because
+  // a negative correction moves the departure at once. Whether the charge fits below
+  // 2^FIT_LSB is decided without the sum's carry: a gap alone fits exactly, and a gap with a
+  // correction fits when both are below half of it, which leaves out only corrections for
+  // QPs with gaps of 32 us or more.
   typedef struct packed {
     logic fits;
     logic [DEP_W-1:0] amount;
     logic signed [PEND_W-1:0] used;
+    logic [LEN_W-1:0] len;
+    vg_ivl_t ivl;
   } charge_t;
 
-  function automatic charge_t charge_of(input logic [DEP_W-1:0] gap_value,
-                                        input logic signed [PEND_W-1:0] part);
+  function automatic charge_t charge_of(
+      input logic [DEP_W-1:0] gap_value, input logic [LEN_W-1:0] gap_len_value,
+      input vg_ivl_t gap_ivl_value, input logic signed [PEND_W-1:0] part);
     charge_t result;
     logic signed [PEND_W-1:0] positive;
     positive = part[PEND_W-1] ? '0 : part;
     result.amount = tree_add(gap_value, widen(positive), 1'b0);
     result.used = positive;
-    result.fits = (result.amount[DEP_W-1:FIT_LSB] == '0);
+    result.len = gap_len_value;
+    result.ivl = gap_ivl_value;
+    if (positive == '0) begin
+      result.fits = (gap_value[DEP_W-1:FIT_LSB] == '0);
+    end else begin
+      result.fits = (gap_value[DEP_W-1:FIT_LSB-1] == '0) && (positive[PEND_W-1:FIT_LSB-1] == '0);
+    end
+    return result;
+  endfunction
+
+  // Sum of three operands through one carry-save row, so a take's rest needs one carry tree
+  function automatic logic [DEP_W-1:0] sum3(input logic [DEP_W-1:0] a, input logic [DEP_W-1:0] b,
+                                            input logic [DEP_W-1:0] c, input logic carry_in);
+    logic [DEP_W-1:0] save;
+    logic [DEP_W-2:0] carry;
+    save = a ^ b ^ c;
+    carry = (a[DEP_W-2:0] & b[DEP_W-2:0]) | (a[DEP_W-2:0] & c[DEP_W-2:0]) |
+            (b[DEP_W-2:0] & c[DEP_W-2:0]);
+    return tree_add(save, {carry, 1'b0}, carry_in);
+  endfunction
+
+  // Charge of the rest after a take: the gap plus pend - used when that is positive, with
+  // the sum and the sign of the rest formed side by side
+  function automatic charge_t charge_after(
+      input logic [DEP_W-1:0] gap_value, input logic [LEN_W-1:0] gap_len_value,
+      input vg_ivl_t gap_ivl_value, input logic signed [PEND_W-1:0] rest,
+      input logic [DEP_W-1:0] gap_plus_rest);
+    charge_t result;
+    result.len = gap_len_value;
+    result.ivl = gap_ivl_value;
+    if (rest[PEND_W-1] || rest == '0) begin
+      result.amount = gap_value;
+      result.used   = '0;
+      result.fits   = (gap_value[DEP_W-1:FIT_LSB] == '0);
+    end else begin
+      result.amount = gap_plus_rest;
+      result.used   = rest;
+      result.fits   = (gap_value[DEP_W-1:FIT_LSB-1] == '0) && (rest[PEND_W-1:FIT_LSB-1] == '0);
+    end
     return result;
   endfunction
 
   logic signed [PEND_W-1:0] pend;
   logic signed [PEND_W-1:0] charge_used;
+  logic [LEN_W-1:0] charge_len;
+  vg_ivl_t charge_ivl;
   logic pend_live;
-  logic [DEP_W-1:0] gap_hold;
   logic signed [PEND_W-1:0] pend_rest;
   charge_t charge_rest;
   charge_t charge_keep;
@@ -151,16 +205,24 @@ module vg_pacer_charge
   charge_t charge_load;
   charge_t charge_next;
 
-  assign gap_hold = gap_ok ? gap : scale_product(product, product_ivl.exp);
   assign pend_rest = PEND_W'(tree_add(widen(pend), ~widen(charge_used), 1'b1));
-  assign charge_rest = charge_of(gap_hold, pend_rest);
-  assign charge_keep = charge_of(gap_hold, pend);
-  assign charge_rest_new = charge_of(gap_new, pend_rest);
-  assign charge_keep_new = charge_of(gap_new, pend);
-  assign charge_plain = '{fits: (gap_hold[DEP_W-1:FIT_LSB] == '0), amount: gap_hold, used: '0};
-  assign charge_load = load_gap_valid_i ?
-      '{fits: (load_gap_i[DEP_W-1:FIT_LSB] == '0), amount: load_gap_i, used: '0}
-      : charge_plain;
+  assign charge_rest = charge_after(
+      gap, gap_len, gap_ivl, pend_rest, sum3(gap, widen(pend), ~widen(charge_used), 1'b1)
+  );
+  assign charge_keep = charge_of(gap, gap_len, gap_ivl, pend);
+  assign charge_rest_new = charge_after(
+      gap_new,
+      gap_new_len,
+      gap_new_ivl,
+      pend_rest,
+      sum3(
+          gap_new, widen(pend), ~widen(charge_used), 1'b1)
+  );
+  assign charge_keep_new = charge_of(gap_new, gap_new_len, gap_new_ivl, pend);
+  assign charge_plain = charge_of(gap, gap_len, gap_ivl, '0);
+  assign charge_load = load_gap_valid_i ? charge_of(
+      load_gap_i, load_len_i, load_ivl_i, '0
+  ) : charge_plain;
 
   // Pending amount and its candidates
   // The zero tests are taken before the choice, so the take only drives multiplexers.
@@ -174,7 +236,7 @@ module vg_pacer_charge
   logic keep_live;
   logic apply_live;
 
-  assign pend_rest_hit = fast_pend(pend_rest, adj_amount_i);
+  assign pend_rest_hit = PEND_W'(sum3(widen(pend), widen(adj_amount_i), ~widen(charge_used), 1'b1));
   assign pend_keep_hit = fast_pend(pend, adj_amount_i);
   assign load_live = (load_pend_i != '0);
   assign rest_live = adj_hit_i ? (pend_rest_hit != '0) : (pend_rest != '0);
@@ -218,6 +280,8 @@ module vg_pacer_charge
       charge_used <= '0;
       charge_o <= '0;
       charge_fits_o <= 1'b0;
+      charge_len <= '0;
+      charge_ivl <= '0;
     end else begin
       pend_live <= pend_live_next;
       used_live_o <= used_live_next;
@@ -225,18 +289,21 @@ module vg_pacer_charge
       charge_used <= charge_next.used;
       charge_o <= charge_next.amount;
       charge_fits_o <= charge_next.fits;
+      charge_len <= charge_next.len;
+      charge_ivl <= charge_next.ivl;
     end
   end
 
   assign gap_o = gap;
   assign gap_ok_o = gap_ok;
+  assign charge_ok_o = (charge_len == head_len_i) && (charge_ivl == head_ivl_i);
   assign charge_used_o = charge_used;
   assign pend_o = pend;
   assign pend_live_o = pend_live;
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  // The charge is built on the gap the register holds, from the first cycle after reset on
+  // A charge in use is built on the gap in use, from the first cycle after reset on
   logic [DEP_W-1:0] charge_base;
   logic armed;
 
@@ -251,7 +318,7 @@ module vg_pacer_charge
   end
 
   property p_charge_gap;
-    @(posedge clk_i) disable iff (!rst_ni) armed |-> charge_base == gap;
+    @(posedge clk_i) disable iff (!rst_ni) armed && gap_ok && charge_ok_o |-> charge_base == gap;
   endproperty
   assert property (p_charge_gap)
   else $error("vg_pacer_charge: charge not built on the gap in use");

@@ -148,6 +148,7 @@ module vg_pacer_class
   logic [DEP_W-1:0] gap;
   vg_ivl_t head_ivl;
   logic gap_ok;
+  logic charge_ok;
   logic gap_small;
   logic len_switch;
   logic [DEP_W-1:0] charge;
@@ -349,7 +350,7 @@ module vg_pacer_class
   logic stuck;
 
   assign stuck = adj_stuck || (head_far && (mode_q != MODE_UNLIMITED)) ||
-                 (add_pending && (head_far || (gap_ok && !charge_fits)));
+                 (add_pending && (head_far || (charge_ok && !charge_fits)));
 
   // A taken QP stays when nothing could be loaded in its place this cycle, because leaving
   // would only cost an empty cycle. A slow QP makes way for a waiting ring entry, which is
@@ -361,8 +362,8 @@ module vg_pacer_class
   logic keep_charge;
 
   assign stay_ok = !must_leave && (gap_ok || !len_pending);
-  assign keep_fits = !head_far && (!gap_ok || charge_fits) && !adj_stuck;
-  assign keep_charge = gap_ok && charge_fits && !head_far;
+  assign keep_fits = !head_far && (!charge_ok || charge_fits) && !adj_stuck;
+  assign keep_charge = charge_ok && charge_fits && !head_far;
 
   always_comb begin
     keep = 1'b0;
@@ -374,7 +375,8 @@ module vg_pacer_class
     end else if (take_i) begin
       if (stay_ok && keep_fits && (!candidate || (!other && gap_small))) begin
         keep = 1'b1;
-      end else if (gap_ok && gap_small && ring_room && !must_leave && !adj_hit && !adj_held &&
+      end else if (charge_ok && gap_ok && gap_small && ring_room && !must_leave && !adj_hit &&
+                   !adj_held &&
                    !head_far && (near_schedule || !walk_lagging_i)) begin
         to_ring = 1'b1;
         load = candidate;
@@ -472,7 +474,7 @@ module vg_pacer_class
   assign stays = !head_killed && !load && !to_ring && !release_head;
   assign keep_take = stays && keep && take_i;
   assign apply_adj = stays && !keep_take && (adj_big || adj_early) && !adj_stuck;
-  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && gap_ok && charge_fits &&
+  assign apply_gap = stays && !keep_take && !apply_adj && add_pending && charge_ok && charge_fits &&
                      !head_far;
   assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
                      !add_pending;
@@ -504,9 +506,8 @@ module vg_pacer_class
       .rst_ni          (rst_ni),
       .head_len_i      (head.len),
       .head_ivl_i      (head_ivl),
-      .len_next_i      (len_next),
-      .len_snoop_i     (len_snoop_i && head.qpn == len_upd_i.qpn),
-      .len_snoop_len_i (len_upd_i.len),
+      .flight_i        (flight_valid_i[0] && flight_i[0].qpn == head.qpn),
+      .flight_len_i    (flight_i[0].len),
       .load_i          (load),
       .load_gap_valid_i(load_gap_valid),
       .load_gap_i      (load_gap),
@@ -521,6 +522,7 @@ module vg_pacer_class
       .adj_amount_i    (adj_amount_i),
       .gap_o           (gap),
       .gap_ok_o        (gap_ok),
+      .charge_ok_o     (charge_ok),
       .charge_o        (charge),
       .charge_fits_o   (charge_fits),
       .charge_used_o   (charge_used),
