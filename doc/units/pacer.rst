@@ -429,9 +429,12 @@ The gap register follows the head two cycles behind. The first stage forms two p
 products of the length with the halves of the mantissa, and the second adds them and
 scales. ``gap_len`` and ``gap_ivl`` record what the gap was computed from, and the gap is
 used only while they match the head (``gap_ok``). A gap loaded with its QP stays until the
-pipeline has caught up with the new head. A second multiply of the same shape works on a new
-length from the cycle its update reaches the head, so the take that switches the head to
-that length also has its gap and the next take can charge it. The class mode and static interval are taken one
+pipeline has caught up with the new head. A second multiply of the same shape follows the
+newest report for the head's QP from report stage 1, in three register stages (length,
+partial products, scaled gap), so its gap is ready in the cycle the length becomes pending in
+the head. The take that switches the head to that length then also switches the gap, and the
+next take can charge it. The charge keeps the length and interval of the gap it was built on
+and is used only while they match the head. The class mode and static interval are taken one
 cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
 and would otherwise sit in front of the multiply. A change of either marks every queued gap
 of the class stale.
@@ -1184,17 +1187,28 @@ Charge register
 ---------------
 
 The take now adds the charge register where it added the gap register, so the re-grant loop
-has no new operand and no new adder. ``keep_charge`` reads a flop (``charge_fits``) where it
-reduced the upper bits of the gap. Beside the loop, ``vg_pacer_charge`` adds, per class, a
-second 14 x 16 multiply in two stages, six 64-bit sums of registers for the charge
-candidates and the pending amount (seven in all, where the old hold register had one), and
-about 200 flops. The take only drives the multiplexers in front of the charge, pending and
-gap registers, and the zero tests of the pending amount are taken before those
-multiplexers. The add of a held correction into
+has no new operand and no new adder. ``keep_charge`` reads a flop (``charge_fits``) and a
+compare of the charge's length and interval with the head, where it read the gap's. Beside
+the loop, ``vg_pacer_charge`` adds, per class, a second 14 x 16 multiply in three register
+stages, 64-bit sums of registers for the charge candidates and the pending amount (each one
+carry tree, behind at most one carry-save row), and about 350 flops. The take only drives
+the multiplexers in front of the charge, pending and gap registers, and the zero tests of
+the pending amount are taken before those multiplexers. Whether a charge fits below 2^16 ns
+is decided from the operands, without the sum's carry. The add of a held correction into
 ``head_near``, which is a path of its own from ``head_near`` back to it, gains a carry-save
 row and a 35-bit prefix compare with the floor beside its sum, and a 2:1 multiplexer behind
 it. The test of a length change against the interval adds a 15-bit subtract per report stage
-in front of ``head_valid_o``. None of this has been through synthesis yet.
+in front of ``head_valid_o``.
+
+``make synth SYNTH_TOPS=vg_pacer`` on the first version gave -328.3 ps at 26 endpoints, all
+in the new charge logic: the scaled product of the gap multiply through the charge sum into
+``charge_fits`` (-328.3 ps), and the snoop's QPN compare in front of the second multiply
+(-134.4 ps). The second version, with the stages and the fit test above, gave -170.3 ps at
+321 endpoints. Its worst paths ran from the pending amount through two carry trees in series
+into the charge (-170.3 ps), which now share one tree behind a carry-save row, and the others
+were paths the change did not touch, such as the prefetch queue's late correction from
+``mode_q`` (-107.2 ps) and the load into ``head_near`` from the ring's read pointer
+(-96.2 ps).
 
 Integrated RTL
 --------------
