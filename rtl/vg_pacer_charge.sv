@@ -29,7 +29,8 @@ module vg_pacer_charge
     // What the head does this cycle
     input logic stays_i,
     input logic consume_i,
-    input logic apply_i,
+    input logic apply_pend_i,
+    input logic apply_neg_i,
     input logic len_switch_i,
 
     // Correction snooped for the head's QP
@@ -44,7 +45,8 @@ module vg_pacer_charge
     output logic signed [PEND_W-1:0] charge_used_o,
     output logic signed [PEND_W-1:0] pend_o,
     output logic                     pend_live_o,
-    output logic                     used_live_o
+    output logic signed [PEND_W-1:0] neg_o,
+    output logic                     neg_live_o
 );
 
   localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
@@ -127,10 +129,12 @@ module vg_pacer_charge
   end
 
   // Charge candidates
-  // Each holds a gap register plus the positive part of what will be pending, the part it
-  // used, and the length and interval of the gap. Only the positive part is charged, because
-  // a negative correction moves the departure at once. Whether the charge fits below
-  // 2^FIT_LSB is decided without the sum's carry: a gap alone fits exactly, and a gap with a
+  // A snooped correction is kept by its sign: pend sums the positive ones, which the charge
+  // takes, and neg the negative ones, which the head adds to its departure at once. Each
+  // candidate holds a gap register plus what will be pending in pend, the part it used, and
+  // the length and interval of the gap. pend never goes below the part the charge used, so
+  // the rest after a take needs no sign. Whether the charge fits below 2^FIT_LSB is decided
+  // from registers without the sum's carry: a gap alone fits exactly, and a gap with a
   // correction fits when both are below half of it, which leaves out only corrections for
   // QPs with gaps of 32 us or more.
   typedef struct packed {
@@ -141,25 +145,34 @@ module vg_pacer_charge
     vg_ivl_t ivl;
   } charge_t;
 
+  logic signed [PEND_W-1:0] pend;
+  logic signed [PEND_W-1:0] neg;
+  logic signed [PEND_W-1:0] charge_used;
+  logic [LEN_W-1:0] charge_len;
+  vg_ivl_t charge_ivl;
+  logic pend_live;
+  logic neg_live;
+
   function automatic charge_t charge_of(
       input logic [DEP_W-1:0] gap_value, input logic [LEN_W-1:0] gap_len_value,
-      input vg_ivl_t gap_ivl_value, input logic signed [PEND_W-1:0] part);
+      input vg_ivl_t gap_ivl_value, input logic signed [PEND_W-1:0] part,
+      input logic [DEP_W-1:0] gap_plus_part, input logic part_live, input logic part_half);
     charge_t result;
-    logic signed [PEND_W-1:0] positive;
-    positive = part[PEND_W-1] ? '0 : part;
-    result.amount = tree_add(gap_value, widen(positive), 1'b0);
-    result.used = positive;
+    logic gap_fits;
+    logic gap_half;
+    gap_fits = (gap_value[DEP_W-1:FIT_LSB] == '0);
+    gap_half = gap_fits && !gap_value[FIT_LSB-1];
+    result.amount = gap_plus_part;
+    result.used = part;
     result.len = gap_len_value;
     result.ivl = gap_ivl_value;
-    if (positive == '0) begin
-      result.fits = (gap_value[DEP_W-1:FIT_LSB] == '0);
-    end else begin
-      result.fits = (gap_value[DEP_W-1:FIT_LSB-1] == '0) && (positive[PEND_W-1:FIT_LSB-1] == '0);
-    end
+    result.fits = part_live ? (gap_half && part_half) : gap_fits;
     return result;
   endfunction
 
-  // Sum of three operands through one carry-save row, so a take's rest needs one carry tree
+  // Sum of three operands through one carry-save row, so a take's rest needs one carry tree.
+  // The carry-in takes the free low bit of the carry word, and the tree is Kogge-Stone,
+  // since synthesis turned the Brent-Kung tree back into a chain here.
   function automatic logic [DEP_W-1:0] sum3(input logic [DEP_W-1:0] a, input logic [DEP_W-1:0] b,
                                             input logic [DEP_W-1:0] c, input logic carry_in);
     logic [DEP_W-1:0] save;
@@ -167,35 +180,11 @@ module vg_pacer_charge
     save = a ^ b ^ c;
     carry = (a[DEP_W-2:0] & b[DEP_W-2:0]) | (a[DEP_W-2:0] & c[DEP_W-2:0]) |
             (b[DEP_W-2:0] & c[DEP_W-2:0]);
-    return tree_add(save, {carry, 1'b0}, carry_in);
+    return fast_sum(save, {carry, carry_in});
   endfunction
 
-  // Charge of the rest after a take: the gap plus pend - used when that is positive, with
-  // the sum and the sign of the rest formed side by side
-  function automatic charge_t charge_after(
-      input logic [DEP_W-1:0] gap_value, input logic [LEN_W-1:0] gap_len_value,
-      input vg_ivl_t gap_ivl_value, input logic signed [PEND_W-1:0] rest,
-      input logic [DEP_W-1:0] gap_plus_rest);
-    charge_t result;
-    result.len = gap_len_value;
-    result.ivl = gap_ivl_value;
-    if (rest[PEND_W-1] || rest == '0) begin
-      result.amount = gap_value;
-      result.used   = '0;
-      result.fits   = (gap_value[DEP_W-1:FIT_LSB] == '0);
-    end else begin
-      result.amount = gap_plus_rest;
-      result.used   = rest;
-      result.fits   = (gap_value[DEP_W-1:FIT_LSB-1] == '0) && (rest[PEND_W-1:FIT_LSB-1] == '0);
-    end
-    return result;
-  endfunction
-
-  logic signed [PEND_W-1:0] pend;
-  logic signed [PEND_W-1:0] charge_used;
-  logic [LEN_W-1:0] charge_len;
-  vg_ivl_t charge_ivl;
-  logic pend_live;
+  logic pend_half;
+  logic rest_live;
   logic signed [PEND_W-1:0] pend_rest;
   charge_t charge_rest;
   charge_t charge_keep;
@@ -205,78 +194,113 @@ module vg_pacer_charge
   charge_t charge_load;
   charge_t charge_next;
 
-  assign pend_rest = PEND_W'(tree_add(widen(pend), ~widen(charge_used), 1'b1));
-  assign charge_rest = charge_after(
-      gap, gap_len, gap_ivl, pend_rest, sum3(gap, widen(pend), ~widen(charge_used), 1'b1)
+  // The rest after a take is at most pend, so pend's own tests stand for it
+  assign pend_half = (pend[PEND_W-1:FIT_LSB-1] == '0);
+  assign rest_live = (pend != charge_used);
+  assign pend_rest = PEND_W'(sum3(widen(pend), ~widen(charge_used), '0, 1'b1));
+  assign charge_rest = charge_of(
+      gap,
+      gap_len,
+      gap_ivl,
+      pend_rest,
+      sum3(
+          gap, widen(pend), ~widen(charge_used), 1'b1
+      ),
+      pend_live,
+      pend_half
   );
-  assign charge_keep = charge_of(gap, gap_len, gap_ivl, pend);
-  assign charge_rest_new = charge_after(
+  assign charge_keep = charge_of(
+      gap, gap_len, gap_ivl, pend, fast_sum(gap, widen(pend)), pend_live, pend_half
+  );
+  assign charge_rest_new = charge_of(
       gap_new,
       gap_new_len,
       gap_new_ivl,
       pend_rest,
       sum3(
-          gap_new, widen(pend), ~widen(charge_used), 1'b1)
+          gap_new, widen(pend), ~widen(charge_used), 1'b1
+      ),
+      pend_live,
+      pend_half
   );
-  assign charge_keep_new = charge_of(gap_new, gap_new_len, gap_new_ivl, pend);
-  assign charge_plain = charge_of(gap, gap_len, gap_ivl, '0);
+  assign charge_keep_new = charge_of(
+      gap_new, gap_new_len, gap_new_ivl, pend, fast_sum(gap_new, widen(pend)), pend_live, pend_half
+  );
+  assign charge_plain = charge_of(gap, gap_len, gap_ivl, '0, gap, 1'b0, 1'b1);
   assign charge_load = load_gap_valid_i ? charge_of(
-      load_gap_i, load_len_i, load_ivl_i, '0
+      load_gap_i, load_len_i, load_ivl_i, '0, load_gap_i, 1'b0, 1'b1
   ) : charge_plain;
 
-  // Pending amount and its candidates
+  // Pending amounts and their candidates
   // The zero tests are taken before the choice, so the take only drives multiplexers.
+  logic hit_positive;
+  logic hit_negative;
+  logic hit_live;
+  logic signed [PEND_W-1:0] load_positive;
+  logic signed [PEND_W-1:0] load_negative;
   logic signed [PEND_W-1:0] pend_rest_hit;
   logic signed [PEND_W-1:0] pend_keep_hit;
+  logic signed [PEND_W-1:0] neg_keep_hit;
   logic signed [PEND_W-1:0] pend_next;
+  logic signed [PEND_W-1:0] neg_next;
   logic pend_live_next;
-  logic used_live_next;
-  logic load_live;
-  logic rest_live;
-  logic keep_live;
-  logic apply_live;
+  logic neg_live_next;
 
+  assign hit_positive = adj_hit_i && !adj_amount_i[PEND_W-1];
+  assign hit_negative = adj_hit_i && adj_amount_i[PEND_W-1];
+  assign hit_live = hit_positive && (adj_amount_i != '0);
+  assign load_positive = load_pend_i[PEND_W-1] ? '0 : load_pend_i;
+  assign load_negative = load_pend_i[PEND_W-1] ? load_pend_i : '0;
   assign pend_rest_hit = PEND_W'(sum3(widen(pend), widen(adj_amount_i), ~widen(charge_used), 1'b1));
   assign pend_keep_hit = fast_pend(pend, adj_amount_i);
-  assign load_live = (load_pend_i != '0);
-  assign rest_live = adj_hit_i ? (pend_rest_hit != '0) : (pend_rest != '0);
-  assign keep_live = adj_hit_i ? (pend_keep_hit != '0) : pend_live;
-  assign apply_live = adj_hit_i && (adj_amount_i != '0);
+  assign neg_keep_hit = fast_pend(neg, adj_amount_i);
 
   always_comb begin
     if (load_i) begin
       charge_next = charge_load;
-      pend_next = load_pend_i;
-      pend_live_next = load_live;
-      used_live_next = 1'b0;
+      pend_next = load_positive;
+      pend_live_next = (load_positive != '0);
     end else if (!stays_i) begin
       charge_next = charge_plain;
       pend_next = '0;
       pend_live_next = 1'b0;
-      used_live_next = 1'b0;
     end else if (consume_i) begin
       charge_next = len_switch_i ? charge_rest_new : charge_rest;
-      pend_next = adj_hit_i ? pend_rest_hit : pend_rest;
-      pend_live_next = rest_live;
-      used_live_next = (charge_rest.used != '0);
-    end else if (apply_i) begin
+      pend_next = hit_positive ? pend_rest_hit : pend_rest;
+      pend_live_next = rest_live || hit_live;
+    end else if (apply_pend_i) begin
       charge_next = charge_plain;
-      pend_next = adj_hit_i ? adj_amount_i : '0;
-      pend_live_next = apply_live;
-      used_live_next = 1'b0;
+      pend_next = hit_positive ? adj_amount_i : '0;
+      pend_live_next = hit_live;
     end else begin
       charge_next = len_switch_i ? charge_keep_new : charge_keep;
-      pend_next = adj_hit_i ? pend_keep_hit : pend;
-      pend_live_next = keep_live;
-      used_live_next = (charge_keep.used != '0);
+      pend_next = hit_positive ? pend_keep_hit : pend;
+      pend_live_next = pend_live || hit_live;
+    end
+  end
+
+  always_comb begin
+    if (load_i) begin
+      neg_next = load_negative;
+      neg_live_next = load_pend_i[PEND_W-1];
+    end else if (!stays_i) begin
+      neg_next = '0;
+      neg_live_next = 1'b0;
+    end else if (apply_neg_i) begin
+      neg_next = hit_negative ? adj_amount_i : '0;
+      neg_live_next = hit_negative;
+    end else begin
+      neg_next = hit_negative ? neg_keep_hit : neg;
+      neg_live_next = neg_live || hit_negative;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_live <= 1'b0;
-      used_live_o <= 1'b0;
+      neg_live <= 1'b0;
       pend <= '0;
+      neg <= '0;
       charge_used <= '0;
       charge_o <= '0;
       charge_fits_o <= 1'b0;
@@ -284,8 +308,9 @@ module vg_pacer_charge
       charge_ivl <= '0;
     end else begin
       pend_live <= pend_live_next;
-      used_live_o <= used_live_next;
+      neg_live <= neg_live_next;
       pend <= pend_next;
+      neg <= neg_next;
       charge_used <= charge_next.used;
       charge_o <= charge_next.amount;
       charge_fits_o <= charge_next.fits;
@@ -300,6 +325,8 @@ module vg_pacer_charge
   assign charge_used_o = charge_used;
   assign pend_o = pend;
   assign pend_live_o = pend_live;
+  assign neg_o = neg;
+  assign neg_live_o = neg_live;
 
 `ifndef SYNTHESIS
 `ifndef FORMAL

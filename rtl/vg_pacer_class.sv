@@ -141,7 +141,9 @@ module vg_pacer_class
   logic adj_big;
   logic adj_early;
   logic pend_live;
-  logic charge_used_live;
+  logic neg_live;
+  logic signed [PEND_W-1:0] adj_pend;
+  logic signed [PEND_W-1:0] adj_neg;
   logic signed [PEND_W-1:0] adj_held_amount;
   logic len_pending;
   logic [LEN_W-1:0] len_next;
@@ -335,12 +337,13 @@ module vg_pacer_class
   logic adj_stuck;
 
   assign adj_hit = adj_snoop_i && head_full && (head.qpn == adj_qpn_i);
-  assign adj_held = pend_live || charge_used_live;
-  assign adj_big = pend_live && !adj_held_amount[PEND_W-1] &&
-                   (adj_held_amount[PEND_W-2:LATE_LSB] != '0);
-  assign adj_early = pend_live && adj_held_amount[PEND_W-1];
-  assign adj_small = (adj_held_amount[PEND_W-1:REACH_LSB] == '0) ||
-                     (adj_held_amount[PEND_W-1:REACH_LSB] == '1);
+  assign adj_held = pend_live || neg_live;
+  assign adj_big = (adj_pend[PEND_W-1:LATE_LSB] != '0);
+  assign adj_early = neg_live;
+  assign adj_small = (adj_pend[PEND_W-1:REACH_LSB] == '0) &&
+                     (adj_neg[PEND_W-1:REACH_LSB] == '1 || !neg_live);
+  // The amount an add into the departure takes: the negative corrections first
+  assign adj_held_amount = neg_live ? adj_neg : adj_pend;
   assign adj_stuck = adj_held && (head_far || near_ahead || !adj_small);
 
   // A QP that cannot stay leaves as soon as the release register takes it: a far QP outside
@@ -516,7 +519,8 @@ module vg_pacer_class
       .load_pend_i     (load_pend),
       .stays_i         (stays),
       .consume_i       (consume),
-      .apply_i         (apply_adj),
+      .apply_pend_i    (apply_adj && !adj_early),
+      .apply_neg_i     (apply_adj && adj_early),
       .len_switch_i    (len_switch),
       .adj_hit_i       (adj_hit),
       .adj_amount_i    (adj_amount_i),
@@ -526,9 +530,10 @@ module vg_pacer_class
       .charge_o        (charge),
       .charge_fits_o   (charge_fits),
       .charge_used_o   (charge_used),
-      .pend_o          (adj_held_amount),
+      .pend_o          (adj_pend),
       .pend_live_o     (pend_live),
-      .used_live_o     (charge_used_live)
+      .neg_o           (adj_neg),
+      .neg_live_o      (neg_live)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

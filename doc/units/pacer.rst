@@ -480,7 +480,7 @@ Corrections in the head
 -----------------------
 
 A correction for the QP in the head register is snooped from the schedule pipeline and
-added to a pending amount (``adj_held_amount``), which ``vg_pacer_charge`` keeps with the gap
+added to one of two pending amounts by its sign, which ``vg_pacer_charge`` keeps with the gap
 and the charge. What happens next depends on its sign and size:
 
 * A positive pending amount below 128 ns is charged at the next take. The take adds the
@@ -489,16 +489,18 @@ and the charge. What happens next depends on its sign and size:
 * A positive pending amount of 128 ns or more is added to ``head_near`` in the next cycle
   without a take, and the head presents nothing new until then, as a large correction on its
   way through the report path also holds it.
-* A negative pending amount is added to ``head_near`` in the next cycle without a take,
-  clamped at the floor. It holds nothing back, since it only makes the QP due earlier. A
-  take in between leaves it for the departure after that take.
+* The negative pending amount is added to ``head_near`` in the next cycle without a take,
+  clamped at the floor, ahead of a positive one. It holds nothing back, since it only makes
+  the QP due earlier. A take in between leaves it for the departure after that take.
 
 The charge is worked out one cycle ahead, so the take adds two registers as it did with the
-gap alone. In every cycle each outcome of the cycle (a take that charges, an add of the
-pending amount, a length switch, nothing) has its charge and its pending amount formed from
+gap alone. In every cycle each outcome of the cycle (a take that charges, an add of a
+pending amount, a length switch, nothing) has its charge and its pending amounts formed from
 registers beside the others, and the take only picks one of them. ``charge_used`` records
-the part of the pending amount that the charge holds, so a take that charges it leaves the
-rest pending, and a correction snooped in the take's cycle joins the next charge. A
+the part of the positive pending amount that the charge holds, so a take that charges it
+leaves the rest pending, and a correction snooped in the take's cycle joins the next charge.
+Keeping the signs apart means the rest after a take is never negative, so the charge of the
+rest is one sum with no choice on its sign. A
 correction reaches the charge two cycles after its snoop, as it used to reach ``head_near``,
 so a take from then on charges it in the departure that follows.
 
@@ -1203,12 +1205,19 @@ in front of ``head_valid_o``.
 ``make synth SYNTH_TOPS=vg_pacer`` on the first version gave -328.3 ps at 26 endpoints, all
 in the new charge logic: the scaled product of the gap multiply through the charge sum into
 ``charge_fits`` (-328.3 ps), and the snoop's QPN compare in front of the second multiply
-(-134.4 ps). The second version, with the stages and the fit test above, gave -170.3 ps at
-321 endpoints. Its worst paths ran from the pending amount through two carry trees in series
-into the charge (-170.3 ps), which now share one tree behind a carry-save row, and the others
-were paths the change did not touch, such as the prefetch queue's late correction from
-``mode_q`` (-107.2 ps) and the load into ``head_near`` from the ring's read pointer
-(-96.2 ps).
+(-134.4 ps). With the stages and the fit test above, a version that kept one signed pending
+amount gave -170.3 ps, from the pending amount through two carry trees in series into the
+charge, and -126.2 ps once they shared one tree behind a carry-save row, the sign of the rest
+still choosing the charge. Keeping the signs apart and building the sums on Kogge-Stone trees
+gave the current figures: -50.9 ps at 35 endpoints for the whole unit, the worst from the
+``now_frac_i`` port into ``floor_dep``, then the late correction of the prefetch queue and
+ring (-39.9 ps, ``ring_late_match`` into ``pf_item``), which this change did not touch. The
+worst paths of the new logic were ``neg_live`` into the head register (-31.8 ps), the head
+register into the gap (-19.6 ps) and into the positive pending amount (-17.2 ps). No path of
+the re-grant loop failed. Hold before layout was -88.3 ps, in the range of the earlier runs
+of this work (-84.5 to -89.5 ps). The unit grew from 506,585 cells to 513,030 and from
+79,311 registers to 80,951. As noted above, one run says little about a path within about
+100 ps of zero.
 
 Integrated RTL
 --------------
