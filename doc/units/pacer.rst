@@ -1193,7 +1193,7 @@ has no new operand and no new adder. ``keep_charge`` reads a flop (``charge_fits
 compare of the charge's length and interval with the head, where it read the gap's. Beside
 the loop, ``vg_pacer_charge`` adds, per class, a second 14 x 16 multiply in three register
 stages, 64-bit sums of registers for the charge candidates and the pending amount (each one
-carry tree, behind at most one carry-save row), and about 350 flops. The take only drives
+carry tree, behind at most one carry-save row), and about 400 flops. The take only drives
 the multiplexers in front of the charge, pending and gap registers, and the zero tests of
 the pending amount are taken before those multiplexers. Whether a charge fits below 2^16 ns
 is decided from the operands, without the sum's carry. The add of a held correction into
@@ -1215,9 +1215,9 @@ ring (-39.9 ps, ``ring_late_match`` into ``pf_item``), which this change did not
 worst paths of the new logic were ``neg_live`` into the head register (-31.8 ps), the head
 register into the gap (-19.6 ps) and into the positive pending amount (-17.2 ps). No path of
 the re-grant loop failed. Hold before layout was -88.3 ps, in the range of the earlier runs
-of this work (-84.5 to -89.5 ps). The unit grew from 506,585 cells to 513,030 and from
-79,311 registers to 80,951. As noted above, one run says little about a path within about
-100 ps of zero.
+of this work (-84.5 to -89.5 ps). The unit had 513,030 cells and 80,951 registers
+(270,355 um2). The pacer-alone run before this change was not repeated, so its growth is not
+measured. As noted above, one run says little about a path within about 100 ps of zero.
 
 Integrated RTL
 --------------
