@@ -266,5 +266,5 @@ The tests named in the last column are in ``make test``.
        corrections still to be charged. A pending amount of 128 ns or more in the head holds
        it, as does a correction of that size on its way.
      - ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, and the departure checks once they
-       follow the new rule (``top_tx_window_sweep``'s 354 Gb/s QP was up to 55.9 ns early
+       follow the new rule (``top_tx_window_sweep``'s 354 Gb/s QP was up to 66.7 ns early
        against the old one)

@@ -221,7 +221,7 @@ and the weaknesses we know of.
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
-| departure check of small corrections | the interface specification now lets a grant overtake a positive correction below 128 ns, which is charged a grant late (Backlog reports), but the `departures` check still holds every grant to the old rule. On the current RTL it finds `top_tx_window_sweep`'s 354 Gb/s QP up to 55.9 ns early. With the check changed to the new rule (a run not in the repository) that test passes with no grant early |
+| departure check of small corrections | the interface specification now lets a grant overtake a positive correction below 128 ns, which is charged a grant late (Backlog reports), but the `departures` check still holds every grant to the old rule. On the current RTL it finds `top_tx_window_sweep`'s 354 Gb/s QP up to 66.7 ns early and its 102 Gb/s QP up to 6.4 ns early. With the check changed to the new rule (a run not in the repository) that test passes with no grant early |
 | correction latency | the checker holds every grant to the departure that the corrections reported 54 cycles before it give (Backlog reports). That is a lower bound only, so it finds a correction applied too late only when the grant comes early, and the cycles in which the schedule pipeline issues nothing, which the bound leaves out, cannot be seen at the ports |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt`, for the return FIFO and the fine level's divert FIFOs, which are read past their end. The unused select arms of the coarse level, the fine claim pointer and the list unlink are fixed in the RTL. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
 | hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
