@@ -274,3 +274,48 @@ test or run that covers it. The tests named in the last column are in ``make tes
      - ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, and the departure checks once they
        follow the new rule (``top_tx_window_sweep``'s 354 Gb/s QP was up to 66.7 ns early
        against the old one)
+   * - 26
+     - Under the load of ``top_tx_throughput_dcqcn_settled``, a destroy that arrives while a
+       long cascade runs stops the walk, the cascades and the pops until the lists have
+       drained, which the destroy bound allows for 2n cycles. Once the loaded heads are
+       granted the port goes idle although every QP is backlogged, which the Throughput
+       section did not allow.
+     - medium
+     - Open. The interface specification now states the exception (Throughput). The fix is
+       to block moves of the destroyed QP alone at each mover's input, so the walk and pops
+       need not stop.
+     - ``top_tx_destroy_loaded`` (longest run without a grant inside a destroy 584 cycles
+       before the destroy rework, 249 after, every destroy within its bound)
+   * - 27
+     - A QP alone in its class at 400 Gb/s, kept in its head register, is destroyed. It is
+       granted until the flush takes it out of the head, 15 to 22 times after the destroy's
+       trace record.
+     - low
+     - Open. The interface specification allows grants until ``CMD_BUSY`` falls, which reads
+       the requirement that a destroyed QP is granted no further packets from the
+       destroy's completion. Flushing the heads, prefetch queues and rings when the destroy
+       reaches the pacer would stop them at the trace record.
+     - ``top_tx_destroy_granted`` (no grant after ``CMD_BUSY`` falls, the earlier ones
+       counted)
+   * - 28
+     - A QP at 2 Gb/s with 4,194-byte packets is kept after a take, and its report is
+       accepted 90 cycles later behind ten queued entries. The QP leaves its head the cycle
+       after and starts to wait, but the report was accepted while the QP was in its head,
+       so it extends no wait, reaches the check about 40 cycles after the wait ran out and is
+       not folded. The 8-bit take stamp also lets a QP that leaves 256 to 351 cycles after its
+       grant wait.
+     - low
+     - Open. Reports accepted while the QP is in its head or release register should be
+       marked against the last-take notes. The Pacer unit document lists both cases under
+       Open issues.
+     - none yet
+   * - 29
+     - One QP alone at 400 Gb/s switches from 162-byte to 4,194-byte packets with reports at
+       once. Until the new length is in force, several grants are charged 162 bytes, and each
+       correction of +4,032 bytes (80.6 ns) is below the 128 ns threshold, so none holds the
+       head. They add up to about 400 ns before the head's pending amount reaches 128 ns.
+     - medium
+     - Open. A 100 us window across the switch is up to 0.41% fast, inside the 0.5% target
+       with 0.09% to spare. Holding the head once the corrections listed in the report path
+       and the pending amount together reach the threshold would bound the sum.
+     - ``top_tx_alt_jump`` (worst window 0.409% on the head rework, 0.026% before it)

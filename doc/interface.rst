@@ -700,6 +700,11 @@ sent. A single QP at 400 Gb/s with 162-byte packets is granted on consecutive cy
 is due. QPs of one class take turns: a QP is granted again ahead of other QPs of its class
 only while no other QP of the class is eligible.
 
+A destroy is the exception. From its command write until ``CMD_BUSY`` falls (`Destroy
+time`_), the pacer stops handing QPs from its calendar to the class heads, and once the QPs
+already loaded into heads are granted the port can go without a grant for the rest of that
+time, even with every QP backlogged.
+
 
 Notification point
 ==================

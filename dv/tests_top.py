@@ -145,9 +145,7 @@ TESTS = [
                                                      "+per_class=2", "+fast_gbps=80", "+step=4"],
          post=[TX_CHECK], seed=154, **TB),
     Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
-         known_issue="five -16,319-byte corrections back to back wrap the head's narrow "
-         "departure: the pacer's departure model assertion fires and the QP is granted 65,743 "
-         "cycles (197 us) after the latest cycle of the grant-gap rule", **TB),
+         **TB),
 
     # Length switches at 400 Gb/s with their corrections, and destroys under the full load and
     # of a QP held in its class head
