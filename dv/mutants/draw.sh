@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws the mutant lines once: 15 control and 15 datapath lines across the units, each with an
-# operator from the fixed list. Later draws only add rows to table.tsv.
+# operator from the fixed list. Later draws only add rows to table.tsv, for instance one
+# control row for a row that left with its line (draw.sh 1 0), and skip lines already drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 out=dv/mutants/table.tsv
@@ -10,8 +11,16 @@ seed_file=dv/mutants/draw.seed
 candidates=$(mktemp)
 /usr/bin/python3 dv/mutants/candidates.py > "$candidates"
 
+control_rows=${1:-15}
+data_rows=${2:-15}
+
 pick() {
-  grep -P "^$1\t" "$candidates" | shuf -n "$2" --random-source=<(yes "$(cat "$seed_file")")
+  grep -P "^$1\t" "$candidates" |
+    awk -F'\t' -v table="$out" 'BEGIN {
+        while ((getline row < table) > 0) { split(row, f, "\t"); seen[f[3] "\t" f[6]] = 1 }
+      }
+      !(($2 "\t" $5) in seen)' |
+    shuf -n "$2" --random-source=<(yes "$(cat "$seed_file")")
 }
 
 if [ ! -f "$out" ]; then
@@ -20,9 +29,9 @@ if [ ! -f "$out" ]; then
     printf 'id\tkind\tfile\tline\toperator\told\tnew\ttest\n'
   } > "$out"
 fi
-next=$(grep -c '^M' "$out" || true)
-next=$((next + 1))
-{ pick control 15; pick data 15; } | while IFS=$'\t' read -r kind file line op old new test; do
+last=$(grep -o '^M[0-9]*' "$out" | tr -d M | sort -n | tail -1 || true)
+next=$((10#${last:-0} + 1))
+{ pick control "$control_rows"; pick data "$data_rows"; } | while IFS=$'\t' read -r kind file line op old new test; do
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$kind" "$file" "$line" "$op" "$old" "$new" "$test"
   next=$((next + 1))
 done >> "$out"
