@@ -1162,8 +1162,8 @@ head register's return loop holds, about 18 cycles in the pacer's design. The ar
 lose one cycle when its selected class loses its head, so a single cycle without a grant is
 allowed and two in a row fail. Cycles within 40 cycles of a report that activates, empties
 or corrects a QP are counted apart and not checked, because the schedule pipeline then gives
-returning QPs only three issue slots in four and the specification promises no grant rate
-there. Cycles with fewer than 24 QPs backlogged are counted apart too, because the
+returning QPs only part of its issue slots (three in eight at the least) and the
+specification promises no grant rate there. Cycles with fewer than 24 QPs backlogged are counted apart too, because the
 specification promises a grant in every cycle only with every QP backlogged or for a single
 due QP.
 

@@ -127,7 +127,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9569 and 0.7297 (fail, known issues) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9569 and 0.9024 (fail, known issues; the cold start was 0.7297 before the schedule pipeline's share for runs of corrections) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -141,7 +141,12 @@ target named. The targets are the requirements' figures.
 | window rate error, 32 QPs at 12.5 Gb/s in one class, 162- and 4,194-byte packets alternating, reports 60 cycles late | windows at 8.5 to 12.9 Gb/s, the worst window of every QP 31.8% to 31.9% off (fails, known issue) | 0.5% | `make test`: `top_tx_alt_class_late` |
 | window rate error, a lone 1 Gb/s QP with 4 KB packets in a static class, before and after its class is paused for 100 us | 0.0079% and 0.363%, no grant before its departure | 0.5% | `make test`: `top_tx_static_lone_pause` |
 | grants per cycle, 8,192 QPs of unlimited and 400 Gb/s static classes backlogged at once after reset, one report per cycle | 1.0000 over the first 8,192 grants and the next 100,000 cycles | 1 | `make test`: `top_tx_cold_start` |
-| grants earlier than the departure that the specification's rule gives with every correction reported 54 cycles before (Backlog reports), in every test that sets its rates | none | none | `make test`: the `departures` check of `top_tx_adj_*`, `top_tx_window_sweep`, `top_tx_alt_*` |
+| grants earlier than the departure that the specification's rule gives with every correction reported 54 cycles before, and a positive correction below 128 ns from the grant after the first grant taken 54 cycles after its report (Backlog reports), in every test that sets its rates | none | none | `make test`: the `departures` check of `top_tx_adj_*`, `top_tx_window_sweep`, `top_tx_alt_*` |
+| window rate error, one QP alone at 400 Gb/s switching between runs of 162-byte and 4,194-byte packets, reports at once | worst 0.409% (0.026% before small corrections stopped holding the head; design review, row 29) | 0.5% | `make test`: `top_tx_alt_jump` |
+| destroy time, from the trace record to `CMD_BUSY` low, against 2n + 96 cycles (section Destroy time), every destroy of every top-level test | all within it; under a stream of corrections in every class done within 44 cycles of the command write (before the destroy rework, 36,758 cycles and still busy) | the specification's bound | `make test`: `top_tx_destroy_corr_storm`, `_busy`, `top_tx_destroy_loaded`, `top_soak_*` |
+| window rate error of QPs in one class through ten destroys of other QPs, `top_tx_adj_slow_class` load with reports 10 cycles late | worst 0.18% (was 16.3%) | 0.5% | `make test`: `top_tx_destroy_slow_class` |
+| grants of a QP held in its class head after its destroy | 15 to 22 after the trace record, none after `CMD_BUSY` falls (design review, row 27) | none after `CMD_BUSY` falls | `make test`: `top_tx_destroy_granted` |
+| grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
 | CNP at rx to the new rate at the pacer | 20 cycles, and 19 in a loaded class | 32 cycles | `make test`: `top_tx_cnp_effect`, `top_tx_cnp_effect_loaded` |
 | CE-marked packet to CNP request | 7 cycles | 64 cycles | `make test`: `top_tx_np_latency` |
@@ -211,17 +216,19 @@ and the weaknesses we know of.
 |---|---|
 | setup timing | synthesis of the full top at the slow corner (before layout) on the RTL with the narrow head loop but before the wait buffer gave +55.2 ps with no failing endpoint, its worst path in the pacer's late correction of a class head. Its estimate after layout is -44.4 ps, on the timebase's path into the fine calendar's lateness flag. Registering the timebase at the pacer's input was built and taken out again, because it broke `top_soak_1`'s grant-gap check. The same target on the RTL with the wait buffer gave -29.2 ps in the pacer (the walk-lag subtract from `claim_slot` into `lagging_o` in the fine level), -13.3 ps in the reaction datapath (whose RTL did not change; the figure moves by 100 ps from run to run) and an estimate of -177.0 ps on the timebase's path. Earlier runs gave the pacer -120.9 ps and -80.9 ps in its re-grant loop, which now has no failing path |
 | layout | the pacer's unit layout does not close, at BC hold only. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins (the platform's ends 78 of its pins 24 nm from a 96 nm stripe, where the technology asks 72 nm), the pacer routed with no DRC violation for the first time: WC setup +17.8 ps, WC hold +2.8 ps, BC setup +576.7 ps, BC hold -3.2 ps (total -4.9 ps), routed netlist proved equal under the allowance (`make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`, RTL before the wait buffer and the narrow head loop). A run with a 15 ps hold margin had not routed when these notes were written. The other ten units close with the platform's abstract |
-| corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (design review, row 24) |
+| corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
 | alternating lengths | a class head charges a correction below 128 ns at a take after it arrives and holds its QP only for larger corrections and length changes, which fixed one QP alone at 400 Gb/s with 162- and 226-byte packets (`top_tx_alt_alone`, `_late`). 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are up to 31.9% off (`top_tx_alt_class_late`), with the same figures on the RTL before that change. Their corrections are 2.6 us, far too large to be charged a grant late |
-| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`), and 0.7297 from a cold start, where the transport's reports never catch up and every grant needs a correction (`top_tx_throughput_dcqcn`) |
+| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`). Every cycle without a grant follows a take in which the class head kept a QP not yet due while another class showed a head, because the eligible list was empty, the pop came late or the release register was full (Pacer unit document, Open issues). From a cold start 0.9024 (`top_tx_throughput_dcqcn`): the reports queued behind the 8,192 activations drain only inside the window. A share that gives corrections more issue slots reached 0.974 but starved activations of one class in `pacer_share` |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
+| destroys | a destroy stops the calendar walk, cascades and pops until the lists drain, and once the loaded heads are granted the port can go idle with every QP backlogged (section Throughput states it; design review, row 26). A QP held in its class head is granted until the flush, 15 to 22 times after the destroy's trace record, though never after `CMD_BUSY` falls (row 27) |
+| report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
+| small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
-| departure check of small corrections | the interface specification now lets a grant overtake a positive correction below 128 ns, which is charged a grant late (Backlog reports), but the `departures` check still holds every grant to the old rule. On the current RTL it finds `top_tx_window_sweep`'s 354 Gb/s QP up to 66.7 ns early and its 102 Gb/s QP up to 6.4 ns early. With the check changed to the new rule (a run not in the repository) that test passes with no grant early |
 | correction latency | the checker holds every grant to the departure that the corrections reported 54 cycles before it give (Backlog reports). That is a lower bound only, so it finds a correction applied too late only when the grant comes early, and the cycles in which the schedule pipeline issues nothing, which the bound leaves out, cannot be seen at the ports |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt`, for the return FIFO and the fine level's divert FIFOs, which are read past their end. The unused select arms of the coarse level, the fine claim pointer and the list unlink are fixed in the RTL. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
 | hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
 | formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided |
-| mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer). The argument for M27 was written before the narrow head loop gave `add_pending` the further job of a deferred charge and has not been made again. M18 left the table with its line, in the list unlink |
+| mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer). The argument for M27 was written before the narrow head loop gave `add_pending` the further job of a deferred charge and has not been made again. M18 left the table with its line, in the list unlink, and M04 with the return path's empty flag, which the destroy settle no longer reads; M33 was drawn in its place |
