@@ -160,7 +160,7 @@ at zero.
 the report until it is accepted. Reports, creates and destroys wait in one queue in arrival
 order, and ``bl_ready_o`` is low while three or more entries wait, which happens only while
 reports wait behind earlier activations. A new head length applies to every grant presented
-from five cycles after the report is accepted. A grant already presented keeps the length it
+from six cycles after the report is accepted. A grant already presented keeps the length it
 shows until it is taken and is charged that length. A report whose length differs from the head length in force by
 ``n`` bytes with ``n x I`` of 128 ns or more keeps the QP from being newly presented, from the
 cycle after it leaves the input queue until the length is applied (``I`` as in section

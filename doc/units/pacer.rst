@@ -557,7 +557,9 @@ update (report stage 3) and applied at the next take, or in a cycle in which the
 presents nothing. The head may still present the old length in the first cycle it holds the
 pending length, and from the second it presents nothing new until the length is applied.
 A new length therefore applies to every grant presented from five cycles after the report is
-accepted, as the interface specification states. A small change holds nothing back while it
+accepted in the cases we traced. The calendar's assertions in simulation (``formal_sva``)
+still saw three new presentations of the old length in the fifth cycle, which were not
+traced, so the interface specification states six cycles. A small change holds nothing back while it
 is in the report path. The transport reports after every grant, so a QP granted on
 consecutive cycles is charged the stale length for a few packets, and the difference arrives
 later through ``adj``, which is charged as described below. A large change, whose bytes may
@@ -1402,3 +1404,10 @@ and +4.6 ps next on a class head's load (``pf_rd`` into ``head_near``). No regis
 subtract and no gap register was among its 200 worst endpoints (the 200th at +81.4 ps). Its
 layout estimate was +65.8 ps, from ``now_ns_i`` into a write enable of the coarse level's
 next table.
+
+The full top on the current RTL (the above with the destroy rework, the schedule pipeline's
+issue share and the charge register) gave -120.2 ps at 95 endpoints, all in the pacer, the
+worst from the ring read of class 7's queue into the charge unit's gap register
+(``u_queue.ring_rd`` into ``u_charge.gap``), and a layout estimate of +110.1 ps. The same
+path, from the ring read into the gap, was the worst of the previous run at -54.4 ps, so the
+charge register made it longer. It has not been restructured.

@@ -156,9 +156,9 @@ module fv_calendar_model
   assign class_blocked = head_valid_i & ~took;
   assign destroy_busy  = (destroying != '0);
 
-  // A report settles four cycles after its acceptance
+  // A report settles six cycles after its acceptance
   for (genvar q = 0; q < NQ; q++) begin : g_settled
-    assign len_settled[q] = (len_age[q] >= AGE_W'(3));
+    assign len_settled[q] = (len_age[q] >= AGE_W'(5));
   end
 
   always_comb begin
