@@ -1302,10 +1302,25 @@ class vg_soak_tests extends vg_rp_tests;
     // Drain: no pause, no back-pressure, no CNP rate cap, every queue must empty
     st.note("soak traffic stopped, draining");
     env.write_shadow(regs.CNP_CAP, 32'h0008_0000);
+
+    // The probes after the drain need a notifying class
+    begin
+      bit notifying = 1'b0;
+      for (int c = 0; c < 8; c++) if (!ce_ignored_by(regs.class_params(c))) notifying = 1'b1;
+      if (!notifying) begin
+        vg_pkg::vg_class_param_t p = regs.class_params(0);
+        p.mode  = vg_pkg::MODE_DCQCN;
+        p.np_en = 1'b1;
+        set_class(0, p);
+        st.note("no class notified at the drain, class 0 set to DCQCN with CNPs enabled");
+      end
+    end
     commit_active = 1'b1;
+    gap_commit_started();
     commit();
     commit_active = 1'b0;
     commit_end = vif.cycle;
+    gap_commit_done();
     env.mac.toggle_permille = 0;
     env.mac.pause = '0;
     env.tp.ready_pct = 100;
