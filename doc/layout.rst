@@ -444,6 +444,9 @@ Units
 -----
 
 Each unit below was laid out alone with the settings above, then ``pnr/pnr_table.py``.
+The ``vg_rpalu`` row is of the current RTL, with the hyper step formed from two-bit digits
+(``make PNR_DIR=build/pnr_rpalu PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_rpalu``); its hold
+buffers were not read from that run.
 Slacks are in ps. Utilization is after the hold repairs, and the hold buffers are those of all
 hold repairs together. The rows of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and ``vg_stats``
 are of the RTL that takes the unknowns out of their references, each run by
@@ -469,15 +472,15 @@ changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-
      - hold buffers
      - utilization
    * - ``vg_rpalu``
-     - 5,336
-     - +323.8
-     - +43.0
-     - +1,129.3
-     - +3.7
-     - 11,394
+     - 5,310
+     - +269.5
+     - +48.9
+     - +1,102.0
+     - +5.1
+     - 11,404
      - 0
      - proved
-     - 4,334
+     - not read
      - 61%
    * - ``vg_recip``
      - 3,144
@@ -973,6 +976,20 @@ figures. The same run was started again in ``build/pnr_e2`` (log in
 ``build/pnr_e2/flow/vg_pacer/flow.log``) and was in its placement when these notes were
 written. Until it finishes, the 15 ps margin is untried on a routed pacer.
 
+A sixth run, on the RTL with the destroy rework, the two-cycle walk-lag subtract and the
+15 ps margin (``make pnr-unit-vg_pacer PNR_DIR=build/pnr``, before the class heads' charge
+register and the schedule pipeline's new share), routed every one of its 674,244 nets with no
+DRC violation at 57% utilization, but missed timing: WC setup -23.8 ps, WC hold -83.8 ps, BC
+setup +552.8 ps and BC hold -97.2 ps (``6_layout.rpt``). Its routed netlist was proved equal to
+the RTL under the pacer's allowance. Its worst paths run from the
+timebase input ``now_ns_i`` through a class head's due test to ``head_valid_o``, an input to
+output path that neither clock tree helps, and from ``now_ns_i`` into a class head register.
+Both hold repairs reported that the failing ends lacked the setup slack to take hold cells,
+and making room for the cells took the worst setup slack from +0.5 ps to -38.1 ps
+(``flow.log``). The path from ``now_ns_i`` to ``head_valid_o`` was not among the worst paths of
+the earlier runs, and which change of the RTL made it the worst was not traced. Registering
+the due test, or the timebase where it enters the class heads, would take it off the ports.
+
 The clock tree is the pacer's weak point. It is twice as deep as the wheel's and ends about
 500 ps later than the 100 ps that the SDC gives the ports' own clock. Every input therefore
 needs about 500 ps of hold cells at the fast corner, and the hold cells on ``now_ns_i`` and
@@ -983,8 +1000,9 @@ clocks.
 
 Open items for these two units:
 
-- the pacer's hold at BC, 3.2 ps short after detailed routing with the 10 ps margin, and
-  the run with 15 ps in ``build/pnr_e2``
+- the pacer's timing after routing: 3.2 ps short of hold at BC with the 10 ps margin on the
+  older RTL (the best run), and -23.8 ps setup and -97.2 ps hold on the sixth run, from the
+  timebase input through a class head to ``head_valid_o``
 - whether the other units should take the abstract with the stripes held back too. They
   route clean with the platform's, in the columns.
 - the latency of the ports' clock against the pacer's tree of about 600 ps, which is a

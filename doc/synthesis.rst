@@ -91,7 +91,7 @@ Latest runs of the full top
 
 These runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
 narrowed to 35 bits and its return path gained the wait buffer (see the pacer's unit notes,
-section Timing). The table further below is of the earlier RTL and was not run again.
+section Timing). The last row is the current RTL. The table further below is of the earlier RTL and was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -122,6 +122,15 @@ section Timing). The table further below is of the earlier RTL and was not run a
      - +74.1 ps, claim pointer into a fine family's flag read (``u_fine.claim_slot`` into
        ``flag_rd``)
      - 739,720 cells, 134,878 registers, 1,098 macros
+   * - as above, with the destroy rework, the schedule pipeline's new issue share and the
+       class heads' charge register
+     - -120.2 ps at 95 endpoints (total -5,687.0 ps), all in the pacer, the worst from the
+       ring read of class 7's queue into the charge unit's gap register (``u_queue.ring_rd``
+       into ``u_charge.gap``). Arbiter +69.0 ps (a class head into the deficits), reaction
+       datapath +66.6 ps, reciprocal +100.0 ps, wheel +158.2 ps, notification point
+       +202.2 ps, every other unit above +240 ps.
+     - +110.1 ps, timebase nanoseconds into a fine family's flag read
+     - 795,348 cells, 138,150 registers, 1,098 macros
 
 The RTL of the second row was run twice, and that of the third with two and with three
 threads, and both gave the same figures each time. The difference between the two rows
@@ -136,8 +145,11 @@ was a 4 x 24-bit multiply that synthesis built as one ripple chain of full adder
 bits are now taken as two digits that each pick 0, 1, 2 or 3 times ``r_hai``, with the triple
 formed in stage 1, so one 28-bit add follows the selects.
 
-The pacer's re-grant loop, which failed by 80.9 to 120.9 ps in the runs below, has no failing
-path in any of these runs. Registering the timebase at the pacer's input, which would have
+In the last row the pacer's figure is set by the gap register that moved into the class
+heads' charge unit, reached from the ring read of the class's queue. This path was not traced
+further. The pacer-alone run of the same logic gave -50.9 ps (the pacer's
+unit notes, Timing, Charge register). The pacer's one-cycle re-grant loop, which failed by 80.9
+to 120.9 ps in the runs below, has no failing path in any of these runs. Registering the timebase at the pacer's input, which would have
 taken its wire off ``lagging_o``, was built and taken out again because it broke a soak test's
 grant-gap check.
 

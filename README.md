@@ -11,11 +11,11 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the layout of the pacer has not closed, the full top's timing estimate after
-layout is below zero on the timebase's path into the pacer, one grant per cycle is not
-sustained with packet lengths mixed in every QP, the window rate misses 0.5% for a QP whose
-lengths alternate with corrections on their way and for a 10 Gb/s QP whose reports come 40
-cycles late. Each is in the known-issues list below with its figure.
+still missing: the layout of the pacer has not closed, the pacer misses 3.0 ns in the full
+top by 120.2 ps, one grant per cycle is not sustained with packet lengths mixed in every QP,
+the window rate misses 0.5% for 32 QPs of one class whose lengths alternate with
+corrections 60 cycles late and for a 10 Gb/s QP whose reports come 40 cycles late, and a
+destroy can leave the port idle while the pacer's lists drain. Each is in the known-issues list below with its figure.
 
 ## Block diagram
 
@@ -177,15 +177,14 @@ target named. The targets are the requirements' figures.
 | CI wall time on 8 cores | 49 min 48 s, with one other simulation on the machine for its first 5 minutes (the proofs, 2,004 s, run beside the mutants and coverage; `top_tx_red` alone took 849 s in the coverage simulator) | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
-table and the failing paths are in `doc/synthesis.rst`. They are of the RTL before the
-calendar's second insert family and the splits of the wheel bank and the notification point,
-and were not run again on the current RTL.
+table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the
+current RTL.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| full-size top (8,192 QPs): cells, registers, register-file macros | 614,127 cells, 110,617 registers, 1,082 macros | reported | `make synth` |
-| full-size top: worst setup slack in the top, by unit | pacer -120.9 ps (best run -80.9 ps); np +26.1, recip +111.0, wheel +157.8, rpalu +164.4, arbiter +254.6, txacct +483.3, stats +562.2, evpipe +1,077.9, csr +1,232.9, ctx +1,571.0 ps | 0 ps | `make synth` |
-| full-size top: estimate after layout | -13.7 ps | 0 ps | `make synth` |
+| full-size top (8,192 QPs): cells, registers, register-file macros | 795,348 cells, 138,150 registers, 1,098 macros | reported | `make synth` |
+| full-size top: worst setup slack in the top, by unit | pacer -120.2 ps at 95 endpoints, from a class queue's ring read into the charge unit's gap register (best run -29.2 ps, on the RTL before the destroy rework and the charge register); rpalu +66.6, arbiter +69.0, recip +100.0, wheel +158.2, np +202.2, txacct +241.5, stats +590.7, evpipe +980.5, csr +1,275.1, ctx +1,668.1 ps | 0 ps | `make synth` |
+| full-size top: estimate after layout | +110.1 ps | 0 ps | `make synth` |
 | flop arrays over 4,096 bits | one, the pacer's 24,576-bit location table (up to five writes per cycle) | none without a reason | `make synth` (on the RTL before the calendar's second insert family; the table grew from 2 to 3 bits per QP with it) |
 
 Layout (`make pnr`, `doc/layout.rst`) lays every unit out alone at 512 QPs (`VG_CFG_LAYOUT`),
@@ -199,7 +198,7 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 | units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 10 of the 11 units, all but the pacer | every unit | `make pnr` |
 | least slack over the closed units | WC setup +12.2 ps (`vg_twheel`), WC hold +23.2 ps (`vg_twheel`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
 | `vg_np` layout | closed: WC setup +446.5 ps, WC hold +36.8 ps, BC hold +7.7 ps, 47,400 nets routed, no DRC violation, routed netlist proved equal without the unknown allowance | closed | `make pnr-unit-vg_np` |
-| `vg_pacer` layout | not closed: 107 macros, every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance; on the RTL before the wait buffer and the narrow head loop | closed | `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2` |
+| `vg_pacer` layout | not closed. Best run: every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance (RTL before the wait buffer and the narrow head loop, `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`). Latest run, on the RTL with the destroy rework and before the charge register: 674,244 nets routed, no DRC violation, WC setup -23.8 ps, WC hold -83.8 ps, BC hold -97.2 ps, worst from `now_ns_i` through a class head to `head_valid_o`, routed netlist proved equal under the allowance | closed | `make pnr-unit-vg_pacer` |
 | top at the layout size, synthesized | 521,711 cells, 104,977 registers, 156 macros | reported | `make pnr-top` |
 | `top_cnp_port` on the synthesized top | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
 | synthesized top from unknown state through reset | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
@@ -214,8 +213,8 @@ and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner (before layout) on the RTL with the narrow head loop but before the wait buffer gave +55.2 ps with no failing endpoint, its worst path in the pacer's late correction of a class head. Its estimate after layout is -44.4 ps, on the timebase's path into the fine calendar's lateness flag. Registering the timebase at the pacer's input was built and taken out again, because it broke `top_soak_1`'s grant-gap check. The same target on the RTL with the wait buffer gave -29.2 ps in the pacer (the walk-lag subtract from `claim_slot` into `lagging_o` in the fine level), -13.3 ps in the reaction datapath (whose RTL did not change; the figure moves by 100 ps from run to run) and an estimate of -177.0 ps on the timebase's path. Earlier runs gave the pacer -120.9 ps and -80.9 ps in its re-grant loop, which now has no failing path |
-| layout | the pacer's unit layout does not close, at BC hold only. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins (the platform's ends 78 of its pins 24 nm from a 96 nm stripe, where the technology asks 72 nm), the pacer routed with no DRC violation for the first time: WC setup +17.8 ps, WC hold +2.8 ps, BC setup +576.7 ps, BC hold -3.2 ps (total -4.9 ps), routed netlist proved equal under the allowance (`make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`, RTL before the wait buffer and the narrow head loop). A run with a 15 ps hold margin had not routed when these notes were written. The other ten units close with the platform's abstract |
+| setup timing | synthesis of the full top at the slow corner (before layout) on the current RTL gives the pacer -120.2 ps at 95 endpoints, all from the ring read of a class's queue into the gap register of the class heads' charge unit, which the change that lets small corrections be charged at a take added. Every other unit passes and the estimate after layout is +110.1 ps. The best full-top figure was -29.2 ps (RTL before the destroy rework and the charge register), where the walk-lag subtract failed; that subtract now spans two cycles, which also took the estimate from -177.0 ps to a pass. The gap path has not been restructured |
+| layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. The other ten units close with the platform's abstract |
 | corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
 | alternating lengths | a class head charges a correction below 128 ns at a take after it arrives and holds its QP only for larger corrections and length changes, which fixed one QP alone at 400 Gb/s with 162- and 226-byte packets (`top_tx_alt_alone`, `_late`). 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are up to 31.9% off (`top_tx_alt_class_late`), with the same figures on the RTL before that change. Their corrections are 2.6 us, far too large to be charged a grant late |
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`). Every cycle without a grant follows a take in which the class head kept a QP not yet due while another class showed a head, because the eligible list was empty, the pop came late or the release register was full (Pacer unit document, Open issues). From a cold start 0.9024 (`top_tx_throughput_dcqcn`): the reports queued behind the 8,192 activations drain only inside the window. A share that gives corrections more issue slots reached 0.974 but starved activations of one class in `pacer_share` |
