@@ -170,11 +170,11 @@ target named. The targets are the requirements' figures.
 | reciprocal worst relative error over all 2^24 rates | 1.53e-5 (2^-16.0) | 2^-15 (specification) | `make test`: `recip_sweep` |
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
-| mutants of the 30-row table (M08 and M18 left it with their lines, in the calendar's walk and the list unlink) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
-| line and branch coverage of rtl/, whole suite | 99.7% of lines (3,660 of 3,670), 99.6% of branches (1,599 of 1,606) | 90% each | `make coverage` |
+| mutants of the 30-row table (M04, M08 and M18 left it with their lines, in the return path's empty flag, the calendar's walk and the list unlink; M33 was drawn for M04) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
+| line and branch coverage of rtl/, whole suite | 99.7% of lines (3,825 of 3,835), 99.6% of branches (1,661 of 1,668) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
-| proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 2,004 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | 49 min 48 s, with one other simulation on the machine for its first 5 minutes (the proofs, 2,004 s, run beside the mutants and coverage; `top_tx_red` alone took 849 s in the coverage simulator) | half an hour (aim) | `.ci/run` from a clean clone |
+| proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 1,466 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
+| CI wall time on 8 cores | 51 min, the machine otherwise idle; `make test` printed 131 passed, 0 failed, with 4 failing tests listed as known issues | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the
@@ -222,6 +222,8 @@ and the weaknesses we know of.
 | destroys | a destroy stops the calendar walk, cascades and pops until the lists drain, and once the loaded heads are granted the port can go idle with every QP backlogged (section Throughput states it; design review, row 26). A QP held in its class head is granted until the flush, 15 to 22 times after the destroy's trace record, though never after `CMD_BUSY` falls (row 27) |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
+| new head length | the interface specification states that a new length applies to grants presented from six cycles after its report. The class head's design gives five, but the calendar's assertions in simulation (`formal_sva`) saw three heads presented with the old length in the fifth cycle, which were not traced |
+| CI time | `.ci/run` takes about 51 minutes on 8 cores against an aim of half an hour. The proofs (1,466 s with three in parallel) and the coverage simulation of the 8,192-QP tests take most of it |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
