@@ -20,6 +20,23 @@ class vg_transport;
   longint unsigned report_due[$];
   int unsigned report_delay;
   bit report_presented;
+  int unsigned presented_at;
+
+  // Report contract, off unless a test sets it. With track_owed every report is tagged with
+  // the grant it follows (0 for none) and the bl_ready_o low count at that grant, so that its
+  // latency leaves out the cycles the block refused reports. With owed_first a due report
+  // that follows a grant goes ahead of activations of other QPs.
+  bit track_owed;
+  bit owed_first;
+  int unsigned owed_limit = 64;
+  longint unsigned report_grant[$];
+  longint unsigned report_low[$];
+  longint unsigned grant_tag;
+  longint unsigned ready_low_cycles;
+  longint unsigned owed_reports;
+  longint unsigned owed_late;
+  int unsigned owed_latency_max;
+  longint unsigned owed_latency_at;
 
   // QPs with a non-zero report accepted since the last reset
   bit reported[int];
@@ -49,6 +66,7 @@ class vg_transport;
   vg_grant_rec_t grant_log[$];
   int grant_fd;
   int report_fd;
+  int sent_fd;
 
   // Counts the statistics tests compare against
   longint unsigned grants[8];
@@ -82,11 +100,20 @@ class vg_transport;
     else $fdisplay(report_fd, "# cycle qpn tc len adj");
   endfunction
 
+  // Bytes sent for every grant taken, 0 when the grant found the queue empty
+  function void open_sent_log(string path);
+    sent_fd = $fopen(path, "w");
+    if (sent_fd == 0) st.error($sformatf("cannot open %s", path));
+    else $fdisplay(sent_fd, "# cycle qpn charged sent");
+  endfunction
+
   function void close_log();
     if (grant_fd != 0) $fclose(grant_fd);
     if (report_fd != 0) $fclose(report_fd);
+    if (sent_fd != 0) $fclose(sent_fd);
     grant_fd  = 0;
     report_fd = 0;
+    sent_fd   = 0;
   endfunction
 
   function void clear_counts();
@@ -107,6 +134,8 @@ class vg_transport;
     sendq.delete();
     reports.delete();
     report_due.delete();
+    report_grant.delete();
+    report_low.delete();
     reported.delete();
     backlogged.delete();
     emptied_at.delete();
@@ -128,6 +157,10 @@ class vg_transport;
     r.adj = 15'(adj);
     reports.push_back(r);
     report_due.push_back(vif.cycle + report_delay);
+    if (track_owed) begin
+      report_grant.push_back(grant_tag);
+      report_low.push_back(ready_low_cycles);
+    end
     if (reports.size() > deepest_reports) deepest_reports = reports.size();
   endfunction
 
@@ -199,12 +232,16 @@ class vg_transport;
     // Late grant for an emptied queue: dropped, the block charged it anyway
     if (backlog(qpn) == 0) begin
       dropped_grants++;
+      if (sent_fd != 0) $fdisplay(sent_fd, "%0d %0d %0d 0", rec.cycle, qpn, g.len);
       return;
     end
 
     sent = sendq[qpn].pop_front();
+    if (sent_fd != 0) $fdisplay(sent_fd, "%0d %0d %0d %0d", rec.cycle, qpn, g.len, sent);
     if (sent != g.len) adjusted++;
+    grant_tag = vif.cycle;
     report(qpn, g.tc, backlog(qpn) ? sendq[qpn][0] : 0, int'(sent) - int'(g.len));
+    grant_tag = 0;
     begin
       vg_pkg::vg_compl_t c;
       longint unsigned   due = vif.cycle + $urandom_range(cpl_delay_max, cpl_delay_min);
@@ -214,6 +251,17 @@ class vg_transport;
       cpl_q.push_back(c);
       cpl_due.push_back(due);
     end
+  endfunction
+
+  // The oldest due report that follows a grant, unless an earlier report of its QP still waits
+  function int owed_pick();
+    for (int i = 0; i < reports.size() && i < report_grant.size(); i++) begin
+      bit blocked = 1'b0;
+      if (report_grant[i] == 0 || report_due[i] > vif.cycle) continue;
+      for (int j = 0; j < i; j++) if (reports[j].qpn == reports[i].qpn) blocked = 1'b1;
+      if (!blocked) return i;
+    end
+    return -1;
   endfunction
 
   function automatic int adj_value(logic [vg_pkg::ADJ_W-1:0] bits);
@@ -226,10 +274,27 @@ class vg_transport;
     forever begin
       @(posedge vif.clk);
 
+      if (vif.rst_n && !vif.bl_ready) ready_low_cycles++;
+
       // Backlog report accepted
       if (vif.bl_valid && vif.bl_ready) begin
-        vg_pkg::vg_backlog_t r = reports.pop_front();
-        void'(report_due.pop_front());
+        vg_pkg::vg_backlog_t r = reports[presented_at];
+        reports.delete(presented_at);
+        report_due.delete(presented_at);
+        if (track_owed && presented_at < report_grant.size()) begin
+          if (report_grant[presented_at] != 0) begin
+            int unsigned latency = int'(vif.cycle - report_grant[presented_at] -
+                                        (ready_low_cycles - report_low[presented_at]));
+            owed_reports++;
+            if (latency > owed_limit) owed_late++;
+            if (latency > owed_latency_max) begin
+              owed_latency_max = latency;
+              owed_latency_at  = vif.cycle;
+            end
+          end
+          report_grant.delete(presented_at);
+          report_low.delete(presented_at);
+        end
         if (r !== vif.bl) st.error_kind("report changed", "backlog report changed while presented");
         // The correction is logged from its own bits, sign-extended by hand, because the
         // coverage simulator printed bits above the field for $signed(r.adj)
@@ -285,11 +350,17 @@ class vg_transport;
       end
 
       // Drive the next cycle
-      if (!report_presented && reports.size() != 0 && report_due[0] <= vif.cycle) begin
-        vif.bl <= reports[0];
-        vif.bl_valid <= 1'b1;
-        report_presented = 1'b1;
-      end else if (!report_presented) vif.bl_valid <= 1'b0;
+      if (!report_presented) begin
+        int pick = -1;
+        if (owed_first && track_owed) pick = owed_pick();
+        if (pick < 0 && reports.size() != 0 && report_due[0] <= vif.cycle) pick = 0;
+        if (pick >= 0) begin
+          presented_at = pick;
+          vif.bl <= reports[pick];
+          vif.bl_valid <= 1'b1;
+          report_presented = 1'b1;
+        end else vif.bl_valid <= 1'b0;
+      end
 
       if (cpl_enable && !cpl_presented && cpl_q.size() != 0 && cpl_due[0] <= vif.cycle) begin
         vif.cpl <= cpl_q[0];
