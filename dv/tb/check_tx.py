@@ -47,6 +47,10 @@ RUN_CYCLES = 8
 REPORT_WINDOW_CYCLES = 64
 SLOT_NS = 16
 
+# Interface specification, section Backlog reports: a new head length applies to every grant
+# presented from six cycles after its report is accepted
+NEW_LENGTH_CYCLES = 6
+
 
 def read_rows(path, width):
     rows = []
@@ -313,6 +317,74 @@ class Checker:
         if index < limit:
             self.fail(f"{label}: Jain's index {index:.6f} below {limit}")
 
+    def contract(self, label, qpns):
+        """Reports that state the true head length. A grant first shown six or more cycles
+        after a report of its QP must carry that report's length or the length of a report
+        taken since, so only a grant shown while the report after the QP's previous grant was
+        still owed can differ from the packet sent. Over each QP, the lengths charged plus every adj equal the bytes sent, which
+        holds only if each difference reached the port in exactly one report. Needs sent.txt
+        and a run whose reports have all been taken."""
+        sent_rows = read_rows(os.path.join(self.wd, "sent.txt"), 4)
+        if sent_rows is None:
+            self.fail(f"{label}: sent.txt is missing")
+            return
+        sent_by_qp = defaultdict(list)
+        for cycle, qpn, charged, sent in sent_rows:
+            sent_by_qp[qpn].append((cycle, charged, sent))
+        shown_by_qp = self.load_shown()
+        reports = self.load_reports()
+        if not qpns:
+            qpns = sorted(shown_by_qp)
+        grants = stale = owed = differing = corrections = unbalanced = 0
+        adj_total = 0
+        for qpn in qpns:
+            shown = shown_by_qp[qpn]
+            rows = sent_by_qp[qpn]
+            if [(t, length) for _, t, length in shown] != [(c, g) for c, g, _ in rows]:
+                self.fail(f"{label}: QP {qpn}: the grants of sent.txt and grants.txt differ")
+                continue
+            stated = [(cycle, length) for cycle, length, _ in reports[qpn]]
+            k = 0
+            head = None
+            applied = None
+            previous = None
+            for (first, taken, length), (_, _, sent) in zip(shown, rows):
+                while k < len(stated) and stated[k][0] + NEW_LENGTH_CYCLES <= first:
+                    applied, head = stated[k]
+                    k += 1
+                grants += 1
+                if previous is not None and (applied is None or applied <= previous):
+                    owed += 1
+                previous = taken
+                if sent and sent != length:
+                    differing += 1
+                newer = {n for cycle, n in stated[k:] if cycle <= first}
+                if head and length != head and length not in newer:
+                    stale += 1
+                    if stale <= 10:
+                        self.fail(f"{label}: QP {qpn} shown at cycle {first} with {length} "
+                                  f"bytes, {NEW_LENGTH_CYCLES} or more cycles after a report of "
+                                  f"{head}")
+            charged = sum(g for _, g, sent in rows if sent)
+            sent_bytes = sum(sent for _, _, sent in rows)
+            adj = sum(a for _, _, a in reports[qpn])
+            corrections += sum(1 for _, _, a in reports[qpn] if a)
+            adj_total += adj
+            if charged + adj != sent_bytes:
+                unbalanced += 1
+                if unbalanced <= 10:
+                    self.fail(f"{label}: QP {qpn} charged {charged} bytes with {adj} of adj, "
+                              f"{sent_bytes} bytes sent")
+        if stale > 10:
+            self.fail(f"{label}: {stale - 10} further grants with a stale length")
+        print(f"MEASURED: report contract {label}: {len(qpns)} QPs, {grants} grants, {owed} "
+              f"taken while a report of the QP was owed, {differing} charged other than the "
+              f"packet sent, {stale} shown with a stale length, {corrections} non-zero adj "
+              f"(sum {adj_total}), {unbalanced} QPs whose charge plus adj differs from the "
+              f"bytes sent")
+        if not grants:
+            self.fail(f"{label}: no grant to check")
+
     def np_logs(self):
         marks = read_rows(os.path.join(self.wd, "tx_marks.txt"), 3)
         accepts = read_rows(os.path.join(self.wd, "cnp_requests.txt"), 2)
@@ -403,6 +475,8 @@ def main():
                          [int(w) for w in words[5:]])
         elif kind == "jain_values":
             checker.jain_values(words[1], float(words[2]), [int(w) for w in words[3:]])
+        elif kind == "contract":
+            checker.contract(words[1], [int(w) for w in words[2:]])
         elif kind == "np_check":
             checker.np_check(n_of, dropped)
         elif kind == "np_spacing":
