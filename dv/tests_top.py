@@ -155,6 +155,42 @@ TESTS = [
     Test("top_tx_destroy_granted", plusargs=["+test=tx_destroy_granted"], seed=157,
          timeout=1800, **TB),
 
+    # Report contract: alternating lengths with late reports, true lengths in a loaded class, an
+    # activation burst beside corrections, destroys that keep the port going and the arbiter
+    # beside a lone slow QP
+    Test("top_tx_alt_lone_late_12g5", plusargs=["+test=tx_alt_lone", "+mbps=12500",
+                                                "+report_delay=60"], post=[TX_CHECK], seed=161,
+         known_issue="the long packet leaves about 35 cycles after the short one, charged 162 "
+         "bytes, and its +4,032 correction lands 60 cycles after its grant, so a window that ends "
+         "just after it counts bytes not yet charged: windows 12.17 to 12.84 Gb/s, worst 2.72% off "
+         "12.5 Gb/s", **TB),
+    Test("top_tx_alt_lone_late_50g", plusargs=["+test=tx_alt_lone", "+mbps=50000",
+                                               "+report_delay=60"], post=[TX_CHECK], seed=162,
+         known_issue="as at 12.5 Gb/s, the long packet is charged 162 bytes until its +4,032 "
+         "correction lands: windows 49.67 to 51.36 Gb/s, worst 2.72% off 50 Gb/s", **TB),
+    Test("top_tx_alt_lone_late_100g", plusargs=["+test=tx_alt_lone", "+mbps=100000",
+                                                "+report_delay=60"], post=[TX_CHECK], seed=163,
+         known_issue="windows 97.73 to 102.38 Gb/s, worst 2.38% off 100 Gb/s; the mean gap of "
+         "58 cycles is below the 60-cycle report latency", **TB),
+    Test("top_tx_alt_lone_400g_late", plusargs=["+test=tx_alt_lone", "+mbps=400000",
+                                                "+report_delay=40"], post=[TX_CHECK], seed=164,
+         known_issue="windows 393.23 to 407.53 Gb/s, worst 1.88% off 400 Gb/s; the mean gap of "
+         "14.5 cycles is below the 40-cycle report latency", **TB),
+    Test("top_tx_slow_class_true_late", plusargs=["+test=tx_slow_class_true", "+report_delay=40"],
+         post=[TX_CHECK], seed=165, **TB),
+    Test("top_tx_destroy_paused_recreate", plusargs=["+test=tx_destroy_paused_recreate"],
+         post=[TX_CHECK], seed=166, **TB),
+    Test("top_tx_arb_lone_slow", plusargs=["+test=tx_arb_lone_slow"], post=[TX_CHECK], seed=167,
+         known_issue="1,027 of 399,603 cycles without a grant while an unpaused unlimited class "
+         "was backlogged, 989 of them within 8 cycles of a pause of the last granted class; the "
+         "longest run is 23 cycles from cycle 15,473, after class 2 was paused, with classes 3 "
+         "to 6 unpaused; service bounds and byte shares are met", **TB),
+    Test("top_tx_alt_class_burst", plusargs=["+test=tx_alt_class_burst", "+report_delay=60"],
+         post=[TX_CHECK], seed=168, known_issue="the load of top_tx_alt_class_late misses as "
+         "there: window rates 8.51 to 12.23 Gb/s, the worst window of every one of the 32 QPs "
+         "29.3% to 31.9% off 12.5 Gb/s; the 100 QPs of the burst are within 0.16% of 4 Gb/s",
+         **TB),
+
     # Timer and byte events held back by overload at the ports
     Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121, **TB),
     Test("top_rp_byte_alias_overload", plusargs=["+test=rp_byte_alias_overload"],

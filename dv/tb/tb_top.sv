@@ -73,7 +73,7 @@ module tb_top;
 
   vg_env env;
   vg_top_tests tests;
-  vg_tx_review_tests tx_tests;
+  vg_tx_contract_tests tx_tests;
   vg_rp_overload_tests rp_tests;
   vg_cov_tests cov_tests;
   vg_soak_tests soak_tests;
