@@ -321,9 +321,9 @@ class Checker:
         """Reports that state the true head length. A grant first shown six or more cycles
         after a report of its QP must carry that report's length or the length of a report
         taken since, so only a grant shown while the report after the QP's previous grant was
-        still owed can differ from the packet sent. Over each QP, the lengths charged plus every adj equal the bytes sent, which
-        holds only if each difference reached the port in exactly one report. Needs sent.txt
-        and a run whose reports have all been taken."""
+        still owed can differ from the packet sent. Over each QP, the lengths charged plus
+        every adj equal the bytes sent, which holds only if each difference reached the port in
+        exactly one report. Needs sent.txt and a run whose reports have all been taken."""
         sent_rows = read_rows(os.path.join(self.wd, "sent.txt"), 4)
         if sent_rows is None:
             self.fail(f"{label}: sent.txt is missing")
