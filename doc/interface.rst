@@ -363,19 +363,26 @@ behind it. Otherwise one data class is chosen by deficit round robin over the cl
 have an eligible head and are not paused. Weights count bytes: each visit adds ``weight`` x
 4,096 bytes to a class's deficit, the class is served while its deficit is positive, and each
 grant subtracts its length. A class that has no eligible head loses its deficit. A class
-granted in one cycle can be granted again in the next.
+granted in one cycle can be granted again in the next. When the selected class has nothing
+to present, the next class in the round takes the cycle (a fill-in), so the port is not left
+idle while another unpaused class shows a head.
 
 Cycle by cycle, the arbiter keeps a selected class and a signed byte deficit per class. It
 registers ``pfc_pause_i`` and ``cnp_ready_i`` once, and remembers whether a grant waited
-unaccepted in the previous cycle.
+unaccepted in the previous cycle and which classes showed a head with their pause bit low in
+the previous cycle (the fill-in set).
 
 * In cycle *t* the CNP request is presented when the notification point has one, its class
   was not paused in cycle *t*-1, the packet builder was ready in cycle *t*-1, and no grant
   was presented and left unaccepted in cycle *t*-1.
 * Otherwise the head of the selected class is presented as the grant if the class has a
-  head and was not paused in cycle *t*-1.
+  head, was not paused in cycle *t*-1 and its deficit is above zero.
+* Otherwise the fill-in class is chosen from the fill-in set as a decision would choose it
+  (see below), with the selected class left out unless its deficit is zero or below. Its head
+  is presented if it has one in cycle *t* and was not paused in cycle *t*-1.
 * If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
-  held for cycle *t*+1, except that a class with no head loses its deficit.
+  held for cycle *t*+1, except that a class with no head loses its deficit. A fill-in grant
+  that waits makes its class the selected class, credited as below but not charged.
 * In every other cycle a decision is made at the edge. A taken grant's ``len`` is subtracted
   from its class's deficit first. The selected class is kept if it has a head, is not
   paused and its deficit is above zero. Otherwise the classes with a head that are not
@@ -384,6 +391,12 @@ unaccepted in the previous cycle.
   deficit in the fewest rounds is selected, and all the rounds needed are credited in the
   same cycle, so no cycle is left without a grant. Classes before the selected one are
   credited that many rounds and classes after it one round fewer.
+* A cycle with a fill-in grant is a decision of its own. The fill-in class is selected, the
+  classes of the fill-in set are credited as the visits above would credit them, and the
+  grant's ``len`` is then charged to the fill-in class even if its deficit drops to zero or
+  below. Such a class has had its turn: it is not presented in the next cycle, and the next
+  fill-in takes that cycle. The class that was passed over loses its turn, and its deficit
+  too unless it is paused with a head.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
   a head keeps its deficit.
 * In a cycle without a grant in which no class has a head and is unpaused, the selected class
@@ -399,13 +412,27 @@ A CNP request can therefore be withdrawn without a transfer when the packet buil
 ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed
 by a commit is used from the second clock edge after the active set switches.
 
+Because the fill-in set is one cycle old, a grant is presented in every cycle *t* without a
+CNP request in which some class shows a head in cycles *t*-1 and *t* with its pause bit low
+in cycle *t*-1, as long as no class that showed a head in cycle *t*-1 has lost it in cycle
+*t*. A cycle can still pass without a grant when the only heads are new in cycle *t*, or
+when the fill-in class is the class granted in cycle *t*-1 and that grant emptied its head.
+
+For example, take class A (weight 2) holding a lone 1 Gb/s QP with 4,194-byte packets, due
+every 11,170 cycles, and classes B and C (weight 1) backlogged with 162-byte packets. When
+A's head is due, A is selected with 8,192 bytes and sends its packet. In the next cycle A
+shows no head, so B fills in: B is credited 4,096, charged 162 and selected, and A's deficit
+is cleared. Starting from a deficit of zero, B sends 26 packets in all and ends at -116,
+and then C takes its turn. No cycle is lost, and B and C still get one quantum per round.
+
 Service bound
 -------------
 
-Take a class *c* that has an eligible head in every cycle of an interval and whose
-``pfc_pause_i`` bit is low from the cycle before the interval to its end, while no weight
-changes. Count only the cycles of the interval in which ``gnt_ready_i`` is high and no CNP
-request is presented. Then *c* never goes more than ``W_c`` counted cycles without a grant:
+Take a class *c* that has an eligible head in every cycle of an interval and in the cycle
+before it, and whose ``pfc_pause_i`` bit is low from the cycle before the interval to its
+end, while no weight changes. Count only the cycles of the interval in which ``gnt_ready_i``
+is high and no CNP request is presented. Then *c* never goes more than ``W_c`` counted cycles
+without a grant:
 
 .. code-block:: none
 
@@ -418,14 +445,18 @@ request is presented. Then *c* never goes more than ``W_c`` counted cycles witho
    r_c = ceil(L_c / q_c), with L_c the longest len among the heads of class c
 
 After a grant of *c*, every other class is visited at most ``r_c`` times before *c* is served
-again. A visit gives class *j* at most ``ceil(q_j / l_j)`` grants, and each visit can lose
-one cycle in which the selected class was paused or lost its head. ``r_c`` is 1 for a weight
-of 4 or more, because one credit then covers the longest packet.
+again. Fill-ins visit the classes in the same order as the other decisions, and *c* is in
+the fill-in set in every cycle of the interval, so a fill-in never passes over it. A visit
+gives class *j* at most ``ceil(q_j / l_j)`` grants, the fill-in grant that starts it
+included. A counted cycle without a grant is always followed by a decision that starts a
+visit, so each visit can lose at most one cycle. ``r_c`` is 1 for a weight of 4 or more,
+because one credit then covers the longest packet.
 
 For example, with eight backlogged classes of weight 1 and 162-byte packets, ``r_c`` = 1 and
 each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189 cycles. If the other seven
 have weight 255, ``W_c`` = 7 x (6,448 + 1) = 45,143 cycles (about 136 us). A class of weight
-1 with 16,383-byte packets has ``r_c`` = 4.
+1 with 16,383-byte packets has ``r_c`` = 4. In the example of class A above, ``W_A`` = 2 x 27
+= 54 cycles, counted from the cycle after A's head appears.
 
 Byte share bound
 ----------------
@@ -433,11 +464,12 @@ Byte share bound
 Over whole rounds a backlogged class gets its quantum per round to within one of its own
 packets, however many rounds are counted. A round is one visit of every class that has a
 head and is not paused, and each of the rounds credited together in one cycle counts as
-one. Take an interval from the decision that selects some class *k* for a visit to the
-decision that selects *k* for its *R*-th visit after that one, while no weight changes.
-Let class *c* have an eligible head in every cycle, with its ``pfc_pause_i`` bit low, from
-the cycle before its last visit ahead of the interval to the end of the interval. Then the
-bytes ``B_c`` of the accepted grants of *c* in the interval satisfy:
+one. A fill-in is a visit like any other. Take an interval from the decision that selects
+some class *k* for a visit to the decision that selects *k* for its *R*-th visit after that
+one, while no weight changes. Let class *c* have an eligible head in every cycle, with its
+``pfc_pause_i`` bit low, from two cycles before the decision of its last visit ahead of the
+interval to the end of the interval. Then the bytes ``B_c`` of the accepted grants of *c*
+in the interval satisfy:
 
 .. code-block:: none
 
@@ -451,11 +483,13 @@ The class is visited *R* times in the interval and credited ``q_c`` at each visi
 ``B_c`` is ``R`` x ``q_c`` plus its deficit at the start of the interval minus its deficit
 at the end. Both deficits lie between 1 - ``L_c`` and 0. A visit of a class that keeps its
 head and stays unpaused ends only when its deficit is zero or below, and the last grant
-took at most ``L_c`` from a deficit of at least 1. A visit that leaves the deficit at zero
-or below without a grant (weight 1 with packets over 4,096 bytes) starts in that range and
-stays in it. The error is therefore at most 16,382 bytes either way, and it does not grow
-with *R*. A class that loses its head or is paused loses or keeps deficit outside this
-accounting, so the bound says nothing about intervals that contain either.
+took at most ``L_c`` from a deficit of at least 1. This holds for a visit that starts with a
+fill-in too, because the fill-in credits the class to a positive deficit before its grant is
+charged. A visit that leaves the deficit at zero or below without a grant (weight 1 with
+packets over 4,096 bytes) starts in that range and stays in it. The error is therefore at
+most 16,382 bytes either way, and it does not grow with *R*. A class that loses its head or
+is paused loses or keeps deficit outside this accounting, so the bound says nothing about
+intervals that contain either.
 
 For example, weight 3 with 4,194-byte packets over 40 rounds gets 491,520 bytes within
 4,193, which is 117 or 118 packets.

@@ -1,6 +1,8 @@
 // Transmit arbiter. Each cycle either the CNP request passes to the packet builder or one
 // class head is offered as a grant. Classes are served by deficit round robin in bytes, and
 // the selected class is kept in a register so a class can be granted on consecutive cycles.
+// When the selected class has nothing to offer, the next class in round-robin order among
+// those that showed an unpaused head in the previous cycle fills the cycle and starts its turn.
 module vg_txarb
   import vg_pkg::*;
 #(
@@ -61,6 +63,7 @@ module vg_txarb
   logic [TC_W-1:0] sel_q;
   logic [NUM_TC-1:0] sel_onehot_q;
   deficit_t [NUM_TC-1:0] deficit_q;
+  logic [NUM_TC-1:0] above_zero;
 
   // CNP pass-through
   logic cnp_allow;
@@ -73,28 +76,48 @@ module vg_txarb
   assign cnp_ready_o = cnp_allow && cnp_ready_i;
 
   // Grant
-  logic  grant_valid;
-  logic  take;
-  head_t sel_head;
+  logic               grant_valid;
+  logic               take;
+  logic               sel_ready;
+  logic               sel_offer;
+  logic               fill_offer;
+  head_t              sel_head;
+  head_t              fill_head;
+  head_t              grant_head;
+  logic  [  TC_W-1:0] grant_tc;
+
+  // Fill-in choice, set up below from registers only
+  logic  [  TC_W-1:0] fill_tc;
+  logic  [NUM_TC-1:0] fill_onehot;
+  logic               fill_found;
 
   // The selection is also held one-hot, because it steers well over a hundred bits of
   // multiplexers at the start of the decision.
   always_comb begin
-    sel_head = '0;
+    sel_head  = '0;
+    fill_head = '0;
     for (int c = 0; c < NUM_TC; c++) begin
       sel_head |= sel_onehot_q[c] ? head_i[c] : '0;
+      fill_head |= fill_onehot[c] ? head_i[c] : '0;
     end
   end
 
-  assign grant_valid = sel_valid_q && (sel_onehot_q & head_valid_i & ~pause_q) != '0 && !cnp_go;
+  // A selected class whose deficit is not positive has just had its turn as a fill-in
+  assign sel_ready = sel_valid_q && (sel_onehot_q & above_zero) != '0;
+  assign sel_offer = sel_ready && (sel_onehot_q & head_valid_i & ~pause_q) != '0;
+  assign fill_offer = fill_found && (fill_onehot & head_valid_i & ~pause_q) != '0;
+
+  assign grant_valid = (sel_offer || fill_offer) && !cnp_go;
   assign take = grant_valid && gnt_ready_i;
+  assign grant_head = sel_offer ? sel_head : fill_head;
+  assign grant_tc = sel_offer ? sel_q : fill_tc;
 
   assign gnt_valid_o = grant_valid;
-  assign gnt_o.qpn = sel_head.qpn;
-  assign gnt_o.tc = sel_q;
-  assign gnt_o.len = sel_head.len;
+  assign gnt_o.qpn = grant_head.qpn;
+  assign gnt_o.tc = grant_tc;
+  assign gnt_o.len = grant_head.len;
   assign take_o = take;
-  assign take_tc_o = sel_q;
+  assign take_tc_o = grant_tc;
 
   // Weights, registered
   // The active weights come a long way from the register block and only change at a commit,
@@ -121,7 +144,6 @@ module vg_txarb
   // The sums are kept whole, or synthesis shares them by moving the adders behind the
   // selection multiplexers, which puts a carry chain at the end of the decision.
   logic [NUM_TC-1:0] eligible;
-  logic [NUM_TC-1:0] above_zero;
   (* keep *) deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit;
   deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] visit_credit;
   round_flags_t [NUM_TC-1:0] positive;
@@ -311,6 +333,59 @@ module vg_txarb
     end
   end
 
+  // Fill-in decision
+  // The fill-in class is searched among the classes that showed an unpaused head in the
+  // previous cycle, so the search runs from registers and the late head_valid_i only gates
+  // the grant. The selected class takes part only once its deficit is spent. A fill-in
+  // starts the turn of its class like any search, credits and all, and its length is charged
+  // to that class even when this leaves the deficit at zero or below.
+  logic [NUM_TC-1:0] fill_ready_q;
+  logic [NUM_TC-1:0] fill_candidates;
+  logic [MAX_ROUNDS:1] fill_fewest;
+  arb_state_t fill_state;
+  arb_state_t fill_hold_state;
+  arb_state_t fill_taken_state;
+  deficit_t fill_credit;
+  (* keep *) deficit_t [NUM_TC-1:0] fill_charged;
+
+  assign fill_candidates = fill_ready_q & ~(sel_ready ? sel_onehot_q : '0);
+  assign fill_fewest = fewest_rounds(fill_candidates, positive);
+  assign fill_state = decide(
+      1'b0, sel_q, sel_onehot_q, head_valid_i, fill_candidates, positive, visit_credit, fill_fewest
+  );
+  assign fill_found = fill_candidates != '0;
+  assign fill_tc = fill_state.sel;
+  assign fill_onehot = fill_state.sel_onehot;
+
+  // Every class is charged its own head length beside the search, so no carry chain follows
+  // the choice
+  always_comb begin
+    fill_credit = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      fill_credit |= fill_onehot[c] ? fill_state.deficit[c] : '0;
+      fill_charged[c] = '0;
+      for (int k = 1; k <= MAX_ROUNDS; k++) begin
+        fill_charged[c] |= fill_fewest[k] ? visit_credit[c][k] : '0;
+      end
+      fill_charged[c] -= deficit_t'(head_i[c].len);
+    end
+  end
+
+  always_comb begin
+    fill_hold_state = fill_state;
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (!head_valid_i[c]) begin
+        fill_hold_state.deficit[c] = '0;
+      end
+    end
+    fill_taken_state = fill_hold_state;
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (fill_onehot[c]) begin
+        fill_taken_state.deficit[c] = fill_charged[c];
+      end
+    end
+  end
+
   // Decision after a take
   // We decide among the other classes first, without the length. The selected class comes
   // last in the visiting order, so after its take it wins only by needing fewer rounds than
@@ -397,16 +472,17 @@ module vg_txarb
     end
   end
 
-  // The transport's ready only picks between finished decisions
+  // The transport's ready only picks between finished decisions. The decisions after a take
+  // carry the late length, so they pass the fewest multiplexers.
   arb_state_t next_state;
 
   always_comb begin
-    if (!grant_valid) begin
+    if (take) begin
+      next_state = sel_offer ? taken_state : fill_taken_state;
+    end else if (!grant_valid) begin
       next_state = park_state;
-    end else if (gnt_ready_i) begin
-      next_state = taken_state;
     end else begin
-      next_state = hold_state;
+      next_state = sel_offer ? hold_state : fill_hold_state;
     end
   end
 
@@ -424,16 +500,18 @@ module vg_txarb
     end
   end
 
-  // Pause, builder ready and waiting grant, one cycle late
+  // Pause, builder ready, waiting grant and unpaused heads, one cycle late
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pause_q <= '0;
       builder_ready_q <= 1'b0;
       grant_wait_q <= 1'b0;
+      fill_ready_q <= '0;
     end else begin
       pause_q <= pfc_i;
       builder_ready_q <= cnp_ready_i;
       grant_wait_q <= grant_valid && !gnt_ready_i;
+      fill_ready_q <= head_valid_i & ~pfc_i;
     end
   end
 
@@ -444,11 +522,11 @@ module vg_txarb
       stat_grant_bytes_o <= '0;
     end else begin
       stat_grants_o.valid <= take;
-      stat_grants_o.tc <= sel_q;
+      stat_grants_o.tc <= grant_tc;
       stat_grants_o.amount <= BYTES_W'(1);
       stat_grant_bytes_o.valid <= take;
-      stat_grant_bytes_o.tc <= sel_q;
-      stat_grant_bytes_o.amount <= BYTES_W'(sel_head.len);
+      stat_grant_bytes_o.tc <= grant_tc;
+      stat_grant_bytes_o.amount <= BYTES_W'(grant_head.len);
     end
   end
 
@@ -490,11 +568,19 @@ module vg_txarb
   assert property (p_no_paused_cnp)
   else $error("vg_txarb: CNP request for a paused class");
 
-  property p_selected_positive;
-    @(posedge clk_i) disable iff (!rst_ni) gnt_valid_o |-> deficit_q[sel_q] > 0;
+  property p_fill_positive;
+    @(posedge clk_i) disable iff (!rst_ni) fill_offer && !sel_offer |-> fill_credit > 0;
   endproperty
-  assert property (p_selected_positive)
-  else $error("vg_txarb: grant from a class without deficit");
+  assert property (p_fill_positive)
+  else $error("vg_txarb: fill-in grant from a class without deficit");
+
+  property p_spent_after_fill;
+    @(posedge clk_i) disable iff (!rst_ni) sel_valid_q && !sel_ready |-> $past(
+        rst_ni && take && !sel_offer
+    );
+  endproperty
+  assert property (p_spent_after_fill)
+  else $error("vg_txarb: selected class without deficit other than after a fill-in");
 
   for (genvar c = 0; c < NUM_TC; c++) begin : g_deficit_check
     property p_deficit_bound;

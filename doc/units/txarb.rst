@@ -6,7 +6,9 @@ Transmit arbiter (``vg_txarb``)
 notification point or to the head of one traffic class. The pacer offers one head per class
 (``head_valid_i``, ``head_i``). The arbiter keeps a registered selected class and presents
 that class's head as the grant, so a class can be granted in consecutive cycles while the
-pacer shows its next head in the cycle after each take.
+pacer shows its next head in the cycle after each take. When the selected class has nothing
+to present, another class fills the cycle in, so the port does not go idle while some other
+unpaused class shows a head.
 
 Registered state
 ================
@@ -30,6 +32,8 @@ Registered state
      - ``cnp_ready_i`` one cycle late
    * - ``grant_wait_q``
      - a grant was presented and not accepted in the previous cycle
+   * - ``fill_ready_q``
+     - classes that showed a head with ``pfc_i`` low in the previous cycle (the fill-in set)
 
 Each cycle
 ==========
@@ -38,13 +42,17 @@ The CNP request passes when ``cnp_valid_i`` is high, its class is not paused in
 ``pause_q``, ``builder_ready_q`` is high and ``grant_wait_q`` is low. It then goes straight
 to ``cnp_valid_o``, and ``cnp_ready_o`` is ``cnp_ready_i`` under the same conditions.
 
-Otherwise the grant is presented if the selected class is valid, has a head and is not
-paused. ``take_o`` is the grant handshake and ``take_tc_o`` is ``sel_q``.
+Otherwise the grant is presented if the selected class is valid, has a head, is not paused
+and has a deficit above zero. If it does not, the fill-in class's head is presented instead
+when it has one and is not paused. ``take_o`` is the grant handshake and ``take_tc_o`` is the
+class of the presented grant.
 
 At the clock edge the selection and deficits move on:
 
-* a grant was presented and not taken: everything is held, except that a class with no head
-  loses its deficit;
+* a grant of the selected class was presented and not taken: everything is held, except
+  that a class with no head loses its deficit;
+* a fill-in grant was presented: the fill-in decision below is taken, and the length is
+  charged if the grant was taken;
 * otherwise a decision is made, with the taken grant's length charged to its class if there
   was a take.
 
@@ -66,6 +74,47 @@ is served ahead of classes that show a head in the same cycle. None of them had 
 idle cycle, so the service and byte share bounds, which are stated for classes with a head in
 every cycle, do not change.
 
+Fill-in
+=======
+
+The registered decision costs a cycle whenever the selected class has nothing to present.
+Before the fill-in, the settled DCQCN throughput run lost about one cycle in 23 (0.9569
+grants per cycle), and in every lost cycle the selected class showed no head (it held a QP
+not yet due, or had emptied) while another unpaused class showed one. So we keep a second
+choice ready. ``fill_ready_q`` holds the classes that
+showed an unpaused head in the previous cycle, and the fill-in class is the one the normal
+search would pick from that set, with the selected class left out while its deficit is
+positive (it would have presented its own head then). Since the set and the deficits are
+registers, the whole search is done before the heads arrive, and ``head_valid_i`` only
+gates the chosen head, just like the selected class's.
+
+A fill-in grant is a decision in its own right. At the edge the fill-in class becomes the
+selected class, every class of the set gets the rounds the search gave it, and the grant's
+length is charged to the fill-in class. The charge can leave its deficit at zero or below,
+which is the one way a selected class ends up without a positive deficit
+(``p_spent_after_fill``). Such a class has had its turn and is not presented in the next
+cycle, where the next fill-in takes over, or the class itself if it is the best candidate
+left. The class that was passed over loses its turn like any class without a head, and
+keeps its deficit only if it was passed over for a pause.
+
+Take class A at weight 2 with a lone 1 Gb/s QP sending 4 KB packets, and classes B and C at
+weight 1 backlogged with 162-byte packets. A's head comes up once every 11,170 cycles. A is
+selected, sends the packet and keeps 3,998 bytes, and in the next cycle it has no head. B,
+next in order, fills in. It is credited 4,096 and charged 162, and from then on B and C
+alternate as before. Two simpler rules fail here. If A kept its turn while B and C filled
+in, they would send about 11,000 packets before A's turn ended, far past their byte share
+bound of 26 packets per turn. If A kept its turn and the fill-ins were charged, B and C
+would run out of deficit after about 52 cycles and the port would go idle anyway.
+
+Because the set is a cycle old, a head that appears in the current cycle cannot be used for
+a fill-in, and a fill-in class that was granted in the previous cycle can turn out to have
+no head. Both leave the cycle empty, and the decision at its edge starts a new turn. The
+specification states when a grant is guaranteed (Arbitration), and the proof checks that
+statement as ``no_idle_fill``.
+
+Deficits
+========
+
 A class can only be positive at a visit if it was paused while selected. It then takes its
 turn with what it has left and gets no new credit, because crediting it again let a class of
 weight 255 overflow its deficit after three such pauses. In the logic this only changes the
@@ -77,6 +126,8 @@ every cycle.
 The service bound in the specification (Arbitration, Service bound) rests on the same rule.
 Since every visit starts a turn of at most one credit, a class that waits needs at most
 ``r_c`` visits of its own, and every other class gets at most one turn between two of them.
+A fill-in is such a visit, found in the same order, so neither bound changed its form with
+it. A waiting class is always in the fill-in set, so a fill-in cannot pass over it.
 
 Example: weights 1 and 2, both classes backlogged with 4,194-byte packets. Class 0 gets
 4,096, sends one packet and ends at -98. Class 1 gets 8,192, sends two packets and ends at
@@ -99,7 +150,8 @@ only 10 bits wide. The first class in the visiting order is found with a mask pe
 that depends only on ``sel_q``. A class takes the full rounds when no candidate lies before
 it, so the candidates are two gates away from the deficit multiplexers.
 
-Three decisions are built side by side and ``gnt_ready_i`` picks one at the end:
+Five decisions are built side by side, and the presented grant and ``gnt_ready_i`` pick
+one at the end:
 
 .. list-table::
    :header-rows: 1
@@ -108,10 +160,14 @@ Three decisions are built side by side and ``gnt_ready_i`` picks one at the end:
      - decision
    * - no grant presented
      - keep or search over every eligible class, using ``credit``
-   * - grant presented and taken
+   * - selected class presented and taken
      - see below
-   * - grant presented and not taken
+   * - selected class presented and not taken
      - hold, and clear the deficits of classes without a head
+   * - fill-in presented and taken
+     - the fill-in search, with the fill-in class charged its length
+   * - fill-in presented and not taken
+     - the fill-in search without the charge
 
 After a take, only the selected class's numbers depend on the head length. That class comes
 last in the visiting order, so it is selected again only if it needs fewer rounds than
@@ -124,8 +180,16 @@ selected class) rather than subtracting first, and the subtraction for the new d
 beside the decision. The sums are marked ``keep`` to stop synthesis from moving the adders
 behind the selection multiplexers, which it otherwise does to share them.
 
-No combinational path runs from ``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or
-``cnp_valid_o``.
+The fill-in search runs from registers only. Its charge is subtracted from every class's
+credit in parallel (``fill_charged``, kept whole for the same reason as the sums), so the
+choice of class only drives a multiplexer behind the subtractors. With a single subtractor
+after the choice, the unit's register-to-register slack was 48.9 ps. The decisions after a
+take come last in the final multiplexer, behind one select each, because they carry the
+length.
+
+``head_valid_i`` now reaches ``gnt_valid_o``, ``take_o`` and ``take_tc_o`` through the
+fill-in gate as well as the selected class's, one OR wider than before. No combinational
+path runs from ``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or ``cnp_valid_o``.
 
 Statistics
 ==========
@@ -167,18 +231,28 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 307.3
      - 817.3
      - not run
-   * - parked selection (current)
+   * - parked selection
      - 4,092
      - 569
      - 96.3
      - 690.6
+     - 69.0
+   * - fill-in (current)
+     - 6,007
+     - 801
+     - 75.5
+     - 291.7
      - not run
 
 The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
 row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
 on paths that start at registers, and the run-to-run spread of synthesis is larger than that.
 The parked selection puts a multiplexer behind the test that no class has an unpaused head,
-which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The full top has not been synthesized with the rule yet.
-Before it, the worst arbiter path in the top started at the pacer's report snoop and ended
-in ``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
+which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The
+fill-in adds a second search from the registers, whose result reaches ``gnt_valid_o`` and
+``take_o``, and these are now the unit's worst paths after the head length's way into
+``deficit_q``. The full top has not been synthesized with the fill-in yet. The in-top
+figure of the parked selection is the arbiter's slack in the synthesis of the whole design
+on that RTL. Before the parked selection, the worst arbiter path in the top started at the
+pacer's report snoop and ended in ``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
 setup column is the port budget and not a failing path.

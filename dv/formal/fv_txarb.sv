@@ -107,12 +107,17 @@ module fv_txarb
 
   logic cnp_due;
   logic grant_due;
+  logic fill_due;
   logic held_due;
 
   assign cnp_due = cnp_valid_i && !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
   assign held_due = grant_wait_q && head_valid_i[grant_tc_q] && !pause_q[grant_tc_q];
   assign grant_due = !cnp_valid_o && (head_valid_i != '0) && (head_valid_i == head_valid_q) &&
                      ((head_valid_i & (pause_q | pause_qq)) == '0);
+
+  // Some class shows an unpaused head in this cycle and the last, and no head was withdrawn
+  assign fill_due = !cnp_valid_o && (head_valid_i & head_valid_q & ~pause_q) != '0 &&
+                    (head_valid_q & ~head_valid_i) == '0;
 
   // Checks
   always_ff @(posedge clk_i) begin
@@ -132,6 +137,7 @@ module fv_txarb
     end
     if (rst_ni && up_cycles == 2'd3) begin
       no_idle_cycle : assert (!grant_due || gnt_valid_o);
+      no_idle_fill : assert (!fill_due || gnt_valid_o);
     end
   end
 
@@ -142,6 +148,7 @@ module fv_txarb
       cover_cnp_sent : cover (cnp_valid_o && cnp_ready_i);
       cover_withdrawn : cover (grant_wait_q && !gnt_valid_o && !cnp_valid_o);
       cover_back_to_back : cover (take && grant_wait_q == 1'b0 && $past(take));
+      cover_fill_in : cover (take && dut.fill_offer);
     end
   end
 

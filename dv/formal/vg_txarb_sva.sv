@@ -88,4 +88,10 @@ module vg_txarb_sva
                    gnt_valid_o)
   else $error("vg_txarb_sva: no grant although a class is eligible");
 
+  no_idle_fill :
+  assert property (up_cycles == 2'd3 && !cnp_valid_o &&
+                   (head_valid_i & head_valid_q & ~pause_q) != '0 &&
+                   (head_valid_q & ~head_valid_i) == '0 |-> gnt_valid_o)
+  else $error("vg_txarb_sva: no fill-in grant although a class kept an unpaused head");
+
 endmodule
