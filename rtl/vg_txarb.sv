@@ -345,7 +345,6 @@ module vg_txarb
   arb_state_t fill_state;
   arb_state_t fill_hold_state;
   arb_state_t fill_taken_state;
-  deficit_t fill_credit;
   (* keep *) deficit_t [NUM_TC-1:0] fill_charged;
 
   assign fill_candidates = fill_ready_q & ~(sel_ready ? sel_onehot_q : '0);
@@ -360,9 +359,7 @@ module vg_txarb
   // Every class is charged its own head length beside the search, so no carry chain follows
   // the choice
   always_comb begin
-    fill_credit = '0;
     for (int c = 0; c < NUM_TC; c++) begin
-      fill_credit |= fill_onehot[c] ? fill_state.deficit[c] : '0;
       fill_charged[c] = '0;
       for (int k = 1; k <= MAX_ROUNDS; k++) begin
         fill_charged[c] |= fill_fewest[k] ? visit_credit[c][k] : '0;
@@ -567,6 +564,15 @@ module vg_txarb
   endproperty
   assert property (p_no_paused_cnp)
   else $error("vg_txarb: CNP request for a paused class");
+
+  deficit_t fill_credit;
+
+  always_comb begin
+    fill_credit = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      fill_credit |= fill_onehot[c] ? fill_state.deficit[c] : '0;
+    end
+  end
 
   property p_fill_positive;
     @(posedge clk_i) disable iff (!rst_ni) fill_offer && !sel_offer |-> fill_credit > 0;
