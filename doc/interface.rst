@@ -364,8 +364,8 @@ have an eligible head and are not paused. Weights count bytes: each visit adds `
 4,096 bytes to a class's deficit, the class is served while its deficit is positive, and each
 grant subtracts its length. A class that has no eligible head loses its deficit. A class
 granted in one cycle can be granted again in the next. When the selected class has nothing
-to present, the next class in the round takes the cycle (a fill-in), so the port is not left
-idle while another unpaused class shows a head.
+to present, the next class in the round takes the cycle (a fill-in), and the port is then
+left idle only in the cases given below.
 
 Cycle by cycle, the arbiter keeps a selected class and a signed byte deficit per class. It
 registers ``pfc_pause_i`` and ``cnp_ready_i`` once, and remembers whether a grant waited
@@ -383,9 +383,9 @@ the previous cycle (the fill-in set).
 * If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
   held for cycle *t*+1, except that a class with no head loses its deficit. A fill-in grant
   that waits makes its class the selected class, credited as below but not charged.
-* In every other cycle a decision is made at the edge. A taken grant's ``len`` is subtracted
-  from its class's deficit first. The selected class is kept if it has a head, is not
-  paused and its deficit is above zero. Otherwise the classes with a head that are not
+* In every other cycle without a fill-in grant, a decision is made at the edge. A taken
+  grant's ``len`` is subtracted from its class's deficit first. The selected class is kept
+  if it has a head, is not paused and its deficit is above zero. Otherwise the classes with a head that are not
   paused are visited in order starting after the selected class, which comes last, each
   visit adding ``weight`` x 4,096. The first class in that order that reaches a positive
   deficit in the fewest rounds is selected, and all the rounds needed are credited in the
@@ -394,9 +394,9 @@ the previous cycle (the fill-in set).
 * A cycle with a fill-in grant is a decision of its own. The fill-in class is selected, the
   classes of the fill-in set are credited as the visits above would credit them, and the
   grant's ``len`` is then charged to the fill-in class even if its deficit drops to zero or
-  below. Such a class has had its turn: it is not presented in the next cycle, and the next
-  fill-in takes that cycle. The class that was passed over loses its turn, and its deficit
-  too unless it is paused with a head.
+  below. Such a class has had its turn, and in the next cycle the next fill-in is presented
+  instead of its head. The class that was passed over loses its turn, and its deficit too
+  unless it is paused with a head.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
   a head keeps its deficit.
 * In a cycle without a grant in which no class has a head and is unpaused, the selected class
@@ -420,7 +420,7 @@ when the fill-in class is the class granted in cycle *t*-1 and that grant emptie
 
 For example, take class A (weight 2) holding a lone 1 Gb/s QP with 4,194-byte packets, due
 every 11,170 cycles, and classes B and C (weight 1) backlogged with 162-byte packets. When
-A's head is due, A is selected with 8,192 bytes and sends its packet. In the next cycle A
+A's head is due and its turn comes, A is credited 8,192 bytes and sends its packet. In the next cycle A
 shows no head, so B fills in: B is credited 4,096, charged 162 and selected, and A's deficit
 is cleared. Starting from a deficit of zero, B sends 26 packets in all and ends at -116,
 and then C takes its turn. No cycle is lost, and B and C still get one quantum per round.
@@ -455,8 +455,8 @@ because one credit then covers the longest packet.
 For example, with eight backlogged classes of weight 1 and 162-byte packets, ``r_c`` = 1 and
 each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189 cycles. If the other seven
 have weight 255, ``W_c`` = 7 x (6,448 + 1) = 45,143 cycles (about 136 us). A class of weight
-1 with 16,383-byte packets has ``r_c`` = 4. In the example of class A above, ``W_A`` = 2 x 27
-= 54 cycles, counted from the cycle after A's head appears.
+1 with 16,383-byte packets has ``r_c`` = 4. In the example of class A above, ``W_A`` = 1 x
+(27 + 27) = 54 cycles, counted from the cycle after A's head appears.
 
 Byte share bound
 ----------------

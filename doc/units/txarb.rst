@@ -187,9 +187,11 @@ after the choice, the unit's register-to-register slack was 48.9 ps. The decisio
 take come last in the final multiplexer, behind one select each, because they carry the
 length.
 
-``head_valid_i`` now reaches ``gnt_valid_o``, ``take_o`` and ``take_tc_o`` through the
-fill-in gate as well as the selected class's, one OR wider than before. No combinational
-path runs from ``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or ``cnp_valid_o``.
+``head_valid_i`` reaches ``gnt_valid_o`` and ``take_o`` through two gates, the selected
+class's and the fill-in's, which are ORed. ``take_tc_o`` names the class of the presented
+grant, so it is no longer a register output and arrives in the pacer with ``take_o``. No
+combinational path runs from ``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or
+``cnp_valid_o``.
 
 Statistics
 ==========
