@@ -377,9 +377,11 @@ the previous cycle (the fill-in set).
   was presented and left unaccepted in cycle *t*-1.
 * Otherwise the head of the selected class is presented as the grant if the class has a
   head, was not paused in cycle *t*-1 and its deficit is above zero.
-* Otherwise the fill-in class is chosen from the fill-in set as a decision would choose it
-  (see below), with the selected class left out unless its deficit is zero or below. Its head
-  is presented if it has one in cycle *t* and was not paused in cycle *t*-1.
+* Otherwise the fill-in class is the first class of the fill-in set, in the visiting order
+  below, whose deficit one visit turns positive. The selected class is left out of the set
+  unless its deficit is zero or below. The fill-in class's head is presented if it has one in
+  cycle *t* and was not paused in cycle *t*-1. When no class of the set qualifies, there is
+  no fill-in.
 * If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
   held for cycle *t*+1, except that a class with no head loses its deficit. A fill-in grant
   that waits makes its class the selected class, credited as below but not charged.
@@ -391,10 +393,10 @@ the previous cycle (the fill-in set).
   deficit in the fewest rounds is selected, and all the rounds needed are credited in the
   same cycle, so no cycle is left without a grant. Classes before the selected one are
   credited that many rounds and classes after it one round fewer.
-* A cycle with a fill-in grant is a decision of its own. The fill-in class is selected, the
-  classes of the fill-in set are credited as the visits above would credit them, and the
-  grant's ``len`` is then charged to the fill-in class even if its deficit drops to zero or
-  below. Such a class has had its turn, and in the next cycle the next fill-in is presented
+* A cycle with a fill-in grant is a decision of its own. The fill-in class is selected with
+  one visit's credit, the classes of the fill-in set before it in the visiting order are
+  credited one visit each, and the grant's ``len`` is then charged to the fill-in class even
+  if its deficit drops to zero or below. Such a class has had its turn, and in the next cycle the next fill-in is presented
   instead of its head. The class that was passed over loses its turn, and its deficit too
   unless it is paused with a head.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
@@ -414,9 +416,13 @@ by a commit is used from the second clock edge after the active set switches.
 
 Because the fill-in set is one cycle old, a grant is presented in every cycle *t* without a
 CNP request in which some class shows a head in cycles *t*-1 and *t* with its pause bit low
-in cycle *t*-1, as long as no class that showed a head in cycle *t*-1 has lost it in cycle
-*t*. A cycle can still pass without a grant when the only heads are new in cycle *t*, or
-when the fill-in class is the class granted in cycle *t*-1 and that grant emptied its head.
+in cycle *t*-1 and a deficit that one visit turns positive, as long as no class that showed
+a head in cycle *t*-1 has lost it in cycle *t*. A cycle can still pass without a grant when
+the only heads are new in cycle *t*, when the fill-in class is the class granted in cycle
+*t*-1 and that grant emptied its head, or when every class with a head needs more than one
+visit. The last case only arises for a class whose packets are longer than ``weight`` x
+4,096 bytes (weight 1 with 4,194-byte packets, for example), and the decision at the edge of
+such a cycle then credits all the rounds at once as usual.
 
 For example, take class A (weight 2) holding a lone 1 Gb/s QP with 4,194-byte packets, due
 every 11,170 cycles, and classes B and C (weight 1) backlogged with 162-byte packets. When
@@ -446,7 +452,8 @@ without a grant:
 
 After a grant of *c*, every other class is visited at most ``r_c`` times before *c* is served
 again. Fill-ins visit the classes in the same order as the other decisions, and *c* is in
-the fill-in set in every cycle of the interval, so a fill-in never passes over it. A visit
+the fill-in set in every cycle of the interval, so a fill-in that goes past it credits it a
+visit as any search does. A visit
 gives class *j* at most ``ceil(q_j / l_j)`` grants, the fill-in grant that starts it
 included. A counted cycle without a grant is always followed by a decision that starts a
 visit, so each visit can lose at most one cycle. ``r_c`` is 1 for a weight of 4 or more,

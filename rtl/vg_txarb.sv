@@ -125,17 +125,20 @@ module vg_txarb
   // second cycle after the switch.
   logic [NUM_TC-1:0][WEIGHT_W-1:0] weight_q;
   logic [NUM_TC-1:0][WEIGHT_W+1:0] triple_weight_q;
+  logic [NUM_TC-1:0][DEFICIT_W-QUANTUM_SHIFT-1:0] minus_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NUM_TC; c++) begin
         weight_q[c] <= CLASS_PARAM_RESET.weight;
         triple_weight_q[c] <= (WEIGHT_W + 2)'(3 * CLASS_PARAM_RESET.weight);
+        minus_weight_q[c] <= -(DEFICIT_W - QUANTUM_SHIFT)'(CLASS_PARAM_RESET.weight);
       end
     end else begin
       for (int c = 0; c < NUM_TC; c++) begin
         weight_q[c] <= prm_i[c].weight;
         triple_weight_q[c] <= (WEIGHT_W + 2)'(prm_i[c].weight) * (WEIGHT_W + 2)'(3);
+        minus_weight_q[c] <= -(DEFICIT_W - QUANTUM_SHIFT)'(prm_i[c].weight);
       end
     end
   end
@@ -337,20 +340,38 @@ module vg_txarb
   // The fill-in class is searched among the classes that showed an unpaused head in the
   // previous cycle, so the search runs from registers and the late head_valid_i only gates
   // the grant. The selected class takes part only once its deficit is spent. A fill-in
-  // starts the turn of its class like any search, credits and all, and its length is charged
-  // to that class even when this leaves the deficit at zero or below.
+  // starts the turn of its class like a one-round search, and its length is charged to that
+  // class even when this leaves the deficit at zero or below.
+  localparam logic [MAX_ROUNDS:1] ONE_ROUND = MAX_ROUNDS'(1);
+
   logic [NUM_TC-1:0] fill_ready_q;
+  logic [NUM_TC-1:0] fill_set;
   logic [NUM_TC-1:0] fill_candidates;
-  logic [MAX_ROUNDS:1] fill_fewest;
+  logic [NUM_TC-1:0] one_visit;
+  round_flags_t [NUM_TC-1:0] fill_reach;
   arb_state_t fill_state;
   arb_state_t fill_hold_state;
   arb_state_t fill_taken_state;
   (* keep *) deficit_t [NUM_TC-1:0] fill_charged;
 
-  assign fill_candidates = fill_ready_q & ~(sel_ready ? sel_onehot_q : '0);
-  assign fill_fewest = fewest_rounds(fill_candidates, positive);
+  // The one-visit test compares the upper deficit bits with the negated weight instead of
+  // waiting for the credit adders, because the choice steers gnt_o and the pacer's charge
+  // path behind it. When every class of the set needs more rounds, the cycle stays empty and
+  // the full search runs at its edge.
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      one_visit[c] = $signed(deficit_q[c][DEFICIT_W-1:QUANTUM_SHIFT]) > $signed(
+          minus_weight_q[c]) || (deficit_q[c][DEFICIT_W-1:QUANTUM_SHIFT] == minus_weight_q[c] &&
+                                 deficit_q[c][QUANTUM_SHIFT-1:0] != '0);
+      fill_reach[c] = '0;
+      fill_reach[c][1] = one_visit[c];
+    end
+  end
+
+  assign fill_set = fill_ready_q & ~(sel_ready ? sel_onehot_q : '0);
+  assign fill_candidates = fill_set & one_visit;
   assign fill_state = decide(
-      1'b0, sel_q, sel_onehot_q, head_valid_i, fill_candidates, positive, visit_credit, fill_fewest
+      1'b0, sel_q, sel_onehot_q, head_valid_i, fill_set, fill_reach, visit_credit, ONE_ROUND
   );
   assign fill_found = fill_candidates != '0;
   assign fill_tc = fill_state.sel;
@@ -360,11 +381,7 @@ module vg_txarb
   // the choice
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      fill_charged[c] = '0;
-      for (int k = 1; k <= MAX_ROUNDS; k++) begin
-        fill_charged[c] |= fill_fewest[k] ? visit_credit[c][k] : '0;
-      end
-      fill_charged[c] -= deficit_t'(head_i[c].len);
+      fill_charged[c] = visit_credit[c][1] - deficit_t'(head_i[c].len);
     end
   end
 

@@ -34,6 +34,8 @@ Registered state
      - a grant was presented and not accepted in the previous cycle
    * - ``fill_ready_q``
      - classes that showed a head with ``pfc_i`` low in the previous cycle (the fill-in set)
+   * - ``minus_weight_q[c]``
+     - minus ``weight`` of class *c*, for the one-visit test of the fill-in
 
 Each cycle
 ==========
@@ -82,15 +84,23 @@ Before the fill-in, the settled DCQCN throughput run lost about one cycle in 23 
 grants per cycle), and in every lost cycle the selected class showed no head (it held a QP
 not yet due, or had emptied) while another unpaused class showed one. So we keep a second
 choice ready. ``fill_ready_q`` holds the classes that
-showed an unpaused head in the previous cycle, and the fill-in class is the one the normal
-search would pick from that set, with the selected class left out while its deficit is
-positive (it would have presented its own head then). Since the set and the deficits are
-registers, the whole search is done before the heads arrive, and ``head_valid_i`` only
-gates the chosen head, just like the selected class's.
+showed an unpaused head in the previous cycle, and the fill-in class is the first class of
+that set, in visiting order, that one visit turns positive. The selected class is left out
+while its deficit is positive, because it would have presented its own head then. Since the
+set and the deficits are registers, the choice is made before the heads arrive, and
+``head_valid_i`` only gates the chosen head, just like the selected class's.
+
+The fill-in looks at one round only, which is what the normal search does whenever some
+class gets there in one round. We first searched over all four rounds like the other
+decisions, but the choice steers ``gnt_o`` and ``take_tc_o``, and in the full top the path
+from ``weight_q`` through the credit adders and the round search into the pacer's charge
+unit missed 3.0 ns by 85.9 ps. The one-round test (``one_visit``) compares the upper ten
+deficit bits with the negated weight (``minus_weight_q``, registered with the weights), so
+it does not wait for the adders.
 
 A fill-in grant is a decision in its own right. At the edge the fill-in class becomes the
-selected class, every class of the set gets the rounds the search gave it, and the grant's
-length is charged to the fill-in class. The charge can leave its deficit at zero or below,
+selected class with one visit's credit, the classes of the set before it get one visit each,
+and the grant's length is charged to the fill-in class. The charge can leave its deficit at zero or below,
 which is the one way a selected class ends up without a positive deficit
 (``p_spent_after_fill``). Such a class has had its turn and is not presented in the next
 cycle, where the next fill-in takes over, or the class itself if it is the best candidate
@@ -108,7 +118,12 @@ would run out of deficit after about 52 cycles and the port would go idle anyway
 
 Because the set is a cycle old, a head that appears in the current cycle cannot be used for
 a fill-in, and a fill-in class that was granted in the previous cycle can turn out to have
-no head. Both leave the cycle empty, and the decision at its edge starts a new turn. The
+no head. When every class of the set needs more than one visit (weight 1 with 4,194-byte
+packets, a deficit below -4,096), there is no fill-in either. Each of these leaves the cycle
+empty, and the decision at its edge starts a new turn with all its rounds. The last case is
+the one in which a fill-in can move an empty cycle rather than remove it: the fill-in spends
+its class's deficit, and the cycle after it stays empty although the heads have not
+changed. ``no_idle_cycle`` in the proof leaves out exactly that state. The
 specification states when a grant is guaranteed (Arbitration), and the proof checks that
 statement as ``no_idle_fill``.
 
@@ -127,7 +142,8 @@ The service bound in the specification (Arbitration, Service bound) rests on the
 Since every visit starts a turn of at most one credit, a class that waits needs at most
 ``r_c`` visits of its own, and every other class gets at most one turn between two of them.
 A fill-in is such a visit, found in the same order, so neither bound changed its form with
-it. A waiting class is always in the fill-in set, so a fill-in cannot pass over it.
+it. A waiting class is always in the fill-in set, so a fill-in that goes past it credits it
+a visit like any search.
 
 Example: weights 1 and 2, both classes backlogged with 4,194-byte packets. Class 0 gets
 4,096, sends one packet and ends at -98. Class 1 gets 8,192, sends two packets and ends at
@@ -165,9 +181,9 @@ one at the end:
    * - selected class presented and not taken
      - hold, and clear the deficits of classes without a head
    * - fill-in presented and taken
-     - the fill-in search, with the fill-in class charged its length
+     - the one-round fill-in search, with the fill-in class charged its length
    * - fill-in presented and not taken
-     - the fill-in search without the charge
+     - the one-round fill-in search without the charge
 
 After a take, only the selected class's numbers depend on the head length. That class comes
 last in the visiting order, so it is selected again only if it needs fewer rounds than
@@ -181,11 +197,11 @@ beside the decision. The sums are marked ``keep`` to stop synthesis from moving 
 behind the selection multiplexers, which it otherwise does to share them.
 
 The fill-in search runs from registers only. Its charge is subtracted from every class's
-credit in parallel (``fill_charged``, kept whole for the same reason as the sums), so the
-choice of class only drives a multiplexer behind the subtractors. With a single subtractor
-after the choice, the unit's register-to-register slack was 48.9 ps. The decisions after a
-take come last in the final multiplexer, behind one select each, because they carry the
-length.
+one-visit credit in parallel (``fill_charged``, kept whole for the same reason as the sums),
+so the choice of class only drives a multiplexer behind the subtractors. With a single
+subtractor after the choice, the unit's register-to-register slack was 48.9 ps. The
+decisions after a take come last in the final multiplexer, behind one select each, because
+they carry the length.
 
 ``head_valid_i`` reaches ``gnt_valid_o`` and ``take_o`` through two gates, the selected
 class's and the fill-in's, which are ORed. ``take_tc_o`` names the class of the presented
@@ -239,11 +255,17 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 96.3
      - 690.6
      - 69.0
-   * - fill-in (current)
+   * - fill-in over four rounds
      - 6,007
      - 801
      - 75.5
      - 291.7
+     - -85.9
+   * - one-round fill-in (current)
+     - 5,553
+     - 746
+     - 157.9
+     - 440.9
      - not run
 
 The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
@@ -251,10 +273,11 @@ row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one mult
 on paths that start at registers, and the run-to-run spread of synthesis is larger than that.
 The parked selection puts a multiplexer behind the test that no class has an unpaused head,
 which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The
-fill-in adds a second search from the registers, whose result reaches ``gnt_valid_o`` and
-``take_o``, and these are now the unit's worst paths after the head length's way into
-``deficit_q``. The full top has not been synthesized with the fill-in yet. The in-top
-figure of the parked selection is the arbiter's slack in the synthesis of the whole design
-on that RTL. Before the parked selection, the worst arbiter path in the top started at the
-pacer's report snoop and ended in ``deficit_q``. The unit run gives every input 900 ps of the period on the far side, so its
-setup column is the port budget and not a failing path.
+fill-in over four rounds put the credit adders and the round search in front of ``gnt_o``,
+and in the full top its worst path ran from ``weight_q`` into the pacer's charge register.
+The one-round fill-in takes them off that path, and the unit's worst paths start at the
+head inputs again. The in-top figures are the arbiter's worst slack in the synthesis of the
+whole design on that RTL. Before the parked selection, the worst arbiter path in the top
+started at the pacer's report snoop and ended in ``deficit_q``. The unit run gives every
+input 900 ps of the period on the far side, so its setup column is the port budget and not
+a failing path.

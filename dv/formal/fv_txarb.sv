@@ -112,11 +112,16 @@ module fv_txarb
 
   assign cnp_due = cnp_valid_i && !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
   assign held_due = grant_wait_q && head_valid_i[grant_tc_q] && !pause_q[grant_tc_q];
+  // A fill-in that spent its class's deficit leaves the cycle after it empty when no class of
+  // the fill-in set reaches a positive deficit with one visit
   assign grant_due = !cnp_valid_o && (head_valid_i != '0) && (head_valid_i == head_valid_q) &&
-                     ((head_valid_i & (pause_q | pause_qq)) == '0);
+                     ((head_valid_i & (pause_q | pause_qq)) == '0) &&
+                     !(dut.sel_valid_q && !dut.sel_ready && dut.fill_candidates == '0);
 
-  // Some class shows an unpaused head in this cycle and the last, and no head was withdrawn
-  assign fill_due = !cnp_valid_o && (head_valid_i & head_valid_q & ~pause_q) != '0 &&
+  // Some class shows an unpaused head in this cycle and the last, and one visit turns its
+  // deficit positive, while no head was withdrawn
+  assign fill_due = !cnp_valid_o &&
+                    (head_valid_i & head_valid_q & ~pause_q & dut.one_visit) != '0 &&
                     (head_valid_q & ~head_valid_i) == '0;
 
   // Checks

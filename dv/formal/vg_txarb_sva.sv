@@ -17,7 +17,11 @@ module vg_txarb_sva
     input vg_cnpreq_t cnp_o,
     input logic gnt_valid_o,
     input logic gnt_ready_i,
-    input vg_grant_t gnt_o
+    input vg_grant_t gnt_o,
+    input logic sel_valid_q,
+    input logic sel_ready,
+    input logic [NUM_TC-1:0] fill_candidates,
+    input logic [NUM_TC-1:0] one_visit
 );
 
   logic [1:0] up_cycles;
@@ -84,13 +88,13 @@ module vg_txarb_sva
 
   no_idle_cycle :
   assert property (up_cycles == 2'd3 && !cnp_valid_o && head_valid_i != '0 &&
-                   head_valid_i == head_valid_q && (head_valid_i & (pause_q | pause_qq)) == '0 |->
-                   gnt_valid_o)
+                   head_valid_i == head_valid_q && (head_valid_i & (pause_q | pause_qq)) == '0 &&
+                   !(sel_valid_q && !sel_ready && fill_candidates == '0) |-> gnt_valid_o)
   else $error("vg_txarb_sva: no grant although a class is eligible");
 
   no_idle_fill :
   assert property (up_cycles == 2'd3 && !cnp_valid_o &&
-                   (head_valid_i & head_valid_q & ~pause_q) != '0 &&
+                   (head_valid_i & head_valid_q & ~pause_q & one_visit) != '0 &&
                    (head_valid_q & ~head_valid_i) == '0 |-> gnt_valid_o)
   else $error("vg_txarb_sva: no fill-in grant although a class kept an unpaused head");
 
