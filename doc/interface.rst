@@ -296,7 +296,8 @@ not yet due before it can show the due QP behind it. The last wait depends on th
 return path and is measured, not derived: its longest run in the soak was 5 cycles, 6 with
 the arbiter cycle. The excluded
 windows are those in which the pacer holds a class head on purpose (a length change or a
-positive correction on its way) or stops moving QPs between its lists (a destroy). The
+positive correction on its way) or holds its schedule pipeline for a few cycles (a create
+or destroy). The
 causes are described in the Pacer unit document, section Runs without a grant.
 
 Transmit completions
@@ -698,12 +699,7 @@ With every QP backlogged, in one class or spread over classes, and at 64-byte an
 payloads, a grant is presented in every cycle in which the transport is ready and no CNP is
 sent. A single QP at 400 Gb/s with 162-byte packets is granted on consecutive cycles while it
 is due. QPs of one class take turns: a QP is granted again ahead of other QPs of its class
-only while no other QP of the class is eligible.
-
-A destroy is the exception. From its command write until ``CMD_BUSY`` falls (`Destroy
-time`_), the pacer stops handing QPs from its calendar to the class heads, and once the QPs
-already loaded into heads are granted the port can go without a grant for the rest of that
-time, even with every QP backlogged.
+only while no other QP of the class is eligible. This holds through destroys too.
 
 
 Notification point
@@ -1357,17 +1353,16 @@ A command is started by writing ``CMD`` after ``CMD_QPN`` and, where used, ``CMD
    * - 1
      - create
      - creates QP ``CMD_QPN`` in class ``CMD[10:8]`` (see `Create, destroy and class
-       modes`_); waits while the context sweep has not yet passed the QP, and completes
+       modes`_); waits while the context sweep has not yet passed the QP or the pacer still
+       holds a calendar entry of the QPN's last destroy (see `Destroy time`_), and completes
        once the pacer holds the QP, so every port sees it created from the cycle
        ``CMD_BUSY`` falls
      - ``BAD_QPN``, ``EXISTS``
    * - 2
      - destroy
-     - destroys the QP; completes only after the pacer has removed it from every list,
-       prefetch FIFO and head register and withdrawn any presented grant. No grant for the
-       QP is presented from the cycle ``CMD_BUSY`` falls. ``CMD_BUSY`` falls at most
-       2n + 96 cycles after the destroy's trace record, where n is the number of QPs
-       backlogged in that cycle (see `Destroy time`_).
+     - destroys the QP; completes only after the pacer has taken it out of its eligible
+       list, prefetch FIFO, head register and return path and withdrawn any presented
+       grant (see `Destroy time`_)
      - ``BAD_QPN``, ``MISSING``
    * - 3
      - context read
@@ -1418,20 +1413,34 @@ A command with an error changes no state.
 Destroy time
 ------------
 
-While the pacer removes a destroyed QP, its calendar walk, cascade and list pops stop, and
-QPs already loaded into class heads keep being granted. The pacer first lets every QP that
-the walk, a cascade or its schedule pipeline has started to move reach its list. Each
-backlogged QP moves at most twice in that time (once by a cascade and once onto an
-eligible list) and each of those moves takes one cycle, which gives the 2n. It then unlinks
-the QP, flushes it from the class heads and the return path, and restarts the walk and the
-pops. Last, it waits for the QPs that were already between the return path's wait buffer
-and the schedule pipeline at the flush, at most 12, which the schedule pipeline takes
-within 32 cycles because reports get at most five issue slots in eight. The 96 cycles
-also cover the rate update's way to the pacer and the fixed steps of the sequence. Grants,
-reports and corrections that arrive during a destroy do not lengthen it. Measured from the
-trace record to the fall of ``CMD_BUSY`` with a probe that is not kept in the RTL, the 55
-destroys of ``top_soak_3`` took at most 54 cycles and the 48 of ``top_tx_destroy`` at most
-38.
+A destroy takes a fixed time, whatever the backlog, and the other QPs keep being granted
+throughout. The pacer flushes the QP from its class heads and its return path and unlinks it
+from its eligible list if it is in one. A calendar entry of the QP stays where it is, and
+the calendar walk or the cascade drops it when it reaches it. The bounds are counted from
+the destroy's trace record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - at most
+   * - last grant of the QP presented
+     - 16 cycles
+   * - ``CMD_BUSY`` falls
+     - 96 cycles
+   * - a create of the same QPN completes
+     - 1,048,576 ns (the span of the coarse calendar at full size)
+
+The create bound holds while the calendar walk keeps up with the timebase, and it only
+matters when the destroyed QP had a calendar entry. The pacer never links one QPN twice, so
+such a create waits with ``CMD_BUSY`` set until the old entry has been dropped. Otherwise a
+create takes its usual time. Grants, reports and corrections that arrive during a destroy do
+not lengthen it.
+
+The 96 cycles cover the way of the destroy to the pacer, the drain of the schedule
+pipeline's inserts into the calendar (up to 32 cycles), the unlink and the returns that had
+already left the wait buffer at the flush. There are at most 12 of those, and the schedule
+pipeline takes them within 32 cycles because reports get at most five issue slots in eight.
 
 Commit
 ------
