@@ -100,7 +100,8 @@ the top level. The table names the test that hits each point in ``make coverage`
      - ``top_rp_param_change``, ``top_rp_random``, ``top_reg_commit_traffic``
    * - ``cp_destroy_pacer_fine_slot``, ``_coarse_slot``, ``_eligible_list``
      - ``vg_pacer_destroy``
-     - A destroy unlinks the QP from a fine calendar slot, a coarse slot or an eligible list.
+     - A stale calendar entry of a destroyed QP is dropped at the eligible lists' append or at
+       the cascade, or a destroy unlinks the QP from an eligible list.
      - ``top_tx_destroy``, ``pacer_unlink``, ``pacer_proof_unlink``
    * - ``cp_destroy_pacer_prefetch``, ``_head_register``, ``_ring``
      - ``vg_pacer_class``, ``vg_pacer_queue``

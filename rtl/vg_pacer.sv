@@ -141,13 +141,15 @@ module vg_pacer
                       (32'(ivl_q.qpn) < CFG.num_qp);
 
   // Creates and destroys for QPs the reset sweep has not reached wait here, and later ones
-  // queue behind them. The interval of a waiting create is written at once.
+  // queue behind them. So does a create whose QPN still has a stale calendar entry from its
+  // destroy. The interval of a waiting create is written at once.
   localparam int unsigned HOLD_DEPTH = 4;
 
   vg_qp_ctl_t ctl_in;
   vg_qp_ctl_t ctl_held;
   vg_qp_ctl_t ctl;
   logic held;
+  logic create_wait;
   logic ctl_free;
   logic hold_push;
   logic hold_ready;
@@ -155,7 +157,7 @@ module vg_pacer
 
   assign ctl_in = '{create: (ivl_q.op == RU_CREATE), qpn: ivl_q.qpn, tc: ivl_q.tc};
   assign ctl = held ? ctl_held : ctl_in;
-  assign ctl_free = !sweep || (ctl.qpn[QI-1:0] < sweep_qpn);
+  assign ctl_free = (!sweep || (ctl.qpn[QI-1:0] < sweep_qpn)) && !(ctl.create && create_wait);
   assign ctl_valid = (held || ctl_arrive) && ctl_free;
   assign hold_push = ctl_arrive && (held || !ctl_free);
 
@@ -178,7 +180,7 @@ module vg_pacer
   assign ctl_create  = ctl.create;
   assign destroy_req = ctl_valid && !ctl_create;
 
-  // The frozen destroy makes generations unnecessary here
+  // The stale marks of the destroy sequencer stand in for generations here
   logic unused_bits;
 
   assign unused_bits = ^{ivl_q.gen, now_ahead[FULL_W-DEP_W-1:0]};
@@ -248,7 +250,6 @@ module vg_pacer
   logic ret_valid;
   logic ret_ready;
   vg_pc_ret_t ret;
-  logic freeze;
   logic sched_freeze;
   logic sched_idle;
   logic ins_valid;
@@ -308,6 +309,7 @@ module vg_pacer
   // Calendar
   logic casc_valid;
   logic casc_ready;
+  logic casc_drop;
   vg_pc_ins_t casc;
   logic coarse_app;
   vg_pc_ins_t coarse_item;
@@ -318,21 +320,8 @@ module vg_pacer
   logic due_ready;
   logic [QPN_W-1:0] due_qpn;
   logic [TC_W-1:0] due_cls;
-  logic fine_loc;
-  logic [QI-1:0] fine_loc_qpn;
-  logic cascade_loc;
-  logic [QI-1:0] cascade_loc_qpn;
-  logic coarse_loc;
-  logic [QI-1:0] coarse_loc_qpn;
-  logic fine_idle;
-  logic coarse_idle;
-  logic unlink_fine;
-  logic unlink_cascade;
-  logic unlink_coarse;
   logic unlink_elig;
   logic [QPN_W-1:0] unlink_qpn;
-  logic fine_unlinked;
-  logic coarse_unlinked;
   logic elig_unlinked;
 
   vg_pacer_fine #(
@@ -348,6 +337,7 @@ module vg_pacer
       .casc_valid_i  (casc_valid),
       .casc_ready_o  (casc_ready),
       .casc_i        (casc),
+      .casc_drop_i   (casc_drop),
       .coarse_valid_o(coarse_app),
       .coarse_o      (coarse_item),
       .coarse_empty_i(coarse_empty),
@@ -356,17 +346,7 @@ module vg_pacer
       .elig_valid_o  (due_valid),
       .elig_ready_i  (due_ready),
       .elig_qpn_o    (due_qpn),
-      .elig_cls_o    (due_cls),
-      .loc_wr_en_o   (fine_loc),
-      .loc_wr_qpn_o  (fine_loc_qpn),
-      .casc_loc_en_o (cascade_loc),
-      .casc_loc_qpn_o(cascade_loc_qpn),
-      .freeze_i      (freeze),
-      .idle_o        (fine_idle),
-      .unlink_valid_i(unlink_fine),
-      .unlink_casc_i (unlink_cascade),
-      .unlink_qpn_i  (unlink_qpn),
-      .unlink_done_o (fine_unlinked)
+      .elig_cls_o    (due_cls)
   );
 
   vg_pacer_coarse #(
@@ -380,14 +360,7 @@ module vg_pacer
       .casc_valid_o  (casc_valid),
       .casc_ready_i  (casc_ready),
       .casc_o        (casc),
-      .empty_o       (coarse_empty),
-      .loc_wr_en_o   (coarse_loc),
-      .loc_wr_qpn_o  (coarse_loc_qpn),
-      .freeze_i      (freeze),
-      .idle_o        (coarse_idle),
-      .unlink_valid_i(unlink_coarse),
-      .unlink_qpn_i  (unlink_qpn),
-      .unlink_done_o (coarse_unlinked)
+      .empty_o       (coarse_empty)
   );
 
   // Eligible lists
@@ -395,11 +368,11 @@ module vg_pacer
   logic [NUM_TC-1:0] pf_push;
   vg_pc_entry_t pf_entry;
   logic [NUM_TC-1:0][QI:0] list_count;
-  logic elig_loc;
-  logic [QI-1:0] elig_loc_qpn;
-  logic pop_loc;
-  logic [QI-1:0] pop_loc_qpn;
-  logic elig_idle;
+  logic due_take;
+  logic due_drop;
+  logic pop;
+  logic [QI-1:0] pop_qpn;
+  logic destroy_busy;
 
   vg_pacer_elig #(
       .CFG(CFG)
@@ -431,12 +404,12 @@ module vg_pacer
       .pf_push_o         (pf_push),
       .pf_entry_o        (pf_entry),
       .count_o           (list_count),
-      .loc_app_en_o      (elig_loc),
-      .loc_app_qpn_o     (elig_loc_qpn),
-      .loc_pop_en_o      (pop_loc),
-      .loc_pop_qpn_o     (pop_loc_qpn),
-      .freeze_i          (freeze),
-      .idle_o            (elig_idle),
+      .app_take_o        (due_take),
+      .pop_en_o          (pop),
+      .pop_qpn_o         (pop_qpn),
+      .app_drop_i        (due_drop),
+      .kill_valid_i      (destroy_busy),
+      .kill_qpn_i        (unlink_qpn),
       .unlink_valid_i    (unlink_elig),
       .unlink_qpn_i      (unlink_qpn),
       .unlink_done_o     (elig_unlinked)
@@ -500,37 +473,33 @@ module vg_pacer
   vg_pacer_destroy #(
       .CFG(CFG)
   ) u_destroy (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .req_valid_i     (destroy_req),
-      .req_qpn_i       (ctl.qpn),
-      .fine_app_i      (fine_loc),
-      .fine_app_qpn_i  (fine_loc_qpn),
-      .casc_app_i      (cascade_loc),
-      .casc_app_qpn_i  (cascade_loc_qpn),
-      .coarse_app_i    (coarse_loc),
-      .coarse_app_qpn_i(coarse_loc_qpn),
-      .elig_app_i      (elig_loc),
-      .elig_app_qpn_i  (elig_loc_qpn),
-      .elig_pop_i      (pop_loc),
-      .elig_pop_qpn_i  (pop_loc_qpn),
-      .freeze_o        (freeze),
-      .sched_freeze_o  (sched_freeze),
-      .sched_idle_i    (sched_idle),
-      .fine_idle_i     (fine_idle),
-      .coarse_idle_i   (coarse_idle),
-      .elig_idle_i     (elig_idle),
-      .ret_ahead_i     (ret_ahead),
-      .ret_issue_i     (ret_valid && ret_ready),
-      .unlink_fine_o   (unlink_fine),
-      .unlink_cascade_o(unlink_cascade),
-      .unlink_coarse_o (unlink_coarse),
-      .unlink_elig_o   (unlink_elig),
-      .unlink_qpn_o    (unlink_qpn),
-      .unlink_done_i   (fine_unlinked || coarse_unlinked || elig_unlinked),
-      .flush_o         (flush),
-      .done_o          (destroy_done),
-      .done_qpn_o      (destroy_done_qpn)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (destroy_req),
+      .req_qpn_i     (ctl.qpn),
+      .ins_take_i    (ins_valid && ins_ready),
+      .ins_take_qpn_i(ins.qpn[QI-1:0]),
+      .casc_valid_i  (casc_valid),
+      .casc_qpn_i    (casc.qpn[QI-1:0]),
+      .casc_drop_o   (casc_drop),
+      .app_take_i    (due_take),
+      .app_qpn_i     (due_qpn[QI-1:0]),
+      .app_drop_o    (due_drop),
+      .pop_i         (pop),
+      .pop_qpn_i     (pop_qpn),
+      .create_qpn_i  (ctl.qpn),
+      .create_wait_o (create_wait),
+      .sched_freeze_o(sched_freeze),
+      .sched_idle_i  (sched_idle),
+      .ret_ahead_i   (ret_ahead),
+      .ret_issue_i   (ret_valid && ret_ready),
+      .busy_o        (destroy_busy),
+      .unlink_elig_o (unlink_elig),
+      .unlink_qpn_o  (unlink_qpn),
+      .unlink_done_i (elig_unlinked),
+      .flush_o       (flush),
+      .done_o        (destroy_done),
+      .done_qpn_o    (destroy_done_qpn)
   );
 
   // Create and destroy completion. A create is done one cycle after it leaves the report

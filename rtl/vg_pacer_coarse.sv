@@ -26,18 +26,7 @@ module vg_pacer_coarse
     output logic       casc_valid_o,
     input  logic       casc_ready_i,
     output vg_pc_ins_t casc_o,
-    output logic       empty_o,
-
-    // Location of each appended QP
-    output logic          loc_wr_en_o,
-    output logic [QI-1:0] loc_wr_qpn_o,
-
-    // Destroy
-    input  logic             freeze_i,
-    output logic             idle_o,
-    input  logic             unlink_valid_i,
-    input  logic [QPN_W-1:0] unlink_qpn_i,
-    output logic             unlink_done_o
+    output logic       empty_o
 );
 
   localparam int unsigned SLOTS = CFG.cal_coarse_slots;
@@ -48,11 +37,6 @@ module vg_pacer_coarse
   localparam logic [SUB_W-1:0] SUB_MASK = SUB_W'(SUBS - 1);
   localparam int unsigned HEAD_DEPTH = SLOTS << SUB_W;
   localparam int unsigned HEAD_AW = CI + SUB_W;
-
-  typedef struct packed {
-    logic [CI-1:0] slot;
-    logic [SUB_W-1:0] sub;
-  } where_t;
 
   logic [SLOTS-1:0][SUBS-1:0] list_valid;
   logic [SLOTS-1:0][SUBS-1:0][QPN_W-1:0] list_tail;
@@ -69,7 +53,6 @@ module vg_pacer_coarse
   logic [SUB_W-1:0] app_sub;
   logic app_old_valid;
   logic [QPN_W-1:0] app_old_tail;
-  where_t app_where;
 
   assign app_coarse = app_i.slot[SLOT_W-1:SHIFT];
   assign app_ahead = app_coarse - casc_next;
@@ -77,10 +60,6 @@ module vg_pacer_coarse
   assign app_sub = slot_sub[app_index];
   assign app_old_valid = list_valid[app_index][app_sub&SUB_MASK];
   assign app_old_tail = list_tail[app_index][app_sub&SUB_MASK];
-  assign app_where = '{slot: app_index, sub: app_sub};
-
-  assign loc_wr_en_o = app_valid_i;
-  assign loc_wr_qpn_o = app_i.qpn[QI-1:0];
 
   // Each slot turns its own sub-lists, so their lengths differ by at most one and the
   // cascade's cursors stay busy together to the end of the slot
@@ -105,25 +84,15 @@ module vg_pacer_coarse
   vg_pc_ins_t [SUBS-1:0] load_head;
   logic [SUBS-1:0][QPN_W-1:0] load_tail;
   logic coarse_empty;
-  logic ul_busy;
-  logic ul_fix;
-  where_t ul_where;
-  logic ul_empty;
-  logic ul_head;
-  logic ul_tail;
-  vg_pc_ins_t ul_next;
-  logic [QPN_W-1:0] ul_prev;
   vg_pc_ins_t next_rd_data;
 
   assign casc_index = casc_next[CI-1:0];
-  assign casc_lead = claim_coarse + CW'(1) - casc_next;
-  assign prep_start = !prep_busy && !freeze_i && !ul_busy && !chase_busy && !casc_lead[CW-1] &&
-                      !coarse_empty;
+  assign casc_lead  = claim_coarse + CW'(1) - casc_next;
+  assign prep_start = !prep_busy && !chase_busy && !casc_lead[CW-1] && !coarse_empty;
 
   // With nothing queued the pointer jumps to the claim pointer, in either direction, so a
   // timebase load costs no walk over empty slots. In steady state it sits at claim + 2.
-  assign casc_skip  = coarse_empty && !chase_busy && !ul_busy &&
-                      (casc_next != claim_coarse + CW'(2));
+  assign casc_skip  = coarse_empty && !chase_busy && (casc_next != claim_coarse + CW'(2));
 
   // Sub-list heads of the slot, read one per cycle before the cursors start. No append can
   // reach this slot meanwhile: an entry in it lies inside the fine ring once the cascade may
@@ -141,7 +110,7 @@ module vg_pacer_coarse
 
   assign prep_read  = prep_start || (prep_busy && (prep_step < PREP_W'(SUBS)));
   assign prep_sub   = prep_start ? '0 : SUB_W'(prep_step);
-  assign casc_start = prep_busy && (prep_step == PREP_LAST) && !freeze_i;
+  assign casc_start = prep_busy && (prep_step == PREP_LAST);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,10 +120,10 @@ module vg_pacer_coarse
     end else begin
       land_valid <= {land_valid[1], prep_read};
       // One assignment under one enable each, so that no select arm is left without a value
-      if (prep_start || casc_start || freeze_i) begin
+      if (prep_start || casc_start) begin
         prep_busy <= prep_start;
       end
-      if (prep_start || (prep_busy && !casc_start && !freeze_i)) begin
+      if (prep_start || (prep_busy && !casc_start)) begin
         prep_step <= prep_start ? PREP_W'(1) : prep_step + PREP_W'(1);
       end
     end
@@ -191,9 +160,6 @@ module vg_pacer_coarse
       if (app_valid_i) begin
         list_valid[app_index][app_sub&SUB_MASK] <= 1'b1;
       end
-      if (ul_fix) begin
-        list_valid[ul_where.slot][ul_where.sub&SUB_MASK] <= !ul_empty;
-      end
     end
   end
 
@@ -201,29 +167,18 @@ module vg_pacer_coarse
     if (app_valid_i) begin
       list_tail[app_index][app_sub&SUB_MASK] <= app_i.qpn;
     end
-    if (ul_tail) begin
-      list_tail[ul_where.slot][ul_where.sub&SUB_MASK] <= ul_prev;
-    end
   end
 
-  // Head table: a new sub-list writes its head, and an unlink that removes a head moves it on
+  // Head table, written when an append starts a sub-list
   logic head_rd_en;
   logic [HEAD_AW-1:0] head_rd_addr;
   logic head_wr_en;
   logic [HEAD_AW-1:0] head_wr_addr;
-  vg_pc_ins_t head_wr_data;
-  logic ul_ends_rd;
-  where_t ul_ends_where;
-  logic ul_ends_land;
-  logic [QPN_W-1:0] ul_head_qpn;
 
-  assign head_rd_en = prep_read || ul_ends_rd;
-  assign head_rd_addr = ul_ends_rd ? {ul_ends_where.slot, ul_ends_where.sub & SUB_MASK} :
-                                     {casc_index, prep_sub & SUB_MASK};
-  assign head_wr_en = (app_valid_i && !app_old_valid) || ul_head;
-  assign head_wr_addr = ul_head ? {ul_where.slot, ul_where.sub & SUB_MASK} :
-                                  {app_index, app_sub & SUB_MASK};
-  assign head_wr_data = ul_head ? ul_next : app_i;
+  assign head_rd_en   = prep_read;
+  assign head_rd_addr = {casc_index, prep_sub & SUB_MASK};
+  assign head_wr_en   = app_valid_i && !app_old_valid;
+  assign head_wr_addr = {app_index, app_sub & SUB_MASK};
 
   vg_ram_1r1w #(
       .DEPTH    (HEAD_DEPTH),
@@ -236,14 +191,8 @@ module vg_pacer_coarse
       .rd_data_o(head_rd_data),
       .wr_en_i  (head_wr_en),
       .wr_addr_i(head_wr_addr),
-      .wr_data_i(head_wr_data)
+      .wr_data_i(app_i)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (ul_ends_land) begin
-      ul_head_qpn <= head_rd_data.qpn;
-    end
-  end
 
   logic chase_valid;
   logic chase_ready;
@@ -301,51 +250,55 @@ module vg_pacer_coarse
     if (!rst_ni) begin
       count <= '0;
     end else begin
-      count <= count + COUNT_W'(app_valid_i) - COUNT_W'(chase_valid && chase_ready) -
-               COUNT_W'(ul_fix);
+      count <= count + COUNT_W'(app_valid_i) - COUNT_W'(chase_valid && chase_ready);
     end
   end
 
-  // Link tables and destroy unlink. The unlink reads the head of the sub-list that the prev
-  // link names once the links are in.
+  // Link tables
+  logic unused_busy;
+  logic unused_walk_hold;
+  logic unused_list_hold;
+  logic unused_fix;
+  logic unused_fix_empty;
+  logic unused_fix_head;
+  logic unused_fix_tail;
+  logic [1:0] unused_fix_where;
+  vg_pc_ins_t unused_fix_next;
+  logic [QPN_W-1:0] unused_fix_prev;
+  logic unused_done;
 
   vg_pacer_list #(
       .item_t   (vg_pc_ins_t),
-      .where_t  (where_t),
       .NUM_QP   (CFG.num_qp),
-      .RAM_MACRO(CFG.ram_macro != 0),
-      .ENDS_READ(1'b1)
+      .RAM_MACRO(CFG.ram_macro != 0)
   ) u_list (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .app_i          (app_valid_i),
       .app_item_i     (app_i),
-      .app_where_i    (app_where),
+      .app_where_i    ('0),
       .app_old_valid_i(app_old_valid),
       .app_old_tail_i (app_old_tail),
       .walk_rd_en_i   (chase_rd_en),
       .walk_rd_addr_i (chase_rd_addr),
       .next_rd_data_o (next_rd_data),
-      .unlink_valid_i (unlink_valid_i),
-      .unlink_qpn_i   (unlink_qpn_i),
-      .busy_o         (ul_busy),
-      .ends_rd_o      (ul_ends_rd),
-      .ends_rd_where_o(ul_ends_where),
-      .ends_land_o    (ul_ends_land),
-      .ends_valid_i   (list_valid[ul_where.slot][ul_where.sub&SUB_MASK]),
-      .ends_head_i    (ul_head_qpn),
-      .ends_tail_i    (list_tail[ul_where.slot][ul_where.sub&SUB_MASK]),
-      .fix_o          (ul_fix),
-      .fix_where_o    (ul_where),
-      .fix_empty_o    (ul_empty),
-      .fix_head_o     (ul_head),
-      .fix_tail_o     (ul_tail),
-      .fix_next_o     (ul_next),
-      .fix_prev_o     (ul_prev),
-      .done_o         (unlink_done_o)
+      .unlink_valid_i (1'b0),
+      .unlink_qpn_i   ('0),
+      .busy_o         (unused_busy),
+      .walk_hold_o    (unused_walk_hold),
+      .list_hold_o    (unused_list_hold),
+      .ends_valid_i   (1'b0),
+      .ends_head_i    ('0),
+      .ends_tail_i    ('0),
+      .fix_o          (unused_fix),
+      .fix_where_o    (unused_fix_where),
+      .fix_empty_o    (unused_fix_empty),
+      .fix_head_o     (unused_fix_head),
+      .fix_tail_o     (unused_fix_tail),
+      .fix_next_o     (unused_fix_next),
+      .fix_prev_o     (unused_fix_prev),
+      .done_o         (unused_done)
   );
-
-  assign idle_o = !chase_busy && !casc_valid_o && !prep_busy;
 
   // Checks
 `ifndef SYNTHESIS
@@ -362,38 +315,10 @@ module vg_pacer_coarse
   assert property (p_append_not_cascading)
   else $error("vg_pacer_coarse: append to the slot being cascaded");
 
-  property p_head_port;
-    @(posedge clk_i) disable iff (!rst_ni) !(prep_read && ul_ends_rd) && !(app_valid_i && ul_head);
-  endproperty
-  assert property (p_head_port)
-  else $error("vg_pacer_coarse: head table port used twice");
-
-  property p_unlink_frozen;
-    @(posedge clk_i) disable iff (!rst_ni) unlink_valid_i |-> freeze_i && idle_o && !app_valid_i;
-  endproperty
-  assert property (p_unlink_frozen)
-  else $error("vg_pacer_coarse: unlink while the calendar moves");
-
 `ifndef FORMAL
   // A cascade hands its n entries to the fine level within n + 8 cycles, counted from the
-  // cycle it starts, unless a destroy stopped it, the fine level held it up or a destroy
-  // took entries out of its slot and left the sub-lists uneven. One sub-list hands out an
-  // entry every other cycle, so the bound needs two or more.
-  logic [SLOTS-1:0] slot_unlinked;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_unlinked <= '0;
-    end else begin
-      if (casc_start) begin
-        slot_unlinked[casc_index] <= 1'b0;
-      end
-      if (ul_fix) begin
-        slot_unlinked[ul_where.slot] <= 1'b1;
-      end
-    end
-  end
-
+  // cycle it starts, unless the fine level held it up. One sub-list hands out an entry every
+  // other cycle, so the bound needs two or more.
   localparam int unsigned CASC_SLACK = 8;
 
   int   casc_cycle;
@@ -414,10 +339,10 @@ module vg_pacer_coarse
       casc_cycle <= 1;
       casc_entries <= 0;
       casc_last <= 0;
-      casc_disturbed <= freeze_i || slot_unlinked[casc_index];
+      casc_disturbed <= 1'b0;
     end else if (casc_open) begin
       casc_cycle <= casc_cycle + 1;
-      if (freeze_i || (casc_valid_o && !casc_ready_i)) begin
+      if (casc_valid_o && !casc_ready_i) begin
         casc_disturbed <= 1'b1;
       end
       if (casc_valid_o && casc_ready_i) begin

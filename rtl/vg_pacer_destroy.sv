@@ -1,8 +1,8 @@
-// Destroy sequencer of the pacer and the table of where each QP is linked. A destroy stops
-// the walks, pops and the schedule pipeline, lets every move in flight land, unlinks the QP
-// from the one list the location table names and flushes it from the head unit, which ends
-// the stop. It reports completion once the returns that were past the wait buffer at the
-// flush have entered the schedule pipeline, behind the destroy's own table write.
+// Destroy sequencer of the pacer and the table of where each QP is. A destroy flushes the QP
+// from the head unit, lets the schedule pipeline drain, unlinks the QP from its eligible list
+// if it is in one, and otherwise marks a calendar entry of the QP as stale. The walk and the
+// cascade keep running throughout, and a stale entry is dropped wherever it next surfaces
+// (the cascade or the eligible append). A create of the QPN is held until that happens.
 module vg_pacer_destroy
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -17,34 +17,32 @@ module vg_pacer_destroy
     input logic             req_valid_i,
     input logic [QPN_W-1:0] req_qpn_i,
 
-    // Location writes from every list that takes or hands out a QP
-    input logic          fine_app_i,
-    input logic [QI-1:0] fine_app_qpn_i,
-    input logic          casc_app_i,
-    input logic [QI-1:0] casc_app_qpn_i,
-    input logic          coarse_app_i,
-    input logic [QI-1:0] coarse_app_qpn_i,
-    input logic          elig_app_i,
-    input logic [QI-1:0] elig_app_qpn_i,
-    input logic          elig_pop_i,
-    input logic [QI-1:0] elig_pop_qpn_i,
+    // Moves of every QP into, through and out of the calendar and the eligible lists
+    input  logic          ins_take_i,
+    input  logic [QI-1:0] ins_take_qpn_i,
+    input  logic          casc_valid_i,
+    input  logic [QI-1:0] casc_qpn_i,
+    output logic          casc_drop_o,
+    input  logic          app_take_i,
+    input  logic [QI-1:0] app_qpn_i,
+    output logic          app_drop_o,
+    input  logic          pop_i,
+    input  logic [QI-1:0] pop_qpn_i,
 
-    // Stop and drain
-    output logic freeze_o,
+    // Creates of a QPN whose old calendar entry is still linked
+    input  logic [QPN_W-1:0] create_qpn_i,
+    output logic             create_wait_o,
+
+    // Schedule pipeline
     output logic sched_freeze_o,
     input  logic sched_idle_i,
-    input  logic fine_idle_i,
-    input  logic coarse_idle_i,
-    input  logic elig_idle_i,
 
     // Returns toward the schedule pipeline
     input logic [RET_AHEAD_W-1:0] ret_ahead_i,
     input logic                   ret_issue_i,
 
     // Unlink and flush
-    output logic             unlink_fine_o,
-    output logic             unlink_cascade_o,
-    output logic             unlink_coarse_o,
+    output logic             busy_o,
     output logic             unlink_elig_o,
     output logic [QPN_W-1:0] unlink_qpn_o,
     input  logic             unlink_done_i,
@@ -54,61 +52,108 @@ module vg_pacer_destroy
     output logic [QPN_W-1:0] done_qpn_o
 );
 
-  // Movers of the location table, one line each
+  typedef enum logic [1:0] {
+    AT_NONE,
+    AT_CALENDAR,
+    AT_ELIGIBLE,
+    AT_STALE
+  } place_e;
+
+  typedef enum logic [1:0] {
+    MOVE_INSERT,
+    MOVE_APPEND,
+    MOVE_DROP,
+    MOVE_POP
+  } move_e;
+
   typedef struct packed {
     logic en;
     logic [QI-1:0] qpn;
-    vg_pc_loc_e to;
+    move_e kind;
   } move_t;
 
-  localparam int unsigned MOVERS = 5;
+  localparam int unsigned MOVERS = 4;
+
+  // Sequencer state, needed by the drop decisions below
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_FLUSH,
+    ST_DRAIN,
+    ST_LAND,
+    ST_LOCATE,
+    ST_UNLINK,
+    ST_WAIT,
+    ST_SETTLE
+  } state_e;
+
+  state_e state;
+  logic [QPN_W-1:0] qpn;
+  logic busy;
+
+  assign busy = (state != ST_IDLE);
+
+  // Place table
+  place_e place[CFG.num_qp];
+  logic mark_stale;
+  logic clear_place;
+
+  // Drops. While the sequencer runs, every entry of its QP that reaches the eligible append is
+  // dropped by the QPN compare, because the table may not say stale yet.
+  logic app_dying;
+
+  assign app_dying = busy && (app_qpn_i == qpn[QI-1:0]);
+  assign app_drop_o = app_dying || (place[app_qpn_i] == AT_STALE);
+  assign casc_drop_o = (place[casc_qpn_i] == AT_STALE);
+  assign create_wait_o = (place[create_qpn_i[QI-1:0]] == AT_STALE);
 
   move_t [MOVERS-1:0] move;
 
-  assign move[0] = '{en: fine_app_i, qpn: fine_app_qpn_i, to: LOC_FINE};
-  assign move[1] = '{en: casc_app_i, qpn: casc_app_qpn_i, to: LOC_CASCADE};
-  assign move[2] = '{en: coarse_app_i, qpn: coarse_app_qpn_i, to: LOC_COARSE};
-  assign move[3] = '{en: elig_app_i, qpn: elig_app_qpn_i, to: LOC_ELIG};
-  assign move[4] = '{en: elig_pop_i, qpn: elig_pop_qpn_i, to: LOC_NONE};
+  assign move[0] = '{en: ins_take_i, qpn: ins_take_qpn_i, kind: MOVE_INSERT};
+  assign move[1] = '{en: app_take_i, qpn: app_qpn_i, kind: app_drop_o ? MOVE_DROP : MOVE_APPEND};
+  assign move[2] = '{en: casc_valid_i && casc_drop_o, qpn: casc_qpn_i, kind: MOVE_DROP};
+  assign move[3] = '{en: pop_i, qpn: pop_qpn_i, kind: MOVE_POP};
 
-  // Location table, a QP being in one place at a time. The moves are written a cycle late,
-  // because the decode of the whole table does not fit behind the movers' own logic, and the
-  // sequencer does not read the table while one is still on its way.
-  vg_pc_loc_e loc[CFG.num_qp];
-  logic [MOVERS-1:0] move_pending;
-  logic [MOVERS-1:0][QI-1:0] move_qpn;
-  logic clear_loc;
-  logic [QI-1:0] clear_qpn;
+  // The moves are written a cycle late, because the decode of the whole table does not fit
+  // behind the movers' own logic. The sequencer's own writes go first, so that a move of the
+  // same cycle wins.
+  move_t [MOVERS-1:0] pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      move_pending <= '0;
+      pending <= '0;
     end else begin
-      for (int mover = 0; mover < MOVERS; mover++) begin
-        move_pending[mover] <= move[mover].en;
-      end
+      pending <= move;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int mover = 0; mover < MOVERS; mover++) begin
-      move_qpn[mover] <= move[mover].qpn;
-    end
-  end
+  function automatic place_e moved(input move_e kind);
+    case (kind)
+      MOVE_INSERT: return AT_CALENDAR;
+      MOVE_APPEND: return AT_ELIGIBLE;
+      default:     return AT_NONE;
+    endcase
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int index = 0; index < CFG.num_qp; index++) begin
-        loc[index] <= LOC_NONE;
+        place[index] <= AT_NONE;
       end
     end else begin
-      for (int mover = 0; mover < MOVERS; mover++) begin
-        if (move_pending[mover]) begin
-          loc[move_qpn[mover]] <= move[mover].to;
+      // The mark tests each entry in place rather than the registered read, because a drop by
+      // the QPN compare may have landed since that read
+      for (int index = 0; index < CFG.num_qp; index++) begin
+        if (mark_stale && qpn[QI-1:0] == QI'(index) && place[index] == AT_CALENDAR) begin
+          place[index] <= AT_STALE;
         end
       end
-      if (clear_loc) begin
-        loc[clear_qpn] <= LOC_NONE;
+      if (clear_place) begin
+        place[qpn[QI-1:0]] <= AT_NONE;
+      end
+      for (int mover = 0; mover < MOVERS; mover++) begin
+        if (pending[mover].en) begin
+          place[pending[mover].qpn] <= moved(pending[mover].kind);
+        end
       end
     end
   end
@@ -139,25 +184,10 @@ module vg_pacer_destroy
   );
 
   // Sequencer
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_DRAIN,
-    ST_LOCATE,
-    ST_UNLINK,
-    ST_WAIT,
-    ST_FLUSH,
-    ST_SETTLE
-  } state_e;
-
-  state_e state;
-  logic [QPN_W-1:0] qpn;
-  vg_pc_loc_e where;
-  logic drained;
+  place_e where;
   logic [RET_AHEAD_W-1:0] settle_count;
   logic settled;
 
-  assign drained = sched_idle_i && fine_idle_i && coarse_idle_i && elig_idle_i &&
-                   (move_pending == '0);
   assign req_pop = (state == ST_IDLE) && req_pending;
 
   // Settle
@@ -176,10 +206,10 @@ module vg_pacer_destroy
     end
   end
 
-  // The location is read a cycle ahead, because the read of the whole table does not fit in
-  // front of the unlink's paths into the lists. ST_LOCATE waits out that cycle.
+  // The place is read a cycle ahead, because the read of the whole table does not fit in
+  // front of the unlink's paths into the lists
   always_ff @(posedge clk_i) begin
-    where <= loc[qpn[QI-1:0]];
+    where <= place[qpn[QI-1:0]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,27 +221,30 @@ module vg_pacer_destroy
       case (state)
         ST_IDLE: begin
           if (req_pending) begin
-            state <= ST_DRAIN;
+            state <= ST_FLUSH;
           end
+        end
+        ST_FLUSH: begin
+          state <= ST_DRAIN;
         end
         ST_DRAIN: begin
-          if (drained) begin
-            state <= ST_LOCATE;
+          if (sched_idle_i) begin
+            state <= ST_LAND;
           end
         end
+        ST_LAND: begin
+          state <= ST_LOCATE;
+        end
         ST_LOCATE: begin
-          state <= (where == LOC_NONE) ? ST_FLUSH : ST_UNLINK;
+          state <= (where == AT_ELIGIBLE) ? ST_UNLINK : ST_SETTLE;
         end
         ST_UNLINK: begin
           state <= ST_WAIT;
         end
         ST_WAIT: begin
           if (unlink_done_i) begin
-            state <= ST_FLUSH;
+            state <= ST_SETTLE;
           end
-        end
-        ST_FLUSH: begin
-          state <= ST_SETTLE;
         end
         default: begin
           if (settled) begin
@@ -229,16 +262,15 @@ module vg_pacer_destroy
     end
   end
 
-  assign freeze_o = (state != ST_IDLE) && (state != ST_SETTLE);
-  assign sched_freeze_o = freeze_o;
-  assign unlink_fine_o = (state == ST_UNLINK) && (where == LOC_FINE);
-  assign unlink_cascade_o = (state == ST_UNLINK) && (where == LOC_CASCADE);
-  assign unlink_coarse_o = (state == ST_UNLINK) && (where == LOC_COARSE);
-  assign unlink_elig_o = (state == ST_UNLINK) && (where == LOC_ELIG);
-  assign unlink_qpn_o = qpn;
-  assign clear_loc = (state == ST_UNLINK);
-  assign clear_qpn = qpn[QI-1:0];
+  // The schedule pipeline stays stopped from the flush until the unlink is done, so that the
+  // destroy goes first there and every insert issued ahead of it is in the table at the read
+  assign sched_freeze_o = busy && (state != ST_SETTLE);
+  assign busy_o = busy;
   assign flush_o = (state == ST_FLUSH);
+  assign unlink_elig_o = (state == ST_UNLINK);
+  assign unlink_qpn_o = qpn;
+  assign mark_stale = (state == ST_LOCATE) && (where == AT_CALENDAR);
+  assign clear_place = (state == ST_UNLINK);
   assign done_qpn_o = qpn;
 
   // Checks
@@ -268,29 +300,44 @@ module vg_pacer_destroy
   assert property (p_one_mover)
   else $error("vg_pacer_destroy: two moves of one QP in a cycle");
 
-  property p_no_moves_while_unlinking;
-    @(posedge clk_i) disable iff (!rst_ni)
-      state == ST_LOCATE || state == ST_UNLINK || state == ST_WAIT |->
-        !fine_app_i && !casc_app_i && !coarse_app_i && !elig_pop_i;
-  endproperty
-  assert property (p_no_moves_while_unlinking)
-  else $error("vg_pacer_destroy: a list moved during an unlink");
-
-  // A move in the cycle the lists drained would land after the unlink has read the table
-  logic move_now;
+  // Each move must find the QP where the one before left it. A second calendar entry of one
+  // QP would share its link words with the first.
+  logic move_misplaced;
 
   always_comb begin
-    move_now = 1'b0;
+    move_misplaced = 1'b0;
     for (int mover = 0; mover < MOVERS; mover++) begin
-      move_now = move_now || move[mover].en;
+      if (pending[mover].en) begin
+        case (pending[mover].kind)
+          MOVE_INSERT: move_misplaced |= (place[pending[mover].qpn] != AT_NONE);
+          MOVE_APPEND: move_misplaced |= (place[pending[mover].qpn] != AT_CALENDAR);
+          MOVE_POP: move_misplaced |= (place[pending[mover].qpn] != AT_ELIGIBLE);
+          default:
+          move_misplaced |= (place[pending[mover].qpn] == AT_ELIGIBLE) ||
+                                          (place[pending[mover].qpn] == AT_NONE);
+        endcase
+      end
     end
   end
 
-  property p_no_move_when_drained;
-    @(posedge clk_i) disable iff (!rst_ni) state == ST_DRAIN && drained |-> !move_now;
+  property p_moves_in_order;
+    @(posedge clk_i) disable iff (!rst_ni) !move_misplaced;
   endproperty
-  assert property (p_no_move_when_drained)
-  else $error("vg_pacer_destroy: a list moved in the cycle the lists drained");
+  assert property (p_moves_in_order)
+  else $error("vg_pacer_destroy: a QP moved from a place it was not in");
+
+  property p_no_insert_while_frozen;
+    @(posedge clk_i) disable iff (!rst_ni)
+      state inside {ST_LAND, ST_LOCATE, ST_UNLINK, ST_WAIT} |-> !ins_take_i;
+  endproperty
+  assert property (p_no_insert_while_frozen)
+  else $error("vg_pacer_destroy: a calendar insert while the schedule pipeline is drained");
+
+  property p_not_popped;
+    @(posedge clk_i) disable iff (!rst_ni) busy && pop_i |-> pop_qpn_i != qpn[QI-1:0];
+  endproperty
+  assert property (p_not_popped)
+  else $error("vg_pacer_destroy: the QP being destroyed was popped");
 
   // The schedule pipeline is stopped at the flush, so the count starts from every return
   property p_flush_frozen;
@@ -299,14 +346,17 @@ module vg_pacer_destroy
   assert property (p_flush_frozen)
   else $error("vg_pacer_destroy: a return entered the schedule pipeline in the flush cycle");
 
-  // At most 18 returns, three in four issue slots while corrections also wait
-  localparam int unsigned SETTLE_LIMIT = 32;
+  // Drain of the schedule pipeline and its insert queue (up to 32 cycles when every insert
+  // waits for its turn at the eligible lists), the pop pipeline, the unlink, and up to 32
+  // cycles for the returns that were past the wait buffer at the flush
+  localparam int unsigned DESTROY_LIMIT = 80;
 
-  property p_settle_bounded;
-    @(posedge clk_i) disable iff (!rst_ni) state == ST_FLUSH |-> ##[1:SETTLE_LIMIT] state == ST_IDLE;
+  property p_destroy_bounded;
+    @(posedge clk_i) disable iff (!rst_ni)
+      state == ST_FLUSH |-> ##[1:DESTROY_LIMIT] state == ST_IDLE;
   endproperty
-  assert property (p_settle_bounded)
-  else $error("vg_pacer_destroy: settle longer than %0d cycles", SETTLE_LIMIT);
+  assert property (p_destroy_bounded)
+  else $error("vg_pacer_destroy: destroy longer than %0d cycles", DESTROY_LIMIT);
 `endif
 
 endmodule

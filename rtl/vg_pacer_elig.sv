@@ -50,15 +50,15 @@ module vg_pacer_elig
     output vg_pc_entry_t                            pf_entry_o,
     output logic         [NUM_TC-1:0][        QI:0] count_o,
 
-    // Location updates
-    output logic          loc_app_en_o,
-    output logic [QI-1:0] loc_app_qpn_o,
-    output logic          loc_pop_en_o,
-    output logic [QI-1:0] loc_pop_qpn_o,
+    // Moves seen by the destroy sequencer
+    output logic          app_take_o,
+    output logic          pop_en_o,
+    output logic [QI-1:0] pop_qpn_o,
 
     // Destroy
-    input  logic             freeze_i,
-    output logic             idle_o,
+    input  logic             app_drop_i,
+    input  logic             kill_valid_i,
+    input  logic [QPN_W-1:0] kill_qpn_i,
     input  logic             unlink_valid_i,
     input  logic [QPN_W-1:0] unlink_qpn_i,
     output logic             unlink_done_o
@@ -149,23 +149,25 @@ module vg_pacer_elig
       .wr_data_i(hlen_wr_data_i)
   );
 
-  // Append
+  // Append. An entry of a destroyed QP is taken and dropped. No append is taken in the cycle
+  // an unlink starts, because that cycle reads the links an append to the same list writes.
   logic ul_busy;
   logic [SUB_W-1:0] app_k;
+  logic app_take;
   logic app_fire;
   logic app_old_valid;
   logic [QPN_W-1:0] app_old_tail;
   where_t app_where;
 
-  assign app_ready_o = !ul_busy;
-  assign app_fire = app_valid_i && app_ready_o;
+  assign app_ready_o = !ul_busy && !unlink_valid_i;
+  assign app_take = app_valid_i && app_ready_o;
+  assign app_fire = app_take && !app_drop_i;
   assign app_k = app_sub[app_cls_i];
   assign app_old_valid = list_valid[app_cls_i][app_k];
   assign app_old_tail = list_tail[app_cls_i][app_k];
   assign app_where = '{cls: app_cls_i, sub: app_k};
 
-  assign loc_app_en_o = app_fire;
-  assign loc_app_qpn_o = app_qpn_i[QI-1:0];
+  assign app_take_o = app_take;
 
   // Pop select: classes in rotation, and sub-lists in rotation within a class
   localparam int unsigned POP_STAGES = 2;
@@ -189,6 +191,21 @@ module vg_pacer_elig
     end
   end
 
+  // A sub-list whose head is being destroyed is not popped, so that the unlink finds the QP
+  // where the location table says it is
+  logic [NUM_TC-1:0][SUB_SLOTS-1:0] head_dying;
+  logic ul_walk_hold;
+  logic ul_list_hold;
+  where_t ul_where;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      for (int sub = 0; sub < SUB_SLOTS; sub++) begin
+        head_dying[cls][sub] = kill_valid_i && (list_head[cls][sub] == kill_qpn_i);
+      end
+    end
+  end
+
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
       class_ready[cls] = 1'b0;
@@ -196,7 +213,8 @@ module vg_pacer_elig
       for (int step = SUBS - 1; step >= 0; step--) begin
         logic [SUB_W-1:0] index;
         index = SUB_W'((32'(pop_sub[cls]) + 32'(step)) % SUBS);
-        if (list_valid[cls][index] && !list_busy[cls][index]) begin
+        if (list_valid[cls][index] && !list_busy[cls][index] && !head_dying[cls][index] &&
+            !(ul_list_hold && ul_where.cls == TC_W'(cls) && ul_where.sub == index)) begin
           class_ready[cls] = 1'b1;
           class_pick[cls]  = index;
         end
@@ -233,7 +251,7 @@ module vg_pacer_elig
         pop_cls   = index;
       end
     end
-    if (freeze_i || ul_busy) begin
+    if (ul_walk_hold) begin
       pop_issue = 1'b0;
     end
   end
@@ -242,15 +260,14 @@ module vg_pacer_elig
   assign pop_qpn = list_head[pop_cls][pop_k];
   assign pop_last = (pop_qpn == list_tail[pop_cls][pop_k]);
 
-  assign loc_pop_en_o = pop_issue;
-  assign loc_pop_qpn_o = pop_qpn[QI-1:0];
+  assign pop_en_o = pop_issue;
+  assign pop_qpn_o = pop_qpn[QI-1:0];
 
   // List state
   logic ret_valid;
   logic [TC_W-1:0] ret_cls;
   logic [SUB_W-1:0] ret_sub;
   logic ul_fix;
-  where_t ul_where;
   logic ul_empty;
   logic ul_head;
   logic ul_tail;
@@ -421,20 +438,17 @@ module vg_pacer_elig
     pf_entry_o.dep = rd_dep + widen(push_patched.amount);
     pf_entry_o.seen = pend_add(rd_pend, push_patched.amount);
     pf_push_o = '0;
-    pf_push_o[pop_stage[2].cls] = pop_stage[2].valid;
+    pf_push_o[pop_stage[2].cls] = pop_stage[2].valid &&
+        !(kill_valid_i && pop_stage[2].qpn == kill_qpn_i);
   end
 
   // Link tables and destroy unlink
-  logic   unused_ends_rd;
-  where_t unused_ends_where;
-  logic   unused_ends_land;
-
   vg_pacer_list #(
       .item_t   (logic [QPN_W-1:0]),
       .where_t  (where_t),
       .NUM_QP   (CFG.num_qp),
       .RAM_MACRO(CFG.ram_macro != 0),
-      .ENDS_READ(1'b0)
+      .UNLINK   (1'b1)
   ) u_list (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -449,9 +463,8 @@ module vg_pacer_elig
       .unlink_valid_i (unlink_valid_i),
       .unlink_qpn_i   (unlink_qpn_i),
       .busy_o         (ul_busy),
-      .ends_rd_o      (unused_ends_rd),
-      .ends_rd_where_o(unused_ends_where),
-      .ends_land_o    (unused_ends_land),
+      .walk_hold_o    (ul_walk_hold),
+      .list_hold_o    (ul_list_hold),
       .ends_valid_i   (list_valid[ul_where.cls][ul_where.sub]),
       .ends_head_i    (list_head[ul_where.cls][ul_where.sub]),
       .ends_tail_i    (list_tail[ul_where.cls][ul_where.sub]),
@@ -470,15 +483,13 @@ module vg_pacer_elig
   assign unused_bits = ^{snoop_i.cls, rd_hlen.created, rd_hlen.cls, push_patched.valid, push_patched.cls,
                          push_patched.sub, push_patched.last};
 
-  assign idle_o = !pop_stage[1].valid && !pop_stage[2].valid;
-
   // Checks
 `ifndef SYNTHESIS
-  property p_unlink_frozen;
-    @(posedge clk_i) disable iff (!rst_ni) unlink_valid_i |-> freeze_i && idle_o && !app_valid_i;
+  property p_destroyed_not_popped;
+    @(posedge clk_i) disable iff (!rst_ni) kill_valid_i && pop_issue |-> pop_qpn != kill_qpn_i;
   endproperty
-  assert property (p_unlink_frozen)
-  else $error("vg_pacer_elig: unlink while the lists move");
+  assert property (p_destroyed_not_popped)
+  else $error("vg_pacer_elig: pop of a QP being destroyed");
 
   property p_dry_first;
     @(posedge clk_i) disable iff (!rst_ni)

@@ -9,7 +9,6 @@ module vg_pacer_fine
   import vg_pacer_pkg::*;
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
-    localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1,
     localparam int unsigned FI = $clog2(CFG.cal_fine_slots)
 ) (
     input logic clk_i,
@@ -25,6 +24,7 @@ module vg_pacer_fine
     input  logic       casc_valid_i,
     output logic       casc_ready_o,
     input  vg_pc_ins_t casc_i,
+    input  logic       casc_drop_i,
 
     // Entries beyond the ring, always accepted by the coarse level
     output logic                     coarse_valid_o,
@@ -37,21 +37,7 @@ module vg_pacer_fine
     output logic             elig_valid_o,
     input  logic             elig_ready_i,
     output logic [QPN_W-1:0] elig_qpn_o,
-    output logic [ TC_W-1:0] elig_cls_o,
-
-    // Location of each appended QP, per family
-    output logic          loc_wr_en_o,
-    output logic [QI-1:0] loc_wr_qpn_o,
-    output logic          casc_loc_en_o,
-    output logic [QI-1:0] casc_loc_qpn_o,
-
-    // Destroy
-    input  logic             freeze_i,
-    output logic             idle_o,
-    input  logic             unlink_valid_i,
-    input  logic             unlink_casc_i,
-    input  logic [QPN_W-1:0] unlink_qpn_i,
-    output logic             unlink_done_o
+    output logic [ TC_W-1:0] elig_cls_o
 );
 
   localparam int unsigned FAMILIES = 2;
@@ -115,11 +101,7 @@ module vg_pacer_fine
   logic [FAMILIES-1:0] in_take;
   logic [FAMILIES-1:0] app_busy;
   logic [FAMILIES-1:0] app_entering;
-  logic [FAMILIES-1:0] unlink_req;
-  logic [FAMILIES-1:0] unlink_busy;
-  logic [FAMILIES-1:0] unlink_done;
   logic [FAMILIES-1:0] app_write;
-  logic [FAMILIES-1:0][QI-1:0] app_qpn;
   logic [FAMILIES-1:0] divert_valid;
   logic [FAMILIES-1:0] divert_pop;
   item_t [FAMILIES-1:0] divert_head;
@@ -130,9 +112,8 @@ module vg_pacer_fine
   logic [FAMILIES-1:0][FETCH_CNT_W-1:0] fetch_count;
   logic [FAMILIES-1:0] family_empty;
 
-  assign in_valid = {casc_valid_i, ins_valid_i};
+  assign in_valid = {casc_valid_i && !casc_drop_i, ins_valid_i};
   assign in_item = {casc_i, ins_i};
-  assign unlink_req = {unlink_casc_i, unlink_valid_i};
 
   // The coarse level takes one entry per cycle. A schedule insert goes first, and a cascaded
   // entry that must go back to the coarse level waits.
@@ -140,17 +121,12 @@ module vg_pacer_fine
   assign in_take[CASCADE] = in_valid[CASCADE] && in_room[CASCADE] &&
                             !(in_coarse[CASCADE] && in_take[INSERT] && in_coarse[INSERT]);
   assign ins_ready_o = in_room[INSERT];
-  assign casc_ready_o = in_room[CASCADE] &&
-                        !(in_coarse[CASCADE] && in_take[INSERT] && in_coarse[INSERT]);
+  assign casc_ready_o = casc_drop_i || (in_room[CASCADE] &&
+                        !(in_coarse[CASCADE] && in_take[INSERT] && in_coarse[INSERT]));
   assign coarse_valid_o = (in_take[INSERT] && in_coarse[INSERT]) ||
                           (in_take[CASCADE] && in_coarse[CASCADE]);
   assign coarse_o = (in_take[INSERT] && in_coarse[INSERT]) ? in_item[INSERT] : in_item[CASCADE];
 
-  assign loc_wr_en_o = app_write[INSERT];
-  assign loc_wr_qpn_o = app_qpn[INSERT];
-  assign casc_loc_en_o = app_write[CASCADE];
-  assign casc_loc_qpn_o = app_qpn[CASCADE];
-  assign unlink_done_o = |unlink_done;
 
   // Walk: claim a passed slot and clear its flags, read both words a cycle later
   logic [SLOT_W-1:0] claim_ahead;
@@ -170,12 +146,12 @@ module vg_pacer_fine
     end
   end
 
-  assign claim = !freeze_i && claim_ahead[SLOT_W-1] && (words_pending < 3'(WORDS_AHEAD)) && !snap;
+  assign claim = claim_ahead[SLOT_W-1] && (words_pending < 3'(WORDS_AHEAD)) && !snap;
 
   // Nothing is queued anywhere, so the pointer can follow a timebase load
   assign snap = (family_empty == '1) && coarse_empty_i && (words_pending == '0) &&
                 (chase_busy == '0) && (app_busy == '0) && (app_entering == '0) &&
-                (claim_slot != now_slot_i) && !freeze_i;
+                (claim_slot != now_slot_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,10 +175,6 @@ module vg_pacer_fine
   end
 
   // Families
-  logic unlink_hold;
-
-  assign unlink_hold = (unlink_busy != '0) || (unlink_req != '0);
-
   for (genvar family = 0; family < FAMILIES; family++) begin : g_family
     vg_pacer_fine_family #(
         .CFG        (CFG),
@@ -229,18 +201,12 @@ module vg_pacer_fine
         .app_busy_o    (app_busy[family]),
         .app_entering_o(app_entering[family]),
         .app_write_o   (app_write[family]),
-        .app_qpn_o     (app_qpn[family]),
         .divert_valid_o(divert_valid[family]),
         .divert_pop_i  (divert_pop[family]),
         .divert_head_o (divert_head[family]),
         .walk_valid_o  (walk_valid[family]),
         .walk_pop_i    (walk_pop[family]),
-        .walk_head_o   (walk_head[family]),
-        .unlink_hold_i (unlink_hold),
-        .unlink_valid_i(unlink_req[family]),
-        .unlink_qpn_i  (unlink_qpn_i),
-        .unlink_busy_o (unlink_busy[family]),
-        .unlink_done_o (unlink_done[family])
+        .walk_head_o   (walk_head[family])
     );
   end
 
@@ -289,28 +255,14 @@ module vg_pacer_fine
     end
   end
 
-  assign idle_o = (app_busy == '0) && (divert_valid == '0) && (walk_valid == '0) &&
-                  (chase_busy == '0) && (words_pending == '0);
-
   // Checks
 `ifndef SYNTHESIS
-  property p_unlink_frozen;
-    @(posedge clk_i) disable iff (!rst_ni) (unlink_req != '0) |-> freeze_i && idle_o;
-  endproperty
-  assert property (p_unlink_frozen)
-  else $error("vg_pacer_fine: unlink while the calendar moves");
-
   property p_snap_quiet;
     @(posedge clk_i) disable iff (!rst_ni) snap |-> (app_write == '0);
   endproperty
   assert property (p_snap_quiet)
   else $error("vg_pacer_fine: pointer snap while a slot word is written");
 
-  property p_unlink_one_family;
-    @(posedge clk_i) disable iff (!rst_ni) !(unlink_valid_i && unlink_casc_i);
-  endproperty
-  assert property (p_unlink_one_family)
-  else $error("vg_pacer_fine: unlink from both families at once");
 `endif
 
 endmodule

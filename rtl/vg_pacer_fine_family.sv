@@ -41,9 +41,8 @@ module vg_pacer_fine_family
     output logic app_busy_o,
     output logic app_entering_o,
 
-    // Location of each appended QP
+    // Slot word written by an append
     output logic app_write_o,
-    output logic [QI-1:0] app_qpn_o,
 
     // Queues toward the eligible lists
     output logic  divert_valid_o,
@@ -51,14 +50,7 @@ module vg_pacer_fine_family
     output item_t divert_head_o,
     output logic  walk_valid_o,
     input  logic  walk_pop_i,
-    output item_t walk_head_o,
-
-    // Destroy
-    input logic unlink_hold_i,
-    input logic unlink_valid_i,
-    input logic [QPN_W-1:0] unlink_qpn_i,
-    output logic unlink_busy_o,
-    output logic unlink_done_o
+    output item_t walk_head_o
 );
 
   localparam int unsigned SLOTS = CFG.cal_fine_slots;
@@ -76,11 +68,6 @@ module vg_pacer_fine_family
   } sub_t;
 
   typedef struct packed {sub_t [SUBS-1:0] sub;} word_t;
-
-  typedef struct packed {
-    logic [FI-1:0] slot;
-    logic [SUB_W-1:0] sub;
-  } where_t;
 
   typedef struct packed {
     logic valid;
@@ -105,7 +92,7 @@ module vg_pacer_fine_family
   app_t app_s1;
   app_t app_s2;
 
-  assign in_room_o = !unlink_hold_i && (divert_count <= DIVERT_CNT_W'(DIVERT_DEPTH - 3));
+  assign in_room_o = (divert_count <= DIVERT_CNT_W'(DIVERT_DEPTH - 3));
   assign in_ahead = in_item_i.slot - claim_slot_i;
   assign in_wait = in_item_i.slot - now_slot_i;
 
@@ -135,7 +122,7 @@ module vg_pacer_fine_family
   assign app_busy_o = app_s1.valid || app_s2.valid;
   assign app_entering_o = app_s0.valid;
 
-  // Slot words, one copy for inserts and unlinks and one for the walk, written together
+  // Slot words, one copy for inserts and one for the walk, written together
   logic word_a_rd_en;
   logic [FI-1:0] word_a_rd_addr;
   word_t word_a_rd_data;
@@ -205,7 +192,6 @@ module vg_pacer_fine_family
   assign app_wait = app_s2.item.slot - now_slot_i;
   assign app_late = app_s2.divert || app_ahead[SLOT_W-1] || app_wait[SLOT_W-1];
   assign app_write_o = app_s2.valid && !app_late;
-  assign app_qpn_o = app_s2.item.qpn[QI-1:0];
   assign divert_push = app_s2.valid && app_late;
 
   always_comb begin
@@ -407,7 +393,6 @@ module vg_pacer_fine_family
   // Entry count, for the pointer snap
   logic [COUNT_W-1:0] count;
   logic handed_out;
-  logic ul_fix;
 
   assign handed_out = chase_valid && chase_ready;
   assign empty_o = (count == '0);
@@ -416,37 +401,30 @@ module vg_pacer_fine_family
     if (!rst_ni) begin
       count <= '0;
     end else begin
-      count <= count + COUNT_W'(app_write_o) - COUNT_W'(handed_out) - COUNT_W'(ul_fix);
+      count <= count + COUNT_W'(app_write_o) - COUNT_W'(handed_out);
     end
   end
 
-  // Link tables and destroy unlink. The unlink reads the slot word that the QP's next word
-  // names, then mends the word or the entry in front.
-  logic ul_ends_rd;
-  where_t ul_ends_where;
-  logic ul_ends_land;
-  where_t ul_where;
-  logic ul_empty;
-  logic ul_head;
-  logic unused_ul_tail;
-  item_t ul_next;
-  logic [QPN_W-1:0] unused_ul_prev;
-  word_t ul_word;
-  sub_t ul_old;
-  logic ul_word_wr;
-  word_t ul_word_new;
+  // Link tables
   item_t app_item;
-  where_t app_where;
+  logic unused_busy;
+  logic unused_walk_hold;
+  logic unused_list_hold;
+  logic unused_fix;
+  logic unused_fix_empty;
+  logic unused_fix_head;
+  logic unused_fix_tail;
+  logic [1:0] unused_fix_where;
+  item_t unused_fix_next;
+  logic [QPN_W-1:0] unused_fix_prev;
+  logic unused_done;
 
-  assign app_item  = '{qpn: app_s2.item.qpn, cls: app_s2.item.cls};
-  assign app_where = '{slot: app_index, sub: app_sub};
+  assign app_item = '{qpn: app_s2.item.qpn, cls: app_s2.item.cls};
 
   vg_pacer_list #(
       .item_t   (item_t),
-      .where_t  (where_t),
       .NUM_QP   (CFG.num_qp),
       .RAM_MACRO(CFG.ram_macro != 0),
-      .ENDS_READ(1'b1),
       .STACK    (1'b1),
       .BANKS    (NEXT_BANKS)
   ) u_list (
@@ -454,61 +432,37 @@ module vg_pacer_fine_family
       .rst_ni         (rst_ni),
       .app_i          (app_write_o),
       .app_item_i     (app_item),
-      .app_where_i    (app_where),
+      .app_where_i    ('0),
       .app_old_valid_i(app_old_valid),
       .app_old_tail_i (app_old_head),
       .walk_rd_en_i   (chase_rd_en),
       .walk_rd_addr_i (chase_rd_addr),
       .next_rd_data_o (next_rd_data),
-      .unlink_valid_i (unlink_valid_i),
-      .unlink_qpn_i   (unlink_qpn_i),
-      .busy_o         (unlink_busy_o),
-      .ends_rd_o      (ul_ends_rd),
-      .ends_rd_where_o(ul_ends_where),
-      .ends_land_o    (ul_ends_land),
-      .ends_valid_i   (ul_old.valid),
-      .ends_head_i    (ul_old.head),
-      .ends_tail_i    (ul_old.head),
-      .fix_o          (ul_fix),
-      .fix_where_o    (ul_where),
-      .fix_empty_o    (ul_empty),
-      .fix_head_o     (ul_head),
-      .fix_tail_o     (unused_ul_tail),
-      .fix_next_o     (ul_next),
-      .fix_prev_o     (unused_ul_prev),
-      .done_o         (unlink_done_o)
+      .unlink_valid_i (1'b0),
+      .unlink_qpn_i   ('0),
+      .busy_o         (unused_busy),
+      .walk_hold_o    (unused_walk_hold),
+      .list_hold_o    (unused_list_hold),
+      .ends_valid_i   (1'b0),
+      .ends_head_i    ('0),
+      .ends_tail_i    ('0),
+      .fix_o          (unused_fix),
+      .fix_where_o    (unused_fix_where),
+      .fix_empty_o    (unused_fix_empty),
+      .fix_head_o     (unused_fix_head),
+      .fix_tail_o     (unused_fix_tail),
+      .fix_next_o     (unused_fix_next),
+      .fix_prev_o     (unused_fix_prev),
+      .done_o         (unused_done)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (ul_ends_land) begin
-      ul_word <= flag[ul_where.slot] ? word_a_rd_data : '0;
-    end
-  end
-
-  assign ul_old = ul_word.sub[ul_where.sub&SUB_MASK];
-  assign ul_word_wr = ul_empty || ul_head;
-
-  always_comb begin
-    ul_word_new = ul_word;
-    if (ul_empty) begin
-      ul_word_new.sub[ul_where.sub&SUB_MASK].valid = 1'b0;
-    end else begin
-      ul_word_new.sub[ul_where.sub&SUB_MASK].head = ul_next.qpn;
-    end
-  end
-
-  // Port sharing: the unlink runs only while the appends and the walk are stopped
-  assign word_a_rd_en = unlink_busy_o ? ul_ends_rd : app_s0.valid;
-  assign word_a_rd_addr = unlink_busy_o ? ul_ends_where.slot : app_s0.item.slot[FI-1:0];
-  assign word_wr_en = ul_word_wr || app_write_o;
-  assign word_wr_addr = ul_word_wr ? ul_where.slot : app_index;
-  assign word_wr_data = ul_word_wr ? ul_word_new : app_new;
+  assign word_a_rd_en = app_s0.valid;
+  assign word_a_rd_addr = app_s0.item.slot[FI-1:0];
+  assign word_wr_en = app_write_o;
+  assign word_wr_addr = app_index;
+  assign word_wr_data = app_new;
 
   // Checks
-  logic unused_fields;
-
-  assign unused_fields = ^{ul_ends_where.sub, unused_ul_tail, unused_ul_prev, ul_next.cls};
-
 `ifndef SYNTHESIS
   property p_fetch_room;
     @(posedge clk_i) disable iff (!rst_ni) word_valid_i |-> fetch_push_ready;
