@@ -158,10 +158,9 @@ class vg_env;
     if (op == regs.OP_DESTROY) st.destroying[qpn] = 1'b0;
   endtask
 
-  // Interface specification, section Commands: CMD_BUSY falls at most 2n + 96 cycles after
-  // the destroy's trace record, n being the QPs backlogged in that cycle. n is counted from
-  // the reports from the CMD write on, so it is never too small, and the bound is broken only
-  // when a CMD_STATUS sample read the command busy that late.
+  // Interface specification, section Destroy time: CMD_BUSY falls at most 96 cycles after the
+  // destroy's trace record, however many QPs are backlogged. The bound is broken only when a
+  // CMD_STATUS sample read the command busy that late. The backlog is logged for reference.
   function void check_destroy_time(int unsigned qpn, int unsigned from, bit busy);
     longint signed margin;
     destroy_record = 0;
@@ -180,13 +179,13 @@ class vg_env;
       return;
     end
     destroy_backlogged = tp.backlogged_since(cmd_performed);
-    destroy_limit = 2 * destroy_backlogged + 96;
+    destroy_limit = 96;
     margin = longint'(destroy_record + destroy_limit) - longint'(cmd_busy_sample);
     if (destroys_checked == 0 || margin < destroy_least_margin) destroy_least_margin = margin;
     destroys_checked++;
     if (margin <= 0)
       st.error($sformatf(
-               "destroy of QP %0d: CMD_BUSY still high %0d cycles after its trace record, the bound is %0d (2 x %0d backlogged QPs + 96)",
+               "destroy of QP %0d: CMD_BUSY still high %0d cycles after its trace record, the bound is %0d (%0d QPs backlogged)",
                qpn,
                cmd_busy_sample - destroy_record,
                destroy_limit,
@@ -346,7 +345,7 @@ class vg_env;
   function void finish();
     if (destroys_checked != 0)
       $display(
-          "MEASURED: %0d destroys held to the completion bound of 2n + 96 cycles after the trace record, least margin %0d cycles",
+          "MEASURED: %0d destroys held to the completion bound of 96 cycles after the trace record, least margin %0d cycles",
           destroys_checked,
           destroy_least_margin
       );

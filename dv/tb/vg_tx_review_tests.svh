@@ -397,9 +397,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
   real watch_stamp_ns;
   longint unsigned watch_stamp_cycle;
 
-  // Grant-gap rule: cycles counted, the longest counted run and the command window in force
-  bit in_command;
-  longint unsigned command_end;
+  // Grant-gap rule: cycles counted and the longest counted run
   longint unsigned counted_cycles;
   int unsigned counted_longest;
   longint unsigned counted_longest_at;
@@ -488,9 +486,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
         due_list.delete(vif.cycle);
       end
 
-      // The wait clock stops inside command windows
-      if (in_command && vif.cycle > command_end) in_command = 1'b0;
-      if (!in_command) clock++;
+      clock++;
       if (wait_list.exists(clock)) begin
         int unsigned starting[$] = wait_list[clock];
         foreach (starting[i]) begin
@@ -533,7 +529,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
 
       // Counted cycles of the grant-gap rule
       if (vif.gnt_valid && vif.gnt_ready) run = 0;
-      else if (vif.gnt_ready && !vif.cnp_valid && !in_command) begin
+      else if (vif.gnt_ready && !vif.cnp_valid) begin
         bit counted = 1'b0;
         for (int c = 0; c < 8; c++)
         if (waiting[c] != 0 && vif.cycle > last_change[c] + 64) counted = 1'b1;
@@ -585,13 +581,11 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     @(posedge vif.clk);
   endtask
 
-  // Destroy inside its command window, which lasts until 64 cycles after CMD_BUSY was seen low
-  task automatic windowed_destroy(int unsigned q);
-    in_command  = 1'b1;
-    command_end = '1;
-    timed_destroy(q);
-    command_end = env.cmd_done_sample + 64;
+  // Destroy with the grant-gap rule counted throughout. The destroyed QP leaves the watch at
+  // the CMD write.
+  task automatic counted_destroy(int unsigned q);
     unwatch.push_back(q);
+    timed_destroy(q);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -599,7 +593,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
   // (+destroys=N) destroyed one by one, 4,000 to 7,000 cycles apart so that they land at
   // random points of the calendar walk. Around each destroy we log grants per cycle and the
   // longest run without a grant while a QP is due, and hold the port to the grant-gap rule
-  // throughout.
+  // throughout, destroys included.
   task automatic test_destroy_loaded();
     localparam int unsigned SPACING = 4000;
     localparam int unsigned AROUND = 2000;
@@ -625,7 +619,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
       int unsigned q = (1000 + 337 * i) % st.num_qp;
       wait_until(vif.cycle + SPACING + $urandom_range(3000, 0));
       span_first.push_back(vif.cycle);
-      windowed_destroy(q);
+      counted_destroy(q);
       stop_backlog(q);
       victims.push_back(q);
       span_last.push_back(env.cmd_done_sample);
@@ -678,10 +672,13 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
   // while classes 0 to 6 carry the load of tx_throughput_dcqcn. It is destroyed, re-created
   // and backlogged again in four rounds. Grants of the QP are counted from the destroy's CMD
   // write, its trace record and the fall of CMD_BUSY, which lies after the last CMD_STATUS
-  // read that saw it high and no later than the first that saw it low.
+  // read that saw it high and no later than the first that saw it low. The interface
+  // specification (Destroy time) allows no grant presented more than 16 cycles after the trace
+  // record.
   task automatic test_destroy_granted();
     localparam int unsigned TC = 7;
     localparam int unsigned ROUNDS = 4;
+    localparam int unsigned LAST_GRANT = 16;
     int unsigned victim = st.num_qp - 1;
     int unsigned qpns[$], rate_of[int], rate;
     longint unsigned after_write = 0, after_record = 0, after_busy = 0, after_done = 0;
@@ -697,7 +694,8 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     for (int round = 0; round < ROUNDS; round++) begin
       longint unsigned earlier, write_cycle, record, busy, done;
       int unsigned from = env.tp.grant_log.size();
-      int unsigned n_write = 0, n_record = 0, n_busy = 0, n_done = 0;
+      int unsigned n_write = 0, n_record = 0, n_busy = 0, n_done = 0, n_late = 0;
+      longint unsigned last_shown = 0;
       env.create(victim, TC);
       env.wait_cycles(200);
       env.tp.sendq.delete(victim);
@@ -722,17 +720,24 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
         if (r.qpn != victim || r.cycle < write_cycle) continue;
         n_write++;
         if (r.cycle > record) n_record++;
+        if (r.shown > last_shown) last_shown = r.shown;
+        if (r.shown > record + LAST_GRANT) n_late++;
         if (r.shown > busy) n_busy++;
         if (done != 0 && r.shown >= done) n_done++;
       end
       $display(
-          "MEASURED: round %0d: QP %0d granted %0d times in the 1,000 cycles before its destroy, CMD write at %0d, trace record %0d, CMD_BUSY high at %0d and low at %0d; grants taken from the CMD write %0d, after the trace record %0d, shown after the last busy read %0d, shown from the first done read on %0d",
-          round, victim, earlier, write_cycle, record, busy, done, n_write, n_record, n_busy, n_done);
+          "MEASURED: round %0d: QP %0d granted %0d times in the 1,000 cycles before its destroy, CMD write at %0d, trace record %0d, CMD_BUSY high at %0d and low at %0d; grants taken from the CMD write %0d, after the trace record %0d, shown after the last busy read %0d, shown from the first done read on %0d, last shown %0d cycles after the trace record",
+          round, victim, earlier, write_cycle, record, busy, done, n_write, n_record, n_busy, n_done,
+          longint'(last_shown) - longint'(record));
       after_write += n_write;
       after_record += n_record;
       after_busy += n_busy;
       after_done += n_done;
       if (done == 0) st.error($sformatf("destroy %0d of QP %0d never seen complete", round, victim));
+      if (n_late != 0)
+        st.error($sformatf(
+                 "destroy %0d: %0d grants of QP %0d presented more than %0d cycles after the trace record",
+                 round, n_late, victim, LAST_GRANT));
       if (n_done != 0)
         st.error($sformatf(
                  "destroy %0d: %0d grants of QP %0d presented after CMD_BUSY fell", round, n_done,

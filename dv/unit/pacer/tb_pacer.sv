@@ -19,6 +19,10 @@ module tb_pacer;
   localparam int LEN_WINDOW = 16;
   localparam int CREATE_SETTLE = 4;
 
+  // A create waits while the calendar still holds an entry of the QPN's last destroy. The
+  // interface specification allows 1,048,576 ns from the destroy, about 350,000 cycles.
+  localparam int CREATE_CYCLES = 350_000;
+
   // A destroy ends within 2 cycles per backlogged QP and this many more, from the cycle it
   // reaches the pacer
   localparam int DESTROY_CYCLES = 64;
@@ -1044,7 +1048,7 @@ module tb_pacer;
     wait_cycles(CREATE_SETTLE + 2);
   endtask
 
-  // A create ends at qp_done_o where the pacer reports it, and after 64 cycles otherwise
+  // A create ends at qp_done_o, and the transport reports for the QP only from then on
   task automatic create_one(input int q, input int tc, input int rate);
     int start;
     qp_rate[q] = rate;
@@ -1053,7 +1057,9 @@ module tb_pacer;
     while (ivl_q.size() != 0 || !created[q]) @(negedge clk);
     start = cycle;
     wait_cycles(CREATE_SETTLE);
-    while (create_waiting[q] && cycle - start < 64) @(negedge clk);
+    while (create_waiting[q] && cycle - start < CREATE_CYCLES) @(negedge clk);
+    if (create_waiting[q])
+      fail($sformatf("create of QP %0d not complete after %0d cycles", q, CREATE_CYCLES));
   endtask
 
   function automatic int random_rate(input int low, input int high);
@@ -1214,7 +1220,8 @@ module tb_pacer;
       if (roll(6)) begin
         int q;
         q = int'($urandom_range(nq - 1, 0));
-        if (created[q] && !destroying[q] && pkts[q].size() < 6) arrive(q, random_len());
+        if (created[q] && !destroying[q] && !create_waiting[q] && pkts[q].size() < 6)
+          arrive(q, random_len());
       end
       if (roll(1) && $urandom_range(3, 0) == 0) begin
         int q;
