@@ -147,13 +147,14 @@ TESTS = [
     Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
          **TB),
 
-    # Length switches at 400 Gb/s with their corrections, and destroys under the full load and
-    # of a QP held in its class head
+    # Length switches at 400 Gb/s with their corrections, and destroys under the full load, of
+    # a QP held in its class head and of QPs on the eligible lists of a paused class
     Test("top_tx_alt_jump", plusargs=["+test=tx_alt_jump"], post=[TX_CHECK], seed=155, **TB),
     Test("top_tx_destroy_loaded", plusargs=["+test=tx_destroy_loaded"], seed=156, timeout=1800,
          **TB),
     Test("top_tx_destroy_granted", plusargs=["+test=tx_destroy_granted"], seed=157,
          timeout=1800, **TB),
+    Test("top_tx_destroy_paused", plusargs=["+test=tx_destroy_paused"], seed=158, **TB),
 
     # Timer and byte events held back by overload at the ports
     Test("top_rp_timer_late", plusargs=["+test=rp_timer_late"], post=[RP_CHECK], seed=121, **TB),

@@ -18,6 +18,7 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
       "tx_alt_jump": test_alt_jump();
       "tx_destroy_loaded": test_destroy_loaded();
       "tx_destroy_granted": test_destroy_granted();
+      "tx_destroy_paused": test_destroy_paused();
       default: handled = 1'b0;
     endcase
     if (!handled) begin
@@ -746,5 +747,82 @@ class vg_tx_review_tests extends vg_tx_ramp_tests;
     $display(
         "MEASURED: %0d destroys of a QP kept in its class head: %0d grants from the CMD write, %0d after the trace record, %0d shown after the last busy read, %0d shown after CMD_BUSY fell",
         ROUNDS, after_write, after_record, after_busy, after_done);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Class 3 is paused with 64 QPs backlogged, so its prefetch queue is full and most of its QPs
+  // wait on its eligible lists. In each of six rounds one of them is destroyed, created again
+  // in class 0 and reported backlogged there. Each destroy must keep to its bound, the create
+  // must not wait for the paused class, and the QP must be granted in class 0 while class 3 is
+  // still paused. Once class 3 is released, every QP left in it must be granted in class 3.
+  task automatic test_destroy_paused();
+    localparam int unsigned PAUSED_TC = 3;
+    localparam int unsigned NEW_TC = 0;
+    localparam int unsigned FIRST = 200;
+    localparam int unsigned COUNT = 64;
+    localparam int unsigned ROUNDS = 6;
+    localparam int unsigned SERVE_CYCLES = 2000;
+    int unsigned qpns[$], victims[$], stayed[$], served = 0;
+    longint unsigned released;
+    bit moved[int];
+
+    bring_up();
+    axi.max_delay = 0;
+    class_ctrl(NEW_TC, vg_pkg::MODE_STATIC, 1'b0, 1'b0);
+    env.write_shadow(regs.class_addr(NEW_TC, regs.STATIC_RATE), 10 * GBPS);
+    class_ctrl(PAUSED_TC, vg_pkg::MODE_STATIC, 1'b0, 1'b0);
+    env.write_shadow(regs.class_addr(PAUSED_TC, regs.STATIC_RATE), 10 * GBPS);
+    env.commit_expect(vg_pkg::ST_OK);
+    create_range(FIRST, COUNT, PAUSED_TC, qpns);
+    foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64});
+    env.wait_cycles(5000);
+    env.mac.pause[PAUSED_TC] = 1'b1;
+    idle_wait(5000);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int unsigned q;
+      longint unsigned create_cycles, from;
+      do q = FIRST + $urandom_range(COUNT - 1, 0); while (moved.exists(q));
+      moved[q] = 1'b1;
+      victims.push_back(q);
+      timed_destroy(q);
+      stop_backlog(q);
+      idle_wait(10);
+      env.create(q, NEW_TC);
+      create_cycles = env.cmd_done_sample - env.cmd_performed;
+      idle_wait(200);
+      env.tp.sendq.delete(q);
+      from = vif.cycle;
+      keep_backlogged(q, '{WIRE_64});
+      idle_wait(SERVE_CYCLES);
+      $display(
+          "MEASURED: round %0d: QP %0d destroyed in paused class %0d, created again in class %0d within %0d cycles of its CMD write, %0d grants in the next %0d cycles",
+          round, q, PAUSED_TC, NEW_TC, create_cycles, count_grants(q, from, vif.cycle),
+          SERVE_CYCLES);
+      if (count_grants(q, from, vif.cycle) == 0)
+        st.error($sformatf("QP %0d not granted in class %0d after it was created again", q,
+                           NEW_TC));
+    end
+
+    env.mac.pause[PAUSED_TC] = 1'b0;
+    released = vif.cycle;
+    env.wait_cycles(20_000);
+    foreach (qpns[i]) if (!moved.exists(qpns[i])) stayed.push_back(qpns[i]);
+    foreach (stayed[i])
+    if (count_grants(stayed[i], released, vif.cycle) != 0) served++;
+    else
+      st.error($sformatf("QP %0d of class %0d not granted after its class was released",
+                         stayed[i], PAUSED_TC));
+    foreach (env.tp.grant_log[g]) begin
+      vg_grant_rec_t r = env.tp.grant_log[g];
+      if (r.cycle < released) continue;
+      if (moved.exists(r.qpn) && r.tc != NEW_TC)
+        st.error($sformatf("QP %0d granted in class %0d after it moved to class %0d", r.qpn,
+                           r.tc, NEW_TC));
+      if (!moved.exists(r.qpn) && r.qpn >= FIRST && r.qpn < FIRST + COUNT && r.tc != PAUSED_TC)
+        st.error($sformatf("QP %0d of class %0d granted in class %0d", r.qpn, PAUSED_TC, r.tc));
+    end
+    $display("MEASURED: %0d of the %0d QPs left in class %0d granted within 20,000 cycles of its release",
+             served, stayed.size(), PAUSED_TC);
   endtask
 endclass

@@ -23,9 +23,10 @@ module tb_pacer;
   // interface specification allows 1,048,576 ns from the destroy, about 350,000 cycles.
   localparam int CREATE_CYCLES = 350_000;
 
-  // A destroy ends within 2 cycles per backlogged QP and this many more, from the cycle it
-  // reaches the pacer
-  localparam int DESTROY_CYCLES = 64;
+  // A destroy ends within this many cycles of reaching the pacer, whatever the backlog: the
+  // interface specification's 96 cycles from the trace record, less the 10 cycles of its way
+  // to the pacer and 4 from qp_done_o to the fall of CMD_BUSY
+  localparam int DESTROY_CYCLES = 82;
 
   // No latency is given for the first offer of an activated QP, so this bound is loose. It still
   // catches an activation that returning QPs starve.
@@ -207,7 +208,6 @@ module tb_pacer;
   int destroy_sent_cycle = 0;
   int destroy_latency_max = 0;
   int destroy_backlog = 0;
-  int destroy_bound_max = 0;
   int destroys_done = 0;
   int creates_done = 0;
   int destroy_state[5];
@@ -590,18 +590,14 @@ module tb_pacer;
     end
     if (cycle - destroy_sent_cycle > destroy_latency_max)
       destroy_latency_max = cycle - destroy_sent_cycle;
-    if (destroy_bound_on) begin
-      if (cycle - destroy_sent_cycle - 2 * destroy_backlog > destroy_bound_max)
-        destroy_bound_max = cycle - destroy_sent_cycle - 2 * destroy_backlog;
-      if (cycle - destroy_sent_cycle > 2 * destroy_backlog + DESTROY_CYCLES)
-        fail($sformatf(
-             "destroy of QP %0d took %0d cycles with %0d QPs backlogged, bound %0d",
-             q,
-             cycle - destroy_sent_cycle,
-             destroy_backlog,
-             2 * destroy_backlog + DESTROY_CYCLES
-             ));
-    end
+    if (destroy_bound_on && cycle - destroy_sent_cycle > DESTROY_CYCLES)
+      fail($sformatf(
+           "destroy of QP %0d took %0d cycles with %0d QPs backlogged, bound %0d",
+           q,
+           cycle - destroy_sent_cycle,
+           destroy_backlog,
+           DESTROY_CYCLES
+           ));
     destroying[q] = 1'b0;
     created[q] = 1'b0;
     done_cycle[q] = cycle;
@@ -1364,9 +1360,9 @@ module tb_pacer;
         "MEASURED: pacer destroys under corrections, slow QPs at most %.2f%% below their rates",
         100.0 * worst);
     $display(
-        "MEASURED: pacer destroys under corrections, report delay %0d: %0d destroys, longest %0d cycles, at most %0d cycles over 2 per backlogged QP (bound %0d); reports under the wait rule %0d, folded %0d, missed %0d, longest from acceptance to check %0d cycles",
-        report_delay, destroys_done, destroy_latency_max, destroy_bound_max, DESTROY_CYCLES,
-        rule_checked, rule_folded, rule_missed, rule_queued_max);
+        "MEASURED: pacer destroys under corrections, report delay %0d: %0d destroys, longest %0d cycles (bound %0d); reports under the wait rule %0d, folded %0d, missed %0d, longest from acceptance to check %0d cycles",
+        report_delay, destroys_done, destroy_latency_max, DESTROY_CYCLES, rule_checked,
+        rule_folded, rule_missed, rule_queued_max);
     if (rule_checked == 0) fail("no report fell under the wait rule");
     destroy_bound_on = 1'b0;
     wait_rule_on = 1'b0;
