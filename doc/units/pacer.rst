@@ -37,14 +37,14 @@ Structure
        the eligible lists
    * - ``vg_pacer_fine_family``
      - one family of fine slot lists (schedule inserts or cascades): slot words and flags,
-       append stage, the family's walk cursors, its queues toward the eligible lists and its
-       destroy unlink (two instances in ``vg_pacer_fine``)
+       append stage, the family's walk cursors and its queues toward the eligible lists (two
+       instances in ``vg_pacer_fine``)
    * - ``vg_pacer_coarse``
      - coarse calendar level and its cascade into the fine level's cascade family
    * - ``vg_pacer_list``
-     - next and prev tables of one family of lists, the links written at an append, and the
-       destroy unlink (one instance in each fine family, the coarse level and the eligible
-       level)
+     - next table of one family of lists and the links written at an append, and for the
+       eligible lists the prev table and the destroy unlink (one instance in each fine family,
+       the coarse level and the eligible level)
    * - ``vg_pacer_chase``
      - cursor engine that walks several linked sub-lists at one entry per cycle (used by the
        walk of each fine family and by the cascade)
@@ -67,7 +67,7 @@ Structure
      - prefetch queue and ring of one class, with the length, interval and correction updates
        of the queued entries (in ``vg_pacer_class``)
    * - ``vg_pacer_destroy``
-     - location table and destroy sequencer
+     - place table, stale marks and destroy sequencer
 
 Every list that must deliver an entry per cycle (fine slots, coarse slots, eligible lists) is
 split into ``CFG.sublists`` sub-lists that are appended in rotation and walked by separate
@@ -346,10 +346,10 @@ cascade waits a cycle.
 Each sub-list is a stack. An insert reads the slot word, pushes its QP in front of the next
 sub-list in rotation and writes the word back. A slot word holds a valid bit and the front
 QPN of each sub-list, 56 bits with four sub-lists. It is kept in two copies that are written
-together: the insert copy, read by inserts and by destroy, and the walk copy, read by the walk.
-A QP's own next word holds its class, its slot and sub-list, and the QP behind it. The QP at
-the back of a sub-list names itself. A push therefore writes the new QP's next word and the old
-front's prev word, and the slot word holds neither a class nor a tail. Entries of one slot and
+together: the insert copy, read by inserts, and the walk copy, read by the walk. A QP's own
+next word holds its class and the QP behind it. The QP at the back of a sub-list names itself.
+A push therefore writes only the new QP's next word, and the slot word holds neither a class
+nor a tail. Entries of one slot and
 sub-list leave newest first, which costs nothing because they all become due at the same slot
 boundary.
 
@@ -387,8 +387,7 @@ at most one. Coarse slot *j* is cascaded once the walk's claim pointer has reach
 slot *j* - 1, which is the first moment the fine ring covers all of *j*, and leaves half a ring
 of lead time (16,384 ns, 5,456 cycles). No append can reach the slot in that time, because an
 entry of slot *j* lies inside the fine ring by then and an entry beyond the horizon goes to
-slot *j* - 1. A destroy stops a cascade that is still reading its heads, and the cascade starts
-over afterwards.
+slot *j* - 1.
 
 The cascade reads the slot's heads, one sub-list per cycle, and starts its cursors in cycle 6,
 counted from the cycle of the first read. The chase serves a cursor that has a next entry
@@ -396,12 +395,22 @@ before one at its tail, so every next read starts early and the cursors hand out
 cycle to the end of the slot. Each entry goes, with its slot from the coarse link word, to the
 cascade family's append port. The last of n entries reaches that port in cycle n + 7, so a
 cascade of n entries takes n + 8 cycles and fits its lead time for n up to 5,448. A simulation
-check in ``vg_pacer_coarse`` holds every cascade to this figure, except one that a destroy
-stopped, one the fine level held back, and one whose slot lost entries to a destroy, which can
-leave its sub-lists uneven. In ``top_tx_throughput_dcqcn_settled``, with cascades of up to
+check in ``vg_pacer_coarse`` holds every cascade to this figure, except one that the fine
+level held back. In ``top_tx_throughput_dcqcn_settled``, with cascades of up to
 1,612 entries, every cascade took exactly n + 8 cycles. An entry still beyond the ring
 goes back to the last coarse slot of the horizon. That recirculation only happens beyond the
 coarse horizon and does not touch the schedule pipeline.
+
+A destroy never stops the walk or a cascade. It leaves a calendar entry of its QP where it
+is and marks the QP stale in the place table of ``vg_pacer_destroy``. The cascade drops a stale
+entry rather than hand it to the fine level, and the eligible lists' append drops one that the
+walk brings. Either drop clears the mark. The calendar keeps no prev words, because nothing
+unlinks from it. Every coarse slot is cascaded once per lap of the coarse ring, and an entry
+beyond the horizon comes round at the last slot, so a stale entry is gone at most 64 coarse
+slots (1,048,576 ns) after its destroy, as long as the walk keeps up with ``now``. For example,
+a QP at 1 Gb/s with 4 KB packets that is destroyed just after its grant has its entry about
+33 us ahead in a coarse slot. The cascade drops it 1 to 17 us later, when that slot is
+cascaded, and a create of the same QPN completes then.
 
 Eligible lists and prefetch
 ---------------------------
@@ -417,6 +426,16 @@ Two cycles later the entry is pushed into the class's prefetch queue. The credit
 push, load, free) is four cycles, which ``CFG.prefetch_depth`` = 4 just covers at one grant
 per cycle. A popped QP whose head length has become zero still goes through the prefetch queue
 and is sent back as idle by its head register.
+
+The eligible lists are doubly linked, so a destroy takes its QP out of its list in one unlink
+of five cycles. The first cycle reads the QP's next and prev words, which land in the third
+and name the class and sub-list. The fifth mends the neighbours, or the list's head and tail
+when the QP is at an end. Appends wait throughout. Pops wait in the first and third cycles,
+when the unlink owns the next table's read port or its output, and in the fourth and fifth
+only the list being mended waits. A pop of that list issued in the second cycle lands its new
+head in the fourth, so the mend in the fifth still sees whether the QP has become the head.
+From the flush until the destroy completes, the pop engine skips a sub-list whose head is the
+destroyed QP, and a pop of that QP already in flight is not pushed into the prefetch queue.
 
 Head loop
 ---------
@@ -667,9 +686,10 @@ grant:
    * - a positive correction for the head's QP is on its way
      - until the schedule pipeline has sent it
      - head register
-   * - a destroy
-     - from the freeze to the flush, bounded in the interface specification (Destroy time)
-     - destroy sequencer, which stops the walk and the pops
+   * - a destroy of a QP on an eligible list
+     - the unlink holds every pop for two cycles and the QP's list for two more, so a class
+       whose prefetch queue runs dry meanwhile loses up to 4 cycles to the refill
+     - eligible lists
    * - the walk lags behind ``now``
      - as long as the lag
      - walk
@@ -785,8 +805,9 @@ Tables
 
 All per-QP tables except the location table are ``vg_ram_1r1w`` (two-cycle registered read,
 a same-cycle read returns the old entry). A table read by two pipelines is kept in copies that
-are written together. Every family of linked lists keeps its next and prev tables in one
-``vg_pacer_list``, which also writes the links at an append and runs the destroy unlink.
+are written together. Every family of linked lists keeps its link tables in one
+``vg_pacer_list``, which also writes the links at an append and, for the eligible lists, runs
+the destroy unlink.
 
 .. list-table::
    :header-rows: 1
@@ -829,52 +850,52 @@ are written together. Every family of linked lists keeps its next and prev table
      - correction to a queued QP: 1 write
    * - fine slot word, insert and walk copies, one pair per family
      - 56 (four sub-lists of a valid bit and the front QPN)
-     - the family's inserts and unlinks
-     - insert copy by inserts and destroy, walk copy by the walk
+     - the family's inserts
+     - insert copy by inserts, walk copy by the walk
      - insert copy 1 read and both copies 1 write per fine insert, walk copy 1 read per slot
        (every 16 ns)
-     - destroy unlink: insert copy 1 read, both copies at most 1 write
+     - none
    * - slot flags
      - 1 per slot and family, in flops
      - set by the family's inserts, cleared by the walk's claim and by a pointer jump
      - inserts and the walk, with the slot word
      - with the slot word
      - none
-   * - fine next (two banks by the lowest QPN bit), fine prev, one set per family
-     - next 29 (QP behind, class, slot, sub-list), prev 13 (QP in front)
+   * - fine next (two banks by the lowest QPN bit), one per family
+     - 16 (QP behind, class)
      - the family's inserts
-     - next by the walk, prev by destroy
-     - next 1 write and 1 read, prev 1 write
-     - destroy unlink: next 2 reads and at most 1 write, prev 1 read and at most 1 write
-   * - coarse next, coarse prev
-     - 60 and 21
+     - the walk
+     - 1 write and 1 read
+     - none
+   * - coarse next
+     - 60
      - coarse appends
-     - next by the cascade, prev by destroy
-     - per packet that enters the coarse level: next 1 write and 1 read, prev 1 write
-     - destroy unlink: 1 read and at most 1 write each
+     - the cascade
+     - per packet that enters the coarse level: 1 write and 1 read
+     - none
    * - coarse head
      - 60, one entry per slot and sub-list (256)
-     - coarse appends that start a sub-list, unlinks of a head
-     - cascade, destroy
+     - coarse appends that start a sub-list
+     - cascade
      - none
-     - per cascade one read per sub-list; destroy unlink: 1 read, at most 1 write
+     - per cascade one read per sub-list
    * - eligible next, eligible prev
      - 13 and 18
      - eligible appends
      - next by the pop engine, prev by destroy
      - next 1 write and 1 read, prev 1 write
      - destroy unlink: 1 read and at most 1 write each
-   * - location
-     - 3 per QP, in flops
-     - appends to either fine family, the coarse level and the eligible lists, pops
-     - destroy
+   * - place
+     - 2 per QP, in flops
+     - the fine level's takes of inserts, eligible appends and drops, cascade drops, pops, the
+       destroy sequencer
+     - destroy sequencer, drop checks at the eligible append and the cascade, create check
      - up to three writes for different QPs
      - destroy: 1 read, 1 write
 
-The coarse and eligible prev words, and the fine next words, hold the list identity (slot or
-class, and sub-list) next to the link, so an unlink needs no other state than the location
-table. The location codes are none, fine (insert family), cascade (cascade family), coarse
-and eligible.
+The eligible prev words hold the list identity (class and sub-list) next to the link, so an
+unlink needs no other state than the place table. The place codes are neither, calendar,
+eligible and stale.
 
 .. list-table:: Register-file macros at the layout size (``make pnr-synth PNR_TOP=vg_pacer``)
    :header-rows: 1
@@ -892,18 +913,19 @@ and eligible.
    * - pacer in all
      - 107
 
-The slot words with their 33-bit lap tag took 96 macros before, and the pacer 136.
+The slot words with their 33-bit lap tag took 96 macros before, and the pacer 136. These
+figures predate the destroy rework, which removed the fine and coarse prev tables and narrowed
+the fine next words from 29 to 16 bits. The layout size has not been run on it.
 
-The location table (24,576 bits) is the one per-QP table that stays in flops, because it
-takes several writes for different QPs in one cycle and a 1R1W table has one write port. With
-the cascade family it has five write ports (two fine families, the coarse level, eligible
-appends and pops). Before the fine level had two families, we
-counted the writes at its ports in a run of ``pacer_throughput_class`` (8,192 QPs in one
-class, every head taken): three writes fell in one cycle (fine append, eligible append and
-pop) in 95,222 of 130,069 cycles. In ``pacer_throughput_spread`` two or three writes fell in
-77% of the cycles. To put it behind a write port,
-every list would have to record its own entries and exits per QP in tables of its own, which
-changes how destroy finds a QP and has not been done.
+The place table (16,384 bits) is the one per-QP table that stays in flops, because it takes
+several writes for different QPs in one cycle and a 1R1W table has one write port. It has four
+write ports (the fine level's take of an insert, the eligible append with its drops, the
+cascade's drops and the pops) and the sequencer's own write, and three reads by QPN for the
+drop and create checks. The location table that it replaced had three bits per QP and five
+write ports. For that table we counted the writes in a run of ``pacer_throughput_class``
+(8,192 QPs in one class, every head taken), before the fine level had two families. Three
+writes fell in one cycle (fine append, eligible append and pop) in 95,222 of 130,069 cycles,
+and in ``pacer_throughput_spread`` two or three writes fell in 77% of the cycles.
 
 Pipelines
 =========
@@ -1002,12 +1024,18 @@ Hazards
        on return by the pending-less-seen rule above. A QP with mixed packet lengths is
        therefore charged its true bytes.
    * - destroy while moves are in flight (design review, finding 1)
-     - every mover writes the location table, a cycle after its move. The sequencer stops the
-       walk, the cascade, the pops and the schedule pipeline, waits until all of them are
-       idle and every location write has landed, reads the location and unlinks the QP from
-       that list, and flushes it from the head unit. The stop ends with the flush. The
-       destroy ends once the returns that were past the wait buffer at the flush have reached
-       the schedule pipeline (returns of a destroyed QP, below)
+     - the place table says whether a QP is in the calendar (from the fine level's take of its
+       insert to the eligible append), on an eligible list, or neither. Each move writes it a
+       cycle late. The sequencer flushes the QP from the head unit, stops the schedule
+       pipeline until the fine level has taken every insert, and reads the table a cycle
+       later. From the flush on, the QP is not popped and its entries are dropped at the
+       eligible append, so no move of it is still on its way at the read. A QP on an
+       eligible list is unlinked, and a QP in the calendar is marked stale. The walk, the
+       cascade and the other pops keep running. The schedule pipeline starts again after the
+       unlink, and the destroy ends once the returns that were past the wait buffer at the
+       flush have reached it (returns of a destroyed QP, below)
+   * - a destroyed QP popped just before the flush
+     - the prefetch push of that pop is dropped by a QPN compare while the sequencer runs
    * - destroy of a presented grant
      - the flush drops ``head_valid_o`` in the cycle after it. A take in the flush cycle is a
        grant and is counted.
@@ -1033,8 +1061,17 @@ Hazards
      - the first is folded and ends any wait. Later ones are corrections through the
        schedule pipeline.
    * - stale link words of a destroyed QP (design review, finding 6)
-     - lists are doubly linked, so the unlink mends both neighbours and the list's head and
-       tail, and a re-created QP starts from no list
+     - the eligible lists are doubly linked, so the unlink mends both neighbours and the
+       list's head and tail. A stale calendar entry keeps its link words until the cascade or
+       the append drops it, and a create of the same QPN waits in the hold queue of
+       ``vg_pacer`` until then, so one QPN is never linked twice. Simulation checks in
+       ``vg_pacer_destroy`` report a calendar insert of a QP that is not in the state
+       "neither", and any other move from a place the QP was not in.
+   * - a QP on the eligible list of a paused class whose prefetch queue is full is destroyed
+       and created again in another class
+     - the unlink needs no pop, so the destroy completes in its usual time. The QP had no
+       calendar entry, so the create does not wait, and its activation starts the QP in its
+       new class's lists with fresh link words.
    * - a fast QP among slow ones of its class (design review, finding 3)
      - the ring, with turns counted as described above
    * - a QP held back by pause or by the arbiter
@@ -1079,7 +1116,7 @@ offered when that slot has passed. By then the corrected *d* is in the past and 
 the next take absorbs the correction. The wait buffer keeps this from happening to the report
 that follows a grant when it comes within 96 cycles and the buffer has room, but a later
 report, or one for a QP that was too close to its departure to wait, still meets it. Placing
-the QP again at its corrected slot does not work, because the next and prev tables are
+the QP again at its corrected slot does not work, because the next tables are
 indexed by QPN and a second placement in the same family of lists overwrites the links that
 the old one still needs. That fix needs an unlink from a fine or coarse sub-list that runs
 beside the walk and the appends, and has not been built.
@@ -1200,20 +1237,31 @@ After these changes no failing path started or ended in the calendar or destroy 
 whose worst slacks were +73.6 ps (``u_coarse``), +168.4 ps (``u_fine``) and +560.1 ps
 (``u_destroy``).
 
+The destroy that leaves calendar entries in place removed the location read and the unlink
+requests into the calendar, so the paths from ``u_destroy.qpn`` in the table above are gone.
+It adds three reads of the place table by QPNs that are not registered in front of it: the
+walk's merge output at the eligible append, the head of the cascade FIFO, and a waiting create
+in ``vg_pacer``. Each selects 2 bits out of 16,384 in front of a drop or hold decision, and
+the append's drop also reaches ``app_ready_o`` back into the merge. The eligible level gains a
+13-bit compare of every sub-list head with the destroyed QPN in front of the pop select. This
+RTL has not been through synthesis. If the append's read does not fit, it can move a stage
+up, onto the heads of the four queues that the merge picks from.
+
 What the one-cycle delays change
 --------------------------------
 
-Every move is written to the location table one cycle after the list took or handed out the
-QP. The write stage holds one move per mover, and the destroy sequencer counts the lists as
-drained only once it is empty. A destroy then reads the table in one cycle (``ST_LOCATE``)
-and unlinks in the next, one cycle later than before. The sequencer reads the table only after
-the lists have drained, and no list moves from then until the unlink is done. The unlink
-therefore finds the QP where a direct read in the cycle after the drain would have, and a
-destroy takes one cycle longer. Simulation checks in ``vg_pacer_destroy`` report any move in
-the cycle the lists drained, and any append or pop other than an eligible append while the
-sequencer locates and unlinks. Since the write
-stage keeps the order of the moves, two moves of one QP in consecutive cycles still land in
-order.
+Every move is written to the place table one cycle after the list took or handed out the QP.
+A destroy reads the table one cycle after the schedule pipeline has drained (``ST_LAND``), so
+the take of its last insert has landed, and acts on it in the next (``ST_LOCATE``). Moves of
+the destroyed QP itself have stopped by then, because from the flush on it is not popped and
+its entries at the eligible append are dropped. Other QPs keep moving, and their writes do not
+touch its entry. A drop by the QPN compare can still land between the read and the stale mark,
+so the mark is written only where the entry still says calendar, tested in place. The random
+destroys of ``pacer_proof_unlink`` found that case, where a mark written from the read alone
+left a stale mark with no entry behind it and the next create of the QPN waited for ever.
+Simulation checks in ``vg_pacer_destroy`` report a move from a place the QP
+was not in, two moves of one QP in a cycle, a calendar insert while the sequencer reads the
+table, and a pop of the QP being destroyed.
 
 A walk cursor's next-table read returns two cycles after it was issued. The cursor it belongs
 to, and the bank it returns on, are now decoded and registered in the first of these cycles
@@ -1312,6 +1360,9 @@ the destroy sequencer or the schedule pipeline among the 200 worst endpoints. Th
 sequencer's worst path had +686.7 ps and the schedule pipeline's +151.6 ps. The layout
 estimate was +41.5 ps, and its list of paths holds the flush compare from ``u_destroy.qpn``
 through the pick into the buffer's rotation pointer at +74.7 ps. The area was 265,143.6 um2.
+The flush now comes two cycles after the destroy reaches the sequencer, ahead of the drain of
+the schedule pipeline, from the same registered QPN, so the compare paths are unchanged. That
+RTL has not been through synthesis either.
 
 Walk lag
 --------
