@@ -699,7 +699,7 @@ With every QP backlogged, in one class or spread over classes, and at 64-byte an
 payloads, a grant is presented in every cycle in which the transport is ready and no CNP is
 sent. A single QP at 400 Gb/s with 162-byte packets is granted on consecutive cycles while it
 is due. QPs of one class take turns: a QP is granted again ahead of other QPs of its class
-only while no other QP of the class is eligible. This holds through destroys too.
+only while no other QP of the class is eligible.
 
 
 Notification point
