@@ -192,7 +192,7 @@ module vg_pacer_elig
   end
 
   // A sub-list whose head is being destroyed is not popped, so that the unlink finds the QP
-  // where the location table says it is
+  // where the place table says it is
   logic [NUM_TC-1:0][SUB_SLOTS-1:0] head_dying;
   logic ul_walk_hold;
   logic ul_list_hold;
