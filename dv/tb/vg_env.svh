@@ -116,6 +116,8 @@ class vg_env;
   endtask
 
   // Commands
+  localparam longint unsigned CREATE_WAIT_CYCLES = 350_000;
+
   task automatic command(int unsigned op, int unsigned qpn, int unsigned tc,
                          output vg_pkg::vg_status_e status, input bit check_done = 1'b1);
     logic [31:0] value;
@@ -129,6 +131,10 @@ class vg_env;
     cmd_busy_sample = cmd_performed;
     cmd_done_sample = 0;
     limit = vif.cycle + 4 * st.num_qp + 4000;
+
+    // Interface specification, section Destroy time: a create may wait up to 1,048,576 ns for a
+    // calendar entry of the QPN's last destroy
+    if (op == regs.OP_CREATE) limit += CREATE_WAIT_CYCLES;
     do begin
       axi.read(regs.CMD_STATUS, value);
 
