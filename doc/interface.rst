@@ -143,85 +143,83 @@ send queue changes: when a packet arrives at an empty queue, after every grant t
 a new head, and when the queue becomes empty (``len`` = 0). ``len`` is the length of the
 head packet in bytes as counted against the rate (bytes on the wire), 1 to 16,383.
 
-A report sets the QP's head length. That length stays in force for every following grant of
-the QP until the next report. A report with ``len`` = 0 makes the QP empty; it is granted no
-more until a report with a non-zero length. A grant that reaches a QP which has become empty
-in the transport, inside the latency of that report, is dropped by the transport, and the
-block has charged its length all the same.
+A report sets the QP's head length, which stays in force for every following grant of the QP
+until the next report. A report with ``len`` = 0 makes the QP empty, and it is granted no more
+until a report with a non-zero length. A grant that reaches a QP which has become empty in the
+transport is dropped by the transport and gets no report, and the block has charged its
+length all the same.
 
-``adj`` corrects the charge of an earlier grant. When the transport has sent a packet of a
-different length than the grant charged (because a report was still in flight), it adds the
-difference (sent minus charged, in bytes, -16,383 to +16,383) to the ``adj`` field of its
-next report for that QP. The block moves the QP's next departure by ``adj`` times the QP's
-per-byte interval. A transport that always reports before the next grant can leave ``adj``
-at zero.
+``adj`` corrects the charge of earlier grants. When the transport has sent a packet of a
+different length than its grant charged, it adds the difference (sent minus charged, in bytes,
+-16,383 to +16,383) to the ``adj`` field of its next report for that QP. The block moves the
+QP's departure by ``adj`` times the QP's per-byte interval.
 
-``bl_ready_o`` is high except while the pacer's report path is full; the transport must hold
-the report until it is accepted. Reports, creates and destroys wait in one queue in arrival
-order, and ``bl_ready_o`` is low while three or more entries wait, which happens only while
-reports wait behind earlier activations. A new head length applies to every grant presented
-from six cycles after the report is accepted. A grant already presented keeps the length it
-shows until it is taken and is charged that length. A report whose length differs from the head length in force by
-``n`` bytes with ``n x I`` of 128 ns or more keeps the QP from being newly presented, from the
-cycle after it leaves the input queue until the length is applied (``I`` as in section
-Grants). A smaller change does not hold the QP when ``n x I`` is below 64 ns, and may in
-between. The pacer's schedule pipeline takes one operation per cycle. While
-QPs returning from their class head registers and activations or corrections both wait, it
-gives activations and corrections three issue slots in eight and the returning QPs the other
-five. A correction gets five slots in eight instead when the report the pipeline took before
-it was also a correction, so that the reports queued behind the activations of a cold start
-can drain. A report then waits at most three issue slots for its turn, and a returning QP
-waits at most three issue slots in a row, not counting creates and destroys.
+The transport must keep to this contract:
 
-The report that follows a grant normally finds its QP waiting in the pacer's return path. A
-QP that leaves its class head register after a grant waits there for that report if its next
-departure, with the grant charged at ``len``, lies at least 384 ns ahead. The check takes the
-interval's mantissa at its lowest value, so a departure up to twice that far ahead may not
-qualify. The block then charges the grant ``len + adj`` bytes before it places the QP again,
-and the correction takes effect two cycles after the report is accepted when nothing waits
-ahead of it in the input queue. If ``len + adj`` is negative, the departure moves back by that
-many bytes' worth. Such a grant costs the schedule pipeline one operation.
+* The report that follows a grant is sent within R = 64 cycles of the grant's acceptance,
+  not counting cycles in which ``bl_ready_o`` is low.
+* A report states the true length of the new head. ``adj`` is therefore non-zero only for a
+  grant taken while a report of its QP was still owed, and a transport that always reports
+  before the next grant leaves it at zero.
 
-The wait is timed from the grant and ends 96 cycles after the cycle the grant is accepted. A
-report accepted while the QP waits extends the wait until the report has left the input queue,
-to at most 64 cycles after the report was accepted. A QP that leaves its class head register at
-the grant, rather than being presented again from it, starts to wait within 9 cycles of the
-grant (2 when no other class's QP leaves at the same time). For such a QP a report accepted
-from 9 to 95 cycles after the grant is folded if it leaves the input queue within 62 cycles of
-being accepted, however many reports are queued ahead of it. For any QP that waits, a report
-accepted within 95 cycles of the grant is folded if it leaves the input queue within 94 cycles
-of the grant. The issue slots that activations and corrections get keep reports well inside
-these limits, except while a destroy stops the schedule pipeline. A QP that leaves
-its class head register 96 or more cycles after its last grant does not wait. The buffer holds
-64 QPs, and a QP does not wait when 60 or more are in use or when its class is unlimited. A
-destroy ends the wait of the destroyed QP only. A report that meets its QP on the way into the
-buffer, or stored there without waiting, is folded in the same way. Only the first report for a
-QP on its way back is folded.
+The transport must hold a report until it is accepted. Reports, creates and destroys wait in
+one queue in arrival order, and ``bl_ready_o`` is low while three or more entries wait, which
+happens only while reports wait behind earlier activations. A report reaches the pacer's
+check F = 2 cycles after its acceptance when nothing waits ahead of it.
 
-A correction that does not find its QP waiting moves the QP's departure when the schedule
-pipeline applies it, and the grant costs that pipeline a second operation. Activations and
-corrections reach it in the order their reports were accepted, and at most ten wait ahead of
-a report when it is accepted. A correction is therefore applied about eight cycles after its
-report is accepted when nothing waits ahead of it, and never more than 52 cycles after,
-not counting cycles in which the schedule pipeline issues nothing or takes a create or
-destroy. A QP held in a class head register takes the correction two cycles after the
-schedule pipeline. A negative correction that arrives after the QP's next grant was taken
-moves the departure that follows that grant.
+A new head length applies to every grant presented from six cycles after the report is
+accepted, and a grant already presented is charged the length it shows. A change of ``n``
+bytes with ``n x I`` of 128 ns or more keeps the QP from being newly presented from the cycle
+after the report leaves the input queue until the length is applied (``I`` as in section
+Grants). One below 64 ns never holds the QP.
 
-A positive correction whose ``adj x I`` is 128 ns or more keeps its QP from being newly
-presented, from the cycle after its report leaves the input queue until the correction has
-reached the QP's departure. A smaller positive correction can be overtaken by a grant, and one
-below 64 ns never holds the QP by itself. The block charges it in the departure that follows
-the QP's first grant taken 54 or more cycles after the report is accepted at the latest
-(cycles counted as above). That grant and the ones before it can come up to the correction's ``adj x I`` before *D* (section
-Grants), and from the QP's next grant on *D* holds again. ``I`` is the interval of the table
-in section Grants. Several such corrections still to be charged add up. For example, a QP at
-400 Gb/s with 162- and 226-byte packets alternating gets a correction of 64 bytes (about
-1.3 ns) after nearly every grant, and each is charged one grant late.
+A QP owes a report for every grant whose report has not yet reached the check. A report with
+``len`` = 0 clears what the QP owes. When a QP leaves its class head register while it owes
+reports, it waits in the pacer's return path until the last of them has reached the check.
+Every report of the QP that reaches it from the class head register to the end of the wait is
+folded, and the QP is placed once, with its last grant charged ``len`` plus the sum of the
+folded ``adj``. A negative sum moves the departure back by that many bytes' worth.
 
-A report for a QPN at or above ``num_qp``, for a QP that is
-not created, or whose ``tc`` differs from the QP's class is dropped and counted (`Port drop
-counters`_).
+The wait is timed from the QP's last grant and ends 96 cycles after it, or 64 cycles after
+the acceptance of a report that arrived while the QP was already waiting, if that is later.
+A report accepted within 95 cycles of the grant is therefore folded if it reaches the check
+within 96 cycles of the grant, or within 64 cycles of its acceptance in the second case. A QP
+that leaves its class head register 96 or more cycles after its last grant does not wait.
+
+Every wait also ends at a deadline, so that waiting costs the QP no rate. The deadline lies
+after the departure that the grant gives at ``len`` by the class ``allowance_ns`` less 80 ns,
+and by at most 144 ns. The pacer takes that departure from below, up to 12.5% of
+``len x I`` and 32 ns early. A QP
+whose departure has passed when its wait ends goes straight to its eligible list. A QP of an
+unlimited class does not wait, a QP can pass without waiting while the return path is full,
+and a destroy ends the wait of the destroyed QP only.
+
+A correction that does not meet its QP moves the QP's departure within 52 cycles of the
+report's acceptance, not counting cycles in which the pacer's schedule pipeline issues nothing
+or takes a create or destroy, and a QP held in a class head register two cycles later. A
+negative one that arrives after the QP's next grant was taken moves the departure after that
+grant. A positive one whose ``adj x I`` is 128 ns or more keeps its QP from being newly
+presented from the cycle after its report leaves the input queue until it has reached the
+departure. A smaller one can be overtaken, and one below 64 ns never holds the QP. It is
+charged at the latest in the departure that follows the QP's first grant taken 54 or more
+cycles after the report is accepted (cycles counted as above), and until then the QP's grants
+can come up to its ``adj x I`` before *D* (section Grants).
+
+Under the contract, and while ``bl_ready_o`` stays high, every report reaches the check within
+R + F = 66 cycles (198 ns) of its grant. A QP whose wait can last that long waits for all its
+reports, and each correction lands in the departure of the grant it belongs to, so the window
+rate holds to its target. At the reset allowance of 256 ns that is every QP granted on time
+whose ``len x I`` is at least 98 ns, which covers 162-byte packets up to 13 Gb/s. A QP whose
+gap is shorter than its report latency, or that its class head register keeps, is granted
+again before its correction arrives, and the correction is charged in a later departure than
+its own. Its ``|adj|`` bytes can then fall on the wrong side of a window's end, and each
+correction still uncharged there changes that window's rate by at most
+``|adj| / (rate x 100 us)``. For example, a QP at 400 Gb/s with 162- and
+226-byte packets alternating gets corrections of 64 bytes, each worth at most 0.0013% of a
+window.
+
+A report for a QPN at or above ``num_qp``, for a QP that is not created, or whose ``tc``
+differs from the QP's class is dropped and counted (`Port drop counters`_).
 
 Grants
 ------
