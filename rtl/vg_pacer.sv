@@ -190,6 +190,7 @@ module vg_pacer
   logic fold_valid;
   logic [QPN_W-1:0] fold_qpn;
   logic signed [ADJ_W-1:0] fold_adj;
+  logic fold_empty;
   logic fold_hit;
   logic rep_valid;
   logic rep_ready;
@@ -228,6 +229,7 @@ module vg_pacer
       .fold_valid_o      (fold_valid),
       .fold_qpn_o        (fold_qpn),
       .fold_adj_o        (fold_adj),
+      .fold_empty_o      (fold_empty),
       .fold_hit_i        (fold_hit),
       .rep_valid_o       (rep_valid),
       .rep_ready_i       (rep_ready),
@@ -482,6 +484,7 @@ module vg_pacer
       .fold_valid_i  (fold_valid),
       .fold_qpn_i    (fold_qpn),
       .fold_adj_i    (fold_adj),
+      .fold_empty_i  (fold_empty),
       .fold_hit_o    (fold_hit),
       .accept_valid_i(bl_valid_i && bl_ready_o),
       .accept_qpn_i  (bl_i.qpn),

@@ -1,7 +1,7 @@
 // Head unit of the pacer: one head register per class, and the path that returns QPs
 // leaving a head to the schedule pipeline. A leaving QP is parked in its class's release
-// register, picked in rotation, may wait in the wait buffer for the report of its last
-// grant, and is charged for that grant ((len + adj) x interval) on the way.
+// register, picked in rotation, may wait in the wait buffer for the reports it is owed, and
+// is charged for its last grant with every correction that met it ((len + adj) x interval).
 module vg_pacer_head
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -52,6 +52,7 @@ module vg_pacer_head
     input  logic                    fold_valid_i,
     input  logic        [QPN_W-1:0] fold_qpn_i,
     input  logic signed [ADJ_W-1:0] fold_adj_i,
+    input  logic                    fold_empty_i,
     output logic                    fold_hit_o,
 
     // Reports accepted at the pacer's port
@@ -133,9 +134,8 @@ module vg_pacer_head
         .rel_seen_o(rel_new[cls].seen)
     );
     assign rel_new[cls].taken = '0;
-    assign rel_new[cls].owed = 1'b0;
-    assign rel_new[cls].folded = 1'b0;
-    assign rel_new[cls].adj = '0;
+    assign rel_new[cls].owed  = '0;
+    assign rel_new[cls].adj   = '0;
   end
 
   // Release registers, drained in rotation
@@ -177,34 +177,54 @@ module vg_pacer_head
   end
 
   // Reports owed to the head's QP
-  // A QP that the head keeps after a take can leave later without a take, before the report
-  // of its grant has come. We note the last QP taken in each class until its report passes
-  // the check, so that such a QP can wait for the report as well.
-  logic [NUM_TC-1:0] taken;
+  // A QP that the head keeps after a take can be taken again, and can leave later without a
+  // take, before the reports of its grants have come. We count the takes of the last QP
+  // taken in each class until their reports pass the check, so that the QP waits for all of
+  // them when it leaves. A report with len = 0 clears the count, since a grant that the
+  // transport drops gets no report.
+  logic [NUM_TC-1:0][OWED_W-1:0] owed;
   logic [NUM_TC-1:0][QPN_W-1:0] taken_qpn;
   logic [NUM_TC-1:0][WAIT_STAMP_W-1:0] taken_stamp;
   logic [WAIT_STAMP_W-1:0] wait_stamp;
   logic [NUM_TC-1:0] class_take;
-  logic [NUM_TC-1:0] reported;
+  logic [NUM_TC-1:0][OWED_W-1:0] owed_head;
+  logic [NUM_TC-1:0][OWED_W-1:0] owed_left;
   vg_pc_rel_t [NUM_TC-1:0] rel_owed;
   logic [NUM_TC-1:0] rel_hit;
   logic [NUM_TC-1:0] rel_new_hit;
   vg_pc_rel_t [NUM_TC-1:0] rel_now;
   logic wait_hit;
 
+  function automatic logic [OWED_W-1:0] owed_plus(input logic [OWED_W-1:0] count, input logic take);
+    return (take && count != '1) ? count + OWED_W'(1) : count;
+  endfunction
+
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
+      logic [OWED_W-1:0] noted;
+      logic [OWED_W-1:0] leaving;
+
       class_take[cls] = take_i && (take_tc_i == TC_W'(cls));
-      reported[cls] = fold_valid_i && (fold_qpn_i == taken_qpn[cls]);
-      rel_owed[cls] = rel_new[cls];
-      rel_owed[cls].taken = class_take[cls] ? wait_stamp : taken_stamp[cls];
-      rel_owed[cls].owed = class_take[cls] ||
-          (taken[cls] && !reported[cls] && (taken_qpn[cls] == rel_new[cls].qpn));
+
+      // Count of the head's QP after this cycle's report and take
+      noted = (fold_valid_i && fold_qpn_i == taken_qpn[cls]) ? owed_after(owed[cls], fold_empty_i) :
+          owed[cls];
+      owed_head[cls] = (class_take[cls] && head_o[cls].qpn != taken_qpn[cls]) ?
+          OWED_W'(1) : owed_plus(noted, class_take[cls]);
+
+      // Count of a QP leaving the head, folded with a report that meets it on the way in
+      leaving = (taken_qpn[cls] == rel_new[cls].qpn) ? owed[cls] : '0;
       rel_new_hit[cls] = fold_valid_i && rel_valid[cls] && (rel_new[cls].qpn == fold_qpn_i);
       if (rel_new_hit[cls]) begin
-        rel_owed[cls].owed = 1'b0;
-        rel_owed[cls].folded = 1'b1;
-        rel_owed[cls].adj = fold_adj_i;
+        leaving = owed_after(leaving, fold_empty_i);
+      end
+      owed_left[cls] = owed_plus(leaving, class_take[cls]);
+
+      rel_owed[cls] = rel_new[cls];
+      rel_owed[cls].taken = class_take[cls] ? wait_stamp : taken_stamp[cls];
+      rel_owed[cls].owed = owed_left[cls];
+      if (rel_new_hit[cls]) begin
+        rel_owed[cls].adj = ADJ_SUM_W'(fold_adj_i);
       end
     end
   end
@@ -214,13 +234,12 @@ module vg_pacer_head
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
       rel_killed[cls] = flush_i && rel_full[cls] && (rel_reg[cls].qpn == flush_qpn_i);
-      rel_hit[cls] = fold_valid_i && rel_full[cls] && !rel_reg[cls].folded &&
-                     (rel_reg[cls].qpn == fold_qpn_i);
+      rel_hit[cls] = fold_valid_i && rel_full[cls] && (rel_reg[cls].qpn == fold_qpn_i) &&
+          adj_fits(rel_reg[cls].adj, fold_adj_i);
       rel_now[cls] = rel_reg[cls];
       if (rel_hit[cls]) begin
-        rel_now[cls].owed = 1'b0;
-        rel_now[cls].folded = 1'b1;
-        rel_now[cls].adj = fold_adj_i;
+        rel_now[cls].owed = owed_after(rel_reg[cls].owed, fold_empty_i);
+        rel_now[cls].adj  = rel_reg[cls].adj + ADJ_SUM_W'(fold_adj_i);
       end
     end
   end
@@ -229,15 +248,13 @@ module vg_pacer_head
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken <= '0;
+      owed <= '0;
     end else begin
       for (int cls = 0; cls < NUM_TC; cls++) begin
         if (rel_valid[cls]) begin
-          taken[cls] <= 1'b0;
-        end else if (class_take[cls]) begin
-          taken[cls] <= 1'b1;
-        end else if (reported[cls]) begin
-          taken[cls] <= 1'b0;
+          owed[cls] <= '0;
+        end else begin
+          owed[cls] <= owed_head[cls];
         end
       end
     end
@@ -265,13 +282,22 @@ module vg_pacer_head
   vg_pc_leave_t leave;
   logic wait_reading;
 
+  logic [NUM_TC-1:0][SLOT_W-1:0] floor_slot;
+
   assign pipe_room = (ret_count <= RET_CNT_W'(RET_DEPTH - STAGES - 3));
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      floor_slot[cls] = floor_i[cls][DEP_W-1:SLOT_LSB];
+    end
+  end
 
   vg_pacer_wait #(
       .CFG(CFG)
   ) u_wait (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .floor_slot_i  (floor_slot),
       .now_slot_i    (now_slot_i),
       .stamp_o       (wait_stamp),
       .flush_i       (flush_i),
@@ -279,11 +305,13 @@ module vg_pacer_head
       .accept_valid_i(accept_valid_i),
       .accept_qpn_i  (accept_qpn_i),
       .arrive_valid_i(pick_valid),
+      .arrive_cls_i  (pick),
       .arrive_i      (rel_now[pick]),
       .arrive_room_o (wait_room),
       .fold_valid_i  (fold_valid_i),
       .fold_qpn_i    (fold_qpn_i),
       .fold_adj_i    (fold_adj_i),
+      .fold_empty_i  (fold_empty_i),
       .fold_hit_o    (wait_hit),
       .leave_room_i  (pipe_room),
       .leave_valid_o (leave_valid),
@@ -300,7 +328,7 @@ module vg_pacer_head
   localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
   localparam int unsigned MANT_HIGH_W = IVL_MANT_W - MANT_LOW_W;
   localparam int unsigned LOW_W = DEP_W / 2;
-  localparam int unsigned CHARGE_LEN_W = LEN_W + 1;
+  localparam int unsigned CHARGE_LEN_W = LEN_W + 2;
 
   logic [STAGES:1] stage_valid;
   logic [CHARGE_LEN_W+MANT_HIGH_W-1:0] product_high;

@@ -38,24 +38,31 @@ package vg_pacer_pkg;
 
   // Wait buffer of the return path
   // A report 40 cycles late passes the check 43 cycles after the take, and the wait leaves
-  // room for 60 cycles and some queueing. A QP waits only if its departure lies far enough
-  // ahead to cover the wait and the way into the calendar (384 ns).
+  // room for 60 cycles and some queueing. A wait also ends WAIT_LATE_SLOTS after the QP's
+  // departure, or earlier when the class allowance less WAIT_SPARE_SLOTS is shorter, so that
+  // a QP placed at the end of its wait is still presented inside its allowance.
   localparam int unsigned WAIT_DEPTH = 64;
   localparam int unsigned WAIT_CYCLES = 96;
-  localparam int unsigned WAIT_AHEAD_SLOTS = 24;
+  localparam int unsigned WAIT_LATE_SLOTS = 9;
+  localparam int unsigned WAIT_SPARE_SLOTS = 5;
 
   // A report accepted for a waiting QP keeps it waiting until the report is checked, for at
   // most WAIT_QUEUED_CYCLES. The cycle stamp must hold the longest wait.
   localparam int unsigned WAIT_QUEUED_CYCLES = 64;
   localparam int unsigned WAIT_STAMP_W = 8;
 
+  // Reports owed to a QP on its way back, and the sum of the corrections folded into it.
+  // Folds stop at the sum's range and the rest take the schedule pipeline.
+  localparam int unsigned OWED_W = 3;
+  localparam int unsigned ADJ_SUM_W = ADJ_W + 1;
+
   // Returns between the wait buffer's read and the schedule pipeline, at most 18
   localparam int unsigned RET_AHEAD_W = 5;
 
   // QP on its way from a head register to the charge stages, with what its return needs.
-  // owed marks a QP granted in its head visit whose report has not yet passed the report
-  // check, and folded one whose report has passed and left its adj here. taken is the wait
-  // buffer's cycle stamp of the QP's last take.
+  // owed counts the grants of the QP whose reports have not yet passed the report check, and
+  // adj sums the corrections of those that have. taken is the wait buffer's cycle stamp of
+  // the QP's last take.
   typedef struct packed {
     logic [QPN_W-1:0] qpn;
     logic [WAIT_STAMP_W-1:0] taken;
@@ -63,9 +70,8 @@ package vg_pacer_pkg;
     logic [LEN_W-1:0] len;
     vg_ivl_t ivl;
     logic signed [PEND_W-1:0] seen;
-    logic owed;
-    logic folded;
-    logic signed [ADJ_W-1:0] adj;
+    logic [OWED_W-1:0] owed;
+    logic signed [ADJ_SUM_W-1:0] adj;
   } vg_pc_rel_t;
 
   // QP leaving the wait buffer. The charge is len + adj bytes, which a report can make
@@ -75,10 +81,23 @@ package vg_pacer_pkg;
     logic [QPN_W-1:0] qpn;
     logic [DEP_W-1:0] base;
     logic negative;
-    logic [LEN_W:0] len;
+    logic [LEN_W+1:0] len;
     vg_ivl_t ivl;
     logic signed [PEND_W-1:0] seen;
   } vg_pc_leave_t;
+
+  // Fold of one correction into a sum, refused when the sum would leave its range
+  function automatic logic adj_fits(input logic signed [ADJ_SUM_W-1:0] sum,
+                                    input logic signed [ADJ_W-1:0] adj);
+    logic signed [ADJ_SUM_W:0] wide;
+    wide = $signed({sum[ADJ_SUM_W-1], sum}) + (ADJ_SUM_W + 1)'(adj);
+    return wide[ADJ_SUM_W] == wide[ADJ_SUM_W-1];
+  endfunction
+
+  function automatic logic [OWED_W-1:0] owed_after(input logic [OWED_W-1:0] owed,
+                                                   input logic empty);
+    return (empty || owed == '0) ? '0 : owed - OWED_W'(1);
+  endfunction
 
   // Report path to the schedule pipeline
   typedef struct packed {

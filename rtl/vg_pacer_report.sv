@@ -1,10 +1,11 @@
 // Backlog-report path of the pacer. Each report is checked against the QP's head-length
 // entry (created, class, length), the entry is rewritten, and the result goes three ways:
 // an activation or correction to the schedule pipeline, a length update to the queued
-// entries of the head unit, and the drop counters. A correction for a QP that waits in the
-// return path for this report is folded in there and never reaches the schedule pipeline. Creates and destroys from the
-// reciprocal unit share the same read-modify-write pipeline, in arrival order with reports,
-// through a short queue that keeps the report port open while a create takes the pipeline.
+// entries of the head unit, and the drop counters. A correction that meets its QP in the
+// return path is folded there and never reaches the schedule pipeline. Creates and destroys
+// from the reciprocal unit share the same read-modify-write pipeline, in arrival order with
+// reports, through a short queue that keeps the report port open while a create takes the
+// pipeline.
 module vg_pacer_report
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -44,6 +45,7 @@ module vg_pacer_report
     output logic                    fold_valid_o,
     output logic        [QPN_W-1:0] fold_qpn_o,
     output logic signed [ADJ_W-1:0] fold_adj_o,
+    output logic                    fold_empty_o,
     input  logic                    fold_hit_i,
 
     // Activations and corrections
@@ -283,6 +285,7 @@ module vg_pacer_report
   assign fold_valid_o = good_report;
   assign fold_qpn_o = op_s2.qpn;
   assign fold_adj_o = op_s2.adj;
+  assign fold_empty_o = (op_s2.len == '0);
 
   always_comb begin
     rep_data = '0;

@@ -1,9 +1,8 @@
-// Wait buffer of the pacer's return path. A QP charged for a grant and due well ahead waits
-// here for the report that follows the grant, so the report's correction can be folded into
-// the length charged before the departure is worked out. The wait runs WAIT_CYCLES from the
-// take, and longer while a report for the QP is in the report path's input queue. A QP whose
-// report does not come in time, or that would gain nothing by waiting, leaves as a plain
-// return.
+// Wait buffer of the pacer's return path. A QP that leaves its head with reports still owed
+// waits here until they have passed the report check, and every correction that meets it is
+// added to the length charged before the departure is worked out. The wait runs WAIT_CYCLES
+// from the take, longer while a report for the QP is in the report path's input queue, and
+// never past a deadline a little after the QP's departure, so waiting costs it no rate.
 module vg_pacer_wait
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -17,7 +16,8 @@ module vg_pacer_wait
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [      SLOT_W-1:0] now_slot_i,
+    input logic [NUM_TC-1:0][SLOT_W-1:0] floor_slot_i,
+    input logic [SLOT_W-1:0] now_slot_i,
     output logic [WAIT_STAMP_W-1:0] stamp_o,
 
     // Destroy flush of one QP
@@ -29,14 +29,16 @@ module vg_pacer_wait
     input logic [QPN_W-1:0] accept_qpn_i,
 
     // QPs picked from the release registers
-    input  logic       arrive_valid_i,
-    input  vg_pc_rel_t arrive_i,
-    output logic       arrive_room_o,
+    input  logic                  arrive_valid_i,
+    input  logic       [TC_W-1:0] arrive_cls_i,
+    input  vg_pc_rel_t            arrive_i,
+    output logic                  arrive_room_o,
 
     // Report at the check stage of the report path
     input  logic                    fold_valid_i,
     input  logic        [QPN_W-1:0] fold_qpn_i,
     input  logic signed [ADJ_W-1:0] fold_adj_i,
+    input  logic                    fold_empty_i,
     output logic                    fold_hit_o,
 
     // Toward the charge stages
@@ -47,17 +49,24 @@ module vg_pacer_wait
 );
 
   localparam int unsigned STAMP_W = WAIT_STAMP_W;
-  localparam int unsigned SUM_W = LEN_W + 2;
+  localparam int unsigned SUM_W = ADJ_SUM_W + 1;
+
+  // Deadlines keep the low bits of a slot. A wait lasts far less than half their range, and
+  // a deadline further ahead than DEADLINE_FAR is stored as that far.
+  localparam int unsigned DEADLINE_W = 12;
+  localparam int unsigned DEADLINE_FAR = 1024;
 
   typedef struct packed {
     vg_pc_rel_t rel;
     logic [STAMP_W-1:0] expiry;
+    logic [DEADLINE_W-1:0] deadline;
     logic extended;
   } entry_t;
 
   // Arrival register
   logic arrival_valid;
   vg_pc_rel_t arrival;
+  logic [SLOT_W-1:0] arrival_allowance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,6 +79,7 @@ module vg_pacer_wait
   always_ff @(posedge clk_i) begin
     if (arrive_valid_i) begin
       arrival <= arrive_i;
+      arrival_allowance <= now_slot_i - floor_slot_i[arrive_cls_i];
     end
   end
 
@@ -82,13 +92,19 @@ module vg_pacer_wait
   logic picked_valid;
   logic [INDEX_W-1:0] picked_index;
 
-  // Worth waiting
-  // The gap is bounded from below with the mantissa taken as 2^15, and only the slot bits
-  // are added, so the test errs toward not waiting by up to half the gap and one slot. A
-  // few entries stay free for QPs that pass through while the charge stages are full.
+  // Deadline of the wait
+  // The departure is bounded from below by the top four bits of the mantissa, which is at
+  // most 12.5% short of the gap, and only the slot bits are added, so the deadline errs early.
+  // A few entries stay free for QPs that pass through while the charge stages are full.
+  localparam int unsigned MANT_TOP_W = 4;
+
   logic [SLOT_W-1:0] gap_floor;
-  logic [SLOT_W-1:0] lead;
-  logic far_ahead;
+  logic [SLOT_W-1:0] late_slots;
+  logic [SLOT_W-1:0] deadline_lead;
+  logic [DEADLINE_W-1:0] arrival_deadline;
+  logic arrival_late;
+  logic paced;
+  logic [OWED_W-1:0] arrival_owed;
   logic arrival_waits;
   logic arrival_killed;
   logic arrival_marked;
@@ -97,12 +113,28 @@ module vg_pacer_wait
   logic [STAMP_W-1:0] arrival_expiry;
 
   assign gap_floor = SLOT_W'(scale_product(
-      32'(arrival.len) << (IVL_MANT_W - 1), arrival.ivl.exp
+      32'(arrival.len) * 32'({arrival.ivl.mant[IVL_MANT_W-1-:MANT_TOP_W],
+                              (IVL_MANT_W - MANT_TOP_W)'(0)}),
+      arrival.ivl.exp
   ) >> SLOT_LSB);
-  assign lead = arrival.base[DEP_W-1:SLOT_LSB] + gap_floor - now_slot_i;
-  assign far_ahead = !lead[SLOT_W-1] && (lead >= SLOT_W'(WAIT_AHEAD_SLOTS)) &&
-                     arrival.ivl.mant[IVL_MANT_W-1];
-  assign arrival_waits = arrival_valid && arrival.owed && far_ahead &&
+
+  always_comb begin
+    if (arrival_allowance < SLOT_W'(WAIT_SPARE_SLOTS)) begin
+      late_slots = '0;
+    end else if (arrival_allowance - SLOT_W'(WAIT_SPARE_SLOTS) < SLOT_W'(WAIT_LATE_SLOTS)) begin
+      late_slots = arrival_allowance - SLOT_W'(WAIT_SPARE_SLOTS);
+    end else begin
+      late_slots = SLOT_W'(WAIT_LATE_SLOTS);
+    end
+  end
+
+  assign deadline_lead = arrival.base[DEP_W-1:SLOT_LSB] + gap_floor + late_slots - now_slot_i;
+  assign arrival_late = deadline_lead[SLOT_W-1] || (deadline_lead == '0);
+  assign arrival_deadline = now_slot_i[DEADLINE_W-1:0] +
+      ((deadline_lead >= SLOT_W'(DEADLINE_FAR)) ? DEADLINE_W'(DEADLINE_FAR) :
+                                                   DEADLINE_W'(deadline_lead));
+  assign paced = arrival.ivl.mant[IVL_MANT_W-1];
+  assign arrival_waits = arrival_valid && (arrival_owed != '0) && paced && !arrival_late &&
                          (arrival_fresh || arrival_marked) && (count < COUNT_W'(LIMIT));
   assign arrive_room_o = (32'(count) + 32'(arrival_valid)) < DEPTH;
 
@@ -148,11 +180,11 @@ module vg_pacer_wait
   end
 
   // Reports for buffered QPs
-  // A report is folded into any entry that has not had one yet, waiting or not, because a
-  // correction sent on to the schedule pipeline can lose the race against the QP's return
-  // and then arrives after the QP is placed. The one exception is the entry being read this
-  // cycle, which has already left. A report that meets the QP in the arrival register does
-  // not depend on the wait check. It forces the QP into the buffer with the report folded.
+  // Every report that meets its QP here is folded, waiting or not, because a correction sent
+  // on to the schedule pipeline can lose the race against the QP's return and then arrives
+  // after the QP is placed. The one exception is the entry being read this cycle, which has
+  // already left. A report that meets the QP in the arrival register forces the QP into the
+  // buffer with the report folded.
   logic [DEPTH-1:0] hit;
   logic arrival_met;
   vg_pc_rel_t arrival_stored;
@@ -160,24 +192,26 @@ module vg_pacer_wait
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
       hit[index] = fold_valid_i && valid[index] &&
-                   (waiting[index] || !entry[index].rel.folded) &&
                    !(picked_valid && picked_index == INDEX_W'(index)) &&
-                   (entry[index].rel.qpn == fold_qpn_i);
+                   (entry[index].rel.qpn == fold_qpn_i) &&
+                   adj_fits(entry[index].rel.adj, fold_adj_i);
     end
   end
 
-  assign arrival_met = fold_valid_i && arrival_valid && !arrival.folded &&
-                       (arrival.qpn == fold_qpn_i);
+  assign arrival_met = fold_valid_i && arrival_valid && (arrival.qpn == fold_qpn_i) && adj_fits(
+      arrival.adj, fold_adj_i
+  );
   assign fold_hit_o = (hit != '0) || arrival_met;
 
   always_comb begin
     arrival_stored = arrival;
     if (arrival_met) begin
-      arrival_stored.owed = 1'b0;
-      arrival_stored.folded = 1'b1;
-      arrival_stored.adj = fold_adj_i;
+      arrival_stored.owed = owed_after(arrival.owed, fold_empty_i);
+      arrival_stored.adj  = arrival.adj + ADJ_SUM_W'(fold_adj_i);
     end
   end
+
+  assign arrival_owed = arrival_stored.owed;
 
   // Reports accepted for waiting QPs
   // Only the first report accepted extends the wait. It folds when it reaches the check, so a
@@ -193,12 +227,20 @@ module vg_pacer_wait
     end
   end
 
-  // Waits that end without a report
+  // Waits that end without their reports
+  // The deadline ends a wait even when a queued report has extended it.
   logic [DEPTH-1:0] expire;
+  logic [DEPTH-1:0] overdue;
+  logic [DEPTH-1:0] settled;
 
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
-      expire[index] = waiting[index] && (entry[index].expiry == stamp) && !extend[index];
+      logic [DEADLINE_W-1:0] remaining;
+      remaining = entry[index].deadline - now_slot_i[DEADLINE_W-1:0];
+      overdue[index] = remaining[DEADLINE_W-1] || (remaining == '0);
+      expire[index] = waiting[index] &&
+                      (((entry[index].expiry == stamp) && !extend[index]) || overdue[index]);
+      settled[index] = hit[index] && (owed_after(entry[index].rel.owed, fold_empty_i) == '0);
     end
   end
 
@@ -253,12 +295,17 @@ module vg_pacer_wait
     end
   end
 
+  // Leave port shared with arrivals
+  // While entries leave in rotation and QPs keep arriving, the two take turns. An arrival that
+  // does not wait passes the rotation, and the pick is held back for one cycle after a read
+  // when a QP arrives next, because a burst of waits ending at one deadline slot would
+  // otherwise hold every passing QP, those of unlimited classes among them, behind it.
   logic take_out;
   logic bypass;
   logic store;
 
-  assign take_out = leave_room_i && out_any;
-  assign bypass = leave_room_i && !out_any && !picked_valid && arrival_valid && !arrival_waits &&
+  assign take_out = leave_room_i && out_any && !(picked_valid && arrive_valid_i);
+  assign bypass = leave_room_i && !picked_valid && arrival_valid && !arrival_waits &&
                   !arrival_met && !arrival_killed;
   assign store = arrival_valid && !bypass && !arrival_killed;
 
@@ -282,13 +329,13 @@ module vg_pacer_wait
   vg_pc_leave_t leave_next;
 
   assign out = picked_valid ? entry[picked_index].rel : arrival;
-  assign out_sum = $signed({2'b00, out.len}) + SUM_W'(out.adj);
+  assign out_sum = $signed({{(SUM_W - LEN_W) {1'b0}}, out.len}) + SUM_W'(out.adj);
 
   always_comb begin
     leave_next.qpn = out.qpn;
     leave_next.base = out.base;
     leave_next.negative = out_sum[SUM_W-1];
-    leave_next.len = (LEN_W + 1)'(out_sum) ^ {(LEN_W + 1) {out_sum[SUM_W-1]}};
+    leave_next.len = (LEN_W + 2)'(out_sum) ^ {(LEN_W + 2) {out_sum[SUM_W-1]}};
     leave_next.ivl = out.ivl;
     leave_next.seen = out.seen;
   end
@@ -318,7 +365,7 @@ module vg_pacer_wait
     end else begin
       stamp   <= stamp + STAMP_W'(1);
       count   <= count + COUNT_W'(store) - COUNT_W'(picked_valid) - COUNT_W'(flushed != '0);
-      waiting <= waiting & ~hit & ~expire & ~flushed;
+      waiting <= waiting & ~settled & ~expire & ~flushed;
       valid   <= valid & ~flushed;
       if (take_out) begin
         turn <= (out_index == INDEX_W'(DEPTH - 1)) ? '0 : out_index + INDEX_W'(1);
@@ -328,7 +375,7 @@ module vg_pacer_wait
       end
       if (store) begin
         valid[free_index]   <= 1'b1;
-        waiting[free_index] <= arrival_waits && !arrival_met;
+        waiting[free_index] <= arrival_waits;
       end
     end
   end
@@ -336,9 +383,8 @@ module vg_pacer_wait
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < DEPTH; index++) begin
       if (hit[index]) begin
-        entry[index].rel.owed <= 1'b0;
-        entry[index].rel.folded <= 1'b1;
-        entry[index].rel.adj <= fold_adj_i;
+        entry[index].rel.owed <= owed_after(entry[index].rel.owed, fold_empty_i);
+        entry[index].rel.adj  <= entry[index].rel.adj + ADJ_SUM_W'(fold_adj_i);
       end
       if (marked[index]) begin
         entry[index].extended <= 1'b1;
@@ -350,6 +396,7 @@ module vg_pacer_wait
     if (store) begin
       entry[free_index].rel <= arrival_stored;
       entry[free_index].expiry <= arrival_expiry;
+      entry[free_index].deadline <= arrival_deadline;
       entry[free_index].extended <= arrival_marked;
     end
   end
@@ -359,7 +406,7 @@ module vg_pacer_wait
 
   logic unused_bits;
 
-  assign unused_bits = ^{out.owed, out.folded, out.taken};
+  assign unused_bits = ^{out.owed, out.taken};
 
 
   // Checks
@@ -407,8 +454,8 @@ module vg_pacer_wait
   else $error("vg_pacer_wait: free slot marked waiting");
 
   // Every wait ends within WAIT_CYCLES and the extension for a queued report, and a ready
-  // entry leaves within DEPTH cycles in which the charge stages have room, because the
-  // rotation passes every slot in that many exits
+  // entry leaves within 2 x DEPTH cycles in which the charge stages have room, because the
+  // rotation passes every slot in DEPTH exits and gets at least every other cycle
   logic [DEPTH-1:0][7:0] ready_turns;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -440,10 +487,15 @@ module vg_pacer_wait
       );
 
     property p_leaves;
-      @(posedge clk_i) disable iff (!rst_ni) 32'(ready_turns[index]) < DEPTH;
+      @(posedge clk_i) disable iff (!rst_ni) 32'(ready_turns[index]) < 2 * DEPTH;
     endproperty
     assert property (p_leaves)
-    else $error("vg_pacer_wait: slot %0d ready for %0d exits and still waiting", index, DEPTH);
+    else
+      $error(
+          "vg_pacer_wait: slot %0d ready for %0d cycles with room and still waiting",
+          index,
+          2 * DEPTH
+      );
   end
 `endif
 

@@ -941,9 +941,10 @@ module tb_pacer;
   // Report wait rule. A QP that waits in the return path's buffer for the report of its
   // grant is timed from the take. A report accepted no more than 95 cycles after the take must
   // be folded if it reaches the check by 96 cycles after the take, or, when it was accepted
-  // once the QP had reached the buffer, within 64 cycles of its acceptance. Reports are matched
-  // to the check in acceptance order per QP, so the phases that use this send no report that
-  // the pacer drops, and destroyed QPs are left out.
+  // once the QP had reached the buffer, within 64 cycles of its acceptance, unless the wait
+  // has reached its deadline after the QP's departure first. Reports are matched to the check
+  // in acceptance order per QP, so the phases that use this send no report that the pacer
+  // drops, and destroyed QPs are left out.
   bit rule_skip[NUM_QP];
   bit rule_waited[NUM_QP];
   bit rule_done[NUM_QP];
@@ -989,8 +990,13 @@ module tb_pacer;
       end
       if (bl_valid && bl_ready && int'(bl.qpn) < NUM_QP)
         rule_acc[int'(bl.qpn)].push_back(rule_cycle);
-      if (u_dut.u_head.u_wait.store && u_dut.u_head.u_wait.arrival_waits &&
-          !u_dut.u_head.u_wait.arrival_met) begin
+      for (int index = 0; index < $size(u_dut.u_head.u_wait.waiting); index++) begin
+        if (u_dut.u_head.u_wait.waiting[index] && u_dut.u_head.u_wait.overdue[index]) begin
+          q = int'(u_dut.u_head.u_wait.entry[index].rel.qpn);
+          if (q < NUM_QP) rule_waited[q] = 1'b0;
+        end
+      end
+      if (u_dut.u_head.u_wait.store && u_dut.u_head.u_wait.arrival_waits) begin
         q = int'(u_dut.u_head.u_wait.arrival.qpn);
         if (q < NUM_QP) begin
           rule_waited[q] = 1'b1;
