@@ -43,8 +43,8 @@ package vg_pacer_pkg;
   // a QP placed at the end of its wait is still presented inside its allowance.
   localparam int unsigned WAIT_DEPTH = 64;
   localparam int unsigned WAIT_CYCLES = 96;
-  localparam int unsigned WAIT_LATE_SLOTS = 9;
-  localparam int unsigned WAIT_SPARE_SLOTS = 5;
+  localparam int unsigned WAIT_LATE_SLOTS = 11;
+  localparam int unsigned WAIT_SPARE_SLOTS = 4;
 
   // A report accepted for a waiting QP keeps it waiting until the report is checked, for at
   // most WAIT_QUEUED_CYCLES. The cycle stamp must hold the longest wait.

@@ -295,17 +295,12 @@ module vg_pacer_wait
     end
   end
 
-  // Leave port shared with arrivals
-  // While entries leave in rotation and QPs keep arriving, the two take turns. An arrival that
-  // does not wait passes the rotation, and the pick is held back for one cycle after a read
-  // when a QP arrives next, because a burst of waits ending at one deadline slot would
-  // otherwise hold every passing QP, those of unlimited classes among them, behind it.
   logic take_out;
   logic bypass;
   logic store;
 
-  assign take_out = leave_room_i && out_any && !(picked_valid && arrive_valid_i);
-  assign bypass = leave_room_i && !picked_valid && arrival_valid && !arrival_waits &&
+  assign take_out = leave_room_i && out_any;
+  assign bypass = leave_room_i && !out_any && !picked_valid && arrival_valid && !arrival_waits &&
                   !arrival_met && !arrival_killed;
   assign store = arrival_valid && !bypass && !arrival_killed;
 
@@ -454,8 +449,8 @@ module vg_pacer_wait
   else $error("vg_pacer_wait: free slot marked waiting");
 
   // Every wait ends within WAIT_CYCLES and the extension for a queued report, and a ready
-  // entry leaves within 2 x DEPTH cycles in which the charge stages have room, because the
-  // rotation passes every slot in DEPTH exits and gets at least every other cycle
+  // entry leaves within DEPTH cycles in which the charge stages have room, because the
+  // rotation passes every slot in that many exits
   logic [DEPTH-1:0][7:0] ready_turns;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -487,15 +482,10 @@ module vg_pacer_wait
       );
 
     property p_leaves;
-      @(posedge clk_i) disable iff (!rst_ni) 32'(ready_turns[index]) < 2 * DEPTH;
+      @(posedge clk_i) disable iff (!rst_ni) 32'(ready_turns[index]) < DEPTH;
     endproperty
     assert property (p_leaves)
-    else
-      $error(
-          "vg_pacer_wait: slot %0d ready for %0d cycles with room and still waiting",
-          index,
-          2 * DEPTH
-      );
+    else $error("vg_pacer_wait: slot %0d ready for %0d exits and still waiting", index, DEPTH);
   end
 `endif
 
