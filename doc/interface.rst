@@ -187,8 +187,8 @@ within 96 cycles of the grant, or within 64 cycles of its acceptance in the seco
 that leaves its class head register 96 or more cycles after its last grant does not wait.
 
 Every wait also ends at a deadline, so that waiting costs the QP no rate. The deadline lies
-after the departure that the grant gives at ``len`` by the class ``allowance_ns`` less 80 ns,
-and by at most 144 ns. The pacer takes that departure from below, up to 12.5% of
+after the departure that the grant gives at ``len`` by the class ``allowance_ns`` less 64 ns,
+and by at most 176 ns. The pacer takes that departure from below, up to 12.5% of
 ``len x I`` and 32 ns early. A QP
 whose departure has passed when its wait ends goes straight to its eligible list. A QP of an
 unlimited class does not wait, a QP can pass without waiting while the return path is full,
@@ -209,7 +209,7 @@ Under the contract, and while ``bl_ready_o`` stays high, every report reaches th
 R + F = 66 cycles (198 ns) of its grant. A QP whose wait can last that long waits for all its
 reports, and each correction lands in the departure of the grant it belongs to, so the window
 rate holds to its target. At the reset allowance of 256 ns that is every QP granted on time
-whose ``len x I`` is at least 98 ns, which covers 162-byte packets up to 13 Gb/s. A QP whose
+whose ``len x I`` is at least 62 ns, which covers 162-byte packets up to 20 Gb/s. A QP whose
 gap is shorter than its report latency, or that its class head register keeps, is granted
 again before its correction arrives, and the correction is charged in a later departure than
 its own. Its ``|adj|`` bytes can then fall on the wrong side of a window's end, and each
