@@ -106,127 +106,112 @@ timebase step of the current cycle, so a take compares against ``now`` of its ow
 Waiting for the report
 ----------------------
 
-The transport sends a report after every grant, and its ``adj`` corrects the length that
-grant was charged. When a QP leaves its head register after a grant, we hold it in the wait
-buffer of the return path until that report has passed the report check, and charge it
-``L + adj`` bytes instead of L::
+The transport sends a report after every grant, and its ``adj`` corrects the length that an
+earlier grant was charged. When a QP leaves its head register while reports of its grants are
+still owed, we hold it in the wait buffer of the return path until the last of them has passed
+the report check. Every report of the QP that meets it on the way is folded, and the QP's last
+grant is charged ``L`` plus the sum of the folded corrections::
 
-   d' = max(d, now - allowance) + (L + adj) x ivl
+   d' = max(d, now - allowance) + (L + adj_1 + ... + adj_n) x ivl
 
-The correction then never reaches the schedule pipeline, and the grant costs that pipeline
-one operation (the return), where a correction applied there would cost a second one. Take
-``top_tx_adj_slow_class``: 120 QPs at 1 to 10 Gb/s report heads of 4,194 bytes and send
-162-byte packets, so every report carries ``adj`` = -4,032. Each QP now waits a few cycles
-for its report and is placed at ``base + 162 x ivl``. Without the wait it was placed at
-``base + 4,194 x ivl`` and the correction came too late to move it (see Open issues).
+The corrections then never reach the schedule pipeline, and each lands in the departure of the
+grant it belongs to. Take ``top_tx_alt_class_late``: 32 QPs of one class at 12.5 Gb/s send
+162- and 4,194-byte packets in turn, and each report comes 60 cycles after its grant. After a
+162-byte grant the QP is due again in 104 ns, well before the report passes the check (about
+190 ns), so its next grant is charged the stale length and the report after that one carries
+a correction of -4,032 or +4,032 bytes. When only the first report was folded and a QP waited
+only when its departure lay 384 ns ahead, these corrections met their QPs in calendar slots,
+and the worst window of every QP was 31.8% to 31.9% off. With every owed report folded the
+worst window is 0.18% off, and 324 grants in the run are charged a stale length (3,506
+before).
 
-The plan's pacer rework proposed a per-QP running total of corrections instead, charged at
-the QP's next charge. We built that first. Charged at the next take, a correction lands one
-grant late, and a 100 us window that holds only a few grants sees a whole packet's
-correction in the wrong gap (49.6% off at 1 Gb/s in ``top_tx_adj_negative``). Charged in the
-return path a few cycles after the take, it was exact for prompt reports, but a QP that moved
-between the two charge points got two corrections in one charge or none. The wait buffer puts
-each correction into the gap of the grant it belongs to, as long as the report comes within
-the wait, and it costs no schedule-pipeline operation either.
+A per-QP running total charged at the next take was tried in an earlier version of this
+design. Charged at the next take, a correction lands one grant late, and a 100 us window that
+holds only a few grants sees a whole packet's correction in the wrong gap (49.6% off at 1 Gb/s
+in ``top_tx_adj_negative``). The wait keeps each correction in the gap of its own grant.
 
-The buffer has ``WAIT_DEPTH`` = 64 entries in flops (203 bits each, about 13,000 flops in
-all). Each holds the QP, ``base``, L, the interval, the seen total, the ``adj`` folded in,
-the stamp of its take, the cycle its wait runs out, whether a report has extended the wait,
-and a flag that says whether it still waits. A report at the check stage (report stage 2) is
-compared with every waiting entry by QPN. On a hit, its
-``adj`` is written into the entry, the entry stops waiting and leaves toward the charge
-stages, and the report's own correction is dropped. Its length, if new,
-still goes to the head-length tables and the queued entries as usual. Entries that have
-stopped waiting leave in rotation, one per cycle, whenever the return FIFO has room for
-everything between the buffer and the FIFO. An entry is picked one cycle and read the next,
-because the pick over 64 slots, the read and the add of ``adj`` do not fit in one cycle
-together.
+The head unit counts what a QP owes. For each class it notes the QP of the last take and the
+number of its takes whose reports have not passed the check (``owed``, three bits,
+saturating). A take of that QP adds one, a take of another QP restarts the count at one, and a
+checked report for the QP takes one off. A report with ``len`` = 0 clears the count, because
+the transport sends no report for a grant it drops. The count goes with the QP into its release
+register and on into the buffer, and every fold there takes one off in the same way. A report
+that belongs to an earlier visit of the QP can therefore end a wait one report early. Its own
+correction is still folded, and the report it stood in for takes the schedule pipeline later,
+which is exact in the books.
 
-``L + adj`` can be negative when a report corrects an older grant by more than the current
-charge. We keep the sign, so ``d'`` then lies below ``base`` by the exact amount, just as the
-schedule pipeline would have moved an idle QP. The buffer sends a negative sum on inverted
-(one byte short), the sum of the partial products adds one interval back, and the add to
-``base`` subtracts the charge as an inverted operand with a carry in.
-
-A wait is timed from the take. The buffer counts cycles in an 8-bit stamp, and the head unit
-copies the stamp into the release entry at a take, or from the class's note of its last take
-when a kept QP leaves later. A QP stops waiting ``WAIT_CYCLES`` = 96 cycles after its take and
-then leaves as a plain return, charged L. The report comes about 3 cycles after the take when
-the transport answers at once, and 43 cycles after it with a 40-cycle report delay
-(``top_tx_adj_slow_class_late``). A report can also sit in the input queue, behind reports that
-wait for room in the activation FIFO, for instance while a destroy stops the schedule
-pipeline. So every report accepted at the pacer's port is compared with the waiting entries
-and the arrival register, and a hit extends that QP's wait to ``WAIT_QUEUED_CYCLES`` = 64
-cycles after the acceptance, once per wait. The report then normally ends the wait at the
-check. A report accepted while its QP is still in its head or release register gets no
-extension and must reach the check within 96 cycles of the take, which it does unless the
-input queue holds it for about 90 cycles. A correction that comes too late takes the schedule
-pipeline path described below, which is exact in the books but leaves the QP in its slot.
-
-Take ``pacer_destroy_wait_late``, where every report comes 93 cycles after its grant and 24
-destroys stop the schedule pipeline: all 4,830 reports that fell under the rule of the
-interface specification (Backlog reports) were folded. On the RTL before, which timed the
-wait from the QP's arrival in the buffer and ended every wait during a destroy, the same test
-missed 89 of 2,593. The first misses it printed were reports accepted 94 or 95 cycles after
-the take.
-
-A QP waits only where waiting can help and costs no rate:
-
-* it was granted during its stay in the head register (plain releases of a QP that was
-  never taken have no report coming);
-* its class is not unlimited, which has no gap to correct;
-* ``base`` plus a lower bound of ``L x ivl`` lies at least ``WAIT_AHEAD_SLOTS`` = 24 slots
-  (384 ns) ahead of ``now``, which covers the wait and the way into the calendar. The bound
-  takes the mantissa as 2^15, so it is at most a factor of two short, and only the slot bits
-  are added, which errs by one slot more toward not waiting. The check runs on the arrival
-  register of the buffer;
-* its take lies fewer than 96 cycles back, unless a report for it is accepted in the cycle it
-  arrives (a kept QP that leaves long after its take);
-* fewer than 60 entries are in use, which keeps four entries for QPs that pass straight
-  through while the return FIFO is full. A QP that finds the buffer this full leaves at once.
-
-A QP that the head keeps after a take (the re-grant loop) does not enter the buffer at the
-take. It may leave later without a take, for instance to make way for a QP from the
-prefetch queue, and its report can still be on the way. The head unit therefore notes the
-QP of the last take in each class, and clears the note when a report for that QP passes the
-check. A QP that leaves with the note still set waits as if it had been taken.
-
-A report can also meet the QP before it has started to wait, or after its wait has run out.
-We fold the first report that meets the QP anywhere from its class head to the buffer's read
-stage:
+We fold a report wherever it meets its QP between the class head and the buffer's read stage:
 
 * in the release register, or in the cycle the QP enters it from the head register;
-* in the arrival register of the buffer. The fold does not depend on the wait check, which is
-  too deep to sit in front of the report path. The QP is then stored without waiting, even
-  when it would otherwise have passed straight on, and leaves in rotation with its ``adj``;
-* in any entry of the buffer that has not had a report folded yet, waiting or not, except the
-  entry being read in that cycle.
+* in the arrival register of the buffer, which then stores the QP even when it would have
+  passed straight on;
+* in any entry of the buffer, waiting or not, except the entry being read in that cycle.
 
-A correction sent on to the schedule pipeline instead is only exact if it gets there ahead of
-the QP's return, because the return competes with it for issue slots. With the report at
-once, ``top_tx_adj_slow_class`` passes the check three cycles after the take, just as the QP
-reaches the arrival register. Before these folds were added, 12 of those corrections came
-in after the return (11 that met the QP in the arrival register, and one in the cycle it
-entered the release register). Each of those QPs was placed at its uncorrected departure
-and lost a 4,194-byte charge in its 100 us window (the 1 Gb/s QPs by 32.8%).
+The buffer has ``WAIT_DEPTH`` = 64 entries in flops, 217 bits each (about 13,900 flops). An
+entry holds the QP, ``base``, L, the interval, the seen total, the owed count and the sum of
+the folded corrections, the stamp of its take, the cycle its wait runs out, its deadline,
+whether a report has extended the wait, and a flag that says whether it still waits. We kept
+the depth of the buffer that folded one report. On that version, with 40-cycle report delays
+at the load of ``top_tx_adj_slow_class``, the buffer held 43 entries at most in the second
+half of the run, and with 32 entries 1,151 QPs found it full and every rate tier fell far short
+(the 1 Gb/s QPs by 96%). The wait now also holds QPs whose departure is near, which can only
+add entries, and the deadline ends their waits within 176 ns of the departure. We have not
+measured the occupancy of this version, so a smaller buffer is not argued here.
 
-We counted the buffer's events over whole runs with temporary probes in the simulation
-(not kept in the RTL), on the version that folded only into the release register and
-waiting entries. With the report at once, ``top_tx_adj_slow_class`` folded 96,919
-reports into waiting entries, 5,051 reports met their QP in the arrival register, and 94
-waits ran out. The buffer held up to 60 entries while all 120 QPs started, and at most 3
-in the second half of the run. With a 40-cycle delay it folded 103,229 reports and held 25
-entries on average and 43 at most in the second half. With 32 entries instead, 1,151 QPs of
-that run found the buffer full and every rate tier fell far short (the 1 Gb/s QPs by 96%),
-so the buffer has 64. With a 60-cycle delay at the same load (a run outside the test list,
-with an earlier version of the buffer), 64 entries were full for 865 QPs and the rates fell
-short as well, so the depth would have to grow for delays that long.
+The sum is 16 bits wide, which holds two corrections of any size. A fold that would leave its
+range is refused, and that report goes to the schedule pipeline instead.
+
+A QP waits when it owes a report, its class is paced, the buffer has fewer than 60 entries in
+use and its deadline has not passed. The wait ends at the first of:
+
+* the check of the last owed report;
+* ``WAIT_CYCLES`` = 96 cycles after the take, or ``WAIT_QUEUED_CYCLES`` = 64 cycles after a
+  report of the QP accepted at the port while it waits, once per wait, which covers a report
+  held in the input queue behind activations;
+* the deadline, a few slots after the QP's departure.
+
+The deadline keeps the wait from costing rate. It is the departure at ``L``, bounded from below
+with the top four bits of the mantissa (at most 12.5% of the gap short) and in whole slots,
+plus the class allowance less ``WAIT_SPARE_SLOTS`` = 4 slots, but no more than
+``WAIT_LATE_SLOTS`` = 11 slots (176 ns). The four spare slots cover the way from the buffer
+back to a head register (about 18 cycles), so a QP held to its deadline is still presented
+inside its allowance and the floor gives it the time back at its next grant. At the reset
+allowance of 256 ns the cap is what sets the deadline. It also bounds how long a due QP waits,
+which the grant-gap rule of the interface specification (section Grants) counts from 64 cycles
+after the QP is due. The deadline also
+ends a wait that a queued report has extended. A QP whose deadline has passed when it arrives
+does not wait at all. Its departure has passed as well, so the schedule pipeline puts it
+straight on its eligible list. The buffer keeps 12 bits of the deadline slot, and a deadline
+more than 1,024 slots ahead is stored as 1,024 slots, which the 96-cycle limit always reaches
+first.
+
+Entries whose wait has ended leave in rotation, one per cycle, ahead of the QPs that pass
+straight on, as before. Two other settings were tried and not kept. A deadline of at most 9
+slots with 5 spare made ``top_soak_1`` and ``top_soak_2`` fail their check that a loaded
+unlimited class never goes two cycles without a grant. Letting the two streams take turns at
+the leave port then passed ``top_soak_2``, but it halves the rotation's share while most
+arrivals wait, and ``top_tx_adj_slow_class`` lost up to 5.9% at 10 Gb/s with it.
+
+The head unit copies the buffer's 8-bit cycle stamp into the release entry at a take, or from
+the class's note of its last take when a kept QP leaves later. A report accepted while its QP
+is still in its head or release register extends no wait, and must reach the check within
+96 cycles of the take, which it does unless the input queue holds it for about 90 cycles. In
+``pacer_destroy_wait_late`` every report comes 93 cycles after its grant and 24 destroys stop
+the schedule pipeline. The test checks every report that falls under the rule of the interface
+specification (Backlog reports) at its check.
+
+``top_tx_adj_slow_class_late`` is outside the report contract. Its transport reports every head
+at 4,194 bytes and sends 162-byte packets, so every grant is corrected by -4,032 bytes, 40
+cycles late. At 10 Gb/s the charged departure lies 3.3 us ahead, so each QP waits the whole
+43 cycles for its report and comes back about 20 cycles after it. The QP is granted every 63
+cycles against a gap of 43 and gets 6.85 Gb/s, as before.
 
 Corrections through the schedule pipeline
 -----------------------------------------
 
-Corrections that do not meet a waiting QP are multiplied by the interval in force in the
-schedule pipeline. For an idle QP the amount is added to *d*. For a queued QP it is added to
+A correction reaches the schedule pipeline only when it does not meet its QP on the way back:
+the QP is queued or in its head register, its wait has ended and it has left the buffer, or
+the fold would leave the sum's range. There it is multiplied by the interval in force. For an idle QP the amount is added to *d*. For a queued QP it is added to
 a pending total in the schedule entry and to the departure copy read at the pop, and it is
 sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
 Every queued entry carries the total it has seen. When the QP comes back from its head
@@ -932,7 +917,7 @@ Pipelines
        updates and push into the prefetch queue
    * - report
      - 2 also: compare with the release registers, the QPs entering them, the buffer's
-       arrival register and its entries without a folded report, and fold ``adj`` on a hit
+       arrival register and its entries, and add ``adj`` to the QP's sum on a hit
    * - return
      - 0 pick a release register, 1 arrival in the wait buffer, wait check, store or pass
        on, 2 leave toward the charge stages with ``L + adj`` as a sign and the bits below
@@ -1026,12 +1011,12 @@ Hazards
      - folded into the release register, also in the cycle the QP enters it, or into the
        arrival register. A QP folded in the arrival register is stored without waiting rather
        than passed straight on, so the fold does not reach the leave stage's adder.
-   * - a QP kept after a take that leaves later without a take, its report still on the way
-     - the head unit notes the QP of each class's last take until a report for it passes the
-       check, and such a QP waits as if it had been taken
+   * - a QP kept after a take that leaves later without a take, its reports still on the way
+     - the head unit counts the takes of each class's last QP taken until their reports pass
+       the check, and such a QP waits for all of them
    * - two reports for one QP on its way back
-     - the first is folded and ends any wait. Later ones are corrections through the
-       schedule pipeline.
+     - both are folded, and the wait ends with the last one owed. A fold that would take the
+       sum out of its 16 bits goes to the schedule pipeline instead.
    * - stale link words of a destroyed QP (design review, finding 6)
      - lists are doubly linked, so the unlink mends both neighbours and the list's head and
        tail, and a re-created QP starts from no list
@@ -1076,17 +1061,16 @@ Open issues
 A negative correction that reaches the schedule pipeline for a QP already in a fine or coarse
 calendar slot lowers its *d* in the departure copy, but the QP stays in its slot and is only
 offered when that slot has passed. By then the corrected *d* is in the past and the floor at
-the next take absorbs the correction. The wait buffer keeps this from happening to the report
-that follows a grant when it comes within 96 cycles and the buffer has room, but a later
-report, or one for a QP that was too close to its departure to wait, still meets it. Placing
+the next take absorbs the correction. The wait buffer keeps this from happening to every report
+that reaches the check before the QP's wait ends, but a report that comes after the wait's
+deadline, or while the buffer is full, still meets it. Placing
 the QP again at its corrected slot does not work, because the next and prev tables are
 indexed by QPN and a second placement in the same family of lists overwrites the links that
 the old one still needs. That fix needs an unlink from a fine or coarse sub-list that runs
 beside the walk and the appends, and has not been built.
 
 A report that meets its QP past the buffer (in the entry being read, the leave register, the
-charge stages or the return FIFO), and a second report for a QP already folded, are still
-sent to the schedule pipeline. Such a correction is exact only if it issues there ahead of
+charge stages or the return FIFO) is still sent to the schedule pipeline. Such a correction is exact only if it issues there ahead of
 the QP's return, which nothing guarantees, because a return can take the slot ahead of the
 correction (see Issue share of the schedule pipeline). Holding the returns back while a correction is on its way would need a
 signal from the report path to the head unit that the top of the pacer does not carry yet.
@@ -1294,11 +1278,18 @@ failing endpoints, 33 in the class head units and one at the floor input, and no
 the wait buffer, the release registers or the charge stages among the 200 worst. Two earlier
 versions of the buffer failed by 15 to 54 ps, once where the wait check sat behind the
 release pick and once where the leaving entry was picked and read in one cycle, which is why
-both are now split. The buffer adds about 12,850 registers and 46,500 cells (area 257,803 to
-264,770 um2). The folds into the arrival register and into a QP entering its release register
-came later and have not been through synthesis on their own. The fold into a QP entering its
-release register puts the class's release decision, and with it the take, in front of the
-report path's push into the activation FIFO.
+both are now split. That buffer added about 12,850 registers and 46,500 cells (area 257,803
+to 264,770 um2).
+
+The buffer that folds every owed report has not been through synthesis. Each entry grows by
+14 bits (217 bits, about 13,900 flops for 64 entries), and the fold is now an add. Every
+entry, the arrival register and the eight release registers form ``sum + adj`` and its range
+test beside the QPN compare, and the range test feeds ``fold_hit_o``. That signal already
+gates the report path's push into the activation FIFO, so the add sits on the path from the
+report check to that push. The deadline adds a 12-bit compare per entry with ``now`` and, at
+the arrival register, a 14 x 4 multiply for the departure's lower bound in front of the wait
+check. If these paths fail, the range test can move a cycle ahead, since only the QPN compare
+has to be in the cycle of the check.
 
 Destroy settle and report marks
 -------------------------------
