@@ -125,10 +125,7 @@ TESTS = [
     Test("top_tx_alt_alone_late", plusargs=["+test=tx_alt_alone", "+report_delay=40"],
          post=[TX_CHECK], seed=142, **TB),
     Test("top_tx_alt_class_late", plusargs=["+test=tx_alt_class", "+report_delay=60"],
-         post=[TX_CHECK], seed=143, known_issue="each QP is granted in pairs under 100 cycles "
-         "apart, and 173 gaps in 21 QPs are twice the 2.7 us charged, as when a -4,032 "
-         "correction does not move a QP in a calendar slot, window rates 8.5 to 12.9 Gb/s, "
-         "the worst window of every QP 31.8% to 31.9% off 12.5 Gb/s", **TB),
+         post=[TX_CHECK], seed=143, **TB),
 
     # Grant ramp of 8,192 QPs backlogged at once, and a lone static QP across a pause
     Test("top_tx_cold_start", plusargs=["+test=tx_cold_start"], seed=131, **TB),
