@@ -13,9 +13,8 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
 still missing: the layout of the pacer has not closed, the pacer misses 3.0 ns in the full
 top by 120.2 ps, one grant per cycle is not sustained with packet lengths mixed in every QP,
-the window rate misses 0.5% for 32 QPs of one class whose lengths alternate with
-corrections 60 cycles late and for a 10 Gb/s QP whose reports come 40 cycles late, and a
-destroy can leave the port idle while the pacer's lists drain. Each is in the known-issues list below with its figure.
+the window rate misses 0.5% for a 10 Gb/s QP whose transport misreports every head and
+reports 40 cycles late, and a destroy can leave the port idle while the pacer's lists drain. Each is in the known-issues list below with its figure.
 
 ## Block diagram
 
@@ -107,8 +106,8 @@ Everything listed here is in the RTL and exercised by `make test`.
   level, a coarse level, linked lists built on one shared module, four-way split lists, per-class
   prefetch and head registers with a one-cycle re-grant loop on a 35-bit departure, the
   backlog-report path with the `adj` correction, a wait buffer that holds a QP leaving its
-  head register until its next report so that the report's correction is folded into its
-  next departure, and destroy.
+  head register until every report it owes has come, up to a deadline after its departure,
+  so that their corrections are folded into its next departure, and destroy.
 - Transmit arbiter: CNP first, deficit round robin by bytes over unpaused classes, grant
   withdrawal on pause, a deficit bounded by construction and a stated service bound.
 - Notification point with the N window, pending mark, stamping at acceptance, a scrub with
@@ -135,10 +134,10 @@ target named. The targets are the requirements' figures.
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
 | window rate error, 162 and 4,194-byte packets alternating at 200 Gb/s with late head reports | 0.020% | 0.5% | `make test`: `top_tx_adj_mix` |
 | window rate error, QPs at 40 to 80 Gb/s alternating 162 and 4,194-byte packets, alone or sharing a class with seven 1 Gb/s QPs, positive corrections | worst 0.105% | 0.5% | `make test`: `top_tx_adj_positive` |
-| window rate error, 120 QPs of one class at 1 to 10 Gb/s, heads reported at 4,194 bytes and 162-byte packets sent, corrections at once | worst 0.0996% (was 96.1%) | 0.5% | `make test`: `top_tx_adj_slow_class` |
+| window rate error, 120 QPs of one class at 1 to 10 Gb/s, heads reported at 4,194 bytes and 162-byte packets sent, corrections at once | worst 0.106% (was 96.1%) | 0.5% | `make test`: `top_tx_adj_slow_class` |
 | the same with corrections 40 cycles late | 1 to 5 Gb/s within 0.11%, 10 Gb/s QPs at 6.85 Gb/s, 31.5% low (fails, known issue) | 0.5% | `make test`: `top_tx_adj_slow_class_late` |
 | window rate error, one QP alone at 400 Gb/s, 162- and 226-byte packets alternating, reports at once and 40 cycles late | 0.0095% and 0.0243% (were 78.5% and 41.0% low) | 0.5% | `make test`: `top_tx_alt_alone`, `top_tx_alt_alone_late` |
-| window rate error, 32 QPs at 12.5 Gb/s in one class, 162- and 4,194-byte packets alternating, reports 60 cycles late | windows at 8.5 to 12.9 Gb/s, the worst window of every QP 31.8% to 31.9% off (fails, known issue) | 0.5% | `make test`: `top_tx_alt_class_late` |
+| window rate error, 32 QPs at 12.5 Gb/s in one class, 162- and 4,194-byte packets alternating, reports 60 cycles late | worst 0.184% (was 31.9%) | 0.5% | `make test`: `top_tx_alt_class_late` |
 | window rate error, a lone 1 Gb/s QP with 4 KB packets in a static class, before and after its class is paused for 100 us | 0.0079% and 0.363%, no grant before its departure | 0.5% | `make test`: `top_tx_static_lone_pause` |
 | grants per cycle, 8,192 QPs of unlimited and 400 Gb/s static classes backlogged at once after reset, one report per cycle | 1.0000 over the first 8,192 grants and the next 100,000 cycles | 1 | `make test`: `top_tx_cold_start` |
 | grants earlier than the departure that the specification's rule gives with every correction reported 54 cycles before, and a positive correction below 128 ns from the grant after the first grant taken 54 cycles after its report (Backlog reports), in every test that sets its rates | none | none | `make test`: the `departures` check of `top_tx_adj_*`, `top_tx_window_sweep`, `top_tx_alt_*` |
@@ -207,16 +206,17 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 
 Every test in `make test` passes in the team's simulator and in the simulator that counts
 coverage, except those marked as known issues in the test list and reported as such
-(`top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn`,
-`top_tx_alt_class_late`). The list below holds the targets not yet met, the checks not yet run
+(`top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn`).
+`top_tx_alt_class_late` passes in the team's simulator since the wait for every owed report
+and has not yet been run in the coverage simulator on that RTL. The list below holds the targets not yet met, the checks not yet run
 and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
 | setup timing | synthesis of the full top at the slow corner (before layout) on the current RTL gives the pacer -120.2 ps at 95 endpoints, all from the ring read of a class's queue into the gap register of the class heads' charge unit, which the change that lets small corrections be charged at a take added. Every other unit passes and the estimate after layout is +110.1 ps. The best full-top figure was -29.2 ps (RTL before the destroy rework and the charge register), where the walk-lag subtract failed; that subtract now spans two cycles, which also took the estimate from -177.0 ps to a pass. The gap path has not been restructured |
 | layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. The other ten units close with the platform's abstract |
-| corrections with late reports | a QP leaving its head register waits up to 96 cycles in the wait buffer for its next report and is placed with that report's correction, which fixes `top_tx_adj_slow_class` (was 96% off). A 10 Gb/s QP sending 162-byte packets is due every 43 cycles but its report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (`top_tx_adj_slow_class_late`, 31.5% low). A report that misses its QP in the buffer still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
-| alternating lengths | a class head charges a correction below 128 ns at a take after it arrives and holds its QP only for larger corrections and length changes, which fixed one QP alone at 400 Gb/s with 162- and 226-byte packets (`top_tx_alt_alone`, `_late`). 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late are up to 31.9% off (`top_tx_alt_class_late`), with the same figures on the RTL before that change. Their corrections are 2.6 us, far too large to be charged a grant late |
+| corrections with late reports | a QP leaving its head register waits in the wait buffer for every report it owes, at most 96 cycles after its take and never past a deadline after its departure, and is placed with the sum of their corrections, which fixes `top_tx_adj_slow_class` (was 96% off). The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract (Backlog reports) does not allow. Its 10 Gb/s QPs are due every 43 cycles but each report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (31.5% low). A report that misses its QP still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
+| alternating lengths | a class head charges a correction below 128 ns at a take after it arrives and holds its QP only for larger corrections and length changes, which fixed one QP alone at 400 Gb/s with 162- and 226-byte packets (`top_tx_alt_alone`, `_late`). The wait for every owed report fixed 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late (`top_tx_alt_class_late`, worst window 0.184%, was 31.9%). A QP whose gap is shorter than its report latency still has its corrections charged in a later departure, which the specification bounds. The corrections of a QP kept in its class head are not held back by a hold register in the head, which the report contract's design calls for and which has not been built |
 | grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`). Every cycle without a grant follows a take in which the class head kept a QP not yet due while another class showed a head, because the eligible list was empty, the pop came late or the release register was full (Pacer unit document, Open issues). From a cold start 0.9024 (`top_tx_throughput_dcqcn`): the reports queued behind the 8,192 activations drain only inside the window. A share that gives corrections more issue slots reached 0.974 but starved activations of one class in `pacer_share` |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops the calendar walk, cascades and pops until the lists drain, and once the loaded heads are granted the port can go idle with every QP backlogged (section Throughput states it; design review, row 26). A QP held in its class head is granted until the flush, 15 to 22 times after the destroy's trace record, though never after `CMD_BUSY` falls (row 27) |
@@ -224,7 +224,7 @@ and the weaknesses we know of.
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
 | new head length | the interface specification states that a new length applies to grants presented from six cycles after its report. The class head's design gives five, but the calendar's assertions in simulation (`formal_sva`) saw three heads presented with the old length in the fifth cycle, which were not traced |
 | CI time | `.ci/run` takes about 51 minutes on 8 cores against an aim of half an hour. The proofs (1,466 s with three in parallel) and the coverage simulation of the 8,192-QP tests take most of it |
-| wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
+| wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report, not yet through synthesis). Its depth is kept from the buffer that folded one report, which filled at a 60-cycle report delay and the load of `top_tx_adj_slow_class`. The occupancy of the current buffer has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
