@@ -70,38 +70,30 @@ module vg_pacer
     end
   end
 
-  // Time in departure units, and the per-class floor now - allowance
+  // Timebase and the per-class floor now - allowance
+  // The timebase is registered where it enters, so no input port reaches a class head in its
+  // own cycle. The whole pacer sees now one cycle late, and the floor is registered beside it
+  // from the same port value, so both stay in step.
+  logic [DEP_W-1:0] now_in;
   logic [DEP_W-1:0] now_dep;
   logic [SLOT_W-1:0] now_slot;
   logic [NUM_TC-1:0][DEP_W-1:0] floor_dep;
 
-  assign now_dep  = {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
-  assign now_slot = now_dep[DEP_W-1:SLOT_LSB];
-
-  // The floor is registered for the coming cycle, predicted from this cycle's step of the
-  // timebase, so a take sees now - allowance of its own cycle
-  localparam int unsigned FULL_W = TS_W + TS_FRAC_W;
-
-  logic [FULL_W-1:0] now_full;
-  logic [FULL_W-1:0] now_prev;
-  logic [FULL_W-1:0] now_ahead;
-  logic [ DEP_W-1:0] now_next;
-
-  assign now_full  = {now_ns_i, now_frac_i};
-  assign now_ahead = now_full + (now_full - now_prev);
-  assign now_next  = now_ahead[FULL_W-1-:DEP_W];
+  assign now_in = {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_prev  <= '0;
+      now_dep   <= '0;
       floor_dep <= '0;
     end else begin
-      now_prev <= now_full;
+      now_dep <= now_in;
       for (int cls = 0; cls < NUM_TC; cls++) begin
-        floor_dep[cls] <= now_next - DEP_W'({prm_i[cls].allowance_ns, DEP_FRAC_W'(0)});
+        floor_dep[cls] <= now_in - DEP_W'({prm_i[cls].allowance_ns, DEP_FRAC_W'(0)});
       end
     end
   end
+
+  assign now_slot = now_dep[DEP_W-1:SLOT_LSB];
 
   // Interval updates, creates and destroys
   logic ivl_valid_q;
@@ -181,7 +173,7 @@ module vg_pacer
   // The frozen destroy makes generations unnecessary here
   logic unused_bits;
 
-  assign unused_bits = ^{ivl_q.gen, now_ahead[FULL_W-DEP_W-1:0]};
+  assign unused_bits = ^{ivl_q.gen, now_frac_i[TS_FRAC_W-DEP_FRAC_W-1:0]};
 
   // Report path
   logic hlen_wr_en;

@@ -169,13 +169,13 @@ module vg_pacer_class
   localparam int unsigned LATE_BIT = LATE_LOG + 24;
   localparam int unsigned LATE_LSB = LATE_LOG + DEP_FRAC_W;
 
-  logic [LEN_W-1:0] large_mask;
-
-  always_comb begin
+  function automatic logic [LEN_W-1:0] large_mask_of(input logic [IVL_EXP_W-1:0] exp);
+    logic [LEN_W-1:0] mask;
     for (int bit_index = 0; bit_index < LEN_W; bit_index++) begin
-      large_mask[bit_index] = (32'(bit_index) + 32'(head_ivl.exp) >= LATE_BIT);
+      mask[bit_index] = (32'(bit_index) + 32'(exp) >= LATE_BIT);
     end
-  end
+    return mask;
+  endfunction
 
   function automatic logic len_large(input logic [LEN_W-1:0] new_len,
                                      input logic [LEN_W-1:0] old_len, input logic [LEN_W-1:0] mask);
@@ -190,41 +190,15 @@ module vg_pacer_class
   // cycle that nothing is presented. A small change holds nothing back: the head may still
   // present the old length in the first cycle after the snoop, and holds a new presentation
   // only once the length has waited longer (len_late). The grants it overtakes are corrected
-  // through adj. A large change holds a new presentation from report stage 1 on, because its
-  // correction would come too late for a QP that is not kept in its head.
+  // through adj. A large change holds a new presentation while it is in the report path,
+  // because its correction would come too late for a QP that is not kept in its head.
   logic len_late;
+  logic len_differs;
+  logic len_big;
   logic len_change;
+  logic report_hold;
 
-  always_comb begin
-    len_change = len_pending && (len_next != head.len) &&
-        (len_late || len_large(len_next, head.len, large_mask));
-    if (len_snoop_i && len_upd_i.qpn == head.qpn && len_large(
-            len_upd_i.len, head.len, large_mask
-        )) begin
-      len_change = 1'b1;
-    end
-    for (int stage = 0; stage < 2; stage++) begin
-      if (flight_valid_i[stage] && flight_i[stage].qpn == head.qpn && len_large(
-              flight_i[stage].len, head.len, large_mask
-          )) begin
-        len_change = 1'b1;
-      end
-    end
-  end
-
-  // Large positive corrections on their way hold the head until they arrive. A smaller one
-  // is charged at a take after it arrives.
-  logic later_ahead;
-
-  always_comb begin
-    later_ahead = 1'b0;
-    for (int slot = 0; slot < LATER_SLOTS; slot++) begin
-      if (later_valid_i[slot] && later_i[slot].qpn == head.qpn &&
-          ((later_i[slot].adj & large_mask) != '0)) begin
-        later_ahead = 1'b1;
-      end
-    end
-  end
+  assign len_change = len_pending && len_differs && (len_late || len_big);
 
   // The raise to the floor must not delay a QP whose own slot has passed: with an allowance
   // below one slot, the floor can lie in the slot of now. Such a QP stays due (head_passed)
@@ -233,7 +207,7 @@ module vg_pacer_class
   logic head_passed;
 
   assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
-               !later_ahead && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+               !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
 
@@ -400,6 +374,85 @@ module vg_pacer_class
     end
   end
 
+
+  // Holds from the report path
+  // Large length changes in report stages 1 and 2 and large positive corrections on their way
+  // are compared with the QP, length and interval that the head will hold in the next cycle,
+  // and the result is registered. A report therefore holds the head from report stage 2 on,
+  // and head_valid_o depends on no compare with the report path. Whatever a stage holds now
+  // has moved on by at most one stage in the next cycle, so the registered hold covers it.
+  function automatic logic report_ahead(
+      input logic [QPN_W-1:0] qpn, input logic [LEN_W-1:0] len, input logic [LEN_W-1:0] mask,
+      input logic [1:0] flight_valid, input vg_pc_snoop_t [1:0] flight,
+      input logic [LATER_SLOTS-1:0] later_valid, input vg_pc_later_t [LATER_SLOTS-1:0] later);
+    logic hold;
+    hold = 1'b0;
+    for (int stage = 0; stage < 2; stage++) begin
+      if (flight_valid[stage] && flight[stage].qpn == qpn && len_large(
+              flight[stage].len, len, mask
+          )) begin
+        hold = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < LATER_SLOTS; slot++) begin
+      if (later_valid[slot] && later[slot].qpn == qpn && ((later[slot].adj & mask) != '0)) begin
+        hold = 1'b1;
+      end
+    end
+    return hold;
+  endfunction
+
+  vg_ivl_t stay_ivl;
+  logic [LEN_W-1:0] stay_len;
+  logic [LEN_W-1:0] stay_mask;
+  logic [LEN_W-1:0] pending_len;
+  logic stay_hold;
+  logic load_hold;
+
+  always_comb begin
+    stay_ivl = head.ivl;
+    if (ivl_snoop_i && head.qpn == ivl_qpn_i) begin
+      stay_ivl = ivl_upd_i;
+    end
+  end
+
+  assign stay_len = len_switch ? len_next : head.len;
+  assign stay_mask = large_mask_of(mode_ivl(mode_i, stay_ivl, class_ivl_i).exp);
+  assign pending_len = (len_snoop_i && head.qpn == len_upd_i.qpn) ? len_upd_i.len : len_next;
+  assign stay_hold = report_ahead(
+      head.qpn, stay_len, stay_mask, flight_valid_i, flight_i, later_valid_i, later_i
+  );
+  assign load_hold = report_ahead(
+      load_entry.qpn,
+      load_entry.len,
+      large_mask_of(
+          mode_ivl(mode_i, load_entry.ivl, class_ivl_i).exp
+      ),
+      flight_valid_i,
+      flight_i,
+      later_valid_i,
+      later_i
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_hold <= 1'b0;
+    end else begin
+      report_hold <= load ? load_hold : stay_hold;
+    end
+  end
+
+  // The pending length is compared with the head's length a cycle ahead as well. Only a head
+  // that stays can have a length pending in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_differs <= 1'b0;
+      len_big <= 1'b0;
+    end else begin
+      len_differs <= (pending_len != stay_len);
+      len_big <= len_large(pending_len, stay_len, stay_mask);
+    end
+  end
 
   // Granted QP going to the ring
   assign ring_push = to_ring;
