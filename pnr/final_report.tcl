@@ -32,4 +32,23 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $channel "nets routed $routed unrouted $unrouted"
+
+# The pacer presents its heads from registers, so no path may run from one of its input ports
+# to an output port, whether it is timed or not. A path found fails the report. The false path
+# of the reset is dropped first, because a false path is never reported, even unconstrained.
+set port_paths 0
+if {$::env(DESIGN_NAME) eq "vg_pacer"} {
+  unset_path_exceptions -from [all_inputs -no_clocks]
+  set port_paths [llength [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
+    -unconstrained -group_path_count 1 -endpoint_path_count 1]]
+  puts $channel "input to output paths $port_paths"
+  if {$port_paths > 0} {
+    report_checks -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained \
+      -group_path_count 1 -format full_clock_expanded >> $paths_file
+  }
+}
 close $channel
+
+if {$port_paths > 0} {
+  error "$::env(DESIGN_NAME) has a timing path from an input port to an output port"
+}
