@@ -95,19 +95,33 @@ module vg_pacer_charge
   logic [LEN_W-1:0] gap_new_len;
   vg_ivl_t gap_new_ivl;
 
-  always_ff @(posedge clk_i) begin
-    if (flight_i) begin
-      new_len <= flight_len_i;
+  // These stages are reset because a head can switch to a length whose report this pipeline
+  // never saw (a QP loaded after its report left stage 1). The charge is then built on
+  // whatever the stages hold, and it must be a true gap of the length and interval they record.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_len <= '0;
+      product_new_high <= '0;
+      product_new_low <= '0;
+      product_new_len <= '0;
+      product_new_ivl <= '0;
+      gap_new <= '0;
+      gap_new_len <= '0;
+      gap_new_ivl <= '0;
+    end else begin
+      if (flight_i) begin
+        new_len <= flight_len_i;
+      end
+      product_new_high <= (LEN_W + MANT_HIGH_W)'(new_len) *
+          (LEN_W + MANT_HIGH_W)'(head_ivl_i.mant[IVL_MANT_W-1:MANT_LOW_W]);
+      product_new_low <= (LEN_W + MANT_LOW_W)'(new_len) *
+          (LEN_W + MANT_LOW_W)'(head_ivl_i.mant[MANT_LOW_W-1:0]);
+      product_new_len <= new_len;
+      product_new_ivl <= head_ivl_i;
+      gap_new <= scale_product(product_new, product_new_ivl.exp);
+      gap_new_len <= product_new_len;
+      gap_new_ivl <= product_new_ivl;
     end
-    product_new_high <= (LEN_W + MANT_HIGH_W)'(new_len) *
-        (LEN_W + MANT_HIGH_W)'(head_ivl_i.mant[IVL_MANT_W-1:MANT_LOW_W]);
-    product_new_low <= (LEN_W + MANT_LOW_W)'(new_len) *
-        (LEN_W + MANT_LOW_W)'(head_ivl_i.mant[MANT_LOW_W-1:0]);
-    product_new_len <= new_len;
-    product_new_ivl <= head_ivl_i;
-    gap_new <= scale_product(product_new, product_new_ivl.exp);
-    gap_new_len <= product_new_len;
-    gap_new_ivl <= product_new_ivl;
   end
 
   assign product_new = (32'(product_new_high) << MANT_LOW_W) + 32'(product_new_low);
