@@ -48,10 +48,17 @@ module fv_calendar_model
     output logic [NQ-1:0] due_o
 );
 
-  // Time in departure units
+  // Time in departure units, registered as the pacer registers it where it enters
   logic [DEP_W-1:0] now_dep;
 
-  assign now_dep   = {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_dep <= '0;
+    end else begin
+      now_dep <= {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
+    end
+  end
+
   assign now_dep_o = now_dep;
 
   for (genvar c = 0; c < NUM_TC; c++) begin : g_paced
