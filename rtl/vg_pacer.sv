@@ -188,6 +188,8 @@ module vg_pacer
   vg_pc_rep_t rep;
   logic len_snoop;
   vg_pc_snoop_t len_upd;
+  logic issue_valid;
+  vg_pc_issue_t issue;
   logic [1:0] len_flight_valid;
   vg_pc_snoop_t [1:0] len_flight;
   logic [LATER_SLOTS-1:0] later_valid;
@@ -226,6 +228,8 @@ module vg_pacer
       .rep_o             (rep),
       .snoop_valid_o     (len_snoop),
       .snoop_o           (len_upd),
+      .issue_valid_o     (issue_valid),
+      .issue_o           (issue),
       .flight_valid_o    (len_flight_valid),
       .flight_o          (len_flight),
       .later_valid_o     (later_valid),
@@ -459,6 +463,8 @@ module vg_pacer
       .take_tc_i     (take_tc_i),
       .len_snoop_i   (len_snoop),
       .len_upd_i     (len_upd),
+      .issue_valid_i (issue_valid),
+      .issue_i       (issue),
       .flight_valid_i(len_flight_valid),
       .flight_i      (len_flight),
       .later_valid_i (later_valid),

@@ -40,6 +40,8 @@ module vg_pacer_class
     // Updates, already filtered to this class
     input logic                           len_snoop_i,
     input vg_pc_snoop_t                   len_upd_i,
+    input logic                           issue_valid_i,
+    input vg_pc_issue_t                   issue_i,
     input logic         [            1:0] flight_valid_i,
     input vg_pc_snoop_t [            1:0] flight_i,
     input logic         [LATER_SLOTS-1:0] later_valid_i,
@@ -108,11 +110,25 @@ module vg_pacer_class
 
   assign setting_change = (mode_i != mode_q) || (class_ivl_i != class_ivl_q);
 
+  // The gap multiply at a prefetch push takes its mode from flags of its own, registered
+  // beside mode_q, so the decode and the fan-out of mode_q stay off that path.
+  logic push_static;
+  logic push_unlimited;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_static <= (CLASS_PARAM_RESET.mode == MODE_STATIC);
+      push_unlimited <= (CLASS_PARAM_RESET.mode == MODE_UNLIMITED);
+    end else begin
+      push_static <= (mode_i == MODE_STATIC);
+      push_unlimited <= (mode_i == MODE_UNLIMITED);
+    end
+  end
+
   // Prefetch queue and ring
   logic pf_front_valid;
   logic [DEP_W-1:0] pf_front_dep;
   logic ring_front_valid;
-  logic ring_front_turn;
   logic ring_front_due;
   logic [DEP_W-1:0] ring_front_dep;
   logic ring_room;
@@ -124,9 +140,6 @@ module vg_pacer_class
   logic [DEP_W-1:0] load_gap;
   logic signed [PEND_W-1:0] adj_late_amount;
 
-  assign ring_front_due = ring_front_turn && ((mode_q == MODE_UNLIMITED) || slot_passed(
-      ring_front_dep[DEP_W-1:SLOT_LSB], now_slot_i
-  ));
 
   // Head register
   // head.dep is the departure the QP was loaded with. It is read only while the QP is far,
@@ -376,25 +389,52 @@ module vg_pacer_class
 
 
   // Holds from the report path
-  // Large length changes in report stages 1 and 2 and large positive corrections on their way
-  // are compared with the QP, length and interval that the head will hold in the next cycle,
-  // and the result is registered. A report therefore holds the head from report stage 2 on,
-  // and head_valid_o depends on no compare with the report path. Whatever a stage holds now
-  // has moved on by at most one stage in the next cycle, so the registered hold covers it.
+  // Large length changes and large positive corrections on their way are compared with the
+  // QP, length and interval that the head will hold in the next cycle, and the result is
+  // registered, so head_valid_o depends on no compare with the report path. The report being
+  // issued now is taken as well, because it is in stage 1 in the next cycle, which keeps the
+  // hold from stage 1 on as before.
+  localparam int unsigned AHEAD_STAGES = 3;
+  localparam int unsigned AHEAD_LATER = LATER_SLOTS + 1;
+
+  logic [AHEAD_STAGES-1:0] ahead_valid;
+  vg_pc_snoop_t [AHEAD_STAGES-1:0] ahead;
+  logic [AHEAD_LATER-1:0] ahead_later_valid;
+  vg_pc_later_t [AHEAD_LATER-1:0] ahead_later;
+
+  always_comb begin
+    ahead_valid[0] = issue_valid_i;
+    ahead[0].qpn = issue_i.qpn;
+    ahead[0].cls = issue_i.cls;
+    ahead[0].len = issue_i.len;
+    ahead_later_valid[0] = issue_valid_i && (issue_i.rise != '0);
+    ahead_later[0].qpn = issue_i.qpn;
+    ahead_later[0].cls = issue_i.cls;
+    ahead_later[0].adj = issue_i.rise;
+    for (int stage = 0; stage < 2; stage++) begin
+      ahead_valid[stage+1] = flight_valid_i[stage];
+      ahead[stage+1] = flight_i[stage];
+    end
+    for (int slot = 0; slot < LATER_SLOTS; slot++) begin
+      ahead_later_valid[slot+1] = later_valid_i[slot];
+      ahead_later[slot+1] = later_i[slot];
+    end
+  end
+
   function automatic logic report_ahead(
       input logic [QPN_W-1:0] qpn, input logic [LEN_W-1:0] len, input logic [LEN_W-1:0] mask,
-      input logic [1:0] flight_valid, input vg_pc_snoop_t [1:0] flight,
-      input logic [LATER_SLOTS-1:0] later_valid, input vg_pc_later_t [LATER_SLOTS-1:0] later);
+      input logic [AHEAD_STAGES-1:0] stage_valid, input vg_pc_snoop_t [AHEAD_STAGES-1:0] stages,
+      input logic [AHEAD_LATER-1:0] later_valid, input vg_pc_later_t [AHEAD_LATER-1:0] later);
     logic hold;
     hold = 1'b0;
-    for (int stage = 0; stage < 2; stage++) begin
-      if (flight_valid[stage] && flight[stage].qpn == qpn && len_large(
-              flight[stage].len, len, mask
+    for (int stage = 0; stage < AHEAD_STAGES; stage++) begin
+      if (stage_valid[stage] && stages[stage].qpn == qpn && len_large(
+              stages[stage].len, len, mask
           )) begin
         hold = 1'b1;
       end
     end
-    for (int slot = 0; slot < LATER_SLOTS; slot++) begin
+    for (int slot = 0; slot < AHEAD_LATER; slot++) begin
       if (later_valid[slot] && later[slot].qpn == qpn && ((later[slot].adj & mask) != '0)) begin
         hold = 1'b1;
       end
@@ -403,7 +443,6 @@ module vg_pacer_class
   endfunction
 
   vg_ivl_t stay_ivl;
-  logic [LEN_W-1:0] stay_len;
   logic [LEN_W-1:0] stay_mask;
   logic [LEN_W-1:0] pending_len;
   logic stay_hold;
@@ -416,22 +455,30 @@ module vg_pacer_class
     end
   end
 
-  assign stay_len = len_switch ? len_next : head.len;
+  // A length switch comes late in the cycle, so both lengths the head may hold next are
+  // compared and the switch picks a result.
+  logic keep_hold;
+  logic switch_hold;
+
   assign stay_mask = large_mask_of(mode_ivl(mode_i, stay_ivl, class_ivl_i).exp);
   assign pending_len = (len_snoop_i && head.qpn == len_upd_i.qpn) ? len_upd_i.len : len_next;
-  assign stay_hold = report_ahead(
-      head.qpn, stay_len, stay_mask, flight_valid_i, flight_i, later_valid_i, later_i
+  assign keep_hold = report_ahead(
+      head.qpn, head.len, stay_mask, ahead_valid, ahead, ahead_later_valid, ahead_later
   );
+  assign switch_hold = report_ahead(
+      head.qpn, len_next, stay_mask, ahead_valid, ahead, ahead_later_valid, ahead_later
+  );
+  assign stay_hold = len_switch ? switch_hold : keep_hold;
   assign load_hold = report_ahead(
       load_entry.qpn,
       load_entry.len,
       large_mask_of(
           mode_ivl(mode_i, load_entry.ivl, class_ivl_i).exp
       ),
-      flight_valid_i,
-      flight_i,
-      later_valid_i,
-      later_i
+      ahead_valid,
+      ahead,
+      ahead_later_valid,
+      ahead_later
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,14 +496,19 @@ module vg_pacer_class
       len_differs <= 1'b0;
       len_big <= 1'b0;
     end else begin
-      len_differs <= (pending_len != stay_len);
-      len_big <= len_large(pending_len, stay_len, stay_mask);
+      if (len_switch) begin
+        len_differs <= (pending_len != len_next);
+        len_big <= len_large(pending_len, len_next, stay_mask);
+      end else begin
+        len_differs <= (pending_len != head.len);
+        len_big <= len_large(pending_len, head.len, stay_mask);
+      end
     end
   end
 
   // Granted QP going to the ring
   assign ring_push = to_ring;
-  assign ring_gap_valid = !len_pending || (len_next == head.len);
+  assign ring_gap_valid = !len_pending || (len_next == head.len) || (mode_q == MODE_UNLIMITED);
 
   always_comb begin
     ring_entry = head;
@@ -473,8 +525,11 @@ module vg_pacer_class
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .mode_i           (mode_q),
+      .static_i         (push_static),
+      .unlimited_i      (push_unlimited),
       .class_ivl_i      (class_ivl_q),
       .setting_change_i (setting_change),
+      .now_slot_i       (now_slot_i),
       .pf_push_i        (pf_push_i),
       .pf_entry_i       (pf_entry_i),
       .pf_free_o        (pf_free_o),
@@ -482,7 +537,7 @@ module vg_pacer_class
       .pf_valid_o       (pf_front_valid),
       .pf_dep_o         (pf_front_dep),
       .ring_valid_o     (ring_front_valid),
-      .ring_turn_o      (ring_front_turn),
+      .ring_due_o       (ring_front_due),
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .load_i           (load),
@@ -694,7 +749,7 @@ module vg_pacer_class
   logic unused_bits;
   logic unused_later;
 
-  assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls};
+  assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls, issue_i.cls};
 
   always_comb begin
     unused_later = 1'b0;

@@ -35,6 +35,8 @@ module vg_pacer_head
     // Updates
     input logic                           len_snoop_i,
     input vg_pc_snoop_t                   len_upd_i,
+    input logic                           issue_valid_i,
+    input vg_pc_issue_t                   issue_i,
     input logic         [            1:0] flight_valid_i,
     input vg_pc_snoop_t [            1:0] flight_i,
     input logic         [LATER_SLOTS-1:0] later_valid_i,
@@ -112,6 +114,8 @@ module vg_pacer_head
         .take_i(take_i && take_tc_i == TC_W'(cls)),
         .len_snoop_i(len_snoop_i && len_upd_i.cls == TC_W'(cls)),
         .len_upd_i(len_upd_i),
+        .issue_valid_i(issue_valid_i && issue_i.cls == TC_W'(cls)),
+        .issue_i(issue_i),
         .flight_valid_i(flight_valid_i & {flight_i[1].cls == TC_W'(cls), flight_i[0].cls == TC_W'(cls)}),
         .flight_i(flight_i),
         .later_valid_i(later_valid_i & later_class[cls]),

@@ -115,6 +115,15 @@ package vg_pacer_pkg;
     logic [LEN_W-1:0] adj;
   } vg_pc_later_t;
 
+  // The report leaving the input queue, with its length and its positive correction (zero
+  // when it has none), so a class head can register its holds a cycle ahead
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [TC_W-1:0]  cls;
+    logic [LEN_W-1:0] len;
+    logic [LEN_W-1:0] rise;
+  } vg_pc_issue_t;
+
   // Interval in force for a class mode
   function automatic vg_ivl_t mode_ivl(input vg_mode_e mode, input vg_ivl_t qp_ivl,
                                        input vg_ivl_t class_ivl);

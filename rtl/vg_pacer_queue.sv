@@ -16,9 +16,12 @@ module vg_pacer_queue
     input logic rst_ni,
 
     // Class settings as the head holds them
-    input vg_mode_e mode_i,
-    input vg_ivl_t  class_ivl_i,
-    input logic     setting_change_i,
+    input vg_mode_e              mode_i,
+    input logic                  static_i,
+    input logic                  unlimited_i,
+    input vg_ivl_t               class_ivl_i,
+    input logic                  setting_change_i,
+    input logic     [SLOT_W-1:0] now_slot_i,
 
     // Prefetch pushes from the pop engine
     input  logic                        pf_push_i,
@@ -30,7 +33,7 @@ module vg_pacer_queue
     output logic             pf_valid_o,
     output logic [DEP_W-1:0] pf_dep_o,
     output logic             ring_valid_o,
-    output logic             ring_turn_o,
+    output logic             ring_due_o,
     output logic [DEP_W-1:0] ring_dep_o,
     output logic             ring_room_o,
 
@@ -82,21 +85,23 @@ module vg_pacer_queue
   function automatic queued_t patch(input queued_t item, input logic len_hit,
                                     input logic [QPN_W-1:0] len_qpn, input logic [LEN_W-1:0] len,
                                     input logic ivl_hit, input logic [QPN_W-1:0] ivl_qpn,
-                                    input vg_ivl_t ivl);
+                                    input vg_ivl_t ivl, input logic zero_gap);
     queued_t result;
     result = item;
 
     // The transport reports after every grant, mostly with an unchanged length, and the
-    // precomputed gap must survive those reports
+    // precomputed gap must survive those reports. In an unlimited class every valid gap is
+    // zero for any length and interval, so it stays valid, which keeps a QP loaded after a
+    // length change from deferring its charge.
     if (len_hit && item.entry.qpn == len_qpn) begin
       result.entry.len = len;
-      if (item.entry.len != len) begin
+      if (item.entry.len != len && !zero_gap) begin
         result.gap_valid = 1'b0;
       end
     end
     if (ivl_hit && item.entry.qpn == ivl_qpn) begin
       result.entry.ivl = ivl;
-      if (item.entry.ivl != ivl) begin
+      if (item.entry.ivl != ivl && !zero_gap) begin
         result.gap_valid = 1'b0;
       end
     end
@@ -130,6 +135,11 @@ module vg_pacer_queue
 
   assign adj_late_amount_o = adj_late_amount;
 
+  // Every entry takes this cycle's length and interval updates. The loaded entry is picked
+  // from these results, so the read pointers come after the QPN compares.
+  queued_t [PF_DEPTH-1:0] pf_patched;
+  queued_t [RING_DEPTH-1:0] ring_patched;
+
   // Prefetch queue
   queued_t [PF_DEPTH-1:0] pf_item;
   logic [PF_DEPTH-1:0] pf_live;
@@ -138,20 +148,26 @@ module vg_pacer_queue
   logic [PF_CNT_W-1:0] pf_count;
   logic pf_front_dead;
   logic pf_pop;
-  queued_t pf_front;
   queued_t pf_new;
 
-  assign pf_front = pf_item[pf_rd];
   assign pf_valid_o = (pf_count != '0) && pf_live[pf_rd];
   assign pf_front_dead = (pf_count != '0) && !pf_live[pf_rd];
   assign pf_free_o = PF_CNT_W'(PF_DEPTH) - pf_count;
-  assign pf_dep_o = pf_front.entry.dep;
+  assign pf_dep_o = pf_item[pf_rd].entry.dep;
+
+  // Both gaps of a pushed entry are multiplied side by side and the mode picks one, so the
+  // mode select does not sit in front of the multiply.
+  logic [DEP_W-1:0] own_gap;
+  logic [DEP_W-1:0] static_gap;
+
+  assign own_gap = packet_gap(pf_entry_i.len, pf_entry_i.ivl);
+  assign static_gap = packet_gap(pf_entry_i.len, class_ivl_i);
 
   always_comb begin
     pf_new = '0;
     pf_new.entry = pf_entry_i;
     pf_new.gap_valid = 1'b1;
-    pf_new.gap = packet_gap(pf_entry_i.len, mode_ivl(mode_i, pf_entry_i.ivl, class_ivl_i));
+    pf_new.gap = unlimited_i ? '0 : (static_i ? static_gap : own_gap);
   end
 
   // Ring of granted QPs waiting for their turn
@@ -162,15 +178,28 @@ module vg_pacer_queue
   logic [RING_CNT_W-1:0] ring_count;
   logic ring_front_dead;
   logic ring_pop;
-  queued_t ring_front;
   queued_t ring_new;
 
-  assign ring_front = ring_item[ring_rd];
   assign ring_valid_o = (ring_count != '0) && ring_live[ring_rd];
   assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
-  assign ring_turn_o = ring_valid_o && (ring_front.ahead == '0);
   assign ring_room_o = (ring_count != RING_CNT_W'(RING_DEPTH));
-  assign ring_dep_o = ring_front.entry.dep;
+  assign ring_dep_o = ring_item[ring_rd].entry.dep;
+
+  // Ring front due
+  // Each entry is compared with now on its own, and the read pointer picks one result, so the
+  // pointer's fan-out does not sit in front of the slot compare.
+  logic [RING_DEPTH-1:0] ring_ready;
+
+  always_comb begin
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      logic [SLOT_W-1:0] age;
+      age = now_slot_i - ring_item[index].entry.dep[DEP_W-1:SLOT_LSB];
+      ring_ready[index] = (ring_item[index].ahead == '0) &&
+          ((mode_i == MODE_UNLIMITED) || (!age[SLOT_W-1] && (age != '0)));
+    end
+  end
+
+  assign ring_due_o = ring_valid_o && ring_ready[ring_rd];
 
   // Pops
   // A dead front is dropped in any cycle that does not load from its queue.
@@ -192,13 +221,36 @@ module vg_pacer_queue
   end
 
   // Entry loaded into the head
-  queued_t load_item;
   queued_t load_patched;
 
-  assign load_item = load_ring_i ? ring_front : pf_front;
-  assign load_patched = patch(
-      load_item, len_snoop_i, len_upd_i.qpn, len_upd_i.len, ivl_snoop_i, ivl_qpn_i, ivl_upd_i
-  );
+  always_comb begin
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      pf_patched[index] = patch(
+        pf_item[index],
+        len_snoop_i,
+        len_upd_i.qpn,
+        len_upd_i.len,
+        ivl_snoop_i,
+        ivl_qpn_i,
+        ivl_upd_i,
+        unlimited_i
+      );
+    end
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      ring_patched[index] = patch(
+        ring_item[index],
+        len_snoop_i,
+        len_upd_i.qpn,
+        len_upd_i.len,
+        ivl_snoop_i,
+        ivl_qpn_i,
+        ivl_upd_i,
+        unlimited_i
+      );
+    end
+  end
+
+  assign load_patched = load_ring_i ? ring_patched[ring_rd] : pf_patched[pf_rd];
   assign load_entry_o = load_patched.entry;
   assign load_gap_valid_o = load_patched.gap_valid;
   assign load_gap_o = load_patched.gap;
@@ -294,30 +346,14 @@ module vg_pacer_queue
     end
 
     for (int index = 0; index < PF_DEPTH; index++) begin
-      pf_item[index] <= patch(
-          pf_item[index],
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i
-      );
+      pf_item[index] <= pf_patched[index];
       if (pf_late_match[index]) begin
         pf_item[index].entry.dep  <= late_dep_sum;
         pf_item[index].entry.seen <= late_seen_sum;
       end
     end
     for (int index = 0; index < RING_DEPTH; index++) begin
-      ring_item[index] <= patch(
-          ring_item[index],
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i
-      );
+      ring_item[index] <= ring_patched[index];
       if (ring_late_match[index]) begin
         ring_item[index].entry.dep  <= late_dep_sum;
         ring_item[index].entry.seen <= late_seen_sum;
@@ -329,12 +365,28 @@ module vg_pacer_queue
 
     // The pop engine has already added a correction that arrives in the push cycle
     if (pf_push_i) begin
-      pf_item[pf_wr] <= patch(pf_new, len_snoop_i, len_upd_i.qpn, len_upd_i.len, ivl_snoop_i,
-                              ivl_qpn_i, ivl_upd_i);
+      pf_item[pf_wr] <= patch(
+          pf_new,
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i,
+          unlimited_i
+      );
     end
     if (ring_push_i) begin
-      ring_item[ring_wr] <= patch(ring_new, len_snoop_i, len_upd_i.qpn, len_upd_i.len, ivl_snoop_i,
-                                  ivl_qpn_i, ivl_upd_i);
+      ring_item[ring_wr] <= patch(
+          ring_new,
+          len_snoop_i,
+          len_upd_i.qpn,
+          len_upd_i.len,
+          ivl_snoop_i,
+          ivl_qpn_i,
+          ivl_upd_i,
+          unlimited_i
+      );
     end
     if (setting_change_i) begin
       for (int index = 0; index < PF_DEPTH; index++) begin

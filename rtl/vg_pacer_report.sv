@@ -54,6 +54,8 @@ module vg_pacer_report
     // Updates for queued entries, and the reports still ahead of them
     output logic               snoop_valid_o,
     output vg_pc_snoop_t       snoop_o,
+    output logic               issue_valid_o,
+    output vg_pc_issue_t       issue_o,
     output logic         [1:0] flight_valid_o,
     output vg_pc_snoop_t [1:0] flight_o,
 
@@ -309,6 +311,13 @@ module vg_pacer_report
       .pop_data_o  (rep_o),
       .count_o     (rep_count)
   );
+
+  // The report issued in this cycle, which a class head registers its holds from
+  assign issue_valid_o = op_s0.valid && !op_s0.ctl;
+  assign issue_o.qpn = op_s0.qpn;
+  assign issue_o.cls = op_s0.cls;
+  assign issue_o.len = op_s0.len;
+  assign issue_o.rise = op_s0.adj[ADJ_W-1] ? '0 : LEN_W'(op_s0.adj);
 
   // Reports between issue and the length update, so a head does not grant at a length that
   // is about to change by much
