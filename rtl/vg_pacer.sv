@@ -70,38 +70,30 @@ module vg_pacer
     end
   end
 
-  // Time in departure units, and the per-class floor now - allowance
+  // Timebase and the per-class floor now - allowance
+  // The timebase is registered where it enters, so no input port reaches a class head in its
+  // own cycle. The whole pacer sees now one cycle late, and the floor is registered beside it
+  // from the same port value, so both stay in step.
+  logic [DEP_W-1:0] now_in;
   logic [DEP_W-1:0] now_dep;
   logic [SLOT_W-1:0] now_slot;
   logic [NUM_TC-1:0][DEP_W-1:0] floor_dep;
 
-  assign now_dep  = {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
-  assign now_slot = now_dep[DEP_W-1:SLOT_LSB];
-
-  // The floor is registered for the coming cycle, predicted from this cycle's step of the
-  // timebase, so a take sees now - allowance of its own cycle
-  localparam int unsigned FULL_W = TS_W + TS_FRAC_W;
-
-  logic [FULL_W-1:0] now_full;
-  logic [FULL_W-1:0] now_prev;
-  logic [FULL_W-1:0] now_ahead;
-  logic [ DEP_W-1:0] now_next;
-
-  assign now_full  = {now_ns_i, now_frac_i};
-  assign now_ahead = now_full + (now_full - now_prev);
-  assign now_next  = now_ahead[FULL_W-1-:DEP_W];
+  assign now_in = {now_ns_i, now_frac_i[TS_FRAC_W-1-:DEP_FRAC_W]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_prev  <= '0;
+      now_dep   <= '0;
       floor_dep <= '0;
     end else begin
-      now_prev <= now_full;
+      now_dep <= now_in;
       for (int cls = 0; cls < NUM_TC; cls++) begin
-        floor_dep[cls] <= now_next - DEP_W'({prm_i[cls].allowance_ns, DEP_FRAC_W'(0)});
+        floor_dep[cls] <= now_in - DEP_W'({prm_i[cls].allowance_ns, DEP_FRAC_W'(0)});
       end
     end
   end
+
+  assign now_slot = now_dep[DEP_W-1:SLOT_LSB];
 
   // Interval updates, creates and destroys
   logic ivl_valid_q;
@@ -183,7 +175,7 @@ module vg_pacer
   // The stale marks of the destroy sequencer stand in for generations here
   logic unused_bits;
 
-  assign unused_bits = ^{ivl_q.gen, now_ahead[FULL_W-DEP_W-1:0]};
+  assign unused_bits = ^{ivl_q.gen, now_frac_i[TS_FRAC_W-DEP_FRAC_W-1:0]};
 
   // Report path
   logic hlen_wr_en;
@@ -199,6 +191,8 @@ module vg_pacer
   vg_pc_rep_t rep;
   logic len_snoop;
   vg_pc_snoop_t len_upd;
+  logic issue_valid;
+  vg_pc_issue_t issue;
   logic [1:0] len_flight_valid;
   vg_pc_snoop_t [1:0] len_flight;
   logic [LATER_SLOTS-1:0] later_valid;
@@ -238,6 +232,8 @@ module vg_pacer
       .rep_o             (rep),
       .snoop_valid_o     (len_snoop),
       .snoop_o           (len_upd),
+      .issue_valid_o     (issue_valid),
+      .issue_o           (issue),
       .flight_valid_o    (len_flight_valid),
       .flight_o          (len_flight),
       .later_valid_o     (later_valid),
@@ -442,6 +438,8 @@ module vg_pacer
       .take_tc_i     (take_tc_i),
       .len_snoop_i   (len_snoop),
       .len_upd_i     (len_upd),
+      .issue_valid_i (issue_valid),
+      .issue_i       (issue),
       .flight_valid_i(len_flight_valid),
       .flight_i      (len_flight),
       .later_valid_i (later_valid),
