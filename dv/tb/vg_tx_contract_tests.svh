@@ -7,6 +7,10 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
   localparam int unsigned DESTROY_GRANT_CYCLES = 64;
   localparam int unsigned DESTROY_BUSY_CYCLES = 96;
 
+  // Command window of the grant-gap watch in force
+  bit in_command;
+  longint unsigned command_end;
+
   function new(vg_env env);
     super.new(env);
   endfunction
