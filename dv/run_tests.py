@@ -2,6 +2,8 @@
 """Builds and runs the test list in dv/tests.py and prints a pass/fail count."""
 import argparse
 import concurrent.futures as cf
+import contextlib
+import fcntl
 import os
 import re
 import signal
@@ -15,6 +17,37 @@ import tests as test_list  # noqa: E402
 
 COVER_FILES = "dv/cover/cover.f"
 FAIL_PAT = re.compile(r"(%Error|%Fatal|TEST FAILED|Assertion failed|\bERROR\b)")
+
+
+@contextlib.contextmanager
+def core_slot():
+    """Holds one of the lock files in the folder named by VG_SLOTS while a simulation, build or
+    proof runs, so that runners started side by side never run more jobs than the folder has
+    files. Without VG_SLOTS only the runner's own -j limits."""
+    folder = os.environ.get("VG_SLOTS")
+    if not folder:
+        yield
+        return
+    names = sorted(os.listdir(folder))
+    while True:
+        for name in names:
+            fd = os.open(os.path.join(folder, name), os.O_RDWR)
+            try:
+                fcntl.flock(fd, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                os.close(fd)
+                continue
+            try:
+                yield
+            finally:
+                os.close(fd)
+            return
+        time.sleep(0.5)
+
+
+def in_slot(function, *args):
+    with core_slot():
+        return function(*args)
 
 
 def build(key, top, filelist, defines, cov, out):
@@ -129,7 +162,8 @@ def main():
                          "or verilator (also for coverage)")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--check", action="append", default=[],
-                    help="NAME=RC of a check run before the tests, counted with them")
+                    help="NAME=RC of a check counted with the tests, or NAME=@FILE of one that "
+                         "runs beside them and writes its exit status to FILE when it ends")
     args = ap.parse_args()
     # Tests run in their own folders, so the build folder must not be relative
     args.build = os.path.abspath(args.build)
@@ -153,32 +187,47 @@ def main():
         return 1
     for t in tests:
         t.cov = args.cov
-    keys = {}
-    for t in tests:
-        if t.top and args.sim != "onestep":
-            keys.setdefault(t.build_key(), t)
-    binaries = {}
-    with cf.ThreadPoolExecutor(max_workers=max(1, min(args.j, 4))) as pool:
-        futs = {pool.submit(build, k, t.top, t.filelist, t.defines, t.cov,
-                            os.path.join(args.build, "sim", k)): k for k, t in keys.items()}
-        for f in cf.as_completed(futs):
-            binaries[futs[f]] = f.result()
-            if not binaries[futs[f]][0]:
-                print(f"build failed: {futs[f]}\n{binaries[futs[f]][1][-3000:]}")
+    started = time.time()
 
     passed = failed = known = 0
-    for item in args.check:
-        name, rc = item.split("=")
-        ok = rc == "0"
-        passed += ok
-        failed += not ok
-        print(f"{name:40s} {'':8s} {'PASS' if ok else 'FAIL'}", flush=True)
-    with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
-        # The longest tests, which carry the longer time-outs, start first
-        ordered = sorted(tests, key=lambda t: -t.timeout)
-        futs = [pool.submit(run_test, t, binaries, args.build, 0, args.sim) for t in ordered]
-        for f in cf.as_completed(futs):
-            t, ok, why, secs = f.result()
+
+    # Tests of one build key share its model, and each test starts once its model is built,
+    # without waiting for the other builds. The longest tests, which carry the longer
+    # time-outs, start first, and so do the builds they need.
+    by_key = {}
+    for t in tests:
+        if t.top and args.sim != "onestep":
+            by_key.setdefault(t.build_key(), []).append(t)
+    waiting = sorted((t for t in tests if not (t.top and args.sim != "onestep")),
+                     key=lambda t: -t.timeout)
+    binaries = {}
+    builds = {}
+    running = {}
+    build_pool = cf.ThreadPoolExecutor(max_workers=max(1, min(args.j, 4)))
+    test_pool = cf.ThreadPoolExecutor(max_workers=max(1, args.j))
+    for key in sorted(by_key, key=lambda k: (-max(t.timeout for t in by_key[k]),
+                                             -len(by_key[k]))):
+        first = by_key[key][0]
+        fut = build_pool.submit(in_slot, build, key, first.top, first.filelist, first.defines,
+                                first.cov, os.path.join(args.build, "sim", key))
+        builds[fut] = key
+
+    while builds or running or waiting:
+        while waiting and len(running) < args.j:
+            t = waiting.pop(0)
+            fut = test_pool.submit(in_slot, run_test, t, binaries, args.build, 0, args.sim)
+            running[fut] = t
+        done, _ = cf.wait(list(builds) + list(running), return_when=cf.FIRST_COMPLETED)
+        for fut in done:
+            if fut in builds:
+                key = builds.pop(fut)
+                binaries[key] = fut.result()
+                if not binaries[key][0]:
+                    print(f"build failed: {key}\n{binaries[key][1][-3000:]}", flush=True)
+                waiting = sorted(waiting + by_key[key], key=lambda t: -t.timeout)
+                continue
+            running.pop(fut)
+            t, ok, why, secs = fut.result()
             if ok:
                 passed += 1
                 tag = "PASS"
@@ -191,7 +240,22 @@ def main():
                 failed += 1
                 tag = f"FAIL ({why}), log in build/tests/{t.name}/run.log"
             print(f"{t.name:40s} {secs:7.1f}s {tag}", flush=True)
+    build_pool.shutdown()
+    test_pool.shutdown()
 
+    for item in args.check:
+        name, rc = item.split("=", 1)
+        if rc.startswith("@"):
+            while not os.path.exists(rc[1:]):
+                time.sleep(2)
+            with open(rc[1:]) as f:
+                rc = f.read().strip()
+        ok = rc == "0"
+        passed += ok
+        failed += not ok
+        print(f"{name:40s} {'':8s} {'PASS' if ok else 'FAIL'}", flush=True)
+
+    print(f"wall time {time.time() - started:.0f} s with {args.j} tests at a time")
     print(f"{known} failing tests are listed as known issues")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
