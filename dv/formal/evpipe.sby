@@ -22,6 +22,7 @@ latency: depth 24
 latency: aigsmt none
 datapath: mode bmc
 datapath: depth 14
+datapath: aigsmt none
 reach_cnp: mode bmc
 reach_cnp: depth 24
 reach_cnp: aigsmt none
@@ -52,7 +53,7 @@ reach_byte: abc bmc3
 reach_timer: abc bmc3
 reach_read: abc bmc3
 cover: smtbmc bitwuzla
-datapath: smtbmc yices
+datapath: abc bmc3
 
 [script]
 prove: read_slang -D FORMAL -D FV_FREE_RPALU -f files.f --top fv_evpipe
