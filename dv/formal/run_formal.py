@@ -12,6 +12,9 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import in_slot  # noqa: E402
+
 PROOF_TOOL = os.environ.get("FORMAL", "sby")
 
 # (name, sby file, task, kind, note). Kinds:
@@ -65,6 +68,30 @@ PROOFS = [
 ]
 
 
+# Solver seconds of each proof in recent runs, so that the longest start first and the
+# parallel slots end together. A proof not listed starts last.
+SECONDS = {
+    "evpipe_latency": 617,
+    "evpipe_order": 518,
+    "calendar_rules": 471,
+    "np_drain": 199,
+    "calendar_reach_wait": 181,
+    "np_spacing": 76,
+    "twheel_events": 58,
+    "txarb_rules": 56,
+    "twheel_timely": 37,
+    "evpipe_datapath": 24,
+    "evpipe_reach_cnp": 19,
+    "txarb_prove": 18,
+    "evpipe_reach_timer": 15,
+    "evpipe_reach_byte": 14,
+    "twheel_cover": 13,
+    "evpipe_reach_cfg": 9,
+    "evpipe_reach_read": 9,
+    "txarb_cover": 8,
+}
+
+
 def task_option(path, task, option):
     with open(path) as f:
         for line in f:
@@ -83,8 +110,18 @@ def assertion_names(work):
         return [a[0].lstrip("\\") for a in json.load(f).get("asserts", [])]
 
 
+def model_assertions(work):
+    """Names of the assertions in the model that the engine was given, in either format."""
+    names = assertion_names(work)
+    path = os.path.join(work, "model", "design_smt2.smt2")
+    if os.path.exists(path):
+        with open(path) as f:
+            names += re.findall(r"; yosys-smt2-assert \d+ (\S+)", f.read())
+    return sorted(set(names))
+
+
 def run_proof(proof, out, timeout):
-    name, sby, task, _, _ = proof
+    name, sby, task, kind, _ = proof
     path = os.path.join(HERE, sby)
     mode = task_option(path, task, "mode")
     depth = "unbounded" if mode == "prove" else f"depth {task_option(path, task, 'depth')}"
@@ -124,6 +161,11 @@ def run_proof(proof, out, timeout):
         ok = step is not None and status == "FAIL" and rc is not None
         details.append(f"goal reached in step {step}" if ok else "goal NOT REACHED")
         return ok, "REACHED" if ok else status, depth, took, details
+    if kind in ("bounded", "unbounded") and status == "PASS":
+        # A model left without assertions, by a define for example, passes with nothing checked
+        if not model_assertions(work):
+            details.append("the model holds no assertion")
+            status = "EMPTY"
     for line in text.splitlines():
         m = re.search(r"Proved output (\d+)", line)
         if m and int(m.group(1)) < len(names):
@@ -157,14 +199,12 @@ def main():
         chosen = [p for p in PROOFS if args.all or p[3] not in ("undecided", "known", "extra")]
     os.makedirs(args.out, exist_ok=True)
 
-    # The longest proofs start first, so the parallel slots end together
-    first = ("evpipe_order", "calendar_rules", "np_drain", "calendar_reach_wait")
-    chosen.sort(key=lambda p: first.index(p[0]) if p[0] in first else len(first))
+    chosen.sort(key=lambda p: -SECONDS.get(p[0], 0))
 
     failed = passed = listed = 0
     start = time.time()
     with cf.ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        futs = {pool.submit(run_proof, p, args.out, args.timeout): p for p in chosen}
+        futs = {pool.submit(in_slot, run_proof, p, args.out, args.timeout): p for p in chosen}
         for fut in cf.as_completed(futs):
             name, _, _, kind, note = futs[fut]
             ok, status, depth, took, details = fut.result()
