@@ -16,7 +16,11 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 from units import CI_UNITS, unit_of  # noqa: E402
+import tests as test_list  # noqa: E402
+
+TIMEOUTS = {t.name: t.timeout for t in test_list.TESTS}
 
 
 # Text that only a running simulation prints
@@ -59,9 +63,12 @@ def run_one(row, build, sim):
         f.writelines(lines)
 
     tests = row["test"].split()
+    # No wall-clock limit for the row: each of its tests has its own time-out, which starts
+    # only once the test holds a core slot, and a row may wait long for one beside the CI
+    # steps that share the slots
     res = subprocess.run([sys.executable, "dv/run_tests.py", "--sim", sim, "-j", "2",
                           "--build", os.path.join(work, "build")] + tests,
-                         cwd=work, capture_output=True, text=True, timeout=1800)
+                         cwd=work, capture_output=True, text=True)
     out = res.stdout + res.stderr
     with open(os.path.join(work, "result.log"), "w") as f:
         f.write(out)
@@ -92,6 +99,12 @@ def run_one(row, build, sim):
     return row, "no result"
 
 
+def cost(row):
+    """Rows with the longest tests, then the most tests, go first."""
+    tests = row["test"].split() if not row["test"].startswith("waived:") else []
+    return (-max((TIMEOUTS.get(test, 600) for test in tests), default=0), -len(tests))
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("ids", nargs="*")
@@ -112,7 +125,9 @@ def main():
         return 1
     killed = survived = other = waived = 0
     with cf.ThreadPoolExecutor(max_workers=args.j) as pool:
-        for row, verdict in pool.map(lambda r: run_one(r, args.build, args.sim), rows):
+        futs = [pool.submit(run_one, row, args.build, args.sim) for row in sorted(rows, key=cost)]
+        for fut in cf.as_completed(futs):
+            row, verdict = fut.result()
             print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:9s} "
                   f"{row['test']:28s} {verdict}", flush=True)
             if verdict == "killed":
