@@ -46,16 +46,18 @@ coverage:
 
 # Proofs at the proof size, with their covers; each bounded proof states its depth
 FORMAL_JOBS ?= 2
-# Seconds per proof; the event-pipeline datapath proof took 1,359 s beside the mutants and
-# coverage runs of CI
+# Seconds per proof, counted from when it holds a core slot. The longest, the event-pipeline
+# latency proof, takes about 620 s of solver time.
 FORMAL_TIMEOUT ?= 3600
 .PHONY: formal
 formal:
 	$(PYTHON) dv/formal/run_formal.py -j $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
-# One-line faults planted in copies of the tree, each run against the tests in its table row
+# One-line faults planted in copies of the tree, each run against the tests in its table row.
+# Each row runs its tests two at a time.
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
 
 # Every tool that the build and CI use must be on the path
 check-tools:
