@@ -404,10 +404,10 @@ met.
      - 629 s
    * - ``evpipe_datapath``
      - bounded
-     - smtbmc, yices
+     - ABC bmc3
      - 14
      - pass
-     - 37 s
+     - 42 s
    * - ``evpipe_reach_cfg``
      - reach
      - ABC bmc3
@@ -561,6 +561,11 @@ beside it. To show that the checks can fail, the task was run with the config bo
 which failed ``byte_committed`` in step 10. The task is now in the CI set, which has 18
 proofs. Only this task was run after
 the change, and ``make formal`` as a whole was not run again.
+
+Once the latency checks had joined ``evpipe_datapath``, the SMT engine (yices) took 1,359 s
+on it in CI, most of it on the issue bounds. It now runs on ABC bmc3 at the same depth of 14
+and with the same checks, and passed in 42 s. With the write-back offset set to 7 it fails
+``byte_committed`` in step 10, as the latency task does.
 
 In the unbounded arbiter proof ``take_is_transfer`` is folded away before the engine runs,
 because ``take_o`` is built as the grant handshake itself.
