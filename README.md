@@ -174,7 +174,7 @@ target named. The targets are the requirements' figures.
 | line and branch coverage of rtl/, whole suite | 99.7% of lines (3,825 of 3,835), 99.6% of branches (1,661 of 1,668) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
 | proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 1,466 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | 51 min, the machine otherwise idle; `make test` printed 131 passed, 0 failed, with 4 failing tests listed as known issues | half an hour (aim) | `.ci/run` from a clean clone |
+| CI wall time on 8 cores | 51 min with mutants, coverage and the test suite one after another, the machine otherwise idle (`make test` printed 131 passed, 0 failed, with 4 failing tests listed as known issues); not timed since they run side by side | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the
@@ -223,7 +223,7 @@ and the weaknesses we know of.
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
 | new head length | the interface specification states that a new length applies to grants presented from six cycles after its report. The class head's design gives five, but the calendar's assertions in simulation (`formal_sva`) saw three heads presented with the old length in the fifth cycle, which were not traced |
-| CI time | `.ci/run` takes about 51 minutes on 8 cores against an aim of half an hour. The proofs (1,466 s with three in parallel) and the coverage simulation of the 8,192-QP tests take most of it |
+| CI time | `.ci/run` took about 51 minutes on 8 cores against an aim of half an hour. Every check now runs beside the test suite in as many job slots as the machine has cores, and the datapath proof passes in 42 s where it took 1,359 s, but the whole run has not been timed since. The coverage simulation of the 8,192-QP tests is the largest part, and its time alone was not measured |
 | wait buffer size | the wait buffer is 64 entries in flops (about 12,850 registers and 46,500 cells). At a 60-cycle report delay and the load of `top_tx_adj_slow_class` it fills, and QPs pass it without waiting |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
