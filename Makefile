@@ -46,8 +46,8 @@ coverage:
 
 # Proofs at the proof size, with their covers; each bounded proof states its depth
 FORMAL_JOBS ?= 2
-# Seconds per proof, counted from when it holds a core slot. The longest, the event-pipeline
-# latency proof, takes about 620 s of solver time.
+# Seconds per proof, counted from when it holds a core slot. The longest, the calendar proof,
+# takes about 1,020 s of solver time.
 FORMAL_TIMEOUT ?= 3600
 .PHONY: formal
 formal:

@@ -71,11 +71,11 @@ PROOFS = [
 # Solver seconds of each proof in recent runs, so that the longest start first and the
 # parallel slots end together. A proof not listed starts last.
 SECONDS = {
+    "calendar_rules": 1020,
+    "calendar_reach_wait": 721,
     "evpipe_latency": 617,
     "evpipe_order": 518,
-    "calendar_rules": 471,
     "np_drain": 199,
-    "calendar_reach_wait": 181,
     "np_spacing": 76,
     "twheel_events": 58,
     "txarb_rules": 56,
