@@ -126,7 +126,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9569 and 0.9024 (fail, known issues; the cold start was 0.7297 before the schedule pipeline's share for runs of corrections) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9570 and 0.9024 (fail, known issues; the cold start was 0.7297 before the schedule pipeline's share for runs of corrections) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
