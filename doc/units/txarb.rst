@@ -266,7 +266,7 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 746
      - 157.9
      - 440.9
-     - not run
+     - met
 
 The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
 row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
@@ -276,7 +276,8 @@ which depends on ``head_valid_i``, so it takes most of its toll from the setup c
 fill-in over four rounds put the credit adders and the round search in front of ``gnt_o``,
 and in the full top its worst path ran from ``weight_q`` into the pacer's charge register.
 The one-round fill-in takes them off that path, and the unit's worst paths start at the
-head inputs again. The in-top figures are the arbiter's worst slack in the synthesis of the
+head inputs again. In the full top on that RTL none of the 205 failing endpoints starts or
+ends in the arbiter, so its in-top figure is only known to be positive. The in-top figures are the arbiter's worst slack in the synthesis of the
 whole design on that RTL. Before the parked selection, the worst arbiter path in the top
 started at the pacer's report snoop and ended in ``deficit_q``. The unit run gives every
 input 900 ps of the period on the far side, so its setup column is the port budget and not
