@@ -100,8 +100,9 @@ class is paced again. With the destroy and wait changes of the design review (ro
 that way: a QP of a class switched from unlimited to DCQCN was placed at a departure 13 us
 ahead and granted about 3,000 cycles after it was due.
 
-The floor ``now - allowance`` is registered one cycle ahead for each class, predicted from the
-timebase step of the current cycle, so a take compares against ``now`` of its own cycle.
+The timebase is registered where it enters the pacer, and the floor ``now - allowance`` of
+each class is registered beside it from the same input value. The whole pacer therefore sees
+``now`` one cycle late, and a take compares against the floor of that same ``now``.
 
 Waiting for the report
 ----------------------
@@ -425,6 +426,9 @@ The class head register holds the QP, its length, interval, the low bits of *d* 
 ``L x ivl``. Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be
 granted again in the next cycle. A QP is presented (``head_valid_o``) when its slot has
 passed, or at once in an unlimited class. Once presented, ``head_o`` stays until a take.
+Both outputs depend only on the head's own registers and the registered timebase, so no input
+port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``take_i``
+acts at the clock edge.
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -564,13 +568,23 @@ is in the report path. The transport reports after every grant, so a QP granted 
 consecutive cycles is charged the stale length for a few packets, and the difference arrives
 later through ``adj``, which is charged as described below. A large change, whose bytes may
 reach 128 ns at the head's interval by the test used for corrections below, holds a new
-presentation from report stage 1 until the length is in place, as every change did before.
-Its correction would be large too, and a QP that shares its class leaves its head after the
+presentation from report stage 1 until the length is in place. Its correction would be large too, and a QP that shares its class leaves its head after the
 grant, so the correction would meet it in the ring or the calendar. In
 ``top_tx_adj_positive`` (162- and 4,194-byte packets at 40 to 80 Gb/s) that hold keeps the
-stale grants at 55. Without it there were 2,858, and the QPs that share their class with
+stale grants at 49. Without it there were 2,858, and the QPs that share their class with
 seven 1 Gb/s QPs were 0.65% off at 50 Gb/s. Reports that repeat the current length, which is
 the usual case, do not mark the queued gaps stale.
+
+None of these holds compares anything with the report path in front of ``head_valid_o``. In
+every cycle the head compares the report leaving the input queue, report stages 1 and 2 and
+the positive corrections on their way (large ones hold the head as well, see below) with the
+QP, length and interval it will hold in the next cycle, and registers the result
+(``report_hold``). The report leaving the input queue is in stage 1 in the next cycle, so the
+hold starts in the same cycle as when the compare sat in front of the output. The path from
+the report port to that register is a port-to-register path. The pending length is compared
+with the head's length the same way (``len_differs``, ``len_big``). For a head that loads a new
+QP, the compare takes the loaded entry instead, and for a take that switches the length, the
+new length.
 
 Corrections in the head
 -----------------------
@@ -1280,11 +1294,12 @@ The full top on the same RTL (narrow loop, no wait buffer, timebase not register
 a class head (``ring_late_match`` into ``pf_item``). Its layout estimate was -44.4 ps, from the
 timebase's nanoseconds (``u_twheel.u_timebase.ns_q``) into the fine calendar's lateness flag
 (``u_fine.lagging_o``). Registering the timebase where it enters ``vg_pacer`` would take
-that wire off the flag, with the whole pacer seeing ``now`` one cycle late. That change was
-built and then taken out again: with it, ``top_soak_1`` failed the grant-gap check, with a QP
-of a class just switched to static mode granted 5,479 cycles after it became due, and
+that wire off the flag, with the whole pacer seeing ``now`` one cycle late. A first version
+of that change was taken out again: with it, ``top_soak_1`` failed the grant-gap check, with a
+QP of a class just switched to static mode granted 5,479 cycles after it became due, and
 ``top_tx_cnp_effect_loaded`` had too few grants near its limit to measure. The flag's own
-subtract now spans two cycles instead (see Walk lag).
+subtract spans two cycles instead (see Walk lag). The current RTL registers the timebase as
+well, for the reason given under Heads from registers.
 
 Wait buffer
 -----------
@@ -1411,3 +1426,95 @@ worst from the ring read of class 7's queue into the charge unit's gap register
 (``u_queue.ring_rd`` into ``u_charge.gap``), and a layout estimate of +110.1 ps. The same
 path, from the ring read into the gap, was the worst of the previous run at -54.4 ps, so the
 charge register made it longer. It has not been restructured.
+
+Heads from registers
+--------------------
+
+The pacer's unit layout failed setup and hold on paths from ``now_ns_i`` through a class
+head's due test to ``head_valid_o``, which run from an input port straight to an output port.
+We now register the timebase where it enters ``vg_pacer`` (see Departure times), and every
+compare of a head with the report path is a register of the head set a cycle ahead (see Head
+loop). A head's valid and QP therefore come from its own registers and the registered time
+only. The layout's final report fails the pacer if any timing path, timed or not, runs from
+one of its input ports to an output port. On the pacer-alone netlist of the RTL before this
+change, that check found ``now_ns_i[11]`` into ``head_valid_o[5]`` and failed, and on the
+netlist of the current RTL it found no such path. On two small
+netlists it failed where an input reached an output through two inverters, also when that
+input was the reset with its false path, and passed where a register stood between them.
+
+Seeing ``now`` one cycle late moves the pacer's schedule by one timebase step. The calendar
+model of the proofs and of ``formal_sva`` now registers its time in the same way, because
+otherwise it judged a head whose floor was 3 ns lower than its own as early. The holds of the
+report path start in the same cycle as before. A first version registered them from report
+stage 1, so they started at stage 2, and ``top_tx_adj_positive`` then charged 151 grants a
+stale length and missed its window limit at 50 and 60 Gb/s for the QPs that share their class
+(0.670% and 0.548%). Registered from the report leaving the input queue, the same test charged
+49 stale grants and passed.
+
+Two faults turned up in the runs of this change, and both are fixed. The stages of the charge
+unit that follow a new length had no reset, and ``formal_sva`` reached a head that switched to
+a length those stages had never seen, whose charge was then unknown. In ``top_soak_2`` an
+unlimited QP was loaded from the ring with its gap marked stale by a length update, taken while
+the release register was busy, and its deferred charge left the class without a head for three
+cycles. Gaps in an unlimited class are zero for any length, so they now stay valid.
+
+.. list-table:: ``make synth SYNTH_TOPS=vg_pacer``, before and after
+   :header-rows: 1
+
+   * - RTL
+     - setup (ps)
+     - failing ends
+     - worst path
+     - estimate (ps)
+     - hold (ps)
+   * - before
+     - -179.7
+     - 602
+     - ``head.len`` of class 6 through the length test in front of ``head_valid_o`` and the
+       head's decision into ``u_charge.charge_o``
+     - +48.8
+     - -88.7
+   * - holds and pending-length test registered
+     - -30.4
+     - 50
+     - ``mode_q`` of class 2 into ``pf_item``, the gap multiply at a prefetch push
+     - +54.2
+     - -89.8
+   * - queue changes below, mode flags in front of one multiply
+     - -43.7
+     - 37
+     - ``push_static`` of class 7 into ``pf_item``, the same multiply
+     - +85.0
+     - -88.6
+   * - current RTL (both gaps multiplied at a push, holds from the report leaving the input
+       queue)
+     - -47.8
+     - 18
+     - ``mode_q`` of class 2 into ``report_hold``, through the head's load decision
+     - +44.7
+     - -83.6
+
+In the first run, 409 of the failing endpoints started at a head's length and 117 at
+``mode_q``, both through the length test. The others started at the ring's read pointer (43,
+into ``head_near`` through the load), at a prefetch entry's late correction match (20), at
+``now_frac_i`` (11, into ``floor_dep``) and at the prefetch read pointer (2). After the holds
+were registered, only the gap multiply at a prefetch push failed.
+
+The queue of each class was then changed in three ways that leave its ports' behaviour as it
+was. Every prefetch and ring entry takes its length and interval updates on its own, and the
+read pointers pick the loaded entry from those results. Each ring entry is compared with
+``now`` on its own, and the read pointer picks the due flag. A pushed entry multiplies its own
+gap and the class's static gap side by side, and the mode, from two flags registered beside
+``mode_q``, picks one. In the full top, the path from the ring's read pointer into the charge
+unit's gap register failed by 120.2 ps (see Integrated RTL). The full top was not run again
+after these changes.
+
+The pacer alone therefore still misses 3.0 ns on the current RTL. Its 18 failing endpoints
+are the hold register of a class head behind the load decision (-47.8 ps), the load of a ring
+entry from the ring's read pointer into ``head_near`` (-36.2 ps, through the 64-bit compare of
+the entry with the floor), the late correction of a queued entry (``ring_late_match`` into
+``ring_item`` and ``pf_item``, -22.3 ps) and the seen total of a head register into itself
+(-11.1 ps). The last two did not change in this work. Comparing every ring entry with the
+floor on its own, as the due flag now is, and registering the load's hold and the stay's hold
+apart, picked by the load a cycle later, are the next steps we would take. One run moves by
+100 ps and more, as noted above, so the figures of this table are single samples.
