@@ -1514,7 +1514,10 @@ are the hold register of a class head behind the load decision (-47.8 ps), the l
 entry from the ring's read pointer into ``head_near`` (-36.2 ps, through the 64-bit compare of
 the entry with the floor), the late correction of a queued entry (``ring_late_match`` into
 ``ring_item`` and ``pf_item``, -22.3 ps) and the seen total of a head register into itself
-(-11.1 ps). The last two did not change in this work. Comparing every ring entry with the
-floor on its own, as the due flag now is, and registering the load's hold and the stay's hold
-apart, picked by the load a cycle later, are the next steps we would take. One run moves by
-100 ps and more, as noted above, so the figures of this table are single samples.
+(-11.1 ps). The last two did not change in this work. A further version compared every ring
+entry with the floor on its own, as the due flag now is, and registered the holds of a load,
+a stay and a length switch apart, picked a cycle later. It gave -164.3 ps at 29 endpoints,
+from the ring's read pointer into the charge unit's pending amount and from the count of the
+create and destroy hold queue through the report being issued into the new hold registers,
+and it was not kept. One run moves by 100 ps and more, as noted above, so the figures of this
+table are single samples.
