@@ -91,23 +91,28 @@ class vg_transport;
     vif = st.vif;
   endfunction
 
-  function void open_log(string grant_path, string report_path);
+  // The sent log holds the bytes sent for every grant taken, 0 when the grant found the queue
+  // empty. Its comment lines mark reports lost at a reset and the reports still waiting when
+  // the log is closed, since the charge check can only balance a QP whose reports all went out.
+  function void open_log(string grant_path, string report_path, string sent_path = "sent.txt");
     grant_fd = $fopen(grant_path, "w");
     if (grant_fd == 0) st.error($sformatf("cannot open %s", grant_path));
     else $fdisplay(grant_fd, "# cycle qpn tc len shown");
     report_fd = $fopen(report_path, "w");
     if (report_fd == 0) st.error($sformatf("cannot open %s", report_path));
     else $fdisplay(report_fd, "# cycle qpn tc len adj");
-  endfunction
-
-  // Bytes sent for every grant taken, 0 when the grant found the queue empty
-  function void open_sent_log(string path);
-    sent_fd = $fopen(path, "w");
-    if (sent_fd == 0) st.error($sformatf("cannot open %s", path));
+    sent_fd = $fopen(sent_path, "w");
+    if (sent_fd == 0) st.error($sformatf("cannot open %s", sent_path));
     else $fdisplay(sent_fd, "# cycle qpn charged sent");
   endfunction
 
   function void close_log();
+    if (sent_fd != 0) begin
+      int unsigned waiting[int];
+      foreach (reports[i]) waiting[reports[i].qpn]++;
+      foreach (waiting[q]) $fdisplay(sent_fd, "# owed %0d %0d", q, waiting[q]);
+      $fdisplay(sent_fd, "# end %0d", vif.cycle);
+    end
     if (grant_fd != 0) $fclose(grant_fd);
     if (report_fd != 0) $fclose(report_fd);
     if (sent_fd != 0) $fclose(sent_fd);
@@ -131,6 +136,8 @@ class vg_transport;
 
   // Everything in flight is lost at a reset
   function void flush();
+    if (sent_fd != 0)
+      foreach (reports[i]) $fdisplay(sent_fd, "# lost %0d %0d", vif.cycle, reports[i].qpn);
     sendq.delete();
     reports.delete();
     report_due.delete();

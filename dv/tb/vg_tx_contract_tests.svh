@@ -21,12 +21,12 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
       "tx_alt_class_burst": test_alt_class_burst();
       default: handled = 1'b0;
     endcase
-    if (!handled) begin
-      super.run(name, handled);
-      return;
+    if (!handled) super.run(name, handled);
+    else begin
+      if (expect_fd != 0) $fclose(expect_fd);
+      if (marks_fd != 0) $fclose(marks_fd);
     end
-    if (expect_fd != 0) $fclose(expect_fd);
-    if (marks_fd != 0) $fclose(marks_fd);
+    if (handled && expect_fd != 0) finish_transport();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -39,29 +39,84 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     env.tp.report_delay = delay;
     env.tp.track_owed   = 1'b1;
     env.tp.owed_first   = 1'b1;
-    env.tp.open_sent_log("sent.txt");
   endtask
 
-  function bit any_queued(int unsigned qpns[$]);
-    foreach (qpns[i]) if (env.tp.backlog(qpns[i]) != 0) return 1'b1;
-    return 1'b0;
+  // Set by a contract test, checked once the drain at the end has taken every report
+  string contract_label;
+
+  function void expect_contract(string label);
+    contract_label = label;
   endfunction
 
-  // The charge check needs every report taken, so the queues run dry at the end
-  task automatic drain(int unsigned qpns[$]);
-    longint unsigned limit = vif.cycle + 300_000;
-    foreach (qpns[i]) stop_backlog(qpns[i]);
-    while ((env.tp.reports.size() != 0 || any_queued(qpns)) && vif.cycle < limit) idle_wait(100);
-    if (env.tp.reports.size() != 0 || any_queued(qpns))
-      st.error($sformatf(
-               "queues not empty 300,000 cycles into the drain, %0d reports waiting",
-               env.tp.reports.size()
-               ));
-    idle_wait(200);
+  // QPs of the transport that still hold packets, destroyed QPs left out
+  function int unsigned queued_qps();
+    int unsigned n = 0;
+    foreach (env.tp.sendq[q]) if (env.tp.sendq[q].size() != 0 && st.is_created(q)) n++;
+    return n;
+  endfunction
+
+  // End of every transmit test. The queues run dry so that each report owed for a grant is
+  // taken before the TX check balances the charges, and the class settings that check needs
+  // are appended to tx_expect.txt. Tests whose logs the TX check does not read pass +no_drain.
+  task automatic finish_transport();
+    int fd;
+    if ($test$plusargs("no_drain")) return;
+    drain_transport();
+    fd = $fopen("tx_expect.txt", "a");
+    if (fd == 0) begin
+      st.error("cannot append to tx_expect.txt");
+      return;
+    end
+    if (contract_label != "") check_contract(fd, contract_label);
+    note_classes(fd);
+    $fclose(fd);
   endtask
 
+  task automatic drain_transport();
+    longint unsigned start = vif.cycle, limit = vif.cycle + 300_000;
+    longint unsigned grants = env.tp.grant_log.size();
+    int unsigned dead_qps = 0, dead_packets = 0;
+    keep_pattern.delete();
+    env.tp.hold = 1'b0;
+    env.tp.ready_pattern.delete();
+    env.tp.ready_pct = 100;
+    env.mac.pause = '0;
+
+    // A destroyed QP is never granted again, so its packets would keep the drain waiting
+    foreach (env.tp.sendq[q])
+      if (env.tp.sendq[q].size() != 0 && !st.is_created(q)) begin
+        dead_qps++;
+        dead_packets += env.tp.sendq[q].size();
+        env.tp.sendq[q].delete();
+      end
+
+    while ((env.tp.reports.size() != 0 || queued_qps() != 0) && vif.cycle < limit) idle_wait(100);
+    idle_wait(200);
+    $display(
+        "MEASURED: drain at the end: cycles %0d to %0d, %0d grants, %0d reports waiting and %0d QPs with packets left, %0d packets of %0d destroyed QPs discarded",
+        start, vif.cycle, env.tp.grant_log.size() - grants, env.tp.reports.size(), queued_qps(),
+        dead_packets, dead_qps);
+    if (env.tp.reports.size() != 0 || queued_qps() != 0)
+      st.error($sformatf(
+               "transport not empty 300,000 cycles into the drain, %0d reports waiting",
+               env.tp.reports.size()
+               ));
+  endtask
+
+  // Mode, allowance and static rate of every class as last committed, the cycle that commit
+  // completed, and the QPs that were destroyed at some point, whose departures restart at
+  // their create
+  function void note_classes(int fd);
+    longint unsigned since = env.commit_done.size() != 0 ? env.commit_done[$] : 0;
+    for (int c = 0; c < 8; c++) begin
+      vg_pkg::vg_class_param_t p = regs.class_params(c);
+      $fdisplay(fd, "class %0d %0d %0d %0d %0d", c, p.mode, p.allowance_ns, p.static_rate, since);
+    end
+    foreach (st.destroying[q]) $fdisplay(fd, "destroyed %0d", q);
+  endfunction
+
   // The transport's own latency must stay inside the contract, or the test proves nothing
-  function void check_contract(string label);
+  function void check_contract(int fd, string label);
     $display(
         "MEASURED: report contract %s: %0d reports after grants, longest %0d cycles after the grant not counting cycles with bl_ready_o low (report taken at cycle %0d), %0d over %0d, %0d cycles with bl_ready_o low",
         label, env.tp.owed_reports, env.tp.owed_latency_max, env.tp.owed_latency_at,
@@ -73,7 +128,7 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
                env.tp.owed_late,
                env.tp.owed_limit
                ));
-    $fdisplay(expect_fd, "contract %s", label);
+    $fdisplay(fd, "contract %s", label);
   endfunction
 
   function real mean_gap_cycles(int unsigned rate, real mean_len);
@@ -131,9 +186,8 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
         label, grants, env.tp.adjusted, gap, delay, gap > real'(delay) ? "inside" : "outside");
     if (env.tp.adjusted == 0) st.error("every head was reported in time, so adj was never used");
 
-    drain(qpns);
     expect_rate(label, QPN, rate, first, last, $sformatf("%0d,%0d", WIRE_64, WIRE_4K));
-    check_contract(label);
+    expect_contract(label);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -205,13 +259,12 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
                counted_longest_at
                ));
 
-    drain(qpns);
     foreach (qpns[i]) begin
       int unsigned q = qpns[i];
       expect_rate($sformatf("%0dG_true_%0d_after_%0d_cycles", rate_of[q] / GBPS, length_of[q], delay
                   ), q, rate_of[q], first, last, $sformatf("%0d", length_of[q]));
     end
-    check_contract($sformatf("true_lengths_after_%0d_cycles", delay));
+    expect_contract($sformatf("true_lengths_after_%0d_cycles", delay));
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -555,14 +608,13 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
                counted_longest_at
                ));
 
-    drain({qpns, paused, IN_LIST, IN_SLOT});
     foreach (qpns[i])
       if (qpns[i] != IN_SLOT) begin
         int unsigned length = st.qp_tc[qpns[i]] == SLOW_TC ? WIRE_4K : WIRE_1K;
         expect_rate($sformatf("%0dG_%0d_beside_destroys", rate_of[qpns[i]] / GBPS, length), qpns[i],
                     rate_of[qpns[i]], first, last, $sformatf("%0d", length));
       end
-    check_contract("destroy_paused_recreate");
+    expect_contract("destroy_paused_recreate");
   endtask
 
   task automatic start_gap_watch(int unsigned qpns[$], int unsigned rate_of[int]);
@@ -726,8 +778,7 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     end
     check_shares_beside(weights, WIRE_4K, 2, 0);
 
-    drain({qpns, LONE});
-    check_contract("arb_lone_slow");
+    expect_contract("arb_lone_slow");
   endtask
 
   // Byte share bound over whole rounds as check_round_shares, with the rounds counted on the
@@ -825,13 +876,12 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
         BURST, activated, QPS, env.tp.adjusted, env.tp.deepest_reports);
     if (env.tp.adjusted == 0) st.error("every head was reported in time, so adj was never used");
 
-    drain({qpns, burst});
     foreach (qpns[i])
       expect_rate($sformatf("12.5G_162_4194_alternating_after_%0d_cycles_beside_burst", delay),
                   qpns[i], RATE, first, last, $sformatf("%0d,%0d", WIRE_64, WIRE_4K));
     foreach (burst[i])
       expect_rate("4G_1122_burst", burst[i], 4 * GBPS, activated + 5000, last, $sformatf(
                   "%0d", WIRE_1K));
-    check_contract($sformatf("alt_class_burst_after_%0d_cycles", delay));
+    expect_contract($sformatf("alt_class_burst_after_%0d_cycles", delay));
   endtask
 endclass
