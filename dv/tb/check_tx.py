@@ -51,6 +51,14 @@ SLOT_NS = 16
 # presented from six cycles after its report is accepted
 NEW_LENGTH_CYCLES = 6
 
+# Class modes as in vg_pkg
+MODE_STATIC = 1
+MODE_UNLIMITED = 2
+
+# A static class's QPs are held to their departures from this many cycles after the last
+# commit, which covers the static interval reaching the class heads
+COMMIT_SETTLE_CYCLES = 64
+
 
 def read_rows(path, width):
     rows = []
@@ -75,6 +83,10 @@ class Checker:
         self.reports = None
         self.shown = None
         self.departure_results = {}
+        self.classes = {}
+        self.destroyed = set()
+        self.held = {}
+        self.sent = None
 
     def fail(self, text):
         self.failures += 1
@@ -117,15 +129,26 @@ class Checker:
                 self.reports[qpn].append((cycle, length, adj))
         return self.reports
 
-    def departures(self, label, qpn, rate, allowance_ns):
+    def departures(self, label, qpn, rate, allowance_ns, first=None, last=None):
         """No grant of the QP is shown before the lowest departure that the pacer's rule gives
-        with its corrections landing anywhere inside their limit."""
+        with its corrections landing anywhere inside their limit. With `first`, only the grants
+        shown from `first` to `last` are held, for a QP whose rate is fixed only there. The bound
+        then starts at the first of them, whose departure is at least now - allowance plus its
+        own length, and takes in the negative corrections reported up to the limit before."""
         mant, exp = interval_nearest(rate)
         model = DepartureBound(self.tb_inc, mant, exp, allowance_ns, CORRECTION_LIMIT_CYCLES,
                                DEPARTURE_EARLY_CYCLES, DEPARTURE_LATE_CYCLES,
                                reference_interval(rate))
-        events = [(cycle, 1, (length, adj)) for cycle, length, adj in self.load_reports()[qpn]]
-        events += [(shown, 0, (taken, length)) for shown, taken, length in self.load_shown()[qpn]]
+        reports = self.load_reports()[qpn]
+        shown = self.load_shown()[qpn]
+        if first is not None:
+            # A report before the first grant held is no activation the bound can start from
+            model.active = True
+            end = last if last is not None else float("inf")
+            reports = [r for r in reports if first - CORRECTION_LIMIT_CYCLES <= r[0] <= end]
+            shown = [g for g in shown if first <= g[0] <= end]
+        events = [(cycle, 1, (length, adj)) for cycle, length, adj in reports]
+        events += [(cycle, 0, (taken, length)) for cycle, taken, length in shown]
 
         # A report taken in the cycle a grant is shown cannot have moved that grant
         events.sort(key=lambda e: (e[0], e[1]))
@@ -149,6 +172,65 @@ class Checker:
                       f"its departure bound")
         if len(early) > 10:
             self.fail(f"{label}: {len(early) - 10} further early grants of QP {qpn}")
+
+    def departure_coverage(self, rate_lines):
+        """Extends the departure check to the QPs whose pacing the test fixed without asking
+        for it: every QP of a static class from the last commit on, and every QP with a window
+        rate over that window. The reference departure does not apply to unlimited classes, and
+        a DCQCN QP without a window rate has no rate stated to hold it to."""
+        shown = self.load_shown()
+        by_qp_class = defaultdict(set)
+        for row in self.load_grants_rows():
+            by_qp_class[row[1]].add(row[2])
+        granted = sorted(q for q, g in shown.items() if g)
+        if not self.classes:
+            own = sum(1 for q in granted if q in self.held)
+            print(f"MEASURED: departure coverage: the test noted no class settings, {own} of "
+                  f"{len(granted)} granted QPs held by the test's own departures lines")
+            return
+        reasons = defaultdict(int)
+        static_qps = 0
+        window_qps = set()
+        windows = 0
+        rates = defaultdict(list)
+        for label, qpn, rate, first, last in rate_lines:
+            rates[qpn].append((label, rate, first, last))
+        for qpn in granted:
+            if qpn in self.held:
+                continue
+            classes = by_qp_class[qpn]
+            tc = min(classes)
+            mode, allowance, static_rate, since = self.classes[tc]
+            if (len(classes) == 1 and mode == MODE_STATIC and qpn not in self.destroyed):
+                start = since + COMMIT_SETTLE_CYCLES
+                if sum(1 for g in shown[qpn] if g[0] >= start) >= 2:
+                    self.departures(f"static_class_{tc}", qpn, static_rate, allowance, start)
+                    self.held[qpn] = "static"
+                    static_qps += 1
+                    continue
+            if rates[qpn]:
+                for label, rate, first, last in rates[qpn]:
+                    self.departures("rate_windows", qpn, rate, allowance, first, last)
+                    windows += 1
+                self.held[qpn] = "window"
+                window_qps.add(qpn)
+                continue
+            if mode == MODE_UNLIMITED:
+                reasons["of an unlimited class, where D does not apply"] += 1
+            elif mode == MODE_STATIC and qpn in self.destroyed:
+                reasons["destroyed and created again in a static class, with no window rate"] += 1
+            elif mode == MODE_STATIC:
+                reasons["of a static class with fewer than two grants after the last commit"] += 1
+            elif len(classes) > 1:
+                reasons["granted in more than one class, with no window rate"] += 1
+            else:
+                reasons["of a DCQCN class with no window rate, so no rate is stated"] += 1
+        own = sum(1 for q in granted if self.held.get(q) == "own")
+        text = ", ".join(f"{n} {why}" for why, n in sorted(reasons.items())) or "none"
+        print(f"MEASURED: departure coverage: {len(granted)} granted QPs, {own} held by the "
+              f"test's own departures lines, {static_qps} of static classes from "
+              f"{COMMIT_SETTLE_CYCLES} cycles after the last commit, {len(window_qps)} over "
+              f"{windows} window-rate spans; not held: {text}")
 
     def departure_summary(self):
         """A line per QP for small groups and one per label. A label whose corrections were
@@ -317,24 +399,68 @@ class Checker:
         if index < limit:
             self.fail(f"{label}: Jain's index {index:.6f} below {limit}")
 
-    def contract(self, label, qpns):
-        """Reports that state the true head length. A grant first shown six or more cycles
-        after a report of its QP must carry that report's length or the length of a report
-        taken since, so only a grant shown while the report after the QP's previous grant was
-        still owed can differ from the packet sent. Over each QP, the lengths charged plus
-        every adj equal the bytes sent, which holds only if each difference reached the port in
-        exactly one report. Needs sent.txt and a run whose reports have all been taken."""
-        sent_rows = read_rows(os.path.join(self.wd, "sent.txt"), 4)
+    def load_sent(self):
+        """The sent log's rows, the QPs with reports still waiting when it was closed or lost
+        at a reset, and whether it was closed at all."""
+        if self.sent is None:
+            rows, owed, lost, closed = [], {}, set(), False
+            path = os.path.join(self.wd, "sent.txt")
+            if os.path.exists(path):
+                with open(path) as f:
+                    for line in f:
+                        words = line.split()
+                        if not words:
+                            continue
+                        if words[0] != "#":
+                            rows.append(tuple(int(w) for w in words[:4]))
+                        elif words[1:2] == ["owed"]:
+                            owed[int(words[2])] = int(words[3])
+                        elif words[1:2] == ["lost"]:
+                            lost.add(int(words[3]))
+                        elif words[1:2] == ["end"]:
+                            closed = True
+                self.sent = (rows, owed, lost, closed)
+            else:
+                self.sent = (None, owed, lost, closed)
+        return self.sent
+
+    def contract(self, label, qpns, implicit=False):
+        """A grant first shown six or more cycles after a report of its QP must carry that
+        report's length or the length of a report taken since, so only a grant shown while the
+        report after the QP's previous grant was still owed can differ from the packet sent.
+        Over each QP, the lengths charged plus every adj equal the bytes sent, which holds only
+        if each difference reached the port in exactly one report. Grants the transport dropped
+        on an emptied queue send nothing and are left out of the charge. A QP with a report
+        still waiting at the end of the run, or lost at a reset, cannot balance and is listed
+        and left out."""
+        sent_rows, owed_at_end, lost, closed = self.load_sent()
         if sent_rows is None:
             self.fail(f"{label}: sent.txt is missing")
+            return
+        if not closed:
+            self.fail(f"{label}: sent.txt was not closed by the transport")
+        shown_by_qp = self.load_shown()
+        if implicit and not any(shown_by_qp.values()):
+            print(f"MEASURED: report contract {label}: no grant taken, so no charge to balance")
             return
         sent_by_qp = defaultdict(list)
         for cycle, qpn, charged, sent in sent_rows:
             sent_by_qp[qpn].append((cycle, charged, sent))
-        shown_by_qp = self.load_shown()
         reports = self.load_reports()
         if not qpns:
-            qpns = sorted(shown_by_qp)
+            qpns = sorted(q for q, g in shown_by_qp.items() if g)
+        left_out = sorted(q for q in qpns if q in owed_at_end or q in lost)
+        if left_out:
+            waiting = sum(owed_at_end.get(q, 0) for q in left_out)
+            print(f"MEASURED: report contract {label}: {len(left_out)} QPs left out of the "
+                  f"balance, {waiting} reports still waiting at the end and "
+                  f"{sum(1 for q in left_out if q in lost)} QPs with reports lost at a reset "
+                  f"(QPs {', '.join(str(q) for q in left_out[:10])}"
+                  f"{' ...' if len(left_out) > 10 else ''})")
+        qpns = [q for q in qpns if q not in left_out]
+        if not qpns:
+            self.fail(f"{label}: no QP left to balance")
+        dropped = sum(1 for _, q, _, sent in sent_rows if sent == 0 and q in qpns)
         grants = stale = owed = differing = corrections = unbalanced = 0
         adj_total = 0
         for qpn in qpns:
@@ -348,17 +474,21 @@ class Checker:
             head = None
             applied = None
             previous = None
+            recent = 0
             for (first, taken, length), (_, _, sent) in zip(shown, rows):
                 while k < len(stated) and stated[k][0] + NEW_LENGTH_CYCLES <= first:
                     applied, head = stated[k]
                     k += 1
+                recent = max(recent, k)
+                while recent < len(stated) and stated[recent][0] <= first:
+                    recent += 1
                 grants += 1
                 if previous is not None and (applied is None or applied <= previous):
                     owed += 1
                 previous = taken
                 if sent and sent != length:
                     differing += 1
-                newer = {n for cycle, n in stated[k:] if cycle <= first}
+                newer = {n for _, n in stated[k:recent]}
                 if head and length != head and length not in newer:
                     stale += 1
                     if stale <= 10:
@@ -379,9 +509,9 @@ class Checker:
             self.fail(f"{label}: {stale - 10} further grants with a stale length")
         print(f"MEASURED: report contract {label}: {len(qpns)} QPs, {grants} grants, {owed} "
               f"taken while a report of the QP was owed, {differing} charged other than the "
-              f"packet sent, {stale} shown with a stale length, {corrections} non-zero adj "
-              f"(sum {adj_total}), {unbalanced} QPs whose charge plus adj differs from the "
-              f"bytes sent")
+              f"packet sent, {dropped} dropped by the transport on an emptied queue, {stale} "
+              f"shown with a stale length, {corrections} non-zero adj (sum {adj_total}), "
+              f"{unbalanced} QPs whose charge plus adj differs from the bytes sent")
         if not grants:
             self.fail(f"{label}: no grant to check")
 
@@ -450,6 +580,11 @@ def main():
                 qp_class[int(words[1])] = int(words[2])
             elif words[0] == "np_dropped":
                 dropped[int(words[1])] = int(words[2])
+            elif words[0] == "class":
+                c, mode, allowance, static_rate, since = (int(w) for w in words[1:6])
+                checker.classes[c] = (mode, allowance, static_rate, since)
+            elif words[0] == "destroyed":
+                checker.destroyed.add(int(words[1]))
             else:
                 actions.append(words)
     if not actions:
@@ -458,14 +593,18 @@ def main():
     def n_of(qpn):
         return n_class[qp_class[qpn]]
 
+    rate_lines = []
     for words in actions:
         kind = words[0]
         if kind == "rate":
+            rate_lines.append((words[1], int(words[2]), int(words[3]), int(words[4]),
+                               int(words[5])))
             pattern = [int(w) for w in words[6].split(",")] if len(words) > 6 else None
             checker.rate(words[1], int(words[2]), int(words[3]), int(words[4]), int(words[5]),
                          pattern)
         elif kind == "departures":
             checker.departures(words[1], int(words[2]), int(words[3]), int(words[4]))
+            checker.held[int(words[2])] = "own"
         elif kind == "departure":
             checker.departure(words[1], int(words[2]), int(words[3]), int(words[4]))
         elif kind == "latest":
@@ -484,6 +623,11 @@ def main():
         else:
             checker.fail(f"unknown line in tx_expect.txt: {' '.join(words)}")
 
+    # Every run that took grants has its charges balanced and its paced QPs held to their
+    # departures, whether or not the test asked for it
+    if not any(words[0] == "contract" for words in actions):
+        checker.contract("all_qps", [], implicit=True)
+    checker.departure_coverage(rate_lines)
     checker.departure_summary()
     if checker.failures:
         print(f"CHECK FAILED: {checker.failures} problems")
