@@ -40,12 +40,12 @@ TESTS = [
     Test("top_tx_window_alone", plusargs=["+test=tx_window_alone"], post=[TX_CHECK], seed=34,
          **TB),
     Test("top_tx_window_mix", plusargs=["+test=tx_window_mix"], post=[TX_CHECK], seed=35, **TB),
-    Test("top_tx_cnp_effect", plusargs=["+test=tx_cnp_effect"], seed=36, **TB),
+    Test("top_tx_cnp_effect", plusargs=["+test=tx_cnp_effect", "+no_drain"], seed=36, **TB),
     Test("top_tx_fair_backpressure", plusargs=["+test=tx_fair_backpressure"], post=[TX_CHECK],
          seed=37, **TB),
     Test("top_tx_pause_release", plusargs=["+test=tx_pause_release"], post=[TX_CHECK], seed=58,
          **TB),
-    Test("top_tx_destroy", plusargs=["+test=tx_destroy"], seed=57, **TB),
+    Test("top_tx_destroy", plusargs=["+test=tx_destroy", "+no_drain"], seed=57, **TB),
     Test("top_tx_mode_change", plusargs=["+test=tx_mode_change"], post=[TX_CHECK], seed=53,
          **TB),
     # About 9 minutes alone in the coverage simulator since the pacer's wait buffer
@@ -62,8 +62,8 @@ TESTS = [
          **TB),
     Test("top_tx_fast_slow", plusargs=["+test=tx_fast_slow"], post=[TX_CHECK], seed=59, **TB),
     Test("top_tx_adj_mix", plusargs=["+test=tx_adj_mix"], post=[TX_CHECK], seed=51, **TB),
-    Test("top_tx_report_after_create", plusargs=["+test=tx_report_after_create"], seed=62,
-         **TB),
+    Test("top_tx_report_after_create", plusargs=["+test=tx_report_after_create", "+no_drain"],
+         seed=62, **TB),
     Test("top_rp_directed", plusargs=["+test=rp_directed"], post=[RP_CHECK], seed=71, **TB),
     Test("top_rp_random", plusargs=["+test=rp_random"], post=[RP_CHECK], seed=72, **TB),
     Test("top_rp_accuracy", plusargs=["+test=rp_accuracy"], post=[RP_CHECK], seed=73, **TB),
@@ -80,7 +80,7 @@ TESTS = [
 
     # Arbitration under pause, byte epochs, timer starvation, the last-CNP wrap and negative
     # corrections
-    Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause"], seed=91, **TB),
+    Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause", "+no_drain"], seed=91, **TB),
     Test("top_rp_epoch_alias", plusargs=["+test=rp_epoch_alias"], post=[RP_CHECK], seed=92,
          **TB),
     Test("top_rp_timer_same_qp", plusargs=["+test=rp_timer_same_qp"], post=[RP_CHECK], seed=93,
@@ -107,7 +107,8 @@ TESTS = [
          known_issue="a 10 Gb/s QP sending 162-byte packets is due every 43 cycles and its "
          "report passes the check 43 cycles after the take, so waiting for it leaves about "
          "6.8 Gb/s; the 1 to 5 Gb/s QPs are within 0.11%", **TB),
-    Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded"], seed=113, **TB),
+    Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded", "+no_drain"],
+         seed=113, **TB),
     Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK], seed=116,
          **TB),
     Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK], seed=117,
@@ -131,7 +132,7 @@ TESTS = [
          "the worst window of every QP 31.8% to 31.9% off 12.5 Gb/s", **TB),
 
     # Grant ramp of 8,192 QPs backlogged at once, and a lone static QP across a pause
-    Test("top_tx_cold_start", plusargs=["+test=tx_cold_start"], seed=131, **TB),
+    Test("top_tx_cold_start", plusargs=["+test=tx_cold_start", "+no_drain"], seed=131, **TB),
     Test("top_tx_static_lone_pause", plusargs=["+test=tx_static_lone_pause"], post=[TX_CHECK],
          seed=132, **TB),
 
@@ -150,9 +151,9 @@ TESTS = [
     # Length switches at 400 Gb/s with their corrections, and destroys under the full load and
     # of a QP held in its class head
     Test("top_tx_alt_jump", plusargs=["+test=tx_alt_jump"], post=[TX_CHECK], seed=155, **TB),
-    Test("top_tx_destroy_loaded", plusargs=["+test=tx_destroy_loaded"], seed=156, timeout=1800,
-         **TB),
-    Test("top_tx_destroy_granted", plusargs=["+test=tx_destroy_granted"], seed=157,
+    Test("top_tx_destroy_loaded", plusargs=["+test=tx_destroy_loaded", "+no_drain"], seed=156,
+         timeout=1800, **TB),
+    Test("top_tx_destroy_granted", plusargs=["+test=tx_destroy_granted", "+no_drain"], seed=157,
          timeout=1800, **TB),
 
     # Report contract: alternating lengths with late reports, true lengths in a loaded class, an
