@@ -251,7 +251,9 @@ class Checker:
             if margins:
                 margin, qpn, cycle = min(margins)
                 where = f"{float(margin):.2f} ns (QP {qpn} at cycle {cycle})"
-            print(f"MEASURED: departures {label}: {len(results)} QPs, {checked} grants held to "
+            qps = len({qpn for qpn, _, _, _ in results})
+            spans = f" ({len(results)} spans)" if len(results) != qps else ""
+            print(f"MEASURED: departures {label}: {qps} QPs{spans}, {checked} grants held to "
                   f"the departure bound with corrections inside {CORRECTION_LIMIT_CYCLES} "
                   f"cycles, {reported} corrections reported, {counted} followed by a grant, "
                   f"least margin {where}, {early} grants early")
