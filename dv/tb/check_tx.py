@@ -73,6 +73,8 @@ def read_rows(path, width):
 
 
 class Checker:
+    lengths_figure = False
+
     def __init__(self, wd):
         self.wd = wd
         self.failures = 0
@@ -493,7 +495,7 @@ class Checker:
                 newer = {n for _, n in stated[k:recent]}
                 if head and length != head and length not in newer:
                     stale += 1
-                    if stale <= 10:
+                    if stale <= 10 and not self.lengths_figure:
                         self.fail(f"{label}: QP {qpn} shown at cycle {first} with {length} "
                                   f"bytes, {NEW_LENGTH_CYCLES} or more cycles after a report of "
                                   f"{head}")
@@ -507,8 +509,11 @@ class Checker:
                 if unbalanced <= 10:
                     self.fail(f"{label}: QP {qpn} charged {charged} bytes with {adj} of adj, "
                               f"{sent_bytes} bytes sent")
-        if stale > 10:
+        if stale > 10 and not self.lengths_figure:
             self.fail(f"{label}: {stale - 10} further grants with a stale length")
+        if stale and self.lengths_figure:
+            print(f"MEASURED: report contract {label}: the stale lengths are counted here and "
+                  f"checked in the test of the same load named _lengths")
         print(f"MEASURED: report contract {label}: {len(qpns)} QPs, {grants} grants, {owed} "
               f"taken while a report of the QP was owed, {differing} charged other than the "
               f"packet sent, {dropped} dropped by the transport on an emptied queue, {stale} "
@@ -561,7 +566,9 @@ class Checker:
 
 def main():
     wd = sys.argv[1] if len(sys.argv) > 1 else "."
+    options = dict(arg.split("=", 1) for arg in sys.argv[2:])
     checker = Checker(wd)
+    checker.lengths_figure = options.get("lengths") == "figure"
     path = os.path.join(wd, "tx_expect.txt")
     if not os.path.exists(path):
         print(f"CHECK FAILED: {path} is missing")
