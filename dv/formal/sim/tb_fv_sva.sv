@@ -743,7 +743,7 @@ module tb_fv_sva;
         automatic logic ok = 1'b1;
         if (r < NQ) begin
           ok = cal_state[r_q] != QP_CREATING && cal_state[r_q] != QP_DESTROYING &&
-               !(ivl_busy && QW'(q) == r_q) && cal_gap[r_q] >= 3 &&
+               !(ivl_busy && QW'(q) == r_q) && cal_gap[r_q] >= 4 &&
                !(cal_bl_valid && cal_bl_ready && bl_q == r_q);
         end
         cal_bl_valid <= ok && chance(40);
