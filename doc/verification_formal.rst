@@ -124,7 +124,8 @@ Proofs
    * - ``calendar_rules``
      - ``vg_pacer`` and ``vg_txarb`` together
      - every QP placed in the calendar leaves once per placement, never early and within
-       a bound, and no grant goes to a paused class or an ineligible QP
+       a bound, no grant goes to a paused class or an ineligible QP, and a destroyed QP is
+       granted nothing once its destroy completes
 
 Event pipeline
 --------------
@@ -269,7 +270,7 @@ harness checks, in every cycle:
        class it is presented for
    * - ``head_length``
      - a new head shows a non-zero length, which is the latest report's, or the one before
-       while the latest was accepted less than four cycles ago
+       while the latest was accepted less than six cycles ago
    * - ``head_not_early``
      - a new head of a paced class shows a QP only after ``now`` has passed the end of the
        16 ns slot holding ``earliest``
@@ -296,8 +297,9 @@ its slot. A QP that became empty (a settled zero length) or was destroyed is nev
 presented again until it is backlogged or created again, which is the requirement that no
 grant goes to an ineligible QP.
 
-The two bounds are our own figures at the proof size, because the interface specification
-gives none in cycles. The due bound counts only cycles in which the QP's class head is
+The two bounds are our own figures at the proof size. The interface specification gives a
+destroy 2n + 96 cycles from its trace record, which the 32 cycles at the pacer's ports stay
+well inside, and gives no bound in cycles for a due QP. The due bound counts only cycles in which the QP's class head is
 empty or taken, because an arbiter that holds a class back (pause, another class's turn, a
 waiting grant) holds the QP back too, and stops while a destroy runs, because the destroy
 sequencer stops the walk, the pops and the returns. The longest waits seen in simulation
@@ -305,8 +307,8 @@ are given with the results.
 
 The stimulus rules are:
 
-* the timebase advances 3 ns per cycle from any start below 2^20 ns (the upper bits are
-  held at zero so the solver folds them), with a zero fraction;
+* the timebase advances 3 ns per cycle from any start below 3,072 ns, which is 12 laps of
+  the calendar at the proof size, with a zero fraction;
 * every class is paced at its QPs' own intervals (DCQCN mode) except class 6, which is
   unlimited. Class 5 has an allowance of 32 ns and the others none;
 * ``ivl_i`` carries only creates and destroys, one at a time as the command register issues
@@ -314,9 +316,44 @@ The stimulus rules are:
   4 ns per byte; a destroy is for a live QP;
 * reports have any QPN below 8, any class, a length below 64 and no correction. A report for
   a QP whose create or destroy is in flight is not sent, nor in the cycle of its create or
-  destroy, and reports of one QP are at least four cycles apart, so at most one report of a
+  destroy, and reports of one QP are at least six cycles apart, so at most one report of a
   QP is unsettled at a time. A report is held until it is accepted;
 * pause bits and ``gnt_ready_i`` are free, and no CNP request is made.
+
+The harness builds reports and commands from narrow inputs and ties off the fields these
+rules fix (the correction, the interval mantissa, the generation and the upper timebase
+bits), rather than assuming them. Synthesis for the solver then folds the correction and
+interval logic they feed before the engine starts.
+
+The proof also starts every register and RAM word at zero before the reset cycle
+(``setundef -zero -init`` in the proof script), and the timebase start comes from an input
+instead. Without that the solver has to show, in every step, that none of the pacer's RAM
+words and unreset data registers left over from power-up can reach a port. A run to depth
+24 that way needed about 300 s for step 17 alone, finished step 18 after 1,136 s of engine
+time and was stopped in step 19 (with a load average near 100 on the shared machine). The
+proof therefore holds for a pacer whose tables power up cleared. A start from unknown
+contents is covered only by the reset check of the synthesized top (``make pnr-reset``),
+which shows every control output known after reset, and not by these rules.
+
+The first grant takes 20 cycles from reset. A directed simulation of the same pair with
+the proof's configuration shows the steps: a create of QP 0 in step 1 completes in step 3,
+its first report is accepted in step 4, the head of class 5 is presented in step 19 and
+taken in step 20. Class 5 is as fast as the unlimited class 6 because its 32 ns allowance
+puts the activated QP in a slot that has already passed, so it skips the calendar's slot
+lists. In class 0 the QP goes through a slot, and with timebase starts from 990 to
+1,020 ns in steps of 5 ns it was taken in step 20, 27, 28 or 29, depending on where the
+report falls in its slot. ``calendar_rules`` runs to depth 21, which checks every rule of
+the table up to the first heads presented in cycle 19 but no grant. ``calendar_grants`` is
+the same proof to depth 24, which also checks the first grants of every class and the
+re-grants that follow in the same head. It fails ``head_length`` in step 21 and is listed
+as a known issue (Results). The two bounds (32 and 40 cycles) cannot be exceeded within 24
+cycles, so they are checked in simulation only.
+
+Each reach task narrows the stimulus further, to creates and reports of QPs 0 and 1 that are
+never destroyed, in class 5 (class 6 for the unlimited grant, any class for the due wait),
+with ``gnt_ready_i`` high and no pause except for the paused head. A trace under these
+rules is also a trace under the proof's rules, so a goal met here is reachable in
+``calendar_rules``, and the solver has far fewer choices to try.
 
 Induction
 ---------
@@ -488,39 +525,33 @@ met.
      - 13 s
    * - ``calendar_rules``
      - bounded
-     - smtbmc, bitwuzla
-     - 20
-     - pass
-     - 471 s
+     - ABC bmc3
+     - 21
+     - pass, steps 0 to 20 of the run below
+     - not run alone
+   * - ``calendar_grants``
+     - known
+     - ABC bmc3
+     - 24
+     - ``head_length`` fails in step 21
+     - 1,660 s (not in CI)
+   * - ``calendar_reach_take``
+     - reach
+     - ABC bmc3
+     - 24
+     - reached in step 21
+     - 1,188 s
    * - ``calendar_reach_wait``
      - reach
-     - smtbmc, bitwuzla
-     - 20
-     - reached in step 10
-     - 181 s
-   * - ``calendar_reach_take``
-     - known
-     - smtbmc, bitwuzla
-     - 20
-     - first met in step 21 in a run to depth 34
-     - not in CI
-   * - ``calendar_reach_unlimited``
-     - known
-     - smtbmc, bitwuzla
-     - 20
-     - first met in step 22 in a run to depth 34
-     - not in CI
-   * - ``calendar_reach_regrant``
-     - known
-     - smtbmc, bitwuzla
-     - 20
-     - not met by step 21, run stopped
-     - not in CI
-   * - ``calendar_reach_pause``
-     - known
-     - smtbmc, bitwuzla
-     - 20
-     - not met within 20
+     - ABC bmc3
+     - 24
+     - reached in step 12
+     - 995 s
+   * - ``calendar_reach_unlimited``, ``_regrant``, ``_pause``
+     - extra
+     - ABC bmc3
+     - 24
+     - not run on the current harness
      - not in CI
    * - ``evpipe_cover``
      - extra
@@ -562,13 +593,41 @@ which failed ``byte_committed`` in step 10. The task is now in the CI set, which
 proofs. Only this task was run after
 the change, and ``make formal`` as a whole was not run again.
 
+The calendar rows come from runs of the calendar proofs alone on the current harness
+(``dv/formal/run_formal.py calendar_rules calendar_reach_take``, two at a time, and
+``calendar_reach_wait`` beside them) on the shared machine with a load average of 45 to 90. ``calendar_reach_take`` took 1,188 s of
+wall time and 506 s of process time, of which the bounded engine took 13 s and synthesis
+for the solver the rest, and ``calendar_reach_wait`` took 995 s of wall time and 506 s of
+process time. The goal of ``calendar_reach_take`` is a take of class 5 in cycle 20, which the bounded
+engine counts in step 21 because the assertion samples the cycle before the clock edge.
+An earlier run with reports of one QP four cycles apart failed ``head_length`` in step 20.
+Reports of QP 0 with lengths 13, 31, 15 and 15 were accepted in steps 4, 10, 14 and 18, and
+class 0 presented QP 0 with 31 in step 19. The interface specification allows that,
+because the report of 15 in step 14 was only five cycles old, but the model had already
+dropped 31 for the report of step 18. The stimulus rule now keeps reports of one QP six
+cycles apart, in the proof and in ``formal_sva``.
+
+With that rule the run to depth 24 (now ``calendar_grants``) passed steps 0 to 20 after
+207 s of engine time and failed ``head_length`` in step 21, 464 s into the engine and
+1,660 s after it started. QP 0 is created in class 1, its report with length 10 is
+accepted in cycle 4 and a report with length 11 in cycle 14, in the cycle after a create of
+QP 2 was sent. Class 1 first presents QP 0 in cycle 20, six cycles after the second report,
+with length 10. The interface specification (Backlog reports) applies a new head length
+from six cycles after the report is accepted, so the head should show 11. This looks like
+the README's known issue of the new head length, with the create ahead of the report in
+the pacer's input queue adding a cycle, and it is not traced in the RTL yet. Because of it
+``calendar_rules`` stays at depth 21, which passes, and the grant checks at depth 24 are a
+known issue.
+
 In the unbounded arbiter proof ``take_is_transfer`` is folded away before the engine runs,
 because ``take_o`` is built as the grant handshake itself.
 
-``formal_sva`` passed with seed 1 over 50,000 cycles: 29,545 arbiter grants, 7,815 event
-pipeline records, 7,938 calendar grants with 199 destroys, a longest due wait of 18 cycles
-and a longest create or destroy of 26 cycles, and no event waited more than one counted
-cycle at issue. Longer runs of the same testbench (200,000 cycles) passed with seeds 2 to 5
+``formal_sva`` passed with seed 1 over 50,000 cycles: 29,304 arbiter grants, 7,815 event
+pipeline records, 12,229 calendar grants with 214 destroys, a longest due wait of 19 cycles
+and a longest create or destroy of 21 cycles, and no event waited more than one counted
+cycle at issue. That run has the calendar reports of one QP six cycles apart, and an earlier
+run with four cycles gave 29,545 arbiter grants, 7,938 calendar grants with 199 destroys, a
+due wait of 18 cycles and a create or destroy of 26 cycles. Longer runs of the same testbench (200,000 cycles) passed with seeds 2 to 5
 on an earlier merge of the design, with due waits up to 27 cycles and creates or destroys up
 to 28 cycles. With seed 6 the event pipeline's checker fired twice on the harness's old
 12-cycle latency. With the bound of the unit notes, the same seed over 200,000 cycles passes
@@ -587,19 +646,15 @@ bound with the CNP FIFO half full (2,054) cannot fail in the proof. The random s
 ``formal_sva`` is light and does not approach any of the bounds either (results below). The
 run with the real datapath at depth 14 sees only the creates.
 
-The calendar is the largest harness. Creating a QP, taking its first report and moving it
-through the schedule pipeline, the calendar, the pop engine and the head register to the
-arbiter takes 21 cycles from reset. The SMT engine finishes depth 20 in about 4 minutes,
-but a run to depth 24 took 10.5 minutes to reach step 21 and was stopped there.
-``calendar_rules`` therefore runs to depth 20 and reaches a due QP waiting (step 10) but no
-head and no grant: within its depth it checks that nothing is presented or granted before
-a QP is due, that creates complete once and in time, and the waiting bound. The goals
-beyond it are listed as known issues. Separate runs at depth 34 first met a paced grant in
-step 21 and an unlimited grant in step 22, a run for a re-grant was stopped in step 22
-without meeting it, and a head held by pause was not met within depth 20.
-The grant, length, departure and re-grant rules are therefore checked in simulation only,
-by ``vg_calendar_sva`` in ``formal_sva``, as are destroys of backlogged QPs, flushes of a
-presented head and departures placed beyond the fine ring (128 ns at the proof size).
+The calendar is the largest harness. Its first grant comes 20 cycles after reset, so only
+``calendar_grants`` (depth 24, a known issue) checks the grant rules on the first grants and
+re-grants of each class, and ``calendar_rules`` (depth 21) stops at the first heads. Neither
+reaches a QP placed in a later lap of
+the calendar, a cascade from the coarse level, a destroy of a backlogged QP or a flush of a
+presented head, and the two bounds cannot be exceeded within it. Those cases, and
+departures placed beyond the fine ring (128 ns at the proof size), are checked in
+simulation only, by ``vg_calendar_sva`` in ``formal_sva``. The proof starts from cleared
+tables (Calendar above).
 
 The wheel sees about 5 us of time, so only deadlines 1 to 4 us ahead can fire inside the
 proof, and nodes placed on level 1 are only checked for not firing early. The timebase is

@@ -1,5 +1,6 @@
 [tasks]
 bmc
+grants
 reach_take
 reach_regrant
 reach_unlimited
@@ -9,30 +10,41 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 21
+bmc: aigsmt none
+grants: mode bmc
+grants: depth 24
+grants: aigsmt none
 reach_take: mode bmc
-reach_take: depth 20
+reach_take: depth 24
+reach_take: aigsmt none
 reach_regrant: mode bmc
-reach_regrant: depth 20
+reach_regrant: depth 24
+reach_regrant: aigsmt none
 reach_unlimited: mode bmc
-reach_unlimited: depth 20
+reach_unlimited: depth 24
+reach_unlimited: aigsmt none
 reach_wait: mode bmc
-reach_wait: depth 20
+reach_wait: depth 24
+reach_wait: aigsmt none
 reach_pause: mode bmc
-reach_pause: depth 20
+reach_pause: depth 24
+reach_pause: aigsmt none
 prove: mode prove
 
 [engines]
-bmc: smtbmc bitwuzla
-reach_take: smtbmc bitwuzla
-reach_regrant: smtbmc bitwuzla
-reach_unlimited: smtbmc bitwuzla
-reach_wait: smtbmc bitwuzla
-reach_pause: smtbmc bitwuzla
+bmc: abc bmc3
+grants: abc bmc3
+reach_take: abc bmc3
+reach_regrant: abc bmc3
+reach_unlimited: abc bmc3
+reach_wait: abc bmc3
+reach_pause: abc bmc3
 prove: abc pdr
 
 [script]
 bmc: read_slang -D FORMAL -f files.f --top fv_calendar
+grants: read_slang -D FORMAL -f files.f --top fv_calendar
 prove: read_slang -D FORMAL -f files.f --top fv_calendar
 reach_take: read_slang -D FORMAL -D FV_REACH=0 -f files.f --top fv_calendar
 reach_regrant: read_slang -D FORMAL -D FV_REACH=1 -f files.f --top fv_calendar
@@ -41,6 +53,7 @@ reach_wait: read_slang -D FORMAL -D FV_REACH=3 -f files.f --top fv_calendar
 reach_pause: read_slang -D FORMAL -D FV_REACH=4 -f files.f --top fv_calendar
 prep -top fv_calendar
 memory_map -formal
+setundef -zero -init
 [files]
 ../../rtl/vg_pkg.sv
 ../../rtl/vg_fifo.sv

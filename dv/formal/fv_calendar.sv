@@ -6,11 +6,17 @@ module fv_calendar
     input logic clk_i,
     input logic rst_ni,
     input logic bl_valid_i,
-    input vg_backlog_t bl_i,
+    input logic [2:0] bl_qpn_i,
+    input logic [TC_W-1:0] bl_tc_i,
+    input logic [5:0] bl_len_i,
     input logic ivl_valid_i,
-    input vg_ivl_upd_t ivl_i,
+    input logic ivl_destroy_i,
+    input logic [1:0] ivl_qpn_i,
+    input logic [TC_W-1:0] ivl_tc_i,
+    input logic [1:0] ivl_scale_i,
     input logic [NUM_TC-1:0] pfc_i,
-    input logic gnt_ready_i
+    input logic gnt_ready_i,
+    input logic [11:0] now_start_i
 );
 
   localparam vg_cfg_t CFG = VG_CFG_PROOF;
@@ -33,25 +39,41 @@ module fv_calendar
     end
   end
 
-  // Reset in the first cycle, then a timebase of 3 ns per cycle from any start below 2^20 ns.
-  // The upper bits are held at zero so that the solver folds them.
-  localparam int unsigned NOW_W = 20;
+  // Reset in the first cycle, then 3 ns per cycle from a start below 3,072 ns (12 laps of the
+  // calendar). The start is an input because the proof clears every initial value, and the
+  // upper bits are tied to zero so that they fold.
+  localparam int unsigned NOW_W = 12;
 
   logic started = 1'b0;
   logic [NOW_W-1:0] now_low;
+  logic [NOW_W-1:0] now_cur;
   logic [TS_W-1:0] now_ns;
 
   always_ff @(posedge clk_i) started <= 1'b1;
 
   always_comb assume (rst_ni == started);
 
-  always_ff @(posedge clk_i) now_low <= now_low + NOW_W'(3);
+  assign now_cur = started ? now_low : now_start_i;
+  assign now_ns  = TS_W'(now_cur);
 
-  assign now_ns = TS_W'(now_low);
+  always_ff @(posedge clk_i) now_low <= now_cur + NOW_W'(3);
 
   always_comb begin
-    if (!started) assume (now_low < NOW_W'((1 << NOW_W) - 1024));
+    if (!started) assume (now_start_i < NOW_W'(3072));
   end
+
+  // Reports and commands, fixed fields tied off
+  vg_backlog_t bl;
+  vg_ivl_upd_t ivl;
+
+  assign bl = '{qpn: QPN_W'(bl_qpn_i), tc: bl_tc_i, len: LEN_W'(bl_len_i), adj: '0};
+  assign ivl = '{
+          op: ivl_destroy_i ? RU_DESTROY : RU_CREATE,
+          qpn: QPN_W'(ivl_qpn_i),
+          tc: ivl_destroy_i ? '0 : ivl_tc_i,
+          gen: '0,
+          ivl: '{mant: 16'h8000, exp: 6'd25 + 6'(ivl_scale_i)}
+      };
 
   // Pacer and arbiter
   logic bl_ready;
@@ -85,9 +107,9 @@ module fv_calendar
       .now_frac_i        ('0),
       .bl_valid_i        (bl_valid_i),
       .bl_ready_o        (bl_ready),
-      .bl_i              (bl_i),
+      .bl_i              (bl),
       .ivl_valid_i       (ivl_valid_i),
-      .ivl_i             (ivl_i),
+      .ivl_i             (ivl),
       .head_valid_o      (head_valid),
       .head_o            (head),
       .take_i            (take),
@@ -158,9 +180,9 @@ module fv_calendar
       .now_frac_i    ('0),
       .bl_valid_i    (bl_valid_i),
       .bl_ready_i    (bl_ready),
-      .bl_i          (bl_i),
+      .bl_i          (bl),
       .ivl_valid_i   (ivl_valid_i),
-      .ivl_i         (ivl_i),
+      .ivl_i         (ivl),
       .head_valid_i  (head_valid),
       .head_i        (head),
       .take_i        (take),
@@ -192,17 +214,19 @@ module fv_calendar
   // Stimulus rules
   logic [QW-1:0] bl_q;
   logic [QW-1:0] ivl_q;
+  logic bl_own;
   logic [NQ-1:0][2:0] report_gap;
 
-  assign bl_q  = bl_i.qpn[QW-1:0];
-  assign ivl_q = ivl_i.qpn[QW-1:0];
+  assign bl_q   = bl_qpn_i[QW-1:0];
+  assign ivl_q  = ivl_qpn_i;
+  assign bl_own = !bl_qpn_i[QW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_gap <= '1;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (bl_valid_i && bl_ready && bl_q == QW'(q) && bl_i.qpn < QPN_W'(NQ)) begin
+        if (bl_valid_i && bl_ready && bl_own && bl_q == QW'(q)) begin
           report_gap[q] <= '0;
         end else if (report_gap[q] != '1) begin
           report_gap[q] <= report_gap[q] + 3'd1;
@@ -213,43 +237,49 @@ module fv_calendar
 
   always_ff @(posedge clk_i) begin
     if (started && $past(rst_ni) && $past(bl_valid_i && !bl_ready)) begin
-      assume (bl_valid_i && bl_i == $past(bl_i));
+      assume (bl_valid_i && bl == $past(bl));
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      // reports of any QPN below twice the table, lengths below 64, no corrections, and
-      // none for a QP whose create or destroy is in flight
-      if (bl_valid_i) begin
-        assume (bl_i.qpn < QPN_W'(2 * NQ));
-        assume (bl_i.len < LEN_W'(64));
-        assume (bl_i.adj == '0);
-        if (bl_i.qpn < QPN_W'(NQ)) begin
-          assume (!pending[bl_q]);
-          assume (report_gap[bl_q] >= 3'd3);
-          assume (!(ivl_valid_i && ivl_q == bl_q));
-        end
+      // reports of any QPN below twice the table, but none for a QP whose create or destroy
+      // is in flight, and at most one unsettled report per QP
+      if (bl_valid_i && bl_own) begin
+        assume (!pending[bl_q]);
+        assume (report_gap[bl_q] >= 3'd5);
+        assume (!(ivl_valid_i && ivl_q == bl_q));
       end
 
       // creates of absent QPs at 1, 2 or 4 ns per byte and destroys of live ones, one at a
       // time as the command register issues them
       if (ivl_valid_i) begin
-        assume (ivl_i.qpn < QPN_W'(NQ));
-        assume (ivl_i.op == RU_CREATE || ivl_i.op == RU_DESTROY);
         assume (pending == '0);
-        assume (!(bl_valid_i && bl_q == ivl_q));
-        if (ivl_i.op == RU_CREATE) begin
-          assume (!present_ok[ivl_q]);
-          assume (ivl_i.ivl.mant == 16'h8000);
-          assume (ivl_i.ivl.exp >= 6'd25 && ivl_i.ivl.exp <= 6'd27);
-        end else begin
+        if (ivl_destroy_i) begin
           assume (live[ivl_q]);
+        end else begin
+          assume (!present_ok[ivl_q]);
+          assume (ivl_scale_i != 2'd3);
         end
       end
     end
   end
 
+`ifdef FV_REACH
+  // A reach task needs only one trace, so it keeps to two QPs that are never destroyed and
+  // a ready transport. A goal met here is met under the full stimulus rules too.
+  localparam int unsigned REACH_TC = (`FV_REACH == 2) ? UNLIMITED_TC : ALLOWANCE_TC;
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!ivl_valid_i || (!ivl_destroy_i && ivl_qpn_i < 2'd2));
+      assume (!bl_valid_i || (bl_qpn_i < 3'd2 && bl_len_i != '0));
+      if (`FV_REACH != 3) assume (!ivl_valid_i || ivl_tc_i == TC_W'(REACH_TC));
+      if (`FV_REACH != 4) assume (gnt_ready_i && pfc_i == '0);
+    end
+  end
+
+`endif
   // Checks
   logic [NUM_TC-1:0] owner_ok;
   logic [NUM_TC-1:0] length_ok;

@@ -52,15 +52,13 @@ PROOFS = [
     ("twheel_prove", "twheel.sby", "prove", "undecided", "pdr leaves the event properties open"),
     ("twheel_kind", "twheel.sby", "kind", "undecided", "the induction step fails"),
     ("calendar_rules", "calendar.sby", "bmc", "bounded", None),
-    ("calendar_reach_take", "calendar.sby", "reach_take", "known",
-     "the first paced grant comes in step 21, past the calendar proof's depth of 20"),
-    ("calendar_reach_regrant", "calendar.sby", "reach_regrant", "known",
-     "a re-grant comes after step 21, past the calendar proof's depth of 20"),
-    ("calendar_reach_unlimited", "calendar.sby", "reach_unlimited", "known",
-     "the first unlimited grant comes in step 22, past the calendar proof's depth of 20"),
+    ("calendar_grants", "calendar.sby", "grants", "known",
+     "head_length fails in step 21: a new head shows the old length six cycles after a report"),
+    ("calendar_reach_take", "calendar.sby", "reach_take", "reach", None),
+    ("calendar_reach_regrant", "calendar.sby", "reach_regrant", "extra", None),
+    ("calendar_reach_unlimited", "calendar.sby", "reach_unlimited", "extra", None),
     ("calendar_reach_wait", "calendar.sby", "reach_wait", "reach", None),
-    ("calendar_reach_pause", "calendar.sby", "reach_pause", "known",
-     "a head held by pause comes after step 19, past the calendar proof's depth of 20"),
+    ("calendar_reach_pause", "calendar.sby", "reach_pause", "extra", None),
     ("calendar_prove", "calendar.sby", "prove", "undecided", "pdr leaves the calendar open"),
 ]
 
@@ -158,7 +156,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     # The longest proofs start first, so the parallel slots end together
-    first = ("evpipe_order", "calendar_rules", "np_drain", "calendar_reach_wait")
+    first = ("evpipe_order", "calendar_rules", "calendar_reach_take", "np_drain",
+             "calendar_reach_wait")
     chosen.sort(key=lambda p: first.index(p[0]) if p[0] in first else len(first))
 
     failed = passed = listed = 0
