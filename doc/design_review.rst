@@ -10,7 +10,9 @@ the pacer's coarse heads onto a RAM were read the same way, which added rows 15 
 the pacer's calendar with two fine insert families and no lap tag added row 19. A reading of the pacer's
 wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, of which row 21 is
 open. The change that lets a grant overtake a small correction added row 25, and a reading of
-that change and of the destroy rework added rows 26 to 29. Each row below is a fault that the
+that change and of the destroy rework added rows 26 to 29. A reading of the pacer's closure
+plan (a fill-in grant in the arbiter, a report contract with a wait for every owed report,
+heads presented from registers and a destroy that stops no mover) added rows 30 to 34. Each row below is a fault that the
 plan had, with the case that shows it, how bad it is, what the design does about it, and the
 test or run that covers it. The tests named in the last column are in ``make test``.
 
@@ -281,22 +283,21 @@ test or run that covers it. The tests named in the last column are in ``make tes
        granted the port goes idle although every QP is backlogged, which the Throughput
        section did not allow.
      - medium
-     - Open. The interface specification now states the exception (Throughput). The fix is
-       to block moves of the destroyed QP alone at each mover's input, so the walk and pops
-       need not stop.
-     - ``top_tx_destroy_loaded`` (longest run without a grant inside a destroy 584 cycles
-       before the destroy rework, 249 after, every destroy within its bound)
+     - Fixed. A destroy stops no mover. It unlinks the QP from its eligible list, flushes the
+       heads and the return path, and leaves a calendar entry under a stale mark for the
+       walk or the cascade to drop (row 32). The Throughput section has no destroy exception.
+     - ``top_tx_destroy_loaded`` (longest run without a grant while a QP was due 1 cycle,
+       584 before the destroy rework and 249 after it, the grant-gap rule counted through
+       every destroy)
    * - 27
      - A QP alone in its class at 400 Gb/s, kept in its head register, is destroyed. It is
        granted until the flush takes it out of the head, 15 to 22 times after the destroy's
        trace record.
      - low
-     - Open. The interface specification allows grants until ``CMD_BUSY`` falls, which reads
-       the requirement that a destroyed QP is granted no further packets from the
-       destroy's completion. Flushing the heads, prefetch queues and rings when the destroy
-       reaches the pacer would stop them at the trace record.
-     - ``top_tx_destroy_granted`` (no grant after ``CMD_BUSY`` falls, the earlier ones
-       counted)
+     - Fixed. The heads are flushed two cycles after the destroy reaches the pacer, and no
+       grant of the QP is presented more than 16 cycles after the trace record (section
+       Destroy time).
+     - ``top_tx_destroy_granted`` (last grant shown 12 cycles after the trace record)
    * - 28
      - A QP at 2 Gb/s with 4,194-byte packets is kept after a take, and its report is
        accepted 90 cycles later behind ten queued entries. The QP leaves its head the cycle
@@ -319,3 +320,64 @@ test or run that covers it. The tests named in the last column are in ``make tes
        with 0.09% to spare. Holding the head once the corrections listed in the report path
        and the pending amount together reach the threshold would bound the sum.
      - ``top_tx_alt_jump`` (worst window 0.409% on the head rework, 0.026% before it)
+   * - 30
+     - 32 QPs at 12.5 Gb/s share a class, with 162 and 4,194-byte packets alternating and
+       reports 60 cycles late. A QP that leaves its head after a 162-byte take, or is kept,
+       does not wait, because its next departure at the charged length is closer than 384 ns.
+       Its 4,194-byte packet is granted about 35 cycles later charged 162 bytes, the
+       correction of +4,032 then meets it in a calendar slot, and a window starting at the
+       early grant reads several percent low (31.9% seen).
+     - high
+     - A QP that leaves its head waits in the return path while a report of one of its takes
+       is owed, folds every report it meets, and stops waiting at a deadline of its departure
+       plus the allowance less 64 ns (section Backlog reports). The hold register for a QP
+       that its head keeps is not built, so a lone QP whose head keeps it still misses.
+     - ``top_tx_alt_class_late`` (worst window 0.184%). Known issues with their figures:
+       ``top_tx_alt_lone_late_12g5``, ``_50g``, ``_100g`` and ``top_tx_alt_lone_400g_late``
+       (a lone QP kept in its head, 1.88% to 2.72%)
+   * - 31
+     - 120 QPs at 1 to 10 Gb/s in one class, true head lengths, reports 40 cycles late. If
+       every grant waited for its report with the wait capped only at the departure plus the
+       allowance, a 10 Gb/s QP's lateness would grow to the allowance and the floor would
+       eat its queueing, although its ``adj`` is always zero.
+     - high
+     - A QP waits only while a report of its class head's takes is owed, a report with
+       ``len`` = 0 clears what it owes, and the wait ends at the deadline above, so it never
+       costs rate.
+     - ``top_tx_slow_class_true_late`` (every QP within 0.039%)
+   * - 32
+     - Class 3 is paused with its prefetch queue full, and QP q on one of its eligible lists
+       is destroyed and created again in class 0 at once. Waiting for the list to drain
+       blocks every command for the pause, and linking q again overwrites its one pair of
+       list words, so class 3's pop later walks into class 0's list.
+     - high
+     - The destroy unlinks q from its eligible list in one operation, with list heads and
+       tails in flops and a place table per QP. A calendar entry is marked stale and dropped
+       when the walk or the cascade reaches it, and a create of a QPN with a stale entry waits
+       until the entry is dropped (section Destroy time). No mover is stopped.
+     - ``top_tx_destroy_paused`` (58 of 58 class-3 QPs granted after the release),
+       ``top_tx_destroy_paused_recreate``, ``top_tx_destroy_loaded`` (longest run without a
+       grant while a QP was due 1 cycle, was 584)
+   * - 33
+     - Class A (weight 2) keeps a lone 1 Gb/s QP with 4 KB packets in its head, and classes B
+       and C (weight 1) are backlogged with 162-byte packets. A registered selection pointing
+       at A leaves the port idle whenever A's head is not due, and a rule that lets A keep its
+       turn while it is passed over either breaks the byte share bound or idles the port
+       once the deficits run out.
+     - medium
+     - When the selected class presents nothing, a fill-in class chosen from registers among
+       the classes that showed an unpaused head takes the cycle. It is credited one visit,
+       charged its grant and becomes the selected class, and the class passed over loses its
+       turn (section Arbitration, with both bounds derived again).
+     - ``top_tx_arb_pause`` (bounds met), ``top_tx_throughput_dcqcn_settled`` (1.0000). Known
+       issue: ``top_tx_arb_lone_slow`` (idle cycles after a pause of the granted class)
+   * - 34
+     - While 100 QPs of another class activate, reports queue behind the activations and
+       ``bl_ready_o`` is low for about 20 cycles. A wait timed from the take runs out before a
+       report that was sent inside the contract arrives, and its +4,032 bytes is charged a
+       take late.
+     - medium
+     - Partly built. The wait lasts while a report is owed, and a report accepted for a
+       waiting QP extends it until the report has left the input queue. Reports that activate
+       nothing still queue behind activations of other QPs.
+     - ``top_tx_alt_class_burst``

@@ -298,7 +298,7 @@ presented again until it is backlogged or created again, which is the requiremen
 grant goes to an ineligible QP.
 
 The two bounds are our own figures at the proof size. The interface specification gives a
-destroy 2n + 96 cycles from its trace record, which the 32 cycles at the pacer's ports stay
+destroy 96 cycles from its trace record, which the 32 cycles at the pacer's ports stay
 well inside, and gives no bound in cycles for a due QP. The due bound counts only cycles in which the QP's class head is
 empty or taken, because an arbiter that holds a class back (pause, another class's turn, a
 waiting grant) holds the QP back too, and stops while a destroy runs, because the destroy

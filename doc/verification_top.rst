@@ -847,17 +847,16 @@ correction does not move a QP already placed in a calendar slot.
 Destroys and corrections in a class head
 ----------------------------------------
 
-Section Commands of the interface specification bounds a destroy: ``CMD_BUSY`` falls at most
-2n + 96 cycles after the destroy's trace record, where n is the number of QPs backlogged in
-that cycle. The environment holds every destroy of every top-level test to this bound. It
-takes the first record after the ``CMD`` write that is a config record of the QP with
-``created`` clear, and counts n from the accepted reports. A QP emptied less than 64 cycles
-before the write still counts, so n is never too small. The busy bit is only seen by polling
-``CMD_STATUS``, so a destroy fails when a sample read it busy 2n + 96 or more cycles after
-the record, and a destroy with no record fails too. Every test that destroys a QP prints how
-many destroys were checked and the least margin. On the current RTL ``top_tx_destroy`` gave
-48 destroys with a least margin of 161 cycles, ``top_cov_destroy_in_flight`` 8 with 64, and
-the three soak seeds 42 with 422, 29 with 184 and 45 with 202.
+Section Destroy time of the interface specification bounds a destroy: ``CMD_BUSY`` falls
+at most 96 cycles after the destroy's trace record, whatever the backlog. The environment
+holds every destroy of every top-level test to this bound. It takes the first record after
+the ``CMD`` write that is a config record of the QP with ``created`` clear. The busy bit is
+only seen by polling ``CMD_STATUS``, so a destroy fails when a sample read it busy 96 or
+more cycles after the record, and a destroy with no record fails too. Every test that
+destroys a QP prints how many destroys were checked and the least margin. On the RTL of the
+destroy that stops no mover, ``top_tx_destroy`` and ``top_tx_destroy_loaded`` gave a least
+margin of 68 cycles and the three soak seeds 58, 58 and 63. ``top_tx_destroy_granted``
+fails on any grant of the QP presented more than 16 cycles after the record.
 
 For a lone QP of a static or DCQCN class at a fixed rate, a ``latest`` line makes
 ``check_tx.py`` hold every grant to section Grants from the other side. It keeps *D* as the

@@ -118,11 +118,10 @@ TESTS = [
          seed=117, **TB),
     Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
          seed=114, known_issue="with packet lengths mixed in every QP the reports queued behind "
-         "the activations of the start drain only inside the window, 0.90 grants per cycle, and "
-         "with every report in time the rate is that of the settled run", **TB),
+         "the activations of the start drain only inside the window, 0.9151 grants per cycle; "
+         "the settled run of the same load gives 1.0000", **TB),
     Test("top_tx_throughput_dcqcn_settled", plusargs=["+test=tx_throughput_dcqcn", "+settle"],
-         post=[TX_CHECK], seed=115, known_issue="with packet lengths mixed in every QP about 0.95 "
-         "grants per cycle, with reports in time and no correction", **TB),
+         post=[TX_CHECK], seed=115, **TB),
 
     # Alternating lengths with corrections in flight, one QP at 400 Gb/s and 32 in a class
     Test("top_tx_alt_alone", plusargs=["+test=tx_alt_alone"], post=[TX_CHECK], seed=141, **TB),
@@ -183,10 +182,10 @@ TESTS = [
     Test("top_tx_destroy_paused_recreate", plusargs=["+test=tx_destroy_paused_recreate"],
          post=[TX_CHECK], seed=166, **TB),
     Test("top_tx_arb_lone_slow", plusargs=["+test=tx_arb_lone_slow"], post=[TX_CHECK], seed=167,
-         known_issue="1,027 of 399,603 cycles without a grant while an unpaused unlimited class "
-         "was backlogged, 989 of them within 8 cycles of a pause of the last granted class; the "
-         "longest run is 23 cycles from cycle 15,473, after class 2 was paused, with classes 3 "
-         "to 6 unpaused; service bounds and byte shares are met", **TB),
+         known_issue="71 of 399,603 cycles without a grant while an unpaused unlimited class was "
+         "backlogged, 31 of them within 8 cycles of a pause of the last granted class; the "
+         "longest run is 23 cycles from cycle 16,005; service bounds and byte shares are met",
+         **TB),
     Test("top_tx_alt_class_burst", plusargs=["+test=tx_alt_class_burst", "+report_delay=60"],
          post=[TX_CHECK], seed=168, known_issue="the load of top_tx_alt_class_late misses as "
          "there: window rates 8.51 to 12.23 Gb/s, the worst window of every one of the 32 QPs "

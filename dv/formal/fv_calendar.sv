@@ -25,6 +25,9 @@ module fv_calendar
   localparam int unsigned WAIT_W = 8;
   localparam int unsigned WAIT_BOUND = 40;
   localparam int unsigned DONE_BOUND = 32;
+  // A create of a QPN whose old calendar entry is still linked waits until the walk or the
+  // cascade drops it, at most the span of the coarse calendar (512 ns at the proof size)
+  localparam int unsigned CREATE_BOUND = 200;
   localparam int unsigned UNLIMITED_TC = 6;
   localparam int unsigned ALLOWANCE_TC = 5;
 
@@ -167,48 +170,50 @@ module fv_calendar
   logic [NQ-1:0][DEP_W-1:0] earliest;
   logic [NQ-1:0] pending;
   logic [NQ-1:0][WAIT_W-1:0] pending_age;
+  logic [NQ-1:0] pending_create;
   logic [NQ-1:0][WAIT_W-1:0] wait_count;
   logic [NQ-1:0] due;
 
   fv_calendar_model #(
       .CFG(CFG)
   ) u_model (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .prm_i         (prm),
-      .now_ns_i      (now_ns),
-      .now_frac_i    ('0),
-      .bl_valid_i    (bl_valid_i),
-      .bl_ready_i    (bl_ready),
-      .bl_i          (bl),
-      .ivl_valid_i   (ivl_valid_i),
-      .ivl_i         (ivl),
-      .head_valid_i  (head_valid),
-      .head_i        (head),
-      .take_i        (take),
-      .take_tc_i     (take_tc),
-      .qp_done_i     (qp_done),
-      .qp_done_qpn_i (qp_done_qpn),
-      .pfc_i         (pfc_i),
-      .gnt_i         (gnt),
-      .now_dep_o     (now_dep),
-      .paced_o       (paced),
-      .pause_q_o     (pause_q),
-      .head_new_o    (head_new),
-      .head_kept_o   (head_kept),
-      .head_flushed_o(head_flushed),
-      .head_q_o      (head_q),
-      .live_o        (live),
-      .present_ok_o  (present_ok),
-      .cls_o         (cls),
-      .len_cur_o     (len_cur),
-      .len_prev_o    (len_prev),
-      .len_settled_o (len_settled),
-      .earliest_o    (earliest),
-      .pending_o     (pending),
-      .pending_age_o (pending_age),
-      .wait_o        (wait_count),
-      .due_o         (due)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .prm_i           (prm),
+      .now_ns_i        (now_ns),
+      .now_frac_i      ('0),
+      .bl_valid_i      (bl_valid_i),
+      .bl_ready_i      (bl_ready),
+      .bl_i            (bl),
+      .ivl_valid_i     (ivl_valid_i),
+      .ivl_i           (ivl),
+      .head_valid_i    (head_valid),
+      .head_i          (head),
+      .take_i          (take),
+      .take_tc_i       (take_tc),
+      .qp_done_i       (qp_done),
+      .qp_done_qpn_i   (qp_done_qpn),
+      .pfc_i           (pfc_i),
+      .gnt_i           (gnt),
+      .now_dep_o       (now_dep),
+      .paced_o         (paced),
+      .pause_q_o       (pause_q),
+      .head_new_o      (head_new),
+      .head_kept_o     (head_kept),
+      .head_flushed_o  (head_flushed),
+      .head_q_o        (head_q),
+      .live_o          (live),
+      .present_ok_o    (present_ok),
+      .cls_o           (cls),
+      .len_cur_o       (len_cur),
+      .len_prev_o      (len_prev),
+      .len_settled_o   (len_settled),
+      .earliest_o      (earliest),
+      .pending_o       (pending),
+      .pending_age_o   (pending_age),
+      .pending_create_o(pending_create),
+      .wait_o          (wait_count),
+      .due_o           (due)
   );
 
   // Stimulus rules
@@ -324,7 +329,8 @@ module fv_calendar
   for (genvar q = 0; q < NQ; q++) begin : g_bound
     always_ff @(posedge clk_i) begin
       if (rst_ni && $past(rst_ni)) begin
-        done_in_time : assert (pending_age[q] <= WAIT_W'(DONE_BOUND));
+        done_in_time :
+        assert (pending_age[q] <= WAIT_W'(pending_create[q] ? CREATE_BOUND : DONE_BOUND));
         due_in_time : assert (wait_count[q] <= WAIT_W'(WAIT_BOUND));
       end
     end

@@ -44,6 +44,7 @@ module fv_calendar_model
     output logic [NQ-1:0][DEP_W-1:0] earliest_o,
     output logic [NQ-1:0] pending_o,
     output logic [NQ-1:0][WAIT_W-1:0] pending_age_o,
+    output logic [NQ-1:0] pending_create_o,
     output logic [NQ-1:0][WAIT_W-1:0] wait_o,
     output logic [NQ-1:0] due_o
 );
@@ -251,6 +252,7 @@ module fv_calendar_model
   assign earliest_o = earliest;
   assign pending_o = pending;
   assign pending_age_o = pending_age;
+  assign pending_create_o = pending_create;
   assign wait_o = wait_count;
   assign due_o = due;
 

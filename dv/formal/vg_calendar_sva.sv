@@ -5,7 +5,10 @@ module vg_calendar_sva
 #(
     parameter vg_cfg_t CFG = VG_CFG_PROOF,
     parameter int unsigned WAIT_BOUND = 40,
-    parameter int unsigned DONE_BOUND = 32
+    parameter int unsigned DONE_BOUND = 32,
+    // A create of a QPN whose old calendar entry is still linked waits until the walk or the
+    // cascade drops it, at most the span of the coarse calendar (512 ns at the proof size)
+    parameter int unsigned CREATE_BOUND = 200
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,48 +51,50 @@ module vg_calendar_sva
   logic [NQ-1:0][DEP_W-1:0] earliest;
   logic [NQ-1:0] pending;
   logic [NQ-1:0][WAIT_W-1:0] pending_age;
+  logic [NQ-1:0] pending_create;
   logic [NQ-1:0][WAIT_W-1:0] wait_count;
   logic [NQ-1:0] due;
 
   fv_calendar_model #(
       .CFG(CFG)
   ) u_model (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .prm_i         (prm_i),
-      .now_ns_i      (now_ns_i),
-      .now_frac_i    (now_frac_i),
-      .bl_valid_i    (bl_valid_i),
-      .bl_ready_i    (bl_ready_i),
-      .bl_i          (bl_i),
-      .ivl_valid_i   (ivl_valid_i),
-      .ivl_i         (ivl_i),
-      .head_valid_i  (head_valid_i),
-      .head_i        (head_i),
-      .take_i        (take_i),
-      .take_tc_i     (take_tc_i),
-      .qp_done_i     (qp_done_i),
-      .qp_done_qpn_i (qp_done_qpn_i),
-      .pfc_i         (pfc_i),
-      .gnt_i         (gnt_i),
-      .now_dep_o     (now_dep),
-      .paced_o       (paced),
-      .pause_q_o     (pause_q),
-      .head_new_o    (head_new),
-      .head_kept_o   (head_kept),
-      .head_flushed_o(head_flushed),
-      .head_q_o      (head_q),
-      .live_o        (live),
-      .present_ok_o  (present_ok),
-      .cls_o         (cls),
-      .len_cur_o     (len_cur),
-      .len_prev_o    (len_prev),
-      .len_settled_o (len_settled),
-      .earliest_o    (earliest),
-      .pending_o     (pending),
-      .pending_age_o (pending_age),
-      .wait_o        (wait_count),
-      .due_o         (due)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .prm_i           (prm_i),
+      .now_ns_i        (now_ns_i),
+      .now_frac_i      (now_frac_i),
+      .bl_valid_i      (bl_valid_i),
+      .bl_ready_i      (bl_ready_i),
+      .bl_i            (bl_i),
+      .ivl_valid_i     (ivl_valid_i),
+      .ivl_i           (ivl_i),
+      .head_valid_i    (head_valid_i),
+      .head_i          (head_i),
+      .take_i          (take_i),
+      .take_tc_i       (take_tc_i),
+      .qp_done_i       (qp_done_i),
+      .qp_done_qpn_i   (qp_done_qpn_i),
+      .pfc_i           (pfc_i),
+      .gnt_i           (gnt_i),
+      .now_dep_o       (now_dep),
+      .paced_o         (paced),
+      .pause_q_o       (pause_q),
+      .head_new_o      (head_new),
+      .head_kept_o     (head_kept),
+      .head_flushed_o  (head_flushed),
+      .head_q_o        (head_q),
+      .live_o          (live),
+      .present_ok_o    (present_ok),
+      .cls_o           (cls),
+      .len_cur_o       (len_cur),
+      .len_prev_o      (len_prev),
+      .len_settled_o   (len_settled),
+      .earliest_o      (earliest),
+      .pending_o       (pending),
+      .pending_age_o   (pending_age),
+      .pending_create_o(pending_create),
+      .wait_o          (wait_count),
+      .due_o           (due)
   );
 
   logic up;
@@ -141,7 +146,7 @@ module vg_calendar_sva
 
   for (genvar q = 0; q < NQ; q++) begin : g_qp
     done_in_time :
-    assert property (pending_age[q] <= WAIT_W'(DONE_BOUND))
+    assert property (pending_age[q] <= WAIT_W'(pending_create[q] ? CREATE_BOUND : DONE_BOUND))
     else $error("vg_calendar_sva: create or destroy of QP %0d not complete in time", q);
 
     due_in_time :

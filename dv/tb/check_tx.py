@@ -458,7 +458,7 @@ class Checker:
             waiting = sum(owed_at_end.get(q, 0) for q in left_out)
             print(f"MEASURED: report contract {label}: {len(left_out)} QPs left out of the "
                   f"balance, {waiting} reports still waiting at the end and "
-                  f"{sum(1 for q in left_out if q in lost)} QPs with reports lost at a reset "
+                  f"{sum(1 for q in left_out if q in lost)} QPs with reports lost at a reset or a destroy "
                   f"(QPs {', '.join(str(q) for q in left_out[:10])}"
                   f"{' ...' if len(left_out) > 10 else ''})")
         qpns = [q for q in qpns if q not in left_out]

@@ -290,8 +290,10 @@ class vg_soak_tests extends vg_rp_tests;
   endfunction
 
   // Transport state of a destroyed QP is dropped: its queue, reports not yet presented and
-  // completions not yet presented
+  // completions not yet presented. The corrections it still owed go with it, so the sent log
+  // marks the QP as the charge check's lost one.
   function void purge(int unsigned q);
+    if (env.tp.sent_fd != 0) $fdisplay(env.tp.sent_fd, "# lost %0d %0d", vif.cycle, q);
     env.tp.sendq.delete(q);
     env.tp.report_len.delete(q);
     for (int i = env.tp.reports.size() - 1; i >= (env.tp.report_presented ? 1 : 0); i--)
@@ -582,7 +584,8 @@ class vg_soak_tests extends vg_rp_tests;
     if (p.mode == vg_pkg::MODE_STATIC) return interval_of(p.static_rate);
     if (p.mode != vg_pkg::MODE_DCQCN) return 0.0;
     if (!pacer_rc.exists(q)) return interval_of(SLOWEST_RATE);
-    if (pacer_rc_alt.exists(q)) return larger(interval_of(pacer_rc[q]), interval_of(pacer_rc_alt[q]));
+    if (pacer_rc_alt.exists(q))
+      return larger(interval_of(pacer_rc[q]), interval_of(pacer_rc_alt[q]));
     return interval_of(pacer_rc[q]);
   endfunction
 
@@ -646,8 +649,7 @@ class vg_soak_tests extends vg_rp_tests;
         pacer_rc[q] = t.ctx.rc;
         pacer_rc_alt.delete(q);
       end else if (!settled) begin
-        if (!pacer_rc_alt.exists(q) || pacer_rc[q] < pacer_rc_alt[q])
-          pacer_rc_alt[q] = pacer_rc[q];
+        if (!pacer_rc_alt.exists(q) || pacer_rc[q] < pacer_rc_alt[q]) pacer_rc_alt[q] = pacer_rc[q];
         pacer_rc[q] = t.ctx.rc;
       end
     end
