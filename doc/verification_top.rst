@@ -1028,6 +1028,61 @@ Destroy time is 16,480 cycles at this load and the grant-gap rule does not count
 command window, so the specification allows these runs. The results were taken with
 ``nice -n 10 python3 dv/run_tests.py -j 2`` and the test names above.
 
+Report contract
+---------------
+
+The transport model keeps the report contract of section Backlog reports when a test asks
+for it: each report that follows a grant is due a set number of cycles after the grant, and
+it goes ahead of other QPs' activations. The model measures every report's latency without
+the cycles in which ``bl_ready_o`` is low, and a test whose transport leaves the contract
+fails, because it would prove nothing. The model also writes the bytes it really sent for
+each grant (``sent.txt``) and marks the reports still owed at the end and those lost at a
+reset or dropped with a destroyed QP.
+
+Every transmit test that runs the TX check then gets two checks of its own. Per QP, the bytes
+charged plus the sum of ``adj`` must equal the bytes sent, so every correction reached the
+port exactly once (QPs with reports owed or lost are left out and counted). A grant first
+shown six or more cycles after a report must carry that report's length or a newer one. The
+second check fails the tests in which the block shows older lengths (see the README's known
+issues), so those tests count it as a figure and run every other check, and the tests named
+``_lengths`` run the same loads with the length rule checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``top_tx_alt_lone_late_12g5``, ``_50g``, ``_100g``
+     - one QP alone in a static class at 12.5, 50 or 100 Gb/s, 162 and 4,194-byte packets
+       alternating, reports 60 cycles after their grants, every 100 us window within 0.5%
+     - known issues: worst window 2.72%, 2.72% and 2.38%
+   * - ``top_tx_alt_lone_400g_late``
+     - the same at 400 Gb/s with reports 40 cycles late
+     - known issue: worst window 1.88%
+   * - ``top_tx_slow_class_true_late``
+     - the 120 QPs of ``top_tx_adj_slow_class`` with true constant lengths and reports 40
+       cycles late
+     - passes: every QP within 0.039%
+   * - ``top_tx_alt_class_burst``
+     - the load of ``top_tx_alt_class_late`` while another class activates 100 QPs at once
+     - known issue: every QP 29.3% to 31.9% off
+   * - ``top_tx_destroy_paused_recreate``
+     - a QP in an eligible list of a paused class and one in a calendar slot destroyed and
+       created again at once in another class and reported backlogged
+     - passes: ``CMD_BUSY`` low 23 to 28 cycles after the trace record, no grant of a
+       destroyed QP after it, both re-created QPs within 0.12% of their rate, no QP of the
+       paused class lost
+   * - ``top_tx_destroy_paused``
+     - class 3 paused with 64 QPs backlogged, one of them destroyed and created again in
+       class 0 in each of six rounds
+     - passes: 58 of 58 class-3 QPs granted after the release
+   * - ``top_tx_arb_lone_slow``
+     - the checks of ``top_tx_arb_pause`` with a lone 1 Gb/s QP with 4 KB packets in the
+       heaviest class, and a count of cycles without a grant while an unpaused class is
+       backlogged
+     - known issue: service and byte share bounds met, 71 idle cycles, longest run 23
+
 Soak test
 ---------
 

@@ -11,10 +11,12 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the layout of the pacer has not closed, the pacer misses 3.0 ns in the full
-top by 120.2 ps, one grant per cycle is not sustained with packet lengths mixed in every QP,
-the window rate misses 0.5% for a 10 Gb/s QP whose transport misreports every head and
-reports 40 cycles late, and a destroy can leave the port idle while the pacer's lists drain. Each is in the known-issues list below with its figure.
+still missing: the layout of the pacer has not closed, the pacer misses 3.0 ns in synthesis,
+one grant per cycle is not sustained from a cold start with packet lengths mixed in every QP,
+the window rate misses 0.5% for a lone QP with alternating lengths and reports 40 to 60
+cycles late and for a class whose reports queue behind another class's activations, and
+some grants show a head length older than the specification allows. Each is in the
+known-issues list below with its figure.
 
 ## Block diagram
 
@@ -107,9 +109,13 @@ Everything listed here is in the RTL and exercised by `make test`.
   prefetch and head registers with a one-cycle re-grant loop on a 35-bit departure, the
   backlog-report path with the `adj` correction, a wait buffer that holds a QP leaving its
   head register until every report it owes has come, up to a deadline after its departure,
-  so that their corrections are folded into its next departure, and destroy.
-- Transmit arbiter: CNP first, deficit round robin by bytes over unpaused classes, grant
-  withdrawal on pause, a deficit bounded by construction and a stated service bound.
+  so that their corrections are folded into its next departure, class heads whose valid and
+  QP come from registers and a timebase registered at the pacer's input, and a destroy that
+  unlinks the QP from its eligible list, flushes the heads and leaves a calendar entry to be
+  dropped by the walk, so that no mover stops.
+- Transmit arbiter: CNP first, deficit round robin by bytes over unpaused classes, a fill-in
+  class from registers when the selected class has nothing to present, grant withdrawal on
+  pause, a deficit bounded by construction and stated service and byte share bounds.
 - Notification point with the N window, pending mark, stamping at acceptance, a scrub with
   its own read port that CE traffic cannot hold off, CNP queue and global rate cap.
 - Registers: shadow and active parameter sets with an atomic commit, commands for create,
@@ -126,7 +132,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.9570 and 0.9024 (fail, known issues; the cold start was 0.7297 before the schedule pipeline's share for runs of corrections) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 1.0000 settled (was 0.9569 before the arbiter's fill-in), 0.9151 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -142,17 +148,22 @@ target named. The targets are the requirements' figures.
 | grants per cycle, 8,192 QPs of unlimited and 400 Gb/s static classes backlogged at once after reset, one report per cycle | 1.0000 over the first 8,192 grants and the next 100,000 cycles | 1 | `make test`: `top_tx_cold_start` |
 | grants earlier than the departure that the specification's rule gives with every correction reported 54 cycles before, and a positive correction below 128 ns from the grant after the first grant taken 54 cycles after its report (Backlog reports), in every test that sets its rates | none | none | `make test`: the `departures` check of `top_tx_adj_*`, `top_tx_window_sweep`, `top_tx_alt_*` |
 | window rate error, one QP alone at 400 Gb/s switching between runs of 162-byte and 4,194-byte packets, reports at once | worst 0.409% (0.026% before small corrections stopped holding the head; design review, row 29) | 0.5% | `make test`: `top_tx_alt_jump` |
-| destroy time, from the trace record to `CMD_BUSY` low, against 2n + 96 cycles (section Destroy time), every destroy of every top-level test | all within it; under a stream of corrections in every class done within 44 cycles of the command write (before the destroy rework, 36,758 cycles and still busy) | the specification's bound | `make test`: `top_tx_destroy_corr_storm`, `_busy`, `top_tx_destroy_loaded`, `top_soak_*` |
+| destroy time, from the trace record to `CMD_BUSY` low, against 96 cycles whatever the backlog (section Destroy time), every destroy of every top-level test | all within it, least margin 58 cycles (soaks) and 68 with 8,192 QPs backlogged | the specification's bound | `make test`: `top_tx_destroy`, `top_tx_destroy_loaded`, `top_soak_*` |
 | window rate error of QPs in one class through ten destroys of other QPs, `top_tx_adj_slow_class` load with reports 10 cycles late | worst 0.18% (was 16.3%) | 0.5% | `make test`: `top_tx_destroy_slow_class` |
-| grants of a QP held in its class head after its destroy | 15 to 22 after the trace record, none after `CMD_BUSY` falls (design review, row 27) | none after `CMD_BUSY` falls | `make test`: `top_tx_destroy_granted` |
+| last grant of a QP held in its class head after its destroy, against 16 cycles after the trace record | 12 cycles (was 15 to 22 grants after it) | the specification's bound | `make test`: `top_tx_destroy_granted` |
+| grants per cycle through 24 destroys with 8,192 QPs backlogged | 0.93 to 1.00 from each CMD write to 64 cycles after it completes, longest run without a grant while a QP was due 15 cycles (was 584) | no stop of the port | `make test`: `top_tx_destroy_loaded` |
+| a destroy on an eligible list of a paused class, the QPN created again in another class at once | 58 of 58 QPs of the paused class granted after its release, the re-created QP granted at its rate | no list corrupted, no QP lost | `make test`: `top_tx_destroy_paused`, `top_tx_destroy_paused_recreate` |
+| window rate error, 120 QPs of one class at 1 to 10 Gb/s with true head lengths and reports 40 cycles late | worst 0.039% | 0.5% | `make test`: `top_tx_slow_class_true_late` |
+| window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.88% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
+| every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
 | CNP at rx to the new rate at the pacer | 20 cycles, and 19 in a loaded class | 32 cycles | `make test`: `top_tx_cnp_effect`, `top_tx_cnp_effect_loaded` |
 | CE-marked packet to CNP request | 7 cycles | 64 cycles | `make test`: `top_tx_np_latency` |
 | CNP requests for one QP closer than N | none in 1,595 | none | `make test`: `top_tx_np_window` |
 | CNP requests closer than N or missing, CE marks in every cycle across a whole last-CNP time wrap (proof size, fast timebase) | none in 41,367 | none | `make test`: `top_tx_np_scrub` |
-| longest wait of a backlogged unpaused class, eight classes of weight 1 to 255 under random pauses for 1.2 ms | 10,545 cycles against bounds of 11,869 to 18,291 | the specification's service bound | `make test`: `top_tx_arb_pause` |
-| bytes per class over every span of whole rounds without pause (44 rounds, 4,194-byte packets) against R x weight x 4,096 | off by 4,136 bytes at most (checked), 4,156 with `SIM=verilator` | the specification's byte share bound, one packet less one byte (4,193) | `make test`: `top_tx_arb_pause` |
+| longest wait of a backlogged unpaused class, eight classes of weight 1 to 255 under random pauses for 1.2 ms | 9,536 cycles against bounds of 11,869 to 18,291 | the specification's service bound | `make test`: `top_tx_arb_pause` |
+| bytes per class over every span of whole rounds without pause (44 rounds, 4,194-byte packets) against R x weight x 4,096 | off by -4,096 to +4,156 bytes (checked) | the specification's byte share bound, one packet less one byte (4,193) | `make test`: `top_tx_arb_pause` |
 | byte events after bursts of 16 to 256 CNPs with no completion | bit exact (7 of 7) | bit exact | `make test`: `top_rp_epoch_alias` |
 | timer lateness, one QP with a byte event every third cycle for 200 us | 0 us | 4 us | `make test`: `top_rp_timer_same_qp` |
 | timer lateness, one wheel bank with an operation in every cycle | worst 1 us | 4 us | `make test`: `top_rp_timer_bank_relinks` |
@@ -176,8 +187,9 @@ target named. The targets are the requirements' figures.
 | CI wall time on 8 cores | 51 min with mutants, coverage and the test suite one after another, the machine otherwise idle (`make test` printed 131 passed, 0 failed, with 4 failing tests listed as known issues); not timed since they run side by side | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
-table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the
-current RTL.
+table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL before
+this release's arbiter fill-in, report wait, heads from registers and destroy rework (see
+the known issues for the pacer alone on the current RTL).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -204,32 +216,34 @@ clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
 
 ## Known issues
 
-Every test in `make test` passes in the team's simulator and in the simulator that counts
-coverage, except those marked as known issues in the test list and reported as such
-(`top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn`).
-`top_tx_alt_class_late` passes in the team's simulator since the wait for every owed report
-and has not yet been run in the coverage simulator on that RTL. The list below holds the targets not yet met, the checks not yet run
-and the weaknesses we know of.
+Every test in `make test` passes in the team's simulator, except those marked as known issues
+in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn`,
+`top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`,
+`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_window_sweep_lengths`,
+`top_tx_adj_positive_lengths` and `top_tx_destroy_corr_storm_lengths`. The list below holds
+the targets not yet met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner (before layout) on the current RTL gives the pacer -120.2 ps at 95 endpoints, all from the ring read of a class's queue into the gap register of the class heads' charge unit, which the change that lets small corrections be charged at a take added. Every other unit passes and the estimate after layout is +110.1 ps. The best full-top figure was -29.2 ps (RTL before the destroy rework and the charge register), where the walk-lag subtract failed; that subtract now spans two cycles, which also took the estimate from -177.0 ps to a pass. The gap path has not been restructured |
+| setup timing | synthesis of the full top at the slow corner before the changes of this release put the pacer at -120.2 ps. Synthesis of the pacer alone on the RTL of this release gives -140.9 ps at 10 endpoints, from a class head's negative-correction flag in the charge unit into the head register (`u_charge.neg_live` to `head`), with an estimate after layout of +19.4 ps (`make synth SYNTH_TOPS=vg_pacer`). On the heads from registers before the merge with the other pacer changes it gave -47.8 ps at 18 endpoints, against -179.7 ps before them. Runs of the same RTL spread by about 100 ps. Every other unit passed in the last synthesis of the full top |
 | layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. The other ten units close with the platform's abstract |
-| corrections with late reports | a QP leaving its head register waits in the wait buffer for every report it owes, at most 96 cycles after its take and never past a deadline after its departure, and is placed with the sum of their corrections, which fixes `top_tx_adj_slow_class` (was 96% off). The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract (Backlog reports) does not allow. Its 10 Gb/s QPs are due every 43 cycles but each report comes 40 cycles after the grant, so waiting for it leaves 6.85 Gb/s (31.5% low). A report that misses its QP still becomes a correction in the schedule pipeline, which is exact only if it arrives there before the QP is placed (Pacer unit document, Open issues) |
-| alternating lengths | a class head charges a correction below 128 ns at a take after it arrives and holds its QP only for larger corrections and length changes, which fixed one QP alone at 400 Gb/s with 162- and 226-byte packets (`top_tx_alt_alone`, `_late`). The wait for every owed report fixed 32 QPs at 12.5 Gb/s with 162- and 4,194-byte packets and reports 60 cycles late (`top_tx_alt_class_late`, worst window 0.184%, was 31.9%). A QP whose gap is shorter than its report latency still has its corrections charged in a later departure, which the specification bounds. The corrections of a QP kept in its class head are not held back by a hold register in the head, which the report contract's design calls for and which has not been built |
-| grants with mixed lengths | with all 8,192 QPs backlogged and packet lengths mixed in every QP, 0.9569 grants per cycle (`top_tx_throughput_dcqcn_settled`). Every cycle without a grant follows a take in which the class head kept a QP not yet due while another class showed a head, because the eligible list was empty, the pop came late or the release register was full (Pacer unit document, Open issues). From a cold start 0.9024 (`top_tx_throughput_dcqcn`): the reports queued behind the 8,192 activations drain only inside the window. A share that gives corrections more issue slots reached 0.974 but starved activations of one class in `pacer_share` |
+| heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers |
+| corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
+| alternating lengths, lone QP | a QP that its class head keeps after a take is not held by a register of the head while a report is owed (that part of the pacer closure is not built), so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.88% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`, known issues) |
+| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000 |
+| arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit. With a lone 1 Gb/s QP in the heaviest class and pauses, 71 of 399,603 cycles had no grant while an unpaused class was backlogged, 31 of them within 8 cycles of a pause of the last granted class, longest run 23 cycles (`top_tx_arb_lone_slow`, known issue). The arbiter's `take_tc_o` now depends on `head_valid_i`, as `take_o` did |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
-| destroys | a destroy stops the calendar walk, cascades and pops until the lists drain, and once the loaded heads are granted the port can go idle with every QP backlogged (section Throughput states it; design review, row 26). A QP held in its class head is granted until the flush, 15 to 22 times after the destroy's trace record, though never after `CMD_BUSY` falls (row 27) |
+| destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
-| new head length | the interface specification states that a new length applies to grants presented from six cycles after its report. The class head's design gives five, but the calendar's assertions in simulation (`formal_sva`) saw three heads presented with the old length in the fifth cycle, which were not traced |
-| CI time | `.ci/run` took about 51 minutes on 8 cores against an aim of half an hour. Every check now runs beside the test suite in as many job slots as the machine has cores, and the datapath proof passes in 42 s where it took 1,359 s, but the whole run has not been timed since. The coverage simulation of the 8,192-QP tests is the largest part, and its time alone was not measured |
-| wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report, not yet through synthesis). Its depth is kept from the buffer that folded one report, which filled at a 60-cycle report delay and the load of `top_tx_adj_slow_class`. The occupancy of the current buffer has not been measured |
+| new head length | the interface specification states that a new length applies to grants presented from six cycles after its report is accepted. A check of every grant against it finds grants with an older length after runs of reports of one QP back to back or behind queued entries: 718 of 101,617 grants in `top_tx_window_sweep` (6 to 21 cycles after the report), 2 of 10,795 in `top_tx_adj_positive`, 17,086 of 87,258 in `top_tx_destroy_corr_storm` (6 to 50 cycles) and 10,246 of 146,028 in its busy variant, and 386 to 484 of about 500,000 in each soak seed, some of them up to 18,407 cycles after a report, which the check may count falsely for reports dropped before a create. The calendar proof reaches the same case at depth 24: a report queued behind a create is applied a cycle late. Those tests count the figure and run their other checks, and `top_tx_window_sweep_lengths`, `top_tx_adj_positive_lengths` and `top_tx_destroy_corr_storm_lengths` check it (known issues). The cause in the report path is not traced |
+| CI time | every check of `.ci/run` now runs beside the test suite in as many job slots as the machine has cores, and the event-pipeline datapath proof passes on the bounded engine of ABC in 42 s where the SMT engine took 1,359 s. The CI wall time is in the results table |
+| wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
 | pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
 | correction latency | the checker holds every grant to the departure that the corrections reported 54 cycles before it give (Backlog reports). That is a lower bound only, so it finds a correction applied too late only when the grant comes early, and the cycles in which the schedule pipeline issues nothing, which the bound leaves out, cannot be seen at the ports |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt`, for the return FIFO and the fine level's divert FIFOs, which are read past their end. The unused select arms of the coarse level, the fine claim pointer and the list unlink are fixed in the RTL. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
 | hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
-| formal | the calendar proof (pacer and arbiter together, depth 20) reaches no grant within its depth, so its grant rules are checked only by the same properties in simulation; the induction runs of the event pipeline, notification point and wheel stay undecided |
-| mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer). The argument for M27 was written before the narrow head loop gave `add_pending` the further job of a deferred charge and has not been made again. M18 left the table with its line, in the list unlink, and M04 with the return path's empty flag, which the destroy settle no longer reads; M33 was drawn in its place |
+| formal | the calendar proof (pacer and arbiter at the proof size, all tables cleared at power-up) reaches a paced grant in step 21 (`calendar_reach_take`) and passes its rules at depth 21 (`calendar_rules`), which checks the first heads but no grant. At depth 24 (`calendar_grants`, listed as a known issue of the proofs) it fails the new-length rule in step 21 on a report queued behind a create (see new head length). The proofs no longer cover tables that power up with leftover contents. The induction runs of the event pipeline, notification point and wheel stay undecided |
+| mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer). The argument for M27 was written before the narrow head loop gave `add_pending` the further job of a deferred charge and has not been made again. M04, M08, M18 and M32 left the table with their lines (M32 with the class head's later-ahead flag, which the heads from registers fold into their report hold), and M33 and M34 were drawn in their places |
