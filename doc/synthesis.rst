@@ -86,12 +86,24 @@ layout.
 Results
 =======
 
+The pacer alone
+---------------
+
+``make synth SYNTH_TOPS=vg_pacer`` on the RTL with the class heads presented from registers,
+the wait for every owed report and the destroy that stops no mover gives -140.9 ps at 10
+endpoints, from a head's negative-correction flag in the charge unit
+(``u_charge.neg_live``) into the head register, and an estimate after layout of +19.4 ps
+(552,642 cells, 73,838 registers, 626 macros). The heads from registers alone, before that
+merge, gave -47.8 ps at 18 endpoints against -179.7 ps on the RTL before them. Runs of one
+RTL spread by about 100 ps, so each figure is one sample. The full top has not been run on
+this RTL yet, and the rows below are of earlier RTL.
+
 Latest runs of the full top
 ---------------------------
 
 These runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
 narrowed to 35 bits and its return path gained the wait buffer (see the pacer's unit notes,
-section Timing). The last row is the current RTL. The table further below is of the earlier RTL and was not run again.
+section Timing). The last row is the RTL before the heads from registers. The table further below is of the earlier RTL and was not run again.
 
 .. list-table::
    :header-rows: 1
