@@ -95,8 +95,15 @@ endpoints, from a head's negative-correction flag in the charge unit
 (``u_charge.neg_live``) into the head register, and an estimate after layout of +19.4 ps
 (552,642 cells, 73,838 registers, 626 macros). The heads from registers alone, before that
 merge, gave -47.8 ps at 18 endpoints against -179.7 ps on the RTL before them. Runs of one
-RTL spread by about 100 ps, so each figure is one sample. The full top has not been run on
-this RTL yet, and the rows below are of earlier RTL.
+RTL spread by about 100 ps, so each figure is one sample.
+
+``make synth SYNTH_TOPS=vg_top`` on the same RTL puts the pacer at -115.3 ps at 50
+endpoints, from the class heads' release turn into the wait buffer's arrival allowance
+(``u_head.rel_turn`` to ``u_wait.arrival_allowance``). Every other unit is positive: np
++91.5, recip +113.1, wheel +150.1, rpalu +157.0, txacct +384.4, arbiter +425.6, stats +607.3,
+evpipe +1,171.2, csr +1,240.1 and ctx +1,696.7 ps. The estimate after layout is +35.8 ps, and
+the top has 828,771 cells, 130,878 registers and 1,002 macros. The rows below are of earlier
+RTL.
 
 Latest runs of the full top
 ---------------------------

@@ -188,8 +188,8 @@ target named. The targets are the requirements' figures.
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL before
-this release's arbiter fill-in, report wait, heads from registers and destroy rework (see
-the known issues for the pacer alone on the current RTL).
+this release's arbiter fill-in, report wait, heads from registers and destroy rework. The
+full top on the current RTL is in the known issues (setup timing).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -225,7 +225,7 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner before the changes of this release put the pacer at -120.2 ps. Synthesis of the pacer alone on the RTL of this release gives -140.9 ps at 10 endpoints, from a class head's negative-correction flag in the charge unit into the head register (`u_charge.neg_live` to `head`), with an estimate after layout of +19.4 ps (`make synth SYNTH_TOPS=vg_pacer`). On the heads from registers before the merge with the other pacer changes it gave -47.8 ps at 18 endpoints, against -179.7 ps before them. Runs of the same RTL spread by about 100 ps. Every other unit passed in the last synthesis of the full top |
+| setup timing | synthesis of the full top at the slow corner on the RTL of this release puts the pacer at -115.3 ps at 50 endpoints, from the class heads' release turn into the wait buffer's arrival allowance (`u_head.rel_turn` to `u_wait.arrival_allowance`), with every other unit positive (np +91.5 ps least, arbiter +425.6 ps) and an estimate after layout of +35.8 ps (`make synth SYNTH_TOPS=vg_top`: 828,771 cells, 130,878 registers, 1,002 macros). It was -120.2 ps before this release's changes. The pacer alone gives -140.9 ps at 10 endpoints, from a head's negative-correction flag into the head register (`make synth SYNTH_TOPS=vg_pacer`), and the heads from registers before the merge with the other pacer changes gave -47.8 ps. Runs of one RTL spread by about 100 ps. These paths have not been restructured |
 | layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. The other ten units close with the platform's abstract |
 | heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers |
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
