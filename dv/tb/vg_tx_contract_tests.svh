@@ -80,6 +80,7 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     longint unsigned start = vif.cycle, limit = vif.cycle + 300_000;
     longint unsigned grants = env.tp.grant_log.size();
     int unsigned dead_qps = 0, dead_packets = 0;
+    int unsigned dead[$];
     keep_pattern.delete();
     env.tp.hold = 1'b0;
     env.tp.ready_pattern.delete();
@@ -88,11 +89,12 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
 
     // A destroyed QP is never granted again, so its packets would keep the drain waiting
     foreach (env.tp.sendq[q])
-      if (env.tp.sendq[q].size() != 0 && !st.is_created(q)) begin
-        dead_qps++;
-        dead_packets += env.tp.sendq[q].size();
-        env.tp.sendq[q].delete();
-      end
+      if (env.tp.sendq[q].size() != 0 && !st.is_created(q)) dead.push_back(q);
+    foreach (dead[i]) begin
+      dead_qps++;
+      dead_packets += env.tp.sendq[dead[i]].size();
+      env.tp.sendq[dead[i]].delete();
+    end
 
     while ((env.tp.reports.size() != 0 || queued_qps() != 0) && vif.cycle < limit) idle_wait(100);
     idle_wait(200);
