@@ -180,11 +180,11 @@ target named. The targets are the requirements' figures.
 | reciprocal worst relative error over all 2^24 rates | 1.53e-5 (2^-16.0) | 2^-15 (specification) | `make test`: `recip_sweep` |
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
-| mutants of the 30-row table (M04, M08 and M18 left it with their lines, in the return path's empty flag, the calendar's walk and the list unlink; M33 was drawn for M04) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
+| mutants of the 30-row table (M04, M08, M18 and M32 left it with their lines; M33 and M34 were drawn in their places) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
 | line and branch coverage of rtl/, whole suite | 99.7% of lines (3,825 of 3,835), 99.6% of branches (1,661 of 1,668) | 90% each | `make coverage` |
 | cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
-| proofs at the proof size | 18 pass: 9 bounded (depth 14 to 24, the event-pipeline latency bound among them), 1 unbounded (arbiter), 2 cover runs and 6 reach goals, in 1,466 s with 3 in parallel beside the other CI steps | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | 51 min with mutants, coverage and the test suite one after another, the machine otherwise idle (`make test` printed 131 passed, 0 failed, with 4 failing tests listed as known issues); not timed since they run side by side | half an hour (aim) | `.ci/run` from a clean clone |
+| proofs at the proof size | 19 pass: bounded proofs at depths of 14 to 24 (the calendar rules at 21), 1 unbounded (arbiter), cover runs and reach goals, the calendar's paced grant reached in step 21, in 1,581 s with 8 in parallel beside the other CI steps | every proof states its depth | `make formal` |
+| CI wall time on 8 cores | 45 min 37 s on a run whose coverage model of the top failed to build (fixed since), with a synthesis of the full top beside it for its first 10 minutes; `make test` printed 135 passed, 1 failed (coverage), with 11 failing tests listed as known issues. A full run is therefore longer, and the aim of half an hour is not met | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL before
@@ -237,7 +237,7 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
 | new head length | the interface specification states that a new length applies to grants presented from six cycles after its report is accepted. A check of every grant against it finds grants with an older length after runs of reports of one QP back to back or behind queued entries: 718 of 101,617 grants in `top_tx_window_sweep` (6 to 21 cycles after the report), 2 of 10,795 in `top_tx_adj_positive`, 17,086 of 87,258 in `top_tx_destroy_corr_storm` (6 to 50 cycles) and 10,246 of 146,028 in its busy variant, and 386 to 484 of about 500,000 in each soak seed, some of them up to 18,407 cycles after a report, which the check may count falsely for reports dropped before a create. The calendar proof reaches the same case at depth 24: a report queued behind a create is applied a cycle late. Those tests count the figure and run their other checks, and `top_tx_window_sweep_lengths`, `top_tx_adj_positive_lengths` and `top_tx_destroy_corr_storm_lengths` check it (known issues). The cause in the report path is not traced |
-| CI time | every check of `.ci/run` now runs beside the test suite in as many job slots as the machine has cores, and the event-pipeline datapath proof passes on the bounded engine of ABC in 42 s where the SMT engine took 1,359 s. The CI wall time is in the results table |
+| CI time | every check of `.ci/run` now runs beside the test suite in as many job slots as the machine has cores, and the event-pipeline datapath proof passes on the bounded engine of ABC in 42 s where the SMT engine took 1,359 s. A run took 45 min 37 s with its coverage model of the top failing to build, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs (about 12 min of process time each) set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
