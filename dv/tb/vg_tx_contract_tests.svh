@@ -93,7 +93,7 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     foreach (dead[i]) begin
       dead_qps++;
       dead_packets += env.tp.sendq[dead[i]].size();
-      env.tp.sendq[dead[i]].delete();
+      env.tp.sendq.delete(dead[i]);
     end
 
     while ((env.tp.reports.size() != 0 || queued_qps() != 0) && vif.cycle < limit) idle_wait(100);
