@@ -181,8 +181,8 @@ target named. The targets are the requirements' figures.
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
 | mutants of the 30-row table (M04, M08, M18 and M32 left it with their lines; M33 and M34 were drawn in their places) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
-| line and branch coverage of rtl/, whole suite | 99.7% of lines (3,825 of 3,835), 99.6% of branches (1,661 of 1,668) | 90% each | `make coverage` |
-| cover points of the test plan | 48 of 48 hit | every point hit | `make coverage` |
+| line and branch coverage of rtl/, whole suite | 99.7% of lines (3,825 of 3,835), 99.6% of branches (1,661 of 1,668), on the RTL before this release; not run again in full on the current RTL | 90% each | `make coverage` |
+| cover points of the test plan | 48 of 48 hit, on the RTL before this release | every point hit | `make coverage` |
 | proofs at the proof size | 19 pass: bounded proofs at depths of 14 to 24 (the calendar rules at 21), 1 unbounded (arbiter), cover runs and reach goals, the calendar's paced grant reached in step 21, in 1,581 s with 8 in parallel beside the other CI steps | every proof states its depth | `make formal` |
 | CI wall time on 8 cores | 45 min 37 s on a run whose coverage model of the top failed to build (fixed since), with a synthesis of the full top beside it for its first 10 minutes; `make test` printed 135 passed, 1 failed (coverage), with 11 failing tests listed as known issues. A full run is therefore longer, and the aim of half an hour is not met | half an hour (aim) | `.ci/run` from a clean clone |
 
