@@ -240,11 +240,8 @@ module vg_pacer_head
       rel_killed[cls] = flush_i && rel_full[cls] && (rel_reg[cls].qpn == flush_qpn_i);
       rel_hit[cls] = fold_valid_i && rel_full[cls] && (rel_reg[cls].qpn == fold_qpn_i) &&
           adj_fits(rel_reg[cls].adj, fold_adj_i);
-      rel_now[cls] = rel_reg[cls];
-      if (rel_hit[cls]) begin
-        rel_now[cls].owed = owed_after(rel_reg[cls].owed, fold_empty_i);
-        rel_now[cls].adj  = rel_reg[cls].adj + ADJ_SUM_W'(fold_adj_i);
-      end
+      rel_now[cls] = rel_hit[cls] ? fold_into(rel_reg[cls], fold_adj_i, fold_empty_i) :
+          rel_reg[cls];
     end
   end
 

@@ -99,6 +99,14 @@ package vg_pacer_pkg;
     return (empty || owed == '0) ? '0 : owed - OWED_W'(1);
   endfunction
 
+  // A report folded into a returning QP
+  function automatic vg_pc_rel_t fold_into(input vg_pc_rel_t rel,
+                                           input logic signed [ADJ_W-1:0] adj, input logic empty);
+    fold_into = rel;
+    fold_into.owed = owed_after(rel.owed, empty);
+    fold_into.adj = rel.adj + ADJ_SUM_W'(adj);
+  endfunction
+
   // Report path to the schedule pipeline
   typedef struct packed {
     logic [QPN_W-1:0] qpn;

@@ -204,11 +204,7 @@ module vg_pacer_wait
   assign fold_hit_o = (hit != '0) || arrival_met;
 
   always_comb begin
-    arrival_stored = arrival;
-    if (arrival_met) begin
-      arrival_stored.owed = owed_after(arrival.owed, fold_empty_i);
-      arrival_stored.adj  = arrival.adj + ADJ_SUM_W'(fold_adj_i);
-    end
+    arrival_stored = arrival_met ? fold_into(arrival, fold_adj_i, fold_empty_i) : arrival;
   end
 
   assign arrival_owed = arrival_stored.owed;
@@ -378,8 +374,7 @@ module vg_pacer_wait
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < DEPTH; index++) begin
       if (hit[index]) begin
-        entry[index].rel.owed <= owed_after(entry[index].rel.owed, fold_empty_i);
-        entry[index].rel.adj  <= entry[index].rel.adj + ADJ_SUM_W'(fold_adj_i);
+        entry[index].rel <= fold_into(entry[index].rel, fold_adj_i, fold_empty_i);
       end
       if (marked[index]) begin
         entry[index].extended <= 1'b1;
