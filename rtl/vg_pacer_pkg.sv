@@ -13,15 +13,6 @@ package vg_pacer_pkg;
   // the rest leaves room for many of them to add up while the QP is queued.
   localparam int unsigned PEND_W = 56;
 
-  // Where a QP is linked
-  typedef enum logic [2:0] {
-    LOC_NONE    = 0,
-    LOC_FINE    = 1,
-    LOC_CASCADE = 2,
-    LOC_COARSE  = 3,
-    LOC_ELIG    = 4
-  } vg_pc_loc_e;
-
   // Insert into the calendar
   typedef struct packed {
     logic [QPN_W-1:0]  qpn;

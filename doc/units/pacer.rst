@@ -802,7 +802,7 @@ arriving, does not go to the ring.
 Tables
 ======
 
-All per-QP tables except the location table are ``vg_ram_1r1w`` (two-cycle registered read,
+All per-QP tables except the destroy's place table are ``vg_ram_1r1w`` (two-cycle registered read,
 a same-cycle read returns the old entry). A table read by two pipelines is kept in copies that
 are written together. Every family of linked lists keeps its link tables in one
 ``vg_pacer_list``, which also writes the links at an append and, for the eligible lists, runs

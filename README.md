@@ -241,7 +241,7 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
-| pacer location table | the pacer keeps one flop array over 4,096 bits (24,576 bits, 3 bits per QP) because it takes up to five writes per cycle, one from each fine family, the coarse level, eligible appends and pops |
+| pacer place table | the destroy's table of where each QP is (none, calendar, eligible list, stale) is a flop array of 2 bits per QP, 16,384 bits at full size, written by up to four moves a cycle late and by the destroy sequencer. It was part of the synthesis runs of this release, whose worst paths lie elsewhere, but its reads by three unregistered QPNs were not looked at on their own |
 | correction latency | the checker holds every grant to the departure that the corrections reported 54 cycles before it give (Backlog reports). That is a lower bound only, so it finds a correction applied too late only when the grant comes early, and the cycles in which the schedule pipeline issues nothing, which the bound leaves out, cannot be seen at the ports |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt`, for the return FIFO and the fine level's divert FIFOs, which are read past their end. The unused select arms of the coarse level, the fine claim pointer and the list unlink are fixed in the RTL. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
 | hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
