@@ -260,7 +260,8 @@ since its previous grant, taken as ``256,000 / rate`` ns times (1 + 2^-15), with
 ``static_rate`` for static and, for DCQCN, the QP's Rc as the pacer last received it (see
 `Rates and intervals`_). An Rc changed while the class is not in DCQCN mode, by a context
 write for example, does not reach the pacer, so a class switched to DCQCN paces its QPs at
-the Rc each had when its class last left DCQCN mode until the next change of Rc. A rate
+the Rc each had when its class last left DCQCN mode until the next change of Rc. A create
+passes its Rc to the pacer in every class mode. A rate
 counts from the cycle it is in force at the reaction point until 16 cycles after the next
 one replaces it, which covers the reciprocal. Negative corrections are left out, since they
 only move the pacer's departure earlier. A QP of a class whose mode has changed keeps the
@@ -396,10 +397,10 @@ the previous cycle (the fill-in set).
   one visit's credit, the classes of the fill-in set before it in the visiting order are
   credited one visit each, and the grant's ``len`` is then charged to the fill-in class even
   if its deficit drops to zero or below. Such a class has had its turn, and in the next cycle the next fill-in is presented
-  instead of its head. The class that was passed over loses its turn, and its deficit too
-  unless it is paused with a head.
+  instead of its head. The class that was passed over loses its turn and keeps its deficit.
 * A class with no head has its deficit set to zero in every cycle. A paused class that has
-  a head keeps its deficit.
+  a head keeps its deficit. A selected class that is paused with a head while no class can
+  be selected is no longer selected and keeps its deficit.
 * In a cycle without a grant in which no class has a head and is unpaused, the selected class
   stays selected if it has no head, with a deficit of one visit (``weight`` x 4,096). A head
   that it shows in the next cycle is presented at once, ahead of heads that other classes
@@ -717,7 +718,11 @@ register within two cycles of leaving the reciprocal unit.
 When the arbiter takes the head of a class in every cycle and the QPs due in that class need
 no more than one grant per cycle, a QP is offered no later than ``allowance_ns`` after its
 departure. A QP already placed in the calendar keeps its departure when its class changes
-mode; in a class switched to unlimited it is released at that departure.
+mode; in a class switched to unlimited, a QP waiting for its departure may be granted at any
+time up to it.
+At full size these rules, and the grant-gap rule of section Grants, hold for ``TB_INC`` up to
+6 ns per cycle. With a larger step the calendar walk falls behind the timebase and QPs are
+granted late.
 
 Window rate
 -----------
@@ -769,7 +774,9 @@ and does not change while it is presented.
 A destroy drops the QP's queued requests when they reach the head of the queue; they hold a
 queue entry until then. A request already presented is still sent and counted in
 ``CNP_SENT`` but writes no last-CNP time. Two CNP requests for
-one QP are therefore never accepted at the port less than N apart.
+one QP are therefore never accepted at the port less than N apart. A create starts the QP
+with no last-CNP time and no request pending. Requests leave the CNP queue in the order of
+their marks.
 
 A global token bucket caps the CNP rate: a token is added every ``CAP_INTERVAL`` cycles up to
 ``CAP_BURST`` tokens, and each accepted request takes one. The bucket is full after reset. With ``CAP_INTERVAL`` = 0 there is no cap and the bucket is held full.
@@ -1520,7 +1527,8 @@ Requests that meet
    * - a completion and an epoch write for the same QP
      - the epoch write is applied first
    * - an AXI read and write in the same cycle
-     - the write is performed first
+     - the write is performed first; a write performed on the edge at which a read samples
+       is not seen by it
    * - commit and command together
      - both proceed; a create uses the class's active set in force when it is applied
 
@@ -1536,7 +1544,8 @@ the statistics, every FIFO and queue, and marks every QP not created. The per-QP
 are then swept at one entry per cycle; ``STATUS.INIT_DONE`` rises when the sweep ends
 (about ``num_qp`` cycles). Side effects of the event pipeline that reach a table still being
 swept wait for its sweep, so events issued in the sweep can be applied late. A create for a QP the sweep has not reached waits. Completions
-and receive metadata in the sweep see every QP as not created and are counted as such. A
+and CE-marked packets in the sweep see every QP as not created and are counted as such. A CNP
+is applied to a QP whose create has completed. A
 backlog report in the sweep is dropped and counted as not created if the pacer's sweep has
 not reached its QP; a QP whose create has completed takes reports normally while the sweep
 continues. The block has a single clock domain, so there is no partial reset.
