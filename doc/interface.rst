@@ -651,9 +651,17 @@ QP from the pacer (see `Commands`_). Create and destroy leave ``k_deadline`` and
 A rate change goes to the pacer when the integer part ``rc`` changes. The reaction datapath
 given no operation returns its inputs unchanged.
 
-Timer and byte events of a QP whose class has ``rp_en`` = 0 or is not in DCQCN mode change
-nothing and disarm both timers. A class switched back to DCQCN continues from the stored
-state, with timers armed again at the next CNP.
+While a QP's class has ``rp_en`` = 0 or is not in DCQCN mode, the QP's timers keep running
+but act on nothing. A timer event re-arms each armed deadline that has passed, at
+``now_us + k_us`` or ``now_us + t_us``, and changes nothing else. A byte event changes
+nothing. When a commit puts the class back in DCQCN mode with ``rp_en`` = 1, the stored state
+is kept, and each timer armed at that commit applies its next decay or increase at most
+``k_us`` (or ``t_us``) plus the timer lateness bound of `Timer lateness`_ after it. Here
+``k_us`` and ``t_us`` are the largest values the class held since the QP's deadline was last
+set, which is the current value when they have not changed. A timer that was not armed is
+armed at the next CNP. For example, with K = T = 4 us, a QP cut by a CNP whose class is set to
+static and back to DCQCN 6 us later decays alpha and raises Rc at most 4 us plus the lateness
+bound after the second commit, and then every 4 us as usual.
 
 Each class is in one of three modes:
 
@@ -976,8 +984,11 @@ With every QP rate-limited, K = T and CNPs for every QP at a spacing S >= K, the
 phase gives one CNP and one combined timer event per QP per S, so the pipeline load is
 ``2 x num_qp / S`` events per second against a capacity of one event per cycle. At reset
 defaults (K = T = 55 us, S = 56 us, 8,192 QPs) that is 293 M/s, 88% of 333 M/s. With
-K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. Beyond capacity
-timer events are applied late, never lost; lateness is reported by the load test.
+K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. The timers of a QP
+whose class has ``rp_en`` = 0 or is not in DCQCN mode never stop on their own, and with
+K = T such a QP takes one timer event per K beside its ignored CNPs, ``1/S + 1/K`` events per
+second (295 M/s, 89%, at reset defaults). Beyond capacity timer events are applied late,
+never lost; lateness is reported by the load test.
 
 Timer lateness
 --------------
@@ -1063,9 +1074,8 @@ inc_byte flags of what was applied), ``cfg`` (a config event), ``qpn``, ``now_us
 microsecond time used for deadlines) and the context after the event. A discarded event
 (stale generation or epoch, or a QP not created) produces no record. Ignored CNPs produce
 no record. A record is also produced for a timer event that finds no passed deadline, for a
-timer or byte event of a QP whose class has RP disabled or is not in DCQCN mode (both timers
-are then disarmed), and for every config event that completes with ``OK``, including a
-context read. A config event that fails produces no record.
+timer or byte event of a QP whose class has RP disabled or is not in DCQCN mode, and for
+every config event that completes with ``OK``, including a context read. A config event that fails produces no record.
 
 
 Registers
