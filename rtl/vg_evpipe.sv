@@ -731,6 +731,16 @@ module vg_evpipe
   assert property (p_create_swept)
   else $error("vg_evpipe: create ahead of the context sweep");
 
+  // Only a decay to zero, an increase to the class maximum or a destroy stops a timer
+  property p_timers_kept;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (rules_valid && (rules_ev.is_timer || rules_ev.is_byte)) |->
+      ((!cur.k_armed || rules_next.k_armed || rules_op.alpha_decay) &&
+       (!cur.t_armed || rules_next.t_armed));
+  endproperty
+  assert property (p_timers_kept)
+  else $error("vg_evpipe: timer or byte event stopped a timer it did not apply");
+
   property p_wb_known;
     @(posedge clk_i) disable iff (!rst_ni) wb_valid |-> !$isunknown(
         wb.ctx

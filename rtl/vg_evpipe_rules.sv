@@ -121,25 +121,26 @@ module vg_evpipe_rules
     // The wheel gave up the QP's node to send this event, so the node is always sent again,
     // as an arm or a disarm. Whether T stays armed after an increase is only known once the
     // datapath returns the new rate, so that decision is marked late here.
+    // In a class that is not active a passed deadline still moves on, with no decay or
+    // increase, so the timers act again within one interval after the class returns.
     if (is_timer_i && timer_current) begin
       write_o = 1'b1;
       record_o = 1'b1;
       arm_nearest_o = 1'b1;
       st_timer_o = 1'b1;
-      if (!rp_active) begin
-        ctx_o.k_armed = 1'b0;
-        ctx_o.t_armed = 1'b0;
-      end else begin
+      if (k_due) begin
+        ctx_o.k_deadline = k_next;
+      end
+      if (t_due) begin
+        ctx_o.t_deadline = t_next;
+      end
+      if (rp_active) begin
         op_o.alpha_decay = k_due;
         op_o.inc_timer = t_due;
         rate_if_changed_o = 1'b1;
+        t_late_o = t_due;
         if (k_due) begin
           ctx_o.k_armed = alpha_survives;
-          ctx_o.k_deadline = k_next;
-        end
-        if (t_due) begin
-          t_late_o = 1'b1;
-          ctx_o.t_deadline = t_next;
         end
       end
     end
@@ -151,11 +152,7 @@ module vg_evpipe_rules
     if (is_byte_i && byte_current) begin
       write_o  = 1'b1;
       record_o = 1'b1;
-      if (!rp_active) begin
-        ctx_o.k_armed = 1'b0;
-        ctx_o.t_armed = 1'b0;
-        arm_disarm_o  = ctx_i.k_armed || ctx_i.t_armed;
-      end else begin
+      if (rp_active) begin
         op_o.inc_byte = 1'b1;
         rate_if_changed_o = 1'b1;
       end

@@ -383,7 +383,8 @@ below 2^17, so a timer event still finds its deadline passed up to 131,071 us af
      - discarded, not counted
    * - timer
      - class not active
-     - both timers disarmed, ``TIMER_EVENTS``
+     - each armed deadline that has passed moved to ``now_us + k_us`` or ``now_us + t_us``,
+       nothing else changed, ``TIMER_EVENTS``
    * - timer
      - otherwise
      - ``alpha_decay`` if K armed and passed, ``inc_timer`` if T armed and passed,
@@ -393,7 +394,7 @@ below 2^17, so a timer event still finds its deadline passed up to 131,071 us af
      - discarded, ``BYTE_EVENTS``
    * - byte
      - class not active
-     - both timers disarmed, ``BYTE_EVENTS``
+     - nothing changed, ``BYTE_EVENTS``
    * - byte
      - otherwise
      - ``inc_byte``, ``BYTE_EVENTS``
@@ -429,6 +430,19 @@ and ``g_shift`` is not zero, so we decide it from the old alpha in the rules sta
 increase by the rate timer T is re-armed at ``now_us + t_us`` if the new ``rc`` is below
 ``max_rate`` and disarmed otherwise. A timer event that finds nothing passed changes nothing.
 
+A class that is switched to static or unlimited mode, or has RP turned off, keeps its QPs'
+timers running. Their timer events move the passed deadlines on without acting, so after the
+class returns the next one acts within one interval. A disarmed timer would wait for the next
+CNP, which may never come, and re-arming at the return would need a sweep of the context RAM
+to find the QPs of the class.
+
+For example, with K = T = 4 us, a QP cut at 100 us whose class goes static at 102 us gets empty
+timer events at 104, 108 and 112 us, and if the class is back in DCQCN at 110 us, the event at
+112 us decays alpha and raises Rc. The cost is that while the class stays away, these timers
+never stop, at one event per K per QP when K = T, until the QP is destroyed. The assertion
+``p_timers_kept`` checks that a timer or byte event only clears K together with a decay, and
+never clears T before the datapath result.
+
 Every event that is not dropped, ignored, discarded or refused writes its context back and
 leaves a trace record. A context read leaves a record but does not write. Config events
 always get one response on ``cfg_rsp_o``, in order, carrying the context after the event.
@@ -453,8 +467,7 @@ Side effects are queued at write-back, one queue per receiver.
      - ``RU_RATE`` with the new ``rc``, ``RU_CREATE`` with the class ``max_rate``,
        ``RU_DESTROY`` with the old generation
    * - ``arm_o``
-     - every applied CNP and timer event, a byte event that disarms armed timers, or a
-       destroy
+     - every applied CNP and timer event, or a destroy
      - the earlier of the armed deadlines, or a disarm when none is armed or on destroy
    * - ``epoch_o``
      - every applied CNP, create and destroy

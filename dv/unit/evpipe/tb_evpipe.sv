@@ -445,11 +445,7 @@ module tb_evpipe;
       end
       K_BYTE: begin
         if (!c.created || ev.epoch != c.epoch) return O_STALE;
-        if (!is_active(p)) begin
-          n.k_armed = 1'b0;
-          n.t_armed = 1'b0;
-          return O_APPLIED;
-        end
+        if (!is_active(p)) return O_APPLIED;
         op.inc_byte = 1'b1;
         n = increase(c, p, 1'b0);
         return O_APPLIED;
@@ -457,8 +453,8 @@ module tb_evpipe;
       K_TIMER: begin
         if (!c.created || ev.gen != c.gen) return O_STALE;
         if (!is_active(p)) begin
-          n.k_armed = 1'b0;
-          n.t_armed = 1'b0;
+          if (c.k_armed && passed(now, c.k_deadline)) n.k_deadline = DL_W'(now + US_W'(p.k_us));
+          if (c.t_armed && passed(now, c.t_deadline)) n.t_deadline = DL_W'(now + US_W'(p.t_us));
           return O_APPLIED;
         end
         op.alpha_decay = c.k_armed && passed(now, c.k_deadline);
@@ -601,8 +597,6 @@ module tb_evpipe;
     arm_exp_t a;
     vg_epoch_wr_t e;
     vg_qp_ctl_t q;
-    bit active;
-    active = is_active(prm_model[prior.tc]);
     r = '0;
     r.upd.qpn = ev.qpn;
     r.upd.tc = after.tc;
@@ -634,7 +628,6 @@ module tb_evpipe;
       end
       K_BYTE: begin
         if (after.rc != prior.rc) exp_rate.push_back(r);
-        if (!active && (prior.k_armed || prior.t_armed)) exp_arm.push_back(a);
       end
       default: begin
         case (ev.cfg.op)
