@@ -627,8 +627,9 @@ Combined timer events
 
 The timing wheel keeps one node per QP at the nearer of its armed deadlines, and one timer
 event applies every deadline of the QP that has passed when the event is applied: the alpha
-decay first, then the rate increase. A timer event that finds no passed deadline (the QP was
-re-armed later meanwhile) changes nothing except re-arming the node at the nearer deadline.
+decay first, then the rate increase. A timer event can find no passed deadline after its QP
+was re-armed later or disarmed; it then changes nothing except re-arming the node at the
+nearer armed deadline, if any.
 A timer event whose generation differs from the context's is stale and is discarded.
 
 Deadlines compare modulo 2^18 us: a deadline has passed when ``(now_us - deadline) mod
