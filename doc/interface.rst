@@ -926,12 +926,38 @@ next departure within 32 cycles of the CNP at ``rx_i``, when no other event is w
 rate change leaves the event pipeline 10 cycles after the CNP is at ``rx_i``.
 
 Every event is committed, with its trace record, config response or count, 8 cycles after the
-event pipeline issues it. From the cycle its port accepts it to that commit an event takes at
-most the cycles below, counted as the event pipeline's notes define (Event pipeline and
-context store, Latency). Cycles in which a commit drain holds issue, or a side-effect queue
-lacks room for the events in flight, are never counted. CNPs and config events also leave out the cycles taken by urgent
-timer and byte events, config events those taken by CNPs, and byte events those taken by
-urgent timer events.
+event pipeline issues it. Its latency is counted from a cycle seen at the ports to that commit,
+leaving out the cycles listed below. We call a cycle closed when a commit drain holds issue or
+a side-effect queue lacks room for the events in flight. An urgent timer or byte event is one
+that has waited too long at the head of its input (see `Timer lateness`_ and `Byte event
+wait`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - counted after
+     - cycles not counted
+   * - CNP
+     - the cycle ``rx_i`` accepts it
+     - closed cycles, cycles in which an urgent timer or byte event is issued and the two
+       after each, and cycles in which an urgent byte event holds CNPs back
+   * - config
+     - the cycle the event pipeline accepts the command
+     - those of a CNP, and cycles in which a CNP is issued and the two after each
+   * - byte
+     - the cycle ``cpl_i`` accepts the completion that brings the QP's count to B
+     - closed cycles, and cycles in which an urgent timer event is issued and the two after
+       each
+   * - timer
+     - the cycle in which ``now_us`` reaches the deadline
+     - cycles in which a commit drain holds issue
+
+The bounds below hold for every event, whatever is queued ahead of it. Events of the same QP
+ahead of it are included, since each waits out its spacing within its own share of the
+bound. For example, a byte event queued behind 13 byte events of its own QP is issued 39
+cycles after the first of them when nothing else holds them, well inside 138. A byte event has up to 17 byte events ahead of it at full
+size (5 at the proof size) in the byte counter's queue and the byte input.
 
 .. list-table::
    :header-rows: 1
@@ -946,14 +972,15 @@ urgent timer events.
      - 14
      - 14
    * - byte
-     - 22
-     - 22
+     - 54
+     - 138
    * - timer
-     - 30
-     - 30
-   * - timer, CNP FIFO half full meanwhile
-     - 2,062
-     - 2,062
+     - L_low or L_max of `Timer lateness`_
+     - L_low or L_max of `Timer lateness`_
+
+Of a timer event's bound, at most 30 cycles that are not closed fall between the event
+pipeline taking the event from the timing wheel and its commit, or 2,062 when the CNP FIFO is
+half full in any of them.
 
 At full size with every receiver ready only commit drains close issue, so the timer figures
 are then cycles outside drains.
@@ -1000,9 +1027,21 @@ again while its event waits gets a second event later. The first then finds no p
 deadline, unless the new deadline has passed too by the time it is applied, in which case
 the first applies it and the second finds none.
 
-With the event pipeline taking timer events and no bank of the timing wheel busier than one
-operation per cycle in any microsecond, a timer event reaches the event pipeline at most
-4 us after ``now_us`` reaches its deadline.
+Under normal load a timer event's trace record comes at most 4 us plus 30 cycles after
+``now_us`` reaches its deadline, not counting cycles in which a commit drain holds issue. The
+load is counted from the trace, for each bank of the timing wheel (the QPs with the same QPN
+mod ``wheel_banks``) and each microsecond of ``now_us``:
+
+* every record of a CNP, timer event or destroy of the bank's QPs in that microsecond, twice
+  if it sets the QP's nearer armed deadline earlier than it was;
+* every nearer armed deadline set by such a record that falls in that microsecond;
+* every such deadline set 64 us or more ahead, once more in the first microsecond of its
+  64 us block.
+
+The bound holds while no bank counts more than the cycles of a microsecond (333 at 333 MHz)
+and fewer than ``cnp_fifo_depth / 2`` CNPs are at any time between ``rx_i`` and their
+outcome. With a CNP every 56 us on every QP and K = T = 55 us, a bank of 2,048 QPs counts
+about 146.
 
 Above that load two rules keep timer events moving:
 
