@@ -220,4 +220,43 @@ TESTS = [
          post=[TX_CHECK], seed=151, known_issue="17,086 of 87,258 grants, all in the eight "
          "80 Gb/s QPs, are first shown 6 to 50 cycles after a report of another length and "
          "carry an earlier report's length", **TB),
+
+    # Turns within a class of 5, 8 and 16 QPs, unlimited and static at 400 Gb/s. The same
+    # check passes with 4 QPs.
+    Test("top_tx_turns_unlimited_5",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=5", "+no_drain"], seed=171,
+         known_issue="QPs of one class must take turns: 5 QPs of an unlimited class, always "
+         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of 2,996 runs of 5 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_unlimited_8",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=8", "+no_drain"], seed=172,
+         known_issue="QPs of one class must take turns: 8 QPs of an unlimited class, always "
+         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 of 2,993 runs of 8 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_unlimited_16",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=16", "+no_drain"], seed=173,
+         known_issue="QPs of one class must take turns: 16 QPs of an unlimited class, always "
+         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_static_5",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=5", "+no_drain"], seed=174,
+         known_issue="QPs of one class must take turns: 5 QPs of a static class at 400 Gb/s, always "
+         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of 2,996 runs of 5 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_static_8",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=8", "+no_drain"], seed=175,
+         known_issue="QPs of one class must take turns: 8 QPs of a static class at 400 Gb/s, always "
+         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 of 2,993 runs of 8 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_static_16",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=16", "+no_drain"], seed=176,
+         known_issue="QPs of one class must take turns: 16 QPs of a static class at 400 Gb/s, always "
+         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
+         "grants miss a QP", **TB),
+
+    # One fast QP among slow QPs backlogged one every 5 cycles
+    Test("top_tx_fast_slow_spread", plusargs=["+test=tx_fast_slow_spread"], post=[TX_CHECK],
+         seed=177, known_issue="every 100 us window of a backlogged QP within 0.5% of its "
+         "rate: the 300 Gb/s QP gets 130.21 to 130.69 Gb/s (56.6% low) while 81 slow QPs that "
+         "fell due in successive 16 ns slots are within bounds", **TB),
 ]

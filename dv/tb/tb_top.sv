@@ -74,6 +74,7 @@ module tb_top;
   vg_env env;
   vg_top_tests tests;
   vg_tx_contract_tests tx_tests;
+  vg_tx_turn_tests turn_tests;
   vg_rp_overload_tests rp_tests;
   vg_cov_tests cov_tests;
   vg_soak_tests soak_tests;
@@ -164,6 +165,10 @@ module tb_top;
     tests = new(env);
     soak_tests = new(env);
     soak_tests.run_soak(name, handled);
+    if (!handled) begin
+      turn_tests = new(env);
+      turn_tests.run_turns(name, handled);
+    end
     tx_tests = new(env);
     if (!handled) tx_tests.run(name, handled);
     if (!handled) begin

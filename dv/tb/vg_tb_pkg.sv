@@ -19,6 +19,7 @@ package vg_tb_pkg;
   `include "vg_tx_ramp_tests.svh"
   `include "vg_tx_review_tests.svh"
   `include "vg_tx_contract_tests.svh"
+  `include "vg_tx_turn_tests.svh"
   `include "vg_rp_defect_tests.svh"
   `include "vg_rp_overload_tests.svh"
   `include "vg_soak_tests.svh"
