@@ -175,12 +175,24 @@ def timer_cases():
     check("stale epoch", rp.byte(1, 1)[0], "stale")
     check("byte event", rp.byte(1, 2)[0], "applied")
 
-    # Class leaves DCQCN: timer events disarm, CNPs are ignored
+    # Class leaves DCQCN: CNPs are ignored, timers keep running without acting
+    before = rp.ctx[1]
     rp.params[2] = replace(rp.params[2], mode=1)
     check("cnp ignored", rp.cnp(1, 300)[0], "ignored")
-    out, rec = rp.timer(1, 0, 200)
-    check("timer disarms", (out, rec.ctx.k_armed, rec.ctx.t_armed), ("disarmed", 0, 0))
+    out, rec = rp.timer(1, 0, 5_163 - 1)
+    check("timer early out of DCQCN", (out, rec.ctx == before), ("idle", True))
+    out, rec = rp.timer(1, 0, 5_165)
+    check("timer re-arms out of DCQCN", (out, rec.ctx.k_armed, rec.ctx.t_armed,
+                                         rec.ctx.k_deadline, rec.ctx.t_deadline, rec.ctx.rc,
+                                         rec.ctx.alpha),
+          ("idle", 1, 1, 5_220, 5_220, before.rc, before.alpha))
+    before = rp.ctx[1]
+    out, rec = rp.byte(1, 2)
+    check("byte event out of DCQCN", (out, rec.ctx == before), ("idle", True))
     rp.params[2] = ClassParam()
+    out, rec = rp.timer(1, 0, 5_220)
+    check("timers act again after the return", (out, str(rec.op)),
+          ("applied", "alpha_decay+inc_timer"))
 
     # K disarms when alpha reaches zero, T when the integer part of Rc reaches the maximum
     rp.write(1, 3_200, 3_200, 1, 6, 0)

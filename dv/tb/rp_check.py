@@ -100,9 +100,15 @@ def replay(records, phases, commits, options, loads):
 
         prior = checker.state(rec.qpn)
         # An empty record of a DCQCN class is a timer event too, and counts when a deadline
-        # had passed, however long ago
-        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer or (
-            not rec.op and prior.created and phases[current][prior.tc].dcqcn))
+        # had passed, however long ago. Out of DCQCN mode an empty record that moved a passed
+        # deadline is a timer event, and one that moved none may be a byte event.
+        dcqcn = phases[current][prior.tc].dcqcn
+        rearmed = (not rec.cfg and not rec.op and prior.created and not dcqcn
+                   and bool(checker.due(rec.qpn, prior, rec.now_us))
+                   and (rec.ctx.k_deadline, rec.ctx.t_deadline)
+                   != (prior.k_deadline, prior.t_deadline))
+        timer = not rec.cfg and (rec.op.alpha_decay or rec.op.inc_timer or rearmed or (
+            not rec.op and prior.created and dcqcn))
         late = checker.lateness(rec.qpn, prior, rec.now_us) if timer else None
         if timer and (rec.op or late is not None):
             if late is not None:

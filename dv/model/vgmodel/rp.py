@@ -244,6 +244,16 @@ def disarm(ctx):
     return replace(ctx, k_armed=0, t_armed=0)
 
 
+def rearm_passed(ctx, prm, now_us, op):
+    """Timer event of a class out of DCQCN mode or with RP disabled: each passed deadline in
+    op is armed again from now_us, and nothing else changes."""
+    if op.alpha_decay:
+        ctx = replace(ctx, k_deadline=deadline_at(now_us, prm.k_us))
+    if op.inc_timer:
+        ctx = replace(ctx, t_deadline=deadline_at(now_us, prm.t_us))
+    return ctx
+
+
 def apply_cnp(ctx, prm, now_us):
     new, _ = apply_ops(ctx, Op(cnp=1), prm)
     return replace(new, epoch=(ctx.epoch + 1) % EPOCH_MOD, k_armed=1, t_armed=1,
@@ -344,9 +354,9 @@ class ReactionPoint:
         if not ctx.created or gen != ctx.gen:
             return "stale", None
         prm = self.params[ctx.tc]
-        if not prm.dcqcn:
-            return "disarmed", self._record(qpn, Op(), 0, now_us, disarm(ctx))
         op = due_ops(ctx, now_us)
+        if not prm.dcqcn:
+            return "idle", self._record(qpn, Op(), 0, now_us, rearm_passed(ctx, prm, now_us, op))
         if not op:
             return "early", self._record(qpn, op, 0, now_us, ctx)
         return "applied", self._record(qpn, op, 0, now_us, apply_timer(ctx, prm, now_us, op))
@@ -357,7 +367,7 @@ class ReactionPoint:
             return "stale", None
         prm = self.params[ctx.tc]
         if not prm.dcqcn:
-            return "disarmed", self._record(qpn, Op(), 0, now_us, disarm(ctx))
+            return "idle", self._record(qpn, Op(), 0, now_us, ctx)
         new, _ = apply_ops(ctx, Op(inc_byte=1), prm)
         return "applied", self._record(qpn, Op(inc_byte=1), 0, now_us, new)
 

@@ -3,7 +3,7 @@ from dataclasses import dataclass
 
 from .fields import RP_CTX, RP_OP, TRACE
 from .rp import (DEADLINE_MOD, Context, FloatState, Op, apply_cnp, apply_ops,
-                 apply_ops_float, apply_timer, create, destroy, disarm, passed, reset_params,
+                 apply_ops_float, apply_timer, create, destroy, passed, rearm_passed, reset_params,
                  write)
 
 TIMERS = (("k", "k_armed", "k_deadline", "alpha_decay"), ("t", "t_armed", "t_deadline",
@@ -130,7 +130,8 @@ class TraceChecker:
             if not getattr(expected, armed):
                 kept.pop(key, None)
                 continue
-            if not rec.cfg and (rec.op.cnp or getattr(rec.op, flag)) or key not in kept:
+            if (not rec.cfg and (rec.op.cnp or getattr(rec.op, flag)) or key not in kept
+                    or kept[key] % DEADLINE_MOD != getattr(expected, field)):
                 kept[key] = rec.now_us + (getattr(expected, field) - rec.now_us) % DEADLINE_MOD
 
     def expect(self, rec, params=None):
@@ -164,8 +165,12 @@ class TraceChecker:
             return got, problems + [f"{op} record for a QP that is not created"]
 
         if not op:
+            # Out of DCQCN mode a timer event re-arms its passed deadlines and a byte event
+            # changes nothing. Both leave an empty record, so the record tells them apart.
             if not prm.dcqcn:
-                return disarm(prior), problems
+                due = self.due(rec.qpn, prior, rec.now_us)
+                rearmed = rearm_passed(prior, prm, rec.now_us, due)
+                return (rearmed if due and rec.ctx == rearmed else prior), problems
             due = self.due(rec.qpn, prior, rec.now_us)
             if due:
                 late = self.lateness(rec.qpn, prior, rec.now_us)
