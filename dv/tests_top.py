@@ -259,4 +259,16 @@ TESTS = [
          seed=177, known_issue="every 100 us window of a backlogged QP within 0.5% of its "
          "rate: the 300 Gb/s QP gets 130.21 to 130.69 Gb/s (56.6% low) while 81 slow QPs that "
          "fell due in successive 16 ns slots are within bounds", **TB),
+
+    # Timers after a class leaves DCQCN mode or RP for 6 us and returns
+    Test("top_rp_timer_return_mode", plusargs=["+test=rp_timer_return", "+leave=mode"],
+         post=[RP_CHECK], seed=178, known_issue="timers armed when a class returns to DCQCN "
+         "with RP on act within K or T plus the lateness bound: after 6 us in static mode the "
+         "QP's timer record shows both timers disarmed, and in 400 us after the return "
+         "there is no decay or increase and Rc stays at 9,600,000", **TB),
+    Test("top_rp_timer_return_rp_en", plusargs=["+test=rp_timer_return", "+leave=rp_en"],
+         post=[RP_CHECK], seed=179, known_issue="timers armed when a class returns to DCQCN "
+         "with RP on act within K or T plus the lateness bound: after 6 us in RP disabled the "
+         "QP's timer record shows both timers disarmed, and in 400 us after the return "
+         "there is no decay or increase and Rc stays at 9,600,000", **TB),
 ]

@@ -76,6 +76,7 @@ module tb_top;
   vg_tx_contract_tests tx_tests;
   vg_tx_turn_tests turn_tests;
   vg_rp_overload_tests rp_tests;
+  vg_rp_return_tests return_tests;
   vg_cov_tests cov_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
@@ -171,6 +172,10 @@ module tb_top;
     end
     tx_tests = new(env);
     if (!handled) tx_tests.run(name, handled);
+    if (!handled) begin
+      return_tests = new(env);
+      return_tests.run_return(name, handled);
+    end
     if (!handled) begin
       rp_tests = new(env);
       rp_tests.run(name, handled);

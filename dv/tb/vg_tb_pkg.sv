@@ -22,6 +22,7 @@ package vg_tb_pkg;
   `include "vg_tx_turn_tests.svh"
   `include "vg_rp_defect_tests.svh"
   `include "vg_rp_overload_tests.svh"
+  `include "vg_rp_return_tests.svh"
   `include "vg_soak_tests.svh"
   `include "vg_cov_tests.svh"
 endpackage
