@@ -268,7 +268,14 @@ TESTS = [
          "there is no decay or increase and Rc stays at 9,600,000", **TB),
     Test("top_rp_timer_return_rp_en", plusargs=["+test=rp_timer_return", "+leave=rp_en"],
          post=[RP_CHECK], seed=179, known_issue="timers armed when a class returns to DCQCN "
-         "with RP on act within K or T plus the lateness bound: after 6 us in RP disabled the "
-         "QP's timer record shows both timers disarmed, and in 400 us after the return "
+         "with RP on act within K or T plus the lateness bound: after 6 us with RP disabled "
+         "the QP's timer record shows both timers disarmed, and in 400 us after the return "
          "there is no decay or increase and Rc stays at 9,600,000", **TB),
+
+    # Random head lengths in four classes of one QP each, proof configuration
+    Test("top_tx_head_lengths_random", plusargs=["+test=tx_head_lengths_random"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=180, known_issue="a new head length "
+         "applies to every grant presented from six cycles after its report: 7,242 of 45,015 "
+         "grants carry an older report's length, 51 and 55 in the static QPs 0 and 2, 3,600 and "
+         "3,536 in the unlimited QPs 1 and 3, up to 23 cycles after the QP's last report", **TB),
 ]

@@ -19,6 +19,8 @@ class vg_transport;
   vg_pkg::vg_backlog_t reports[$];
   longint unsigned report_due[$];
   int unsigned report_delay;
+  // Each report is also held a random 0 to report_delay_spread cycles more
+  int unsigned report_delay_spread;
   bit report_presented;
   int unsigned presented_at;
 
@@ -163,7 +165,8 @@ class vg_transport;
     r.len = 14'(len);
     r.adj = 15'(adj);
     reports.push_back(r);
-    report_due.push_back(vif.cycle + report_delay);
+    report_due.push_back(vif.cycle + report_delay + (report_delay_spread != 0 ? $urandom_range(
+                         report_delay_spread, 0) : 0));
     if (track_owed) begin
       report_grant.push_back(grant_tag);
       report_low.push_back(ready_low_cycles);

@@ -11,6 +11,7 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     case (name)
       "tx_turns": test_turns();
       "tx_fast_slow_spread": test_fast_slow_spread();
+      "tx_head_lengths_random": test_head_lengths_random();
       default: handled = 1'b0;
     endcase
     if (!handled) return;
@@ -134,5 +135,36 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     expect_rate("300G_162B_fast_spread", FAST, 300 * GBPS, first, vif.cycle);
     for (int i = 1; i < 82; i++)
       expect_rate($sformatf("1G_162B_slow_spread_%0d", qpns[i]), qpns[i], GBPS, first, vif.cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Proof configuration: four QPs, each alone in its class (0 and 2 static at 40 Gb/s, 1 and 3
+  // unlimited), random lengths of 162 to 1,598 bytes with true reports 0 to 20 cycles after
+  // each grant, and gnt_ready_i high three cycles in four
+  task automatic test_head_lengths_random();
+    localparam int unsigned RUN = 60_000;
+    int unsigned qpns[$];
+
+    contract_up(0);
+    env.tp.report_delay_spread = 20;
+    for (int c = 0; c < 4; c++) begin
+      if (c % 2 == 0) begin
+        class_ctrl(c, vg_pkg::MODE_STATIC);
+        env.write_shadow(regs.class_addr(c, regs.STATIC_RATE), 40 * GBPS);
+      end else class_ctrl(c, vg_pkg::MODE_UNLIMITED);
+    end
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int q = 0; q < 4; q++) env.create(q, q);
+    env.wait_cycles(200);
+
+    env.tp.ready_pattern = '{1'b1, 1'b1, 1'b1, 1'b0};
+    for (int q = 0; q < 4; q++) begin
+      int unsigned lengths[$];
+      repeat (4093) lengths.push_back($urandom_range(1598, 162));
+      keep_backlogged(q, lengths);
+    end
+
+    idle_wait(RUN);
+    expect_contract("random_162_to_1598_reported_0_to_20_cycles_late");
   endtask
 endclass
