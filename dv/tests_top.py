@@ -278,4 +278,8 @@ TESTS = [
          "applies to every grant presented from six cycles after its report: 7,242 of 45,015 "
          "grants carry an older report's length, 51 and 55 in the static QPs 0 and 2, 3,600 and "
          "3,536 in the unlimited QPs 1 and 3, up to 23 cycles after the QP's last report", **TB),
+
+    # CNP at rx_i to the pacer under one CNP per QP per 50 us over 8,192 QPs
+    Test("top_tx_cnp_effect_busy", plusargs=["+test=tx_cnp_effect_busy", "+no_drain"],
+         seed=181, timeout=1800, **TB),
 ]
