@@ -74,7 +74,9 @@ module tb_top;
   vg_env env;
   vg_top_tests tests;
   vg_tx_contract_tests tx_tests;
+  vg_tx_turn_tests turn_tests;
   vg_rp_overload_tests rp_tests;
+  vg_rp_return_tests return_tests;
   vg_cov_tests cov_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
@@ -164,8 +166,16 @@ module tb_top;
     tests = new(env);
     soak_tests = new(env);
     soak_tests.run_soak(name, handled);
+    if (!handled) begin
+      turn_tests = new(env);
+      turn_tests.run_turns(name, handled);
+    end
     tx_tests = new(env);
     if (!handled) tx_tests.run(name, handled);
+    if (!handled) begin
+      return_tests = new(env);
+      return_tests.run_return(name, handled);
+    end
     if (!handled) begin
       rp_tests = new(env);
       rp_tests.run(name, handled);
