@@ -5,10 +5,7 @@ import os
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from dataclasses import replace  # noqa: E402
-
-from vgmodel import (ClassParam, TraceChecker, deadline_at, parse_trace_line,  # noqa: E402
-                     passed, reset_params)
+from vgmodel import ClassParam, TraceChecker, parse_trace_line, reset_params  # noqa: E402
 
 MAX_REPORTS = 20
 
@@ -21,18 +18,6 @@ def masked(ctx):
     if not fields["t_armed"]:
         fields["t_deadline"] = 0
     return fields
-
-
-def inactive(prior, prm, rec):
-    """Outcome of an empty record of a class that is not active. A byte event changes nothing,
-    and a timer event only moves each armed deadline that has passed. The record does not
-    tell the two apart, so an unchanged context is taken as the byte event."""
-    moved = prior
-    if prior.k_armed and passed(rec.now_us, prior.k_deadline):
-        moved = replace(moved, k_deadline=deadline_at(rec.now_us, prm.k_us))
-    if prior.t_armed and passed(rec.now_us, prior.t_deadline):
-        moved = replace(moved, t_deadline=deadline_at(rec.now_us, prm.t_us))
-    return prior if masked(rec.ctx) == masked(prior) else moved
 
 
 def main():
@@ -55,12 +40,7 @@ def main():
                 params[int(words[1])] = ClassParam.unpack(int(words[2], 16))
                 continue
             rec = parse_trace_line(line, skip=1)
-            prior = checker.state(rec.qpn)
-            prm = params[prior.tc]
-            if not rec.cfg and not rec.op and prior.created and not prm.dcqcn:
-                expected, found = inactive(prior, prm, rec), []
-            else:
-                expected, found = checker.expect(rec, params)
+            expected, found = checker.expect(rec, params)
             want, seen = masked(expected), masked(rec.ctx)
             found += [f"{name}: expected {want[name]:#x}, seen {seen[name]:#x}"
                       for name in want if want[name] != seen[name]]
