@@ -1028,8 +1028,9 @@ deadline, unless the new deadline has passed too by the time it is applied, in w
 the first applies it and the second finds none.
 
 Under normal load a timer event's trace record comes at most 4 us plus 30 cycles after
-``now_us`` reaches its deadline, not counting cycles in which a commit drain holds issue. The
-load is counted from the trace, for each bank of the timing wheel (the QPs with the same QPN
+``now_us`` reaches its deadline, not counting closed cycles (see `Latency`_). Under that load
+a closed cycle is one in which a commit drain holds issue, or one of a short run in which the
+timing wheel takes arms into one bank more slowly than they come. The load is counted from the trace, for each bank of the timing wheel (the QPs with the same QPN
 mod ``wheel_banks``) and each microsecond of ``now_us``:
 
 * every record of a CNP, timer event or destroy of the bank's QPs in that microsecond, twice
