@@ -1083,6 +1083,74 @@ issues), so those tests count it as a figure and run every other check, and the 
        backlogged
      - known issue: service and byte share bounds met, 71 idle cycles, longest run 23
 
+Turns, spread departures, class returns and CNP latency under load
+------------------------------------------------------------------
+
+These tests live in ``dv/tb/vg_tx_turn_tests.svh`` and ``dv/tb/vg_rp_return_tests.svh``. The
+turn tests need no post-step, because every QP in them is eligible in every cycle. An
+unlimited QP is eligible at once, and a static QP at 400 Gb/s that is granted one cycle in N
+keeps its departure far behind the timebase. Each report keeps the length, so nothing holds a
+QP either. Turns then leave no slack, and every run of N consecutive grants of the class must
+hold each of the N QPs exactly once. The same check passes with four QPs.
+
+The timer return tests check section Create, destroy and class modes of the interface
+specification. The wheel carries one QP, so a timer's trace record comes within 4 us plus 30
+cycles of its deadline, and we allow K (or T) plus 5 us from the commit that brings the class
+back, and between successive decays or increases while the timer stays armed. The trace
+replay follows the same rule. Out of DCQCN mode a timer event re-arms its passed deadlines and
+changes nothing else, and a byte event changes nothing.
+
+The CNP latency test measures as ``top_tx_cnp_effect_loaded`` does, on a lone probe QP at
+400 Gb/s with 1,122-byte packets (a grant about every 7.5 cycles) and allowance 0. A grant
+whose spacing to the next is short of its length times the new interval was placed with the
+old one. The latency lies between the latest such grant and the first grant at the new
+spacing, so the resolution is one probe gap. B stays at its reset value, so the completions
+bring almost no byte events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``top_tx_turns_unlimited_5``, ``_8``, ``_16``
+     - 5, 8 or 16 QPs of one unlimited class (QPNs 13, 80, 147 and on by 67), each always
+       backlogged with 162-byte packets, the next head reported in the cycle after each
+       grant, ``gnt_ready_i`` high, 3,000 cycles measured after 1,000
+     - known issues: four QPs get 712, 607 or 385 grants and the others 150, 142 or 121,
+       and 2,247 of 2,996, all 2,993 and all 2,985 runs of N grants miss a QP
+   * - ``top_tx_turns_static_5``, ``_8``, ``_16``
+     - the same in a static class at 400 Gb/s
+     - known issues: the same figures as unlimited
+   * - ``top_tx_fast_slow_spread``
+     - one DCQCN class with K = T = 4,095 us and B = 2^26 - 1, one QP at 300 Gb/s and 81 at
+       1 Gb/s, 162-byte packets, the fast QP backlogged first and then one slow QP every
+       5 cycles, every 100 us window over 140,000 cycles
+     - known issue: the fast QP gets 130.2 to 130.7 Gb/s, 56.6% low, and the slow QPs are
+       within 0.006%
+   * - ``top_tx_head_lengths_random``
+     - proof configuration, QPs 0 to 3 each alone in classes 0 to 3 (0 and 2 static at
+       40 Gb/s, 1 and 3 unlimited), random lengths of 162 to 1,598 bytes, true reports 0 to
+       20 cycles after each grant, ``gnt_ready_i`` high three cycles in four, 60,000 cycles,
+       with the new-length rule on every grant
+     - known issue: 7,242 of 45,015 grants carry an older report's length (51 and 55 in the
+       static QPs, 3,600 and 3,536 in the unlimited ones)
+   * - ``top_rp_timer_return_mode``, ``top_rp_timer_return_rp_en``
+     - K = T = 4 us, one QP at 12,800,000 with alpha 0.5 cut by a CNP to 9,600,000, then its
+       class is committed to static mode (or ``rp_en`` = 0) and back to DCQCN with RP on
+       6 us later, followed by 400 us without a CNP
+     - known issues: the QP's timer event while away disarms both timers, and after the
+       return there is no decay or increase, so Rc stays at 9,600,000
+   * - ``top_tx_cnp_effect_busy``
+     - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
+       new random order every round, so the gaps run from 0 to 100 us and the 55 us timers
+       fire on the longer ones. A completion is presented in every cycle. 300 CNPs go to the
+       probe in class 1, each followed by a context write back to 400 Gb/s
+     - passes: in 91,263 cycles of trials 44,905 load CNPs and all 300 probe CNPs applied,
+       18,896 timer records and 91,263 completions. The latest grant at the old spacing came
+       8 to 15 cycles after the CNP in 189 trials and 16 to 19 in 111, and the first at the
+       new spacing 16 to 23 cycles after it in 113 trials and 24 to 30 in 187
+
 Soak test
 ---------
 
