@@ -461,15 +461,17 @@ and what none of them measures yet.
        ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
        ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``,
        ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, ``top_tx_alt_class_late``,
-       ``top_tx_static_lone_pause``
+       ``top_tx_static_lone_pause``, ``top_tx_fast_slow_spread``
      - windows beyond the few hundred microseconds that each test measures, a QP in a class
        loaded to one grant per cycle (``top_tx_fast_slow`` reaches about 0.9), and head
        lengths charged above 4,194 bytes (``adj`` down to -16,383)
    * - CNP to the pacer within 32 cycles
      - ``top_tx_cnp_effect`` (one QP at 10 Gb/s), ``top_tx_cnp_effect_loaded`` (QPs of a
-       loaded class and a lone QP at 400 Gb/s)
+       loaded class and a lone QP at 400 Gb/s), ``top_tx_cnp_effect_busy`` (a lone QP at
+       400 Gb/s while 8,191 QPs take a CNP each per 50 us and a completion comes every cycle)
      - a CNP to a QP whose class is not in DCQCN mode, where the specification promises
-       nothing, and a CNP while other events wait, which the specification leaves out
+       nothing, and loads with the CNP event FIFO half full or with byte events in most
+       cycles
 
 ``check_tx.py`` takes the window rate of section Window rate of the interface specification
 over every placement of a 100 us window between the test's first and last measured cycle.
