@@ -1121,8 +1121,9 @@ bring almost no byte events.
        grant, ``gnt_ready_i`` high, 3,000 cycles measured after 1,000
      - known issues: four QPs get 712, 607 or 385 grants and the others 150, 142 or 121,
        and 2,247 of 2,996, all 2,993 and all 2,985 runs of N grants miss a QP
-   * - ``top_tx_turns_static_5``, ``_8``, ``_16``
-     - the same in a static class at 400 Gb/s
+   * - ``top_tx_turns_static_5``, ``_8``, ``_16``, ``top_tx_turns_dcqcn_8``
+     - the same in a static class at 400 Gb/s, and 8 QPs in a DCQCN class with RP off and
+       every Rc at 400 Gb/s
      - known issues: the same figures as unlimited
    * - ``top_tx_fast_slow_spread``
      - one DCQCN class with K = T = 4,095 us and B = 2^26 - 1, one QP at 300 Gb/s and 81 at

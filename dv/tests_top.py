@@ -221,8 +221,8 @@ TESTS = [
          "80 Gb/s QPs, are first shown 6 to 50 cycles after a report of another length and "
          "carry an earlier report's length", **TB),
 
-    # Turns within a class of 5, 8 and 16 QPs, unlimited and static at 400 Gb/s. The same
-    # check passes with 4 QPs.
+    # Turns within a class of 5, 8 and 16 QPs, unlimited and static at 400 Gb/s, and of 8 QPs
+    # in DCQCN mode at 400 Gb/s. The same check passes with 4 QPs.
     Test("top_tx_turns_unlimited_5",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=5", "+no_drain"], seed=171,
          known_issue="QPs of one class must take turns: 5 QPs of an unlimited class, always "
@@ -253,6 +253,11 @@ TESTS = [
          known_issue="QPs of one class must take turns: 16 QPs of a static class at 400 Gb/s, always "
          "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
          "grants miss a QP", **TB),
+    Test("top_tx_turns_dcqcn_8",
+         plusargs=["+test=tx_turns", "+mode=dcqcn", "+qps=8", "+no_drain"], seed=182,
+         known_issue="QPs of one class must take turns: 8 QPs of a DCQCN class at 400 Gb/s, "
+         "always eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, "
+         "and 2,993 of 2,993 runs of 8 grants miss a QP", **TB),
 
     # One fast QP among slow QPs backlogged one every 5 cycles
     Test("top_tx_fast_slow_spread", plusargs=["+test=tx_fast_slow_spread"], post=[TX_CHECK],

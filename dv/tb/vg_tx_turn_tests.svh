@@ -24,12 +24,12 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // +qps=N QPs of class 0, unlimited or static at 400 Gb/s (+mode=static), always backlogged
-  // with 162-byte packets. In both modes every QP is eligible in every cycle, because an
-  // unlimited QP is eligible at once and a static QP at 400 Gb/s granted one cycle in N keeps
-  // its departure far behind the timebase. The reports keep the length, so nothing holds a
-  // QP either. Turns therefore leave no slack: every run of N consecutive grants must hold
-  // every QP exactly once.
+  // +qps=N QPs of class 0, unlimited, static at 400 Gb/s (+mode=static) or DCQCN with every Rc
+  // at 400 Gb/s and RP off (+mode=dcqcn), always backlogged with 162-byte packets. In every
+  // mode each QP is eligible in every cycle, because an unlimited QP is eligible at once and
+  // a paced QP at 400 Gb/s granted one cycle in N keeps its departure far behind the timebase.
+  // The reports keep the length, so nothing holds a QP either. Turns therefore leave no slack,
+  // and every run of N consecutive grants must hold each QP once.
   task automatic test_turns();
     localparam int unsigned SETTLE = 1_000;
     localparam int unsigned SPAN = 3_000;
@@ -44,11 +44,13 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     if (mode_name == "static") begin
       class_ctrl(0, vg_pkg::MODE_STATIC);
       env.write_shadow(regs.class_addr(0, regs.STATIC_RATE), 400 * GBPS);
-    end else class_ctrl(0, vg_pkg::MODE_UNLIMITED);
+    end else if (mode_name == "dcqcn") class_ctrl(0, vg_pkg::MODE_DCQCN, 1'b0);
+    else class_ctrl(0, vg_pkg::MODE_UNLIMITED);
     env.commit_expect(vg_pkg::ST_OK);
     for (int i = 0; i < count; i++) begin
       env.create(13 + 67 * i, 0);
       qpns.push_back(13 + 67 * i);
+      if (mode_name == "dcqcn") set_rate(13 + 67 * i, 400 * GBPS);
     end
     env.wait_cycles(200);
     foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64});
