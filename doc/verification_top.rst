@@ -1131,13 +1131,13 @@ bring almost no byte events.
        5 cycles, every 100 us window over 140,000 cycles
      - known issue: the fast QP gets 130.2 to 130.7 Gb/s, 56.6% low, and the slow QPs are
        within 0.006%
-   * - ``top_tx_head_lengths_random``
+   * - ``top_tx_head_lengths_random``, ``_2``
      - proof configuration, QPs 0 to 3 each alone in classes 0 to 3 (0 and 2 static at
        40 Gb/s, 1 and 3 unlimited), random lengths of 162 to 1,598 bytes, true reports 0 to
        20 cycles after each grant, ``gnt_ready_i`` high three cycles in four, 60,000 cycles,
        with the new-length rule on every grant
-     - known issue: 7,242 of 45,015 grants carry an older report's length (51 and 55 in the
-       static QPs, 3,600 and 3,536 in the unlimited ones)
+     - known issues: 7,242 of 45,015 and 7,187 of 45,017 grants carry an older report's
+       length, 51 to 64 in each static QP and 3,515 to 3,600 in each unlimited one
    * - ``top_rp_timer_return_mode``, ``top_rp_timer_return_rp_en``
      - K = T = 4 us, one QP at 12,800,000 with alpha 0.5 cut by a CNP to 9,600,000, then its
        class is committed to static mode (or ``rp_en`` = 0) and back to DCQCN with RP on

@@ -277,12 +277,17 @@ TESTS = [
          "the QP's timer record shows both timers disarmed, and in 400 us after the return "
          "there is no decay or increase and Rc stays at 9,600,000", **TB),
 
-    # Random head lengths in four classes of one QP each, proof configuration
+    # Random head lengths in four classes of one QP each, proof configuration, two seeds
     Test("top_tx_head_lengths_random", plusargs=["+test=tx_head_lengths_random"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=180, known_issue="a new head length "
          "applies to every grant presented from six cycles after its report: 7,242 of 45,015 "
          "grants carry an older report's length, 51 and 55 in the static QPs 0 and 2, 3,600 and "
          "3,536 in the unlimited QPs 1 and 3, up to 23 cycles after the QP's last report", **TB),
+
+    Test("top_tx_head_lengths_random_2", plusargs=["+test=tx_head_lengths_random"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=183, known_issue="as with the first "
+         "seed: 7,187 of 45,017 grants carry an older report's length, 64 and 50 in the static "
+         "QPs, 3,558 and 3,515 in the unlimited ones", **TB),
 
     # CNP at rx_i to the pacer under one CNP per QP per 50 us over 8,192 QPs
     Test("top_tx_cnp_effect_busy", plusargs=["+test=tx_cnp_effect_busy", "+no_drain"],
