@@ -1142,8 +1142,9 @@ bring almost no byte events.
      - K = T = 4 us, one QP at 12,800,000 with alpha 0.5 cut by a CNP to 9,600,000, then its
        class is committed to static mode (or ``rp_en`` = 0) and back to DCQCN with RP on
        6 us later, followed by 400 us without a CNP
-     - known issues: the QP's timer event while away disarms both timers, and after the
-       return there is no decay or increase, so Rc stays at 9,600,000
+     - passes: the QP's one timer event while away re-arms both timers, and in the 400 us
+       after the return come 100 decays and 30 timer increases, at most 1,332 cycles apart,
+       which bring Rc back to 12,800,000
    * - ``top_tx_cnp_effect_busy``
      - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
        new random order every round, so the gaps run from 0 to 100 us and the 55 us timers

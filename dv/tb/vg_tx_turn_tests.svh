@@ -63,13 +63,15 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
 
   function void check_turns(string label, int unsigned qpns[$], longint unsigned first,
                             longint unsigned last);
-    int unsigned order [$];
+    int unsigned order[$];
+    longint unsigned order_cycle[$];
     int unsigned grants[int];
     int unsigned bad = 0, low = 0, high = 0;
     foreach (qpns[i]) grants[qpns[i]] = 0;
     foreach (env.tp.grant_log[g])
     if (env.tp.grant_log[g].cycle >= first && env.tp.grant_log[g].cycle < last) begin
       order.push_back(env.tp.grant_log[g].qpn);
+      order_cycle.push_back(env.tp.grant_log[g].cycle);
       if (grants.exists(env.tp.grant_log[g].qpn)) grants[env.tp.grant_log[g].qpn]++;
     end
 
@@ -81,11 +83,10 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
         bad++;
         if (bad <= 5)
           st.error($sformatf(
-                   "%s: the %0d grants from grant %0d of the span (cycle %0d on) hold only %0d QPs",
+                   "%s: the %0d grants from cycle %0d hold only %0d QPs",
                    label,
                    qpns.size(),
-                   i,
-                   first,
+                   order_cycle[i],
                    seen.size()
                    ));
       end
@@ -146,7 +147,6 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
   // each grant, and gnt_ready_i high three cycles in four
   task automatic test_head_lengths_random();
     localparam int unsigned RUN = 60_000;
-    int unsigned qpns[$];
 
     contract_up(0);
     env.tp.report_delay_spread = 20;
