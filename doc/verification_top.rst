@@ -1138,13 +1138,15 @@ bring almost no byte events.
        with the new-length rule on every grant
      - known issues: 7,242 of 45,015 and 7,187 of 45,017 grants carry an older report's
        length, 51 to 64 in each static QP and 3,515 to 3,600 in each unlimited one
-   * - ``top_rp_timer_return_mode``, ``top_rp_timer_return_rp_en``
+   * - ``top_rp_timer_return_mode``, ``top_rp_timer_return_rp_en``,
+       ``top_rp_timer_return_mode_long``
      - K = T = 4 us, one QP at 12,800,000 with alpha 0.5 cut by a CNP to 9,600,000, then its
        class is committed to static mode (or ``rp_en`` = 0) and back to DCQCN with RP on
-       6 us later, followed by 400 us without a CNP
-     - passes: the QP's one timer event while away re-arms both timers, and in the 400 us
-       after the return come 100 decays and 30 timer increases, at most 1,332 cycles apart,
-       which bring Rc back to 12,800,000
+       6 us later (30 us in the third test), followed by 400 us without a CNP. Away for
+       30 us, the QP must have a timer record at least every K plus 5 us.
+     - passes: the QP's timer events while away (one, or seven in 30 us) re-arm both timers,
+       and in the 400 us after the return come 100 decays and 30 timer increases, at most
+       1,332 cycles apart, which bring Rc back to 12,800,000
    * - ``top_tx_cnp_effect_busy``
      - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
        new random order every round, so the gaps run from 0 to 100 us and the 55 us timers

@@ -23,21 +23,22 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
   endtask
 
   // K = T = 4 us. A CNP cuts the QP from 12,800,000 to 9,600,000 and arms both timers, then
-  // the class leaves DCQCN mode (+leave=mode) or RP (+leave=rp_en), and returns 6 us later.
-  // Then 400 us pass without a CNP.
+  // the class leaves DCQCN mode (+leave=mode) or RP (+leave=rp_en), and returns 6 us later
+  // (+away_us=N). Then 400 us pass without a CNP.
   task automatic test_timer_return();
     localparam int unsigned QPN = 5;
     localparam int unsigned TIMER_US = 4;
-    localparam int unsigned AWAY_US = 6;
     localparam int unsigned WATCH_US = 400;
     vg_pkg::vg_class_param_t p, away;
     string leave = "mode";
+    int unsigned away_us = 6;
     int unsigned qpns[$];
     int unsigned from;
     longint unsigned left_at, back_at, cut_at = 0;
     vg_pkg::vg_rp_ctx_t cut_ctx, last_ctx, read_ctx;
     vg_pkg::vg_status_e status;
     void'($value$plusargs("leave=%s", leave));
+    void'($value$plusargs("away_us=%d", away_us));
 
     bring_up();
     p = params(TIMER_US, TIMER_US);
@@ -75,7 +76,7 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     set_class(0, away);
     commit();
     left_at = env.commit_done[$];
-    env.wait_cycles(AWAY_US * US);
+    env.wait_cycles(away_us * US);
     set_class(0, p);
     commit();
     back_at = env.commit_done[$];
@@ -86,8 +87,9 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
 
     check_return(QPN, left_at, back_at, TIMER_US, TIMER_US);
     last_ctx = last_ctx_of(QPN);
-    $display("MEASURED: timer return after leaving %s: Rc %0d after the cut, %0d after %0d us",
-             leave, cut_ctx.rc, last_ctx.rc, WATCH_US);
+    $display(
+        "MEASURED: timer return after leaving %s for %0d us: Rc %0d after the cut, %0d after %0d us",
+        leave, away_us, cut_ctx.rc, last_ctx.rc, WATCH_US);
     if (last_ctx.rc <= cut_ctx.rc)
       st.error($sformatf("Rc still %0d %0d us after the return", last_ctx.rc, WATCH_US));
     if (last_ctx.alpha >= cut_ctx.alpha)
@@ -180,6 +182,14 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     $display(
         "MEASURED: timer return: %0d records while away, after the return %0d decays and %0d timer increases, longest gaps %0d and %0d cycles (limits %0d and %0d)",
         away_records, decays, increases, worst_decay, worst_increase, k_limit, t_limit);
+    // Timers keep running while the class is away
+    if (away_records < (back_at - left_at) / k_limit)
+      st.error($sformatf(
+               "%0d timer records in the %0d cycles away, expected one at least every %0d cycles",
+               away_records,
+               back_at - left_at,
+               k_limit
+               ));
     if (decays == 0) st.error("no decay after the return");
     if (increases == 0) st.error("no timer increase after the return");
   endfunction
