@@ -1125,6 +1125,10 @@ bring almost no byte events.
      - the same in a static class at 400 Gb/s, and 8 QPs in a DCQCN class with RP off and
        every Rc at 400 Gb/s
      - known issues: the same figures as unlimited
+   * - ``top_tx_turns_unlimited_32``, ``top_tx_turns_static_64``
+     - 32 QPs of the unlimited class and 64 of the static class
+     - known issues: 84 to 158 and 45 to 64 grants per QP, and every run of N grants misses
+       a QP
    * - ``top_tx_fast_slow_spread``
      - one DCQCN class with K = T = 4,095 us and B = 2^26 - 1, one QP at 300 Gb/s and 81 at
        1 Gb/s, 162-byte packets, the fast QP backlogged first and then one slow QP every

@@ -221,8 +221,8 @@ TESTS = [
          "80 Gb/s QPs, are first shown 6 to 50 cycles after a report of another length and "
          "carry an earlier report's length", **TB),
 
-    # Turns within a class of 5, 8 and 16 QPs, unlimited and static at 400 Gb/s, and of 8 QPs
-    # in DCQCN mode at 400 Gb/s. The same check passes with 4 QPs.
+    # Turns within a class of 5 to 64 QPs, unlimited and static at 400 Gb/s, and of 8 QPs in
+    # DCQCN mode at 400 Gb/s. The same check passes with 4 QPs.
     Test("top_tx_turns_unlimited_5",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=5", "+no_drain"], seed=171,
          known_issue="QPs of one class must take turns: 5 QPs of an unlimited class, always "
@@ -253,6 +253,16 @@ TESTS = [
          known_issue="QPs of one class must take turns: 16 QPs of a static class at 400 Gb/s, always "
          "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
          "grants miss a QP", **TB),
+    Test("top_tx_turns_unlimited_32",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=32", "+no_drain"], seed=185,
+         known_issue="QPs of one class must take turns: 32 QPs of an unlimited class, always "
+         "eligible, get 84 to 158 grants each in 3,000 cycles, and every run of 32 grants "
+         "misses a QP", **TB),
+    Test("top_tx_turns_static_64",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=64", "+no_drain"], seed=186,
+         known_issue="QPs of one class must take turns: 64 QPs of a static class at 400 Gb/s, "
+         "always eligible, get 45 to 64 grants each in 3,000 cycles, and every run of 64 "
+         "grants misses a QP", **TB),
     Test("top_tx_turns_dcqcn_8",
          plusargs=["+test=tx_turns", "+mode=dcqcn", "+qps=8", "+no_drain"], seed=182,
          known_issue="QPs of one class must take turns: 8 QPs of a DCQCN class at 400 Gb/s, "
