@@ -363,6 +363,14 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     if (late > 5) st.error($sformatf("%0d further late grants", late - 5));
     if (timer_records == 0) st.error("no timer event fired during the trials");
     if (trials < TRIALS / 2) st.error($sformatf("only %0d of %0d trials measured", trials, TRIALS));
+
+    // A trial without a grant at the old spacing after the CNP bounds nothing from below
+    if (histogram_old.exists(-1) && histogram_old[-1] > trials / 2)
+      st.error($sformatf(
+               "%0d of %0d trials had no grant at the old spacing after the CNP, so the probe's grants do not show the latency",
+               histogram_old[-1],
+               trials
+               ));
   endtask
 
   function longint unsigned total_completions();
