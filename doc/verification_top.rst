@@ -1153,13 +1153,20 @@ bring almost no byte events.
        1,332 cycles apart, which bring Rc back to 12,800,000
    * - ``top_tx_cnp_effect_busy``
      - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
-       new random order every round, so the gaps run from 0 to 100 us and the 55 us timers
-       fire on the longer ones. A completion is presented in every cycle. 300 CNPs go to the
-       probe in class 1, each followed by a context write back to 400 Gb/s
+       new random order every round, evenly spaced, so the gaps run from 0 to 100 us and the
+       55 us timers fire on the longer ones. A completion is presented in every cycle. 300
+       CNPs go to the probe in class 1, each followed by a context write back to 400 Gb/s.
+       At least half the trials must show a grant at the old spacing after the CNP.
      - passes: in 91,263 cycles of trials 44,905 load CNPs and all 300 probe CNPs applied,
        18,896 timer records and 91,263 completions. The latest grant at the old spacing came
        8 to 15 cycles after the CNP in 189 trials and 16 to 19 in 111, and the first at the
        new spacing 16 to 23 cycles after it in 113 trials and 24 to 30 in 187
+   * - ``top_tx_cnp_effect_busy_random``
+     - the same with each load CNP at a uniform random time of its round, so CNPs bunch up
+       at ``rx_i`` now and then
+     - passes: latest grant at the old spacing 8 to 15 cycles after the CNP in 182 trials and
+       16 to 20 in 118, first at the new spacing 16 to 23 cycles after it in 101 trials and
+       24 to 31 in 199
 
 Soak test
 ---------

@@ -304,7 +304,11 @@ TESTS = [
          "seed: 7,187 of 45,017 grants carry an older report's length, 64 and 50 in the static "
          "QPs, 3,558 and 3,515 in the unlimited ones", **TB),
 
-    # CNP at rx_i to the pacer under one CNP per QP per 50 us over 8,192 QPs
+    # CNP at rx_i to the pacer under one CNP per QP per 50 us over 8,192 QPs, evenly spaced or
+    # at random times
     Test("top_tx_cnp_effect_busy", plusargs=["+test=tx_cnp_effect_busy", "+no_drain"],
          seed=181, timeout=1800, **TB),
+    Test("top_tx_cnp_effect_busy_random",
+         plusargs=["+test=tx_cnp_effect_busy", "+random_times", "+no_drain"], seed=188,
+         timeout=1800, **TB),
 ]

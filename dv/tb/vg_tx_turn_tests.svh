@@ -177,7 +177,8 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
   // between two CNPs of a QP runs from 0 to 100 us and the 55 us timers fire for the longer
   // ones. A completion is presented in every cycle. The probe QP is alone in class 1 at
   // 400 Gb/s with 1,122-byte packets and allowance 0, so the spacing after each of its grants
-  // shows whether the grant was placed with the old or the new interval.
+  // shows whether the grant was placed with the old or the new interval. With +random_times
+  // the CNPs of a round come at random times, so they bunch up at rx_i now and then.
   bit load_stop;
   longint unsigned load_cnps;
 
@@ -379,15 +380,24 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     return n;
   endfunction
 
-  // One CNP per QP per round, each round in a new random order
+  // One CNP per QP per round, each round in a new random order. The rx model queues CNPs that
+  // fall due together and drives one per cycle.
   task automatic cnp_load(int unsigned count, int unsigned round);
     int unsigned order[$];
+    int unsigned offset[$];
+    bit random_times = $test$plusargs("random_times");
     for (int unsigned q = 0; q < count; q++) order.push_back(q);
     while (!load_stop) begin
       longint unsigned start = vif.cycle;
       order.shuffle();
+
+      // Evenly spaced, or each at a uniform random time of the round (+random_times)
+      offset.delete();
+      for (int unsigned i = 0; i < count; i++)
+      offset.push_back(random_times ? $urandom_range(round - 1, 0) : i * round / count);
+      offset.sort();
       foreach (order[i]) begin
-        longint unsigned due = start + longint'(i) * round / count;
+        longint unsigned due = start + offset[i];
         while (vif.cycle < due) @(posedge vif.clk);
         if (load_stop) break;
 
