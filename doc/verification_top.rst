@@ -467,11 +467,13 @@ and what none of them measures yet.
        lengths charged above 4,194 bytes (``adj`` down to -16,383)
    * - CNP to the pacer within 32 cycles
      - ``top_tx_cnp_effect`` (one QP at 10 Gb/s), ``top_tx_cnp_effect_loaded`` (QPs of a
-       loaded class and a lone QP at 400 Gb/s), ``top_tx_cnp_effect_busy`` (a lone QP at
-       400 Gb/s while 8,191 QPs take a CNP each per 50 us and a completion comes every cycle)
+       loaded class and a lone QP at 400 Gb/s), ``top_tx_cnp_effect_busy`` and ``_random`` (a
+       lone QP at 400 Gb/s while 8,191 QPs take a CNP each per 50 us and a completion comes
+       every cycle)
      - a CNP to a QP whose class is not in DCQCN mode, where the specification promises
-       nothing, and loads with the CNP event FIFO half full or with byte events in most
-       cycles
+       nothing, loads with the CNP event FIFO half full or with byte events in most cycles,
+       and a probe beside backlogged classes, whose grants the round robin delays too much
+       for the spacing to show the interval
 
 ``check_tx.py`` takes the window rate of section Window rate of the interface specification
 over every placement of a 100 us window between the test's first and last measured cycle.
