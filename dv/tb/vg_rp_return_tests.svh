@@ -63,7 +63,7 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     end
     if (cut_ctx.rc != 24'd9_600_000 || !cut_ctx.k_armed || !cut_ctx.t_armed)
       st.error($sformatf(
-               "CNP record: Rc %0d, K armed %0d, T armed %0d; expected 9,600,000 with both armed",
+               "CNP record: Rc %0d, K armed %0d, T armed %0d, expected 9,600,000 with both armed",
                cut_ctx.rc,
                cut_ctx.k_armed,
                cut_ctx.t_armed
