@@ -1153,6 +1153,11 @@ bring almost no byte events.
      - passes: the QP's timer events while away (one, or seven in 30 us) re-arm both timers,
        and in the 400 us after the return come 100 decays and 30 timer increases, at most
        1,332 cycles apart, which bring Rc back to 12,800,000
+   * - ``top_rp_timer_return_mode_slow_away``
+     - as the third, with K = T = 20 us while away, so the first decay and increase after
+       the return may come up to 25 us after it
+     - passes: two timer records while away, the first decay and increase 4,395 cycles
+       after the return, then every 4 us (97 decays and 30 increases)
    * - ``top_tx_cnp_effect_busy``
      - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
        new random order every round, evenly spaced, so the gaps run from 0 to 100 us and the

@@ -275,8 +275,8 @@ TESTS = [
          "rate: the 300 Gb/s QP gets 130.21 to 130.69 Gb/s (56.6% low) while 81 slow QPs that "
          "fell due in successive 16 ns slots are within bounds", **TB),
 
-    # Timers after a class leaves DCQCN mode or RP for 6 us, or static mode for 30 us, and
-    # returns
+    # Timers after a class leaves DCQCN mode or RP for 6 us, or static mode for 30 us with
+    # 4 us or 20 us timers, and returns
     Test("top_rp_timer_return_mode", plusargs=["+test=rp_timer_return", "+leave=mode"],
          post=[RP_CHECK], seed=178, known_issue="timers armed when a class returns to DCQCN "
          "with RP on act within K or T plus the lateness bound: after 6 us in static mode the "
@@ -291,6 +291,9 @@ TESTS = [
     Test("top_rp_timer_return_mode_long", plusargs=["+test=rp_timer_return", "+leave=mode",
                                                      "+away_us=30"],
          post=[RP_CHECK], seed=184, **TB),
+    Test("top_rp_timer_return_mode_slow_away",
+         plusargs=["+test=rp_timer_return", "+leave=mode", "+away_us=30", "+away_timer_us=20"],
+         post=[RP_CHECK], seed=189, **TB),
 
     # Random head lengths in four classes of one QP each, proof configuration, two seeds
     Test("top_tx_head_lengths_random", plusargs=["+test=tx_head_lengths_random"],

@@ -24,7 +24,8 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
 
   // K = T = 4 us. A CNP cuts the QP from 12,800,000 to 9,600,000 and arms both timers, then
   // the class leaves DCQCN mode (+leave=mode) or RP (+leave=rp_en), and returns 6 us later
-  // (+away_us=N). Then 400 us pass without a CNP.
+  // (+away_us=N). With +away_timer_us=N the class has K = T = N while away. Then 400 us pass
+  // without a CNP.
   task automatic test_timer_return();
     localparam int unsigned QPN = 5;
     localparam int unsigned TIMER_US = 4;
@@ -32,6 +33,7 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     vg_pkg::vg_class_param_t p, away;
     string leave = "mode";
     int unsigned away_us = 6;
+    int unsigned away_timer_us = TIMER_US;
     int unsigned qpns[$];
     int unsigned from;
     longint unsigned left_at, back_at, cut_at = 0;
@@ -39,6 +41,7 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     vg_pkg::vg_status_e status;
     void'($value$plusargs("leave=%s", leave));
     void'($value$plusargs("away_us=%d", away_us));
+    void'($value$plusargs("away_timer_us=%d", away_timer_us));
 
     bring_up();
     p = params(TIMER_US, TIMER_US);
@@ -71,6 +74,8 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
 
     // Away and back
     away = p;
+    away.k_us = 12'(away_timer_us);
+    away.t_us = 12'(away_timer_us);
     if (leave == "rp_en") away.rp_en = 1'b0;
     else away.mode = vg_pkg::MODE_STATIC;
     set_class(0, away);
@@ -85,7 +90,7 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     // A context read leaves a record, so the replay sees how far the armed deadlines are behind
     env.ctx_read(QPN, read_ctx, status);
 
-    check_return(QPN, left_at, back_at, TIMER_US, TIMER_US);
+    check_return(QPN, left_at, back_at, TIMER_US, away_timer_us);
     last_ctx = last_ctx_of(QPN);
     $display(
         "MEASURED: timer return after leaving %s for %0d us: Rc %0d after the cut, %0d after %0d us",
@@ -111,12 +116,14 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
   endfunction
 
   // Interface specification, section Create, destroy and class modes: a timer armed at the
-  // return acts within its interval plus the lateness bound, and then every interval while
-  // it stays armed
+  // return acts within the largest interval the class held since the deadline was set, plus
+  // the lateness bound, and then every interval while it stays armed. K = T throughout.
   function void check_return(int unsigned qpn, longint unsigned left_at, longint unsigned back_at,
-                             int unsigned k_us, int unsigned t_us);
-    longint unsigned k_limit = (k_us + RETURN_LATE_US) * US;
-    longint unsigned t_limit = (t_us + RETURN_LATE_US) * US;
+                             int unsigned timer_us, int unsigned away_timer_us);
+    longint unsigned k_limit = (timer_us + RETURN_LATE_US) * US;
+    longint unsigned t_limit = k_limit;
+    longint unsigned away_limit = (away_timer_us + RETURN_LATE_US) * US;
+    longint unsigned first_limit = away_limit > k_limit ? away_limit : k_limit;
     longint unsigned last_decay = back_at, last_increase = back_at;
     bit k_running = 1'b1, t_running = 1'b1;
     int unsigned decays = 0, increases = 0, away_records = 0;
@@ -134,28 +141,28 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
       if (at <= back_at) continue;
       if (r.op.alpha_decay) begin
         if (k_running && at - last_decay > worst_decay) worst_decay = at - last_decay;
-        if (k_running && at - last_decay > k_limit)
+        if (k_running && at - last_decay > (decays == 0 ? first_limit : k_limit))
           st.error($sformatf(
                    "decay at cycle %0d, %0d cycles after the %s at cycle %0d (limit %0d)",
                    at,
                    at - last_decay,
                    decays == 0 ? "return" : "last decay",
                    last_decay,
-                   k_limit
+                   decays == 0 ? first_limit : k_limit
                    ));
         decays++;
         last_decay = at;
       end
       if (r.op.inc_timer) begin
         if (t_running && at - last_increase > worst_increase) worst_increase = at - last_increase;
-        if (t_running && at - last_increase > t_limit)
+        if (t_running && at - last_increase > (increases == 0 ? first_limit : t_limit))
           st.error($sformatf(
                    "timer increase at cycle %0d, %0d cycles after the %s at cycle %0d (limit %0d)",
                    at,
                    at - last_increase,
                    increases == 0 ? "return" : "last increase",
                    last_increase,
-                   t_limit
+                   increases == 0 ? first_limit : t_limit
                    ));
         increases++;
         last_increase = at;
@@ -165,14 +172,14 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
     end
 
     // Timers that never fired again
-    if (k_running && vif.cycle - last_decay > k_limit)
+    if (k_running && vif.cycle - last_decay > (decays == 0 ? first_limit : k_limit))
       st.error($sformatf(
                "no decay from cycle %0d to the end at %0d (%0d after the return)",
                last_decay,
                vif.cycle,
                decays
                ));
-    if (t_running && vif.cycle - last_increase > t_limit)
+    if (t_running && vif.cycle - last_increase > (increases == 0 ? first_limit : t_limit))
       st.error($sformatf(
                "no timer increase from cycle %0d to the end at %0d (%0d after the return)",
                last_increase,
@@ -180,15 +187,16 @@ class vg_rp_return_tests extends vg_rp_overload_tests;
                increases
                ));
     $display(
-        "MEASURED: timer return: %0d records while away, after the return %0d decays and %0d timer increases, longest gaps %0d and %0d cycles (limits %0d and %0d)",
-        away_records, decays, increases, worst_decay, worst_increase, k_limit, t_limit);
+        "MEASURED: timer return: %0d records while away, after the return %0d decays and %0d timer increases, longest gaps %0d and %0d cycles (limits %0d, and %0d from the return)",
+        away_records, decays, increases, worst_decay, worst_increase, k_limit, first_limit);
+
     // Timers keep running while the class is away
-    if (away_records < (back_at - left_at) / k_limit)
+    if (away_records < (back_at - left_at) / away_limit)
       st.error($sformatf(
                "%0d timer records in the %0d cycles away, expected one at least every %0d cycles",
                away_records,
                back_at - left_at,
-               k_limit
+               away_limit
                ));
     if (decays == 0) st.error("no decay after the return");
     if (increases == 0) st.error("no timer increase after the return");
