@@ -226,33 +226,33 @@ TESTS = [
     Test("top_tx_turns_unlimited_5",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=5", "+no_drain"], seed=171,
          known_issue="QPs of one class must take turns: 5 QPs of an unlimited class, always "
-         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of 2,996 runs of 5 "
-         "grants miss a QP", **TB),
+         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of "
+         "2,996 runs of 5 grants miss a QP", **TB),
     Test("top_tx_turns_unlimited_8",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=8", "+no_drain"], seed=172,
          known_issue="QPs of one class must take turns: 8 QPs of an unlimited class, always "
-         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 of 2,993 runs of 8 "
-         "grants miss a QP", **TB),
+         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 "
+         "of 2,993 runs of 8 grants miss a QP", **TB),
     Test("top_tx_turns_unlimited_16",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=16", "+no_drain"], seed=173,
          known_issue="QPs of one class must take turns: 16 QPs of an unlimited class, always "
-         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
-         "grants miss a QP", **TB),
+         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of "
+         "2,985 runs of 16 grants miss a QP", **TB),
     Test("top_tx_turns_static_5",
          plusargs=["+test=tx_turns", "+mode=static", "+qps=5", "+no_drain"], seed=174,
-         known_issue="QPs of one class must take turns: 5 QPs of a static class at 400 Gb/s, always "
-         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of 2,996 runs of 5 "
-         "grants miss a QP", **TB),
+         known_issue="QPs of one class must take turns: 5 QPs of a static class at 400 Gb/s, "
+         "always eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 "
+         "of 2,996 runs of 5 grants miss a QP", **TB),
     Test("top_tx_turns_static_8",
          plusargs=["+test=tx_turns", "+mode=static", "+qps=8", "+no_drain"], seed=175,
-         known_issue="QPs of one class must take turns: 8 QPs of a static class at 400 Gb/s, always "
-         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 of 2,993 runs of 8 "
-         "grants miss a QP", **TB),
+         known_issue="QPs of one class must take turns: 8 QPs of a static class at 400 Gb/s, "
+         "always eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, "
+         "and 2,993 of 2,993 runs of 8 grants miss a QP", **TB),
     Test("top_tx_turns_static_16",
          plusargs=["+test=tx_turns", "+mode=static", "+qps=16", "+no_drain"], seed=176,
-         known_issue="QPs of one class must take turns: 16 QPs of a static class at 400 Gb/s, always "
-         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
-         "grants miss a QP", **TB),
+         known_issue="QPs of one class must take turns: 16 QPs of a static class at 400 Gb/s, "
+         "always eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and "
+         "2,985 of 2,985 runs of 16 grants miss a QP", **TB),
     Test("top_tx_turns_unlimited_32",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=32", "+no_drain"], seed=185,
          known_issue="QPs of one class must take turns: 32 QPs of an unlimited class, always "
@@ -287,7 +287,6 @@ TESTS = [
          "with RP on act within K or T plus the lateness bound: after 6 us with RP disabled "
          "the QP's timer record shows both timers disarmed, and in 400 us after the return "
          "there is no decay or increase and Rc stays at 9,600,000", **TB),
-
     Test("top_rp_timer_return_mode_long", plusargs=["+test=rp_timer_return", "+leave=mode",
                                                      "+away_us=30"],
          post=[RP_CHECK], seed=184, **TB),
@@ -301,7 +300,6 @@ TESTS = [
          "applies to every grant presented from six cycles after its report: 7,242 of 45,015 "
          "grants carry an older report's length, 51 and 55 in the static QPs 0 and 2, 3,600 and "
          "3,536 in the unlimited QPs 1 and 3, up to 23 cycles after the QP's last report", **TB),
-
     Test("top_tx_head_lengths_random_2", plusargs=["+test=tx_head_lengths_random"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=183, known_issue="as with the first "
          "seed: 7,187 of 45,017 grants carry an older report's length, 64 and 50 in the static "
