@@ -461,15 +461,19 @@ and what none of them measures yet.
        ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
        ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``,
        ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, ``top_tx_alt_class_late``,
-       ``top_tx_static_lone_pause``
+       ``top_tx_static_lone_pause``, ``top_tx_fast_slow_spread``
      - windows beyond the few hundred microseconds that each test measures, a QP in a class
        loaded to one grant per cycle (``top_tx_fast_slow`` reaches about 0.9), and head
        lengths charged above 4,194 bytes (``adj`` down to -16,383)
    * - CNP to the pacer within 32 cycles
      - ``top_tx_cnp_effect`` (one QP at 10 Gb/s), ``top_tx_cnp_effect_loaded`` (QPs of a
-       loaded class and a lone QP at 400 Gb/s)
+       loaded class and a lone QP at 400 Gb/s), ``top_tx_cnp_effect_busy`` and ``_random`` (a
+       lone QP at 400 Gb/s while 8,191 QPs take a CNP each per 50 us and a completion comes
+       every cycle)
      - a CNP to a QP whose class is not in DCQCN mode, where the specification promises
-       nothing, and a CNP while other events wait, which the specification leaves out
+       nothing, loads with the CNP event FIFO half full or with byte events in most cycles,
+       and a probe beside backlogged classes, whose grants the round robin delays too much
+       for the spacing to show the interval
 
 ``check_tx.py`` takes the window rate of section Window rate of the interface specification
 over every placement of a 100 us window between the test's first and last measured cycle.
@@ -1082,6 +1086,94 @@ issues), so those tests count it as a figure and run every other check, and the 
        heaviest class, and a count of cycles without a grant while an unpaused class is
        backlogged
      - known issue: service and byte share bounds met, 71 idle cycles, longest run 23
+
+Turns, spread departures, class returns and CNP latency under load
+------------------------------------------------------------------
+
+These tests live in ``dv/tb/vg_tx_turn_tests.svh`` and ``dv/tb/vg_rp_return_tests.svh``. The
+turn tests need no post-step, because every QP in them is eligible in every cycle. An
+unlimited QP is eligible at once, and a static QP at 400 Gb/s that is granted one cycle in N
+keeps its departure far behind the timebase. Each report keeps the length, so nothing holds a
+QP either. Turns then leave no slack, and every run of N consecutive grants of the class must
+hold each of the N QPs exactly once. The same check passes with four QPs.
+
+The timer return tests check section Create, destroy and class modes of the interface
+specification. The wheel carries one QP, so a timer's trace record comes within 4 us plus 30
+cycles of its deadline, and we allow K (or T) plus 5 us from the commit that brings the class
+back, and between successive decays or increases while the timer stays armed. The trace
+replay follows the same rule. Out of DCQCN mode a timer event re-arms its passed deadlines and
+changes nothing else, and a byte event changes nothing.
+
+The CNP latency test measures as ``top_tx_cnp_effect_loaded`` does, on a lone probe QP at
+400 Gb/s with 1,122-byte packets (a grant about every 7.5 cycles) and allowance 0. A grant
+whose spacing to the next is short of its length times the new interval was placed with the
+old one. The latency lies between the latest such grant and the first grant at the new
+spacing, so the resolution is one probe gap. B stays at its reset value, so the completions
+bring almost no byte events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``top_tx_turns_unlimited_5``, ``_8``, ``_16``
+     - 5, 8 or 16 QPs of one unlimited class (QPNs 13, 80, 147 and on by 67), each always
+       backlogged with 162-byte packets, the next head reported in the cycle after each
+       grant, ``gnt_ready_i`` high, 3,000 cycles measured after 1,000
+     - known issues: four QPs get 712, 607 or 385 grants and the others 150, 142 or 121,
+       and 2,247 of 2,996, all 2,993 and all 2,985 runs of N grants miss a QP
+   * - ``top_tx_turns_static_5``, ``_8``, ``_16``, ``top_tx_turns_dcqcn_8``
+     - the same in a static class at 400 Gb/s, and 8 QPs in a DCQCN class with RP off and
+       every Rc at 400 Gb/s
+     - known issues: the same figures as unlimited
+   * - ``top_tx_turns_unlimited_32``, ``top_tx_turns_static_64``
+     - 32 QPs of the unlimited class and 64 of the static class
+     - known issues: 84 to 158 and 45 to 64 grants per QP, and every run of N grants misses
+       a QP
+   * - ``top_tx_fast_slow_spread``
+     - one DCQCN class with K = T = 4,095 us and B = 2^26 - 1, one QP at 300 Gb/s and 81 at
+       1 Gb/s, 162-byte packets, the fast QP backlogged first and then one slow QP every
+       5 cycles, every 100 us window over 140,000 cycles
+     - known issue: the fast QP gets 130.2 to 130.7 Gb/s, 56.6% low, and the slow QPs are
+       within 0.006%
+   * - ``top_tx_head_lengths_random``, ``_2``
+     - proof configuration, QPs 0 to 3 each alone in classes 0 to 3 (0 and 2 static at
+       40 Gb/s, 1 and 3 unlimited), random lengths of 162 to 1,598 bytes, true reports 0 to
+       20 cycles after each grant, ``gnt_ready_i`` high three cycles in four, 60,000 cycles,
+       with the new-length rule on every grant
+     - known issues: 7,242 of 45,015 and 7,187 of 45,017 grants carry an older report's
+       length, 51 to 64 in each static QP and 3,515 to 3,600 in each unlimited one
+   * - ``top_rp_timer_return_mode``, ``top_rp_timer_return_rp_en``,
+       ``top_rp_timer_return_mode_long``
+     - K = T = 4 us, one QP at 12,800,000 with alpha 0.5 cut by a CNP to 9,600,000, then its
+       class is committed to static mode (or ``rp_en`` = 0) and back to DCQCN with RP on
+       6 us later (30 us in the third test), followed by 400 us without a CNP. Away for
+       30 us, the QP must have a timer record at least every K plus 5 us.
+     - passes: the QP's timer events while away (one, or seven in 30 us) re-arm both timers,
+       and in the 400 us after the return come 100 decays and 30 timer increases, at most
+       1,332 cycles apart, which bring Rc back to 12,800,000
+   * - ``top_rp_timer_return_mode_slow_away``
+     - as the third, with K = T = 20 us while away, so the first decay and increase after
+       the return may come up to 25 us after it
+     - passes: two timer records while away, the first decay and increase 4,395 cycles
+       after the return, then every 4 us (97 decays and 30 increases)
+   * - ``top_tx_cnp_effect_busy``
+     - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
+       new random order every round, evenly spaced, so the gaps run from 0 to 100 us and the
+       55 us timers fire on the longer ones. A completion is presented in every cycle. 300
+       CNPs go to the probe in class 1, each followed by a context write back to 400 Gb/s.
+       At least half the trials must show a grant at the old spacing after the CNP.
+     - passes: in 91,263 cycles of trials 44,905 load CNPs and all 300 probe CNPs applied,
+       18,896 timer records and 91,263 completions. The latest grant at the old spacing came
+       8 to 15 cycles after the CNP in 189 trials and 16 to 19 in 111, and the first at the
+       new spacing 16 to 23 cycles after it in 113 trials and 24 to 30 in 187
+   * - ``top_tx_cnp_effect_busy_random``
+     - the same with each load CNP at a uniform random time of its round, so CNPs bunch up
+       at ``rx_i`` now and then
+     - passes: latest grant at the old spacing 8 to 15 cycles after the CNP in 182 trials and
+       16 to 20 in 118, first at the new spacing 16 to 23 cycles after it in 101 trials and
+       24 to 31 in 199
 
 Soak test
 ---------

@@ -24,12 +24,12 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // +qps=N QPs of class 0, unlimited or static at 400 Gb/s (+mode=static), always backlogged
-  // with 162-byte packets. In both modes every QP is eligible in every cycle, because an
-  // unlimited QP is eligible at once and a static QP at 400 Gb/s granted one cycle in N keeps
-  // its departure far behind the timebase. The reports keep the length, so nothing holds a
-  // QP either. Turns therefore leave no slack: every run of N consecutive grants must hold
-  // every QP exactly once.
+  // +qps=N QPs of class 0, unlimited, static at 400 Gb/s (+mode=static) or DCQCN with every Rc
+  // at 400 Gb/s and RP off (+mode=dcqcn), always backlogged with 162-byte packets. In every
+  // mode each QP is eligible in every cycle, because an unlimited QP is eligible at once and
+  // a paced QP at 400 Gb/s granted one cycle in N keeps its departure far behind the timebase.
+  // The reports keep the length, so nothing holds a QP either. Turns therefore leave no slack,
+  // and every run of N consecutive grants must hold each QP once.
   task automatic test_turns();
     localparam int unsigned SETTLE = 1_000;
     localparam int unsigned SPAN = 3_000;
@@ -44,11 +44,13 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     if (mode_name == "static") begin
       class_ctrl(0, vg_pkg::MODE_STATIC);
       env.write_shadow(regs.class_addr(0, regs.STATIC_RATE), 400 * GBPS);
-    end else class_ctrl(0, vg_pkg::MODE_UNLIMITED);
+    end else if (mode_name == "dcqcn") class_ctrl(0, vg_pkg::MODE_DCQCN, 1'b0);
+    else class_ctrl(0, vg_pkg::MODE_UNLIMITED);
     env.commit_expect(vg_pkg::ST_OK);
     for (int i = 0; i < count; i++) begin
       env.create(13 + 67 * i, 0);
       qpns.push_back(13 + 67 * i);
+      if (mode_name == "dcqcn") set_rate(13 + 67 * i, 400 * GBPS);
     end
     env.wait_cycles(200);
     foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64});
@@ -61,13 +63,15 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
 
   function void check_turns(string label, int unsigned qpns[$], longint unsigned first,
                             longint unsigned last);
-    int unsigned order [$];
+    int unsigned order[$];
+    longint unsigned order_cycle[$];
     int unsigned grants[int];
     int unsigned bad = 0, low = 0, high = 0;
     foreach (qpns[i]) grants[qpns[i]] = 0;
     foreach (env.tp.grant_log[g])
     if (env.tp.grant_log[g].cycle >= first && env.tp.grant_log[g].cycle < last) begin
       order.push_back(env.tp.grant_log[g].qpn);
+      order_cycle.push_back(env.tp.grant_log[g].cycle);
       if (grants.exists(env.tp.grant_log[g].qpn)) grants[env.tp.grant_log[g].qpn]++;
     end
 
@@ -79,11 +83,10 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
         bad++;
         if (bad <= 5)
           st.error($sformatf(
-                   "%s: the %0d grants from grant %0d of the span (cycle %0d on) hold only %0d QPs",
+                   "%s: the %0d grants from cycle %0d hold only %0d QPs",
                    label,
                    qpns.size(),
-                   i,
-                   first,
+                   order_cycle[i],
                    seen.size()
                    ));
       end
@@ -144,7 +147,6 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
   // each grant, and gnt_ready_i high three cycles in four
   task automatic test_head_lengths_random();
     localparam int unsigned RUN = 60_000;
-    int unsigned qpns[$];
 
     contract_up(0);
     env.tp.report_delay_spread = 20;
@@ -175,7 +177,8 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
   // between two CNPs of a QP runs from 0 to 100 us and the 55 us timers fire for the longer
   // ones. A completion is presented in every cycle. The probe QP is alone in class 1 at
   // 400 Gb/s with 1,122-byte packets and allowance 0, so the spacing after each of its grants
-  // shows whether the grant was placed with the old or the new interval.
+  // shows whether the grant was placed with the old or the new interval. With +random_times
+  // the CNPs of a round come at random times, so they bunch up at rx_i now and then.
   bit load_stop;
   longint unsigned load_cnps;
 
@@ -361,6 +364,14 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     if (late > 5) st.error($sformatf("%0d further late grants", late - 5));
     if (timer_records == 0) st.error("no timer event fired during the trials");
     if (trials < TRIALS / 2) st.error($sformatf("only %0d of %0d trials measured", trials, TRIALS));
+
+    // A trial without a grant at the old spacing after the CNP bounds nothing from below
+    if (histogram_old.exists(-1) && histogram_old[-1] > trials / 2)
+      st.error($sformatf(
+               "%0d of %0d trials had no grant at the old spacing after the CNP, so the probe's grants do not show the latency",
+               histogram_old[-1],
+               trials
+               ));
   endtask
 
   function longint unsigned total_completions();
@@ -369,15 +380,24 @@ class vg_tx_turn_tests extends vg_tx_contract_tests;
     return n;
   endfunction
 
-  // One CNP per QP per round, each round in a new random order
+  // One CNP per QP per round, each round in a new random order. The rx model queues CNPs that
+  // fall due together and drives one per cycle.
   task automatic cnp_load(int unsigned count, int unsigned round);
     int unsigned order[$];
+    int unsigned offset[$];
+    bit random_times = $test$plusargs("random_times");
     for (int unsigned q = 0; q < count; q++) order.push_back(q);
     while (!load_stop) begin
       longint unsigned start = vif.cycle;
       order.shuffle();
+
+      // Evenly spaced, or each at a uniform random time of the round (+random_times)
+      offset.delete();
+      for (int unsigned i = 0; i < count; i++)
+      offset.push_back(random_times ? $urandom_range(round - 1, 0) : i * round / count);
+      offset.sort();
       foreach (order[i]) begin
-        longint unsigned due = start + longint'(i) * round / count;
+        longint unsigned due = start + offset[i];
         while (vif.cycle < due) @(posedge vif.clk);
         if (load_stop) break;
 
