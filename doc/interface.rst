@@ -232,7 +232,8 @@ exceptions, where ``gnt_valid_o`` falls without a transfer (a withdrawal):
   and is presented again when the class is released and chosen;
 * the grant's QP is destroyed.
 
-A withdrawn grant did not happen: nothing is charged for it. The transport may hold
+No grant is presented in the cycle of a withdrawal, and a new grant can be presented from
+the next cycle. A withdrawn grant did not happen: nothing is charged for it. The transport may hold
 ``gnt_ready_i`` low for any number of cycles.
 
 The port does not stay idle for long while a QP has been waiting. A QP of a DCQCN or static
@@ -379,8 +380,8 @@ the previous cycle (the fill-in set).
 * Otherwise the fill-in class is the first class of the fill-in set, in the visiting order
   below, whose deficit one visit turns positive. The selected class is left out of the set
   unless its deficit is zero or below. The fill-in class's head is presented if it has one in
-  cycle *t* and was not paused in cycle *t*-1. When no class of the set qualifies, there is
-  no fill-in.
+  cycle *t* and was not paused in cycle *t*-1. When no class of the set qualifies, or when
+  a grant left unaccepted in cycle *t*-1 is withdrawn in cycle *t*, there is no fill-in.
 * If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
   held for cycle *t*+1, except that a class with no head loses its deficit. A fill-in grant
   that waits makes its class the selected class, credited as below but not charged.
@@ -414,7 +415,7 @@ ready in the previous cycle, and while it waits it is presented at most every ot
 by a commit is used from the second clock edge after the active set switches.
 
 Because the fill-in set is one cycle old, a grant is presented in every cycle *t* without a
-CNP request in which some class shows a head in cycles *t*-1 and *t* with its pause bit low
+CNP request or a withdrawal in which some class shows a head in cycles *t*-1 and *t* with its pause bit low
 in cycle *t*-1 and a deficit that one visit turns positive, as long as no class that showed
 a head in cycle *t*-1 has lost it in cycle *t*. A cycle can still pass without a grant when
 the only heads are new in cycle *t*, when the fill-in class is the class granted in cycle

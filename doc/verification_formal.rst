@@ -117,7 +117,8 @@ Proofs
      - no QP gets two requests closer than N
    * - ``txarb_rules``, ``txarb_prove``
      - ``vg_txarb``
-     - no grant to a paused class or without a head, CNP before grants
+     - no grant to a paused class or without a head, CNP before grants, and no grant in the
+       cycle a waiting grant is withdrawn
    * - ``twheel_events``, ``twheel_timely``
      - ``vg_twheel``
      - every armed node gives exactly one event, never early, at most 4 us late

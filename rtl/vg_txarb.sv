@@ -107,7 +107,10 @@ module vg_txarb
   assign sel_offer = sel_ready && (sel_onehot_q & head_valid_i & ~pause_q) != '0;
   assign fill_offer = fill_found && (fill_onehot & head_valid_i & ~pause_q) != '0;
 
-  assign grant_valid = (sel_offer || fill_offer) && !cnp_go;
+  // A grant that waited is held by the selected class. When that class cannot show it again
+  // (paused, or its QP flushed), the cycle stays empty, since a fill-in here would replace
+  // the withdrawn grant under a transport that already took its payload.
+  assign grant_valid = (sel_offer || (fill_offer && !grant_wait_q)) && !cnp_go;
   assign take = grant_valid && gnt_ready_i;
   assign grant_head = sel_offer ? sel_head : fill_head;
   assign grant_tc = sel_offer ? sel_q : fill_tc;
@@ -554,15 +557,16 @@ module vg_txarb
     else $error("vg_txarb: QPN field too narrow for the configuration");
   end
 
+  // The class of a waiting grant stays selected, so sel_q names it in the next cycle
   property p_grant_held;
-    @(posedge clk_i) disable iff (!rst_ni)
-      gnt_valid_o && !gnt_ready_i
-      |=> !head_valid_i[sel_q] || pause_q[sel_q] || (gnt_valid_o && $stable(
+    @(posedge clk_i) disable iff (!rst_ni) gnt_valid_o && !gnt_ready_i |=> sel_q == $past(
+        gnt_o.tc
+    ) && (gnt_valid_o ? $stable(
         gnt_o
-    ));
+    ) : !head_valid_i[sel_q] || pause_q[sel_q]);
   endproperty
   assert property (p_grant_held)
-  else $error("vg_txarb: presented grant dropped without a pause or flush");
+  else $error("vg_txarb: presented grant changed, or dropped without a pause or flush");
 
   property p_one_port;
     @(posedge clk_i) disable iff (!rst_ni) !(gnt_valid_o && cnp_valid_o);

@@ -49,6 +49,15 @@ and has a deficit above zero. If it does not, the fill-in class's head is presen
 when it has one and is not paused. ``take_o`` is the grant handshake and ``take_tc_o`` is the
 class of the presented grant.
 
+A grant that waited (``grant_wait_q``) always belongs to the selected class, because the
+hold keeps it selected. If that class is paused or has lost its head in the next cycle, the
+grant is withdrawn and we present nothing, not even a fill-in. A transport may already have
+taken the withdrawn payload, and another class's grant in the same cycle would then be
+accepted under the old grant's QP. For example, with QP 1 of class 1 waiting and class 3
+backlogged, a pause of class 1 leaves ``gnt_valid_o`` low for one cycle, and class 3 is
+granted from the cycle after. A destroy always shows up as a lost head, because the pacer
+clears a flushed head register and can load the class's next QP only at the following edge.
+
 At the clock edge the selection and deficits move on:
 
 * a grant of the selected class was presented and not taken: everything is held, except

@@ -109,9 +109,14 @@ module fv_txarb
   logic grant_due;
   logic fill_due;
   logic held_due;
+  logic withdrawal;
 
   assign cnp_due = cnp_valid_i && !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
   assign held_due = grant_wait_q && head_valid_i[grant_tc_q] && !pause_q[grant_tc_q];
+
+  // A waiting grant whose class is paused or has lost its head is withdrawn
+  assign withdrawal = grant_wait_q && !held_due;
+
   // A fill-in that spent its class's deficit leaves the cycle after it empty when no class of
   // the fill-in set reaches a positive deficit with one visit
   assign grant_due = !cnp_valid_o && (head_valid_i != '0) && (head_valid_i == head_valid_q) &&
@@ -119,8 +124,8 @@ module fv_txarb
                      !(dut.sel_valid_q && !dut.sel_ready && dut.fill_candidates == '0);
 
   // Some class shows an unpaused head in this cycle and the last, and one visit turns its
-  // deficit positive, while no head was withdrawn
-  assign fill_due = !cnp_valid_o &&
+  // deficit positive, while no class lost its head and no grant is withdrawn
+  assign fill_due = !cnp_valid_o && !withdrawal &&
                     (head_valid_i & head_valid_q & ~pause_q & dut.one_visit) != '0 &&
                     (head_valid_q & ~head_valid_i) == '0;
 
@@ -139,6 +144,7 @@ module fv_txarb
       take_is_transfer : assert (take == (gnt_valid_o && gnt_ready_i));
       take_class : assert (!take || take_tc == gnt_o.tc);
       grant_held : assert (!held_due || cnp_valid_o || (gnt_valid_o && gnt_o.tc == grant_tc_q));
+      grant_withdrawn : assert (!withdrawal || !gnt_valid_o);
     end
     if (rst_ni && up_cycles == 2'd3) begin
       no_idle_cycle : assert (!grant_due || gnt_valid_o);

@@ -32,6 +32,7 @@ module vg_txarb_sva
   logic [TC_W-1:0] grant_tc_q;
   logic [NUM_TC-1:0] head_valid_q;
   logic cnp_due;
+  logic withdrawal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) up_cycles <= '0;
@@ -48,6 +49,7 @@ module vg_txarb_sva
   end
 
   assign cnp_due = cnp_valid_i && !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
+  assign withdrawal = grant_wait_q && (!head_valid_i[grant_tc_q] || pause_q[grant_tc_q]);
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -86,6 +88,10 @@ module vg_txarb_sva
                    cnp_valid_o || (gnt_valid_o && gnt_o.tc == grant_tc_q))
   else $error("vg_txarb_sva: waiting grant dropped");
 
+  grant_withdrawn :
+  assert property (withdrawal |-> !gnt_valid_o)
+  else $error("vg_txarb_sva: withdrawn grant replaced by another");
+
   no_idle_cycle :
   assert property (up_cycles == 2'd3 && !cnp_valid_o && head_valid_i != '0 &&
                    head_valid_i == head_valid_q && (head_valid_i & (pause_q | pause_qq)) == '0 &&
@@ -93,7 +99,7 @@ module vg_txarb_sva
   else $error("vg_txarb_sva: no grant although a class is eligible");
 
   no_idle_fill :
-  assert property (up_cycles == 2'd3 && !cnp_valid_o &&
+  assert property (up_cycles == 2'd3 && !cnp_valid_o && !withdrawal &&
                    (head_valid_i & head_valid_q & ~pause_q & one_visit) != '0 &&
                    (head_valid_q & ~head_valid_i) == '0 |-> gnt_valid_o)
   else $error("vg_txarb_sva: no fill-in grant although a class kept an unpaused head");
