@@ -1416,3 +1416,41 @@ grant in the few cycles between ``CMD_BUSY`` falling at a destroy and the testbe
 it is let through by the transport's monitor. Under traffic only the seven port counts of a
 snapshot are bounded. The CNP queue never fills, timers are never late at this load, and
 neither ``B_BYTES`` nor ``N_NS`` changes during a run.
+
+Port rules under pause, destroy and commit
+------------------------------------------
+
+These tests hold the ports to rules that change hands at a pause, a destroy or a commit. Each
+keeps its own watch over the whole run, so the rule is checked in every cycle or at every
+grant or request and not only at the instance that the stimulus sets up. They live in
+``dv/tb/vg_tx_port_rule_tests.svh``.
+
+The grant watch of ``top_tx_grant_withdraw`` is stricter than the transport's. Once a grant
+has been presented and not taken, the next cycle must show either the same payload or
+``gnt_valid_o`` low, whatever the reason, because section Grants lets a pause or a destroy
+withdraw a grant but never replace it. A grant presented in cycle *t* must also belong to a
+class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_grant_withdraw``
+     - Proof size. Classes 1 and 3 unlimited, QP 1 (300-byte packets) in class 1 and QP 3
+       (400 bytes) in class 3, both backlogged. With ``gnt_ready_i`` low the class of the
+       grant on show is paused and released, 24 times. QP 2 (350 bytes) then joins class 1,
+       and the QP on show is destroyed while held and created again, 12 times.
+     - The grant watch in every cycle, at least one withdrawal by a pause and one by a
+       destroy, and at least one destroy with another QP of the class backlogged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the current RTL
+   * - ``top_tx_grant_withdraw``
+     - known issue: all 36 withdrawals (24 pauses, 12 destroys, 8 of them beside a backlogged
+       QP of the same class) show the other class's grant with ``gnt_valid_o`` high in the
+       cycle where the held grant should fall

@@ -220,4 +220,10 @@ TESTS = [
          post=[TX_CHECK], seed=151, known_issue="17,086 of 87,258 grants, all in the eight "
          "80 Gb/s QPs, are first shown 6 to 50 cycles after a report of another length and "
          "carry an earlier report's length", **TB),
+
+    # Withdrawn grants
+    Test("top_tx_grant_withdraw", plusargs=["+test=tx_grant_withdraw"], defines=["VG_TB_PROOF"],
+         seed=171, known_issue="a held grant whose class is paused or whose QP is destroyed is "
+         "replaced in the next cycle by another class's grant with gnt_valid_o high instead of "
+         "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
 ]

@@ -76,6 +76,7 @@ module tb_top;
   vg_tx_contract_tests tx_tests;
   vg_rp_overload_tests rp_tests;
   vg_cov_tests cov_tests;
+  vg_tx_port_rule_tests port_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -173,6 +174,10 @@ module tb_top;
     if (!handled) begin
       cov_tests = new(env);
       cov_tests.run_cov(name, handled);
+    end
+    if (!handled) begin
+      port_tests = new(env);
+      port_tests.run_port(name, handled);
     end
     if (!handled) tests.run(name);
     finish();

@@ -23,4 +23,5 @@ package vg_tb_pkg;
   `include "vg_rp_overload_tests.svh"
   `include "vg_soak_tests.svh"
   `include "vg_cov_tests.svh"
+  `include "vg_tx_port_rule_tests.svh"
 endpackage
