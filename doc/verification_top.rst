@@ -1431,6 +1431,12 @@ has been presented and not taken, the next cycle must show either the same paylo
 withdraw a grant but never replace it. A grant presented in cycle *t* must also belong to a
 class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration requires.
 
+The notification-point tests watch each CNP request at its first presentation. Its ``tc``
+must be the ``CNP_CLASS`` in force (either value while a commit runs), and its QP must not
+have been destroyed before that cycle, because section Notification point lets only a request
+already presented outlive a destroy. A destroy counts as done at the first ``CMD_STATUS`` read
+that saw it done, which is a few cycles late and so lenient.
+
 .. list-table::
    :header-rows: 1
 
@@ -1444,6 +1450,28 @@ class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration r
        and the QP on show is destroyed while held and created again, 12 times.
      - The grant watch in every cycle, at least one withdrawal by a pause and one by a
        destroy, and at least one destroy with another QP of the class backlogged.
+   * - ``top_tx_np_destroy_queued``
+     - Proof size, class 0 in DCQCN mode with ``N_NS`` of 1,000. With ``cnp_ready_i`` low, QPs
+       0 and 1 are marked, QP 0 is destroyed and ``cnp_ready_i`` rises. Three rounds, with QP
+       0 marked first, behind QP 1, and alone. QP 0 is created again after each.
+     - The request watch, no request of QP 0 accepted after its destroy, exactly one of QP 1,
+       ``CNP_SENT`` equal to the requests taken and ``CNP_DROPPED`` zero.
+   * - ``top_tx_np_class_change``
+     - Proof size. With ``cnp_ready_i`` low, QPs 0 and 1 of class 0 are marked under
+       ``CNP_CLASS`` 7, a commit sets it to 2, class 7 is paused and ``cnp_ready_i`` rises.
+       The pause is lifted 300 cycles later. A second round goes from 2 to 7 with class 2
+       paused.
+     - The request watch, both requests taken within 300 cycles while only the old class is
+       paused, and ``CNP_SENT`` of every class equal to the requests taken in it.
+   * - ``top_tx_np_depth_builder``, ``_pause``, ``_cap``
+     - Full size, class 0 with ``N_NS`` of 1,000 and 72 QPs, each marked once, one per cycle,
+       while the head of the CNP queue is held back by ``cnp_ready_i`` low, by a pause of the
+       CNP class, or by the rate cap (one token per 65,535 cycles, the last one spent on
+       another QP first). The hold is then lifted (``+np_hold=builder``, ``pause`` or
+       ``cap``).
+     - At most 64 requests (``np_queue_depth``) sent after the release, every mark either
+       sent or counted in ``CNP_DROPPED``, ``CNP_QUEUE_FULL`` set and ``CNP_SENT`` equal to
+       the requests taken.
 
 .. list-table::
    :header-rows: 1
@@ -1454,3 +1482,17 @@ class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration r
      - known issue: all 36 withdrawals (24 pauses, 12 destroys, 8 of them beside a backlogged
        QP of the same class) show the other class's grant with ``gnt_valid_o`` high in the
        cycle where the held grant should fall
+   * - ``top_tx_np_destroy_queued``
+     - known issue: a request of QP 0 that was never presented before the destroy is
+       presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of
+       the queue (first and third rounds). Behind QP 1's request it is dropped.
+   * - ``top_tx_np_class_change``
+     - known issue: in both rounds the first request keeps the old class, waits out the old
+       class's pause with the second request behind it (none taken in 300 cycles) and is
+       sent in the old class 3 cycles after the pause is lifted. The second goes out in the
+       new class.
+   * - ``top_tx_np_depth_builder``, ``_pause``
+     - known issue: 65 requests sent after the release and 7 dropped, so one more request
+       waits than the queue holds
+   * - ``top_tx_np_depth_cap``
+     - passes: 64 sent after the release and 8 dropped and counted

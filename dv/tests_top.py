@@ -226,4 +226,22 @@ TESTS = [
          seed=171, known_issue="a held grant whose class is paused or whose QP is destroyed is "
          "replaced in the next cycle by another class's grant with gnt_valid_o high instead of "
          "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
+
+    # Notification point queue and CNP class
+    Test("top_tx_np_destroy_queued", plusargs=["+test=tx_np_destroy_queued"],
+         defines=["VG_TB_PROOF"], seed=172, known_issue="a destroyed QP's request never "
+         "presented before the destroy is sent when it was at the head of the CNP queue (2 of "
+         "3 rounds), first presented 25 cycles after CMD_BUSY fell; behind another it is "
+         "dropped", **TB),
+    Test("top_tx_np_class_change", plusargs=["+test=tx_np_class_change"],
+         defines=["VG_TB_PROOF"], seed=173, known_issue="the head request first presented "
+         "after a commit of CNP_CLASS carries the old class and waits on its pause, with the "
+         "next request behind it, in both rounds (7 to 2 and 2 to 7)", **TB),
+    Test("top_tx_np_depth_builder", plusargs=["+test=tx_np_depth", "+np_hold=builder"],
+         seed=174, known_issue="with cnp_ready_i low 65 of 72 requests wait and are sent, 7 "
+         "dropped; np_queue_depth is 64", **TB),
+    Test("top_tx_np_depth_pause", plusargs=["+test=tx_np_depth", "+np_hold=pause"], seed=175,
+         known_issue="with the CNP class paused 65 of 72 requests wait and are sent, 7 "
+         "dropped; np_queue_depth is 64", **TB),
+    Test("top_tx_np_depth_cap", plusargs=["+test=tx_np_depth", "+np_hold=cap"], seed=176, **TB),
 ]

@@ -275,6 +275,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   task automatic test_np_destroy_queued();
     int unsigned qpns[$];
     int unsigned order[3][$] = '{'{0, 1}, '{1, 0}, '{0}};
+    string marked;
     logic [63:0] sent, dropped;
 
     bring_up();
@@ -290,8 +291,10 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       env.pb.hold = 1'b1;
       env.wait_cycles(400);
       from = vif.cycle;
+      marked = "";
       foreach (order[r][i]) begin
         mark_now(order[r][i]);
+        marked = {marked, i == 0 ? "" : " then ", $sformatf("%0d", order[r][i])};
         env.wait_cycles(4);
       end
       env.wait_cycles(40);
@@ -299,8 +302,9 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       env.wait_cycles(20);
       env.pb.hold = 1'b0;
       env.wait_cycles(300);
-      $display("MEASURED: round %0d, marks for QPs %p, QP 0 destroyed: %0d requests for QP 0 and %0d for QP 1 accepted",
-               r, order[r], accepted_for(0, from), accepted_for(1, from));
+      $display(
+          "MEASURED: round %0d, marks for QP %s, QP 0 destroyed: %0d requests for QP 0 and %0d for QP 1 accepted",
+          r, marked, accepted_for(0, from), accepted_for(1, from));
       if (accepted_for(0, from) != 0)
         st.error($sformatf("round %0d: a request for destroyed QP 0 was sent", r));
       if (order[r].size() > 1 && accepted_for(1, from) != 1)
