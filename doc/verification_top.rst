@@ -1431,6 +1431,18 @@ has been presented and not taken, the next cycle must show either the same paylo
 withdraw a grant but never replace it. A grant presented in cycle *t* must also belong to a
 class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration requires.
 
+Section Commands gives no figure for a create that has nothing to wait for, so
+``top_tx_create_under_traffic`` holds it to the bound that section Destroy time gives a
+destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. On an idle block such a
+create takes about 35 cycles from its ``CMD`` write.
+
+The departure watch of ``top_tx_paced_mode_pause`` keeps a lower bound of each QP's departure
+*d* from section Pacer. Every grant must be first shown at or after the bound (one cycle of
+slack), and each grant of length L moves it to max(bound, now - ``allowance_ns``) + L x
+``ivl``, with now taken four cycles before the grant was shown and ``ivl`` 2^-14 short of
+256,000 / rate ns. A grant shown while its class may be unlimited is not checked and starts
+the bound again.
+
 The notification-point tests watch each CNP request at its first presentation. Its ``tc``
 must be the ``CNP_CLASS`` in force (either value while a commit runs), and its QP must not
 have been destroyed before that cycle, because section Notification point lets only a request
@@ -1472,6 +1484,19 @@ that saw it done, which is a few cycles late and so lenient.
      - At most 64 requests (``np_queue_depth``) sent after the release, every mark either
        sent or counted in ``CNP_DROPPED``, ``CNP_QUEUE_FULL`` set and ``CNP_SENT`` equal to
        the requests taken.
+   * - ``top_tx_create_under_traffic``
+     - Full size. Right after reset class 0 is committed to unlimited and QPs 3, 10, 17 and
+       24 are created and kept backlogged with 500-byte packets, with ``gnt_ready_i`` high
+       and a report after every grant. After ``INIT_DONE`` QP 8190 is created. The traffic
+       is stopped if the create is still busy 20,000 cycles after its ``CMD`` write.
+     - A grant in each of the 500 cycles before the create, its trace record, and
+       ``CMD_BUSY`` low within 96 cycles of that record.
+   * - ``top_tx_paced_mode_pause``
+     - Full size, timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN class
+       4 (RP off) run at 500 Mb/s with two 2,000-byte packets per round. After the first
+       grants both classes are paused, committed to unlimited and back U cycles later, and
+       released. Four rounds with U of 200, 50, 2,000 and 600.
+     - The departure watch on every grant of both QPs, at least 14 grants held to it.
 
 .. list-table::
    :header-rows: 1
@@ -1496,3 +1521,11 @@ that saw it done, which is a few cycles late and so lenient.
        waits than the queue holds
    * - ``top_tx_np_depth_cap``
      - passes: 64 sent after the release and 8 dropped and counted
+   * - ``top_tx_create_under_traffic``
+     - known issue: a grant in each of the 500 cycles before the create, trace record 12
+       cycles after the ``CMD`` write, still busy when the traffic stops 19,995 cycles after
+       it, and done 7,849 cycles later
+   * - ``top_tx_paced_mode_pause``
+     - known issue: in every round both QPs are granted in the cycle after the release, 1.45
+       to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
+       first grants of rounds 2 to 4 keep to the bound

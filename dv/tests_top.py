@@ -244,4 +244,14 @@ TESTS = [
          known_issue="with the CNP class paused 65 of 72 requests wait and are sent, 7 "
          "dropped; np_queue_depth is 64", **TB),
     Test("top_tx_np_depth_cap", plusargs=["+test=tx_np_depth", "+np_hold=cap"], seed=176, **TB),
+
+    # A create under full traffic, and paced grants across mode changes while paused
+    Test("top_tx_create_under_traffic", plusargs=["+test=tx_create_under_traffic"], seed=177,
+         known_issue="a create of QP 8190 after INIT_DONE, with a grant taken in every cycle, "
+         "is still busy 19,995 cycles after its CMD write (trace record after 12) and done "
+         "7,849 cycles after the traffic is stopped", **TB),
+    Test("top_tx_paced_mode_pause", plusargs=["+test=tx_paced_mode_pause"], seed=178,
+         known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
+         "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
+         "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
 ]

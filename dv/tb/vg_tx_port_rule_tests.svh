@@ -607,7 +607,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     foreach (unlimited_cycles[r]) begin
       longint unsigned start = vif.cycle, paused, released;
       foreach (qpns[i]) repeat (2) env.tp.add_packet(qpns[i], PACKET);
-      wait_grants(qpns, start, 1, 2000);
+      wait_grants(qpns, start, 1, 20_000);
       env.wait_cycles(100);
 
       // Pause, unlimited and back, release
@@ -647,7 +647,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       end
 
       // The QPs go idle and past their departures before the next round
-      idle_wait(8000);
+      idle_wait(12_000);
     end
 
     $display("MEASURED: %0d grants held to their departure bound, least margin %0.1f ns",
@@ -672,8 +672,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     return watch_ns_at_stamp + (real'(cycle) - real'(watch_cycle_at_stamp)) * watch_ns_per_cycle;
   endfunction
 
-  // Section Pacer: no grant of a paced class sent_held its departure d, and each grant of length L
-  // moves d to max(d, now - allowance) + L x ivl. The bound takes now four cycles sent_held the
+  // Section Pacer: no grant of a paced class before its departure d, and each grant of length L
+  // moves d to max(d, now - allowance) + L x ivl. The bound takes now four cycles before the
   // grant was first shown and ivl 2^-14 short. A grant shown while its class may be unlimited
   // is not checked and restarts the bound.
   task automatic watch_departures();
@@ -697,7 +697,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
           departures_checked++;
           if (margin < -watch_ns_per_cycle)
             st.error($sformatf(
-                     "QP %0d class %0d granted %0.1f ns sent_held its departure (shown in cycle %0d)",
+                     "QP %0d class %0d granted %0.1f ns before its departure (shown in cycle %0d)",
                      g.qpn,
                      g.tc,
                      -margin,
