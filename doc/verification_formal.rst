@@ -211,11 +211,17 @@ rate cap runs with 0 to 3 cycles per token. The timebase starts 40 ns before the
 wrap of the stamps, so the window is checked across the wrap. Two accepts of one QP must be
 at least ``n_ns`` apart in timebase nanoseconds.
 
+Outside the drain proof the harness stands in for the arbiter with a free allow bit: the
+request is shown at the port (``cnp_shown_i``) and sees the builder's ready only while the
+bit is high. ``CNP_CLASS`` is free in every cycle. A request must carry the class in force
+until its first cycle at the port, and from then on keep its QPN and that class, and stay
+presented, until it is accepted.
+
 Transmit arbiter
 ----------------
 
-Heads, pause bits, the CNP request and both readies are free. The CNP request is held until
-taken, as the notification point does. The weights are fixed at 1 to 3 so that the deficit
+Heads, pause bits, the CNP request and both readies are free. The CNP request is held from
+its first cycle at the port until taken, as the notification point does. The weights are fixed at 1 to 3 so that the deficit
 arithmetic folds into constants. The harness checks, in every cycle:
 
 * a grant's class was not paused in the previous cycle, it has a head, and the grant
@@ -224,7 +230,8 @@ arithmetic folds into constants. The harness checks, in every cycle:
 * the CNP request is presented exactly when the notification point has one, its class was
   not paused and the builder was ready in the previous cycle, and no grant waited then;
 * ``take_o`` is the grant handshake and ``take_tc_o`` its class;
-* a waiting grant stays presented while its class has a head and is not paused;
+* a waiting grant stays presented while its class has a head and is not paused, and
+  otherwise no grant is presented in that cycle;
 * a grant is presented when no CNP is, the heads did not change since the previous cycle
   and no class with a head was paused in the two previous cycles.
 

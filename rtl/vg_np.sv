@@ -29,8 +29,9 @@ module vg_np
     output logic    qpctl_ready_o,
     input  qp_ctl_t qpctl_i,
 
-    // CNP requests toward the arbiter
+    // CNP requests toward the arbiter, and the arbiter's port valid
     output logic    cnp_valid_o,
+    input  logic    cnp_shown_i,
     input  logic    cnp_ready_i,
     output cnpreq_t cnp_o,
 
@@ -494,6 +495,7 @@ module vg_np
       .queue_room_o  (queue_room),
       .queue_empty_o (queue_empty),
       .cnp_valid_o   (cnp_valid_o),
+      .cnp_shown_i   (cnp_shown_i),
       .cnp_ready_i   (cnp_ready_i),
       .cnp_addr_o    (pres_addr),
       .cnp_tc_o      (pres_tc),
@@ -588,12 +590,12 @@ module vg_np
   // Checks
 `ifndef SYNTHESIS
   property p_cnp_held;
-    @(posedge clk_i) disable iff (!rst_ni) cnp_valid_o && !cnp_ready_i |=> cnp_valid_o && $stable(
+    @(posedge clk_i) disable iff (!rst_ni) cnp_shown_i && !cnp_ready_i |=> cnp_valid_o && $stable(
         cnp_o
     );
   endproperty
   assert property (p_cnp_held)
-  else $error("vg_np: CNP request dropped before it was accepted");
+  else $error("vg_np: CNP request shown at the port dropped before it was accepted");
 
   property p_cnp_spacing;
     @(posedge clk_i) disable iff (!rst_ni) accept |=> !cnp_valid_o;

@@ -1,7 +1,8 @@
 // CNP request queue of the notification point, with the rate cap and the one presented
 // request. A destroy marks the QP's queued requests dead, and the queue drops them at its head.
 // A request is loaded only while a token and a stamp slot are free, and the presented register
-// is reloaded at the earliest in the cycle after an accept.
+// is reloaded at the earliest in the cycle after an accept. The presented register counts
+// toward the depth, and its class and destroy follow the request's first cycle at the port.
 module vg_np_queue
   import vg_pkg::*;
 #(
@@ -29,6 +30,7 @@ module vg_np_queue
 
     // Presented request
     output logic              cnp_valid_o,
+    input  logic              cnp_shown_i,
     input  logic              cnp_ready_i,
     output logic [ADDR_W-1:0] cnp_addr_o,
     output logic [  TC_W-1:0] cnp_tc_o,
@@ -48,8 +50,9 @@ module vg_np_queue
   logic [QCNT_W-1:0] queue_count_q;
   logic queue_pop;
   logic head_live;
+  logic pres_valid_q;
 
-  assign queue_room_o = (queue_count_q != QCNT_W'(QUEUE_DEPTH));
+  assign queue_room_o = (queue_count_q + QCNT_W'(pres_valid_q)) < QCNT_W'(QUEUE_DEPTH);
   assign queue_empty_o = (queue_count_q == '0);
   assign head_live = queue_live_q[queue_rd_ptr_q];
 
@@ -125,43 +128,59 @@ module vg_np_queue
   end
 
   // Presented request, reloaded at most every other cycle
-  logic pres_valid_q;
   logic pres_live_q;
+  logic pres_shown_q;
   logic [ADDR_W-1:0] pres_addr_q;
   logic [TC_W-1:0] pres_tc_q;
   logic pres_load;
+  logic pres_hit;
+  logic pres_drop;
 
   assign pres_load = !pres_valid_q && (queue_count_q != '0) && head_live && token_ok && slot_free_i;
   assign queue_pop = (queue_count_q != '0) && (!head_live || pres_load);
-  assign accept_o = pres_valid_q && cnp_ready_i;
-  assign accept_live_o = accept_o && pres_live_q && !(destroy_i && pres_addr_q == destroy_addr_i);
+  assign accept_o = cnp_valid_o && cnp_ready_i;
+  assign pres_hit = destroy_i && pres_addr_q == destroy_addr_i;
+  assign accept_live_o = accept_o && pres_live_q && !pres_hit;
+
+  // A destroy drops the request until the arbiter has shown it at the port once. A request
+  // loaded dead (destroyed in the load cycle) is kept from the arbiter and dropped at the next
+  // edge.
+  assign pres_drop = pres_valid_q && !pres_shown_q && !cnp_shown_i && (!pres_live_q || pres_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pres_valid_q <= 1'b0;
       pres_live_q  <= 1'b0;
       pres_addr_q  <= '0;
+      pres_shown_q <= 1'b0;
       pres_tc_q    <= '0;
     end else begin
       if (pres_load) begin
         pres_valid_q <= 1'b1;
         pres_live_q  <= !(destroy_i && queue_addr_q[queue_rd_ptr_q] == destroy_addr_i);
+        pres_shown_q <= 1'b0;
         pres_addr_q  <= queue_addr_q[queue_rd_ptr_q];
-        pres_tc_q    <= cnp_tc_i;
       end else begin
-        if (accept_o) begin
+        if (accept_o || pres_drop) begin
           pres_valid_q <= 1'b0;
+          pres_shown_q <= 1'b0;
+        end else if (cnp_shown_i) begin
+          pres_shown_q <= 1'b1;
         end
-        if (destroy_i && pres_addr_q == destroy_addr_i) begin
+        if (pres_hit) begin
           pres_live_q <= 1'b0;
         end
+      end
+      if (cnp_shown_i && !pres_shown_q) begin
+        pres_tc_q <= cnp_tc_i;
       end
     end
   end
 
-  assign cnp_valid_o = pres_valid_q;
+  // Until its first cycle at the port the request takes the CNP class in force
+  assign cnp_valid_o = pres_valid_q && (pres_live_q || pres_shown_q);
   assign cnp_addr_o  = pres_addr_q;
-  assign cnp_tc_o    = pres_tc_q;
+  assign cnp_tc_o    = pres_shown_q ? pres_tc_q : cnp_tc_i;
 
   // Checks
 `ifndef SYNTHESIS
@@ -170,6 +189,35 @@ module vg_np_queue
   endproperty
   assert property (p_queue_bound)
   else $error("vg_np_queue: queue count above depth");
+
+  property p_depth_bound;
+    @(posedge clk_i) disable iff (!rst_ni)
+      queue_count_q + QCNT_W'(pres_valid_q) <= QCNT_W'(QUEUE_DEPTH);
+  endproperty
+  assert property (p_depth_bound)
+  else $error("vg_np_queue: queued and presented requests above depth");
+
+  property p_shown_valid;
+    @(posedge clk_i) disable iff (!rst_ni) cnp_shown_i |-> cnp_valid_o;
+  endproperty
+  assert property (p_shown_valid)
+  else $error("vg_np_queue: request shown at the port without one presented");
+
+  property p_accept_shown;
+    @(posedge clk_i) disable iff (!rst_ni) accept_o |-> cnp_shown_i;
+  endproperty
+  assert property (p_accept_shown)
+  else $error("vg_np_queue: request accepted without being shown at the port");
+
+  property p_shown_kept;
+    @(posedge clk_i) disable iff (!rst_ni) cnp_shown_i && !cnp_ready_i |=> cnp_valid_o && $stable(
+        cnp_addr_o
+    ) && $stable(
+        cnp_tc_o
+    );
+  endproperty
+  assert property (p_shown_kept)
+  else $error("vg_np_queue: request shown at the port changed before it was accepted");
 `endif
 
 endmodule

@@ -421,6 +421,7 @@ module vg_top
       .qpctl_ready_o     (qpctl_ready),
       .qpctl_i           (qpctl),
       .cnp_valid_o       (np_cnp_valid),
+      .cnp_shown_i       (cnp_valid_int),
       .cnp_ready_i       (np_cnp_ready),
       .cnp_o             (np_cnp),
       .stat_ce_marked_o  (class_inc[SC_CE_MARKED]),

@@ -21,7 +21,8 @@ Structure
      - reset sweep, the mark pipeline and its decision, the scrub lane, the table's write port,
        create and destroy, stamp slots, the accept history and the counters
    * - ``vg_np_queue``
-     - CNP queue with its live bits, rate cap and the presented request
+     - CNP queue with its live bits, rate cap and the presented request, which counts toward
+       the queue depth
 
 Table entry
 ===========
@@ -177,8 +178,29 @@ Create, destroy and the queue
 A create writes ``NP_IDLE`` and a destroy writes ``NP_FREE``. A destroy also marks every
 queued request of the QP dead, which is why the queue is built here with a live bit per entry
 instead of on ``vg_fifo``. Dead entries are dropped when they reach the head and still take a
-queue slot until then. A request already in the presented register is sent, because a
-presented request is not withdrawn, but its acceptance writes no stamp.
+queue slot until then.
+
+The presented register is loaded as soon as a token and a stamp slot are free, which can be
+long before the arbiter shows the request at ``cnp_o`` (the packet builder is not ready, or
+the CNP class is paused). So the register is treated as the last queue entry until the
+request's first cycle at the port, which ``vg_np`` learns from the arbiter's ``cnp_valid_o``
+(``cnp_shown_i``):
+
+* the register counts toward ``np_queue_depth``, so at most 64 requests wait at full size
+  whether the head is held back by the rate cap (all 64 in the queue) or by the port (63
+  in the queue and one in the register);
+* until the first cycle at the port the request carries the ``CNP_CLASS`` in force, and the
+  arbiter checks the pause of that class. The class is latched in ``pres_tc_q`` in that
+  cycle and kept until the accept;
+* a destroy of the QP before the first cycle at the port drops the request. A request loaded
+  in the cycle of its destroy is hidden from the arbiter and dropped at the next edge. Once
+  the request has been shown it is sent even if its QP is destroyed, and its acceptance then
+  writes no stamp.
+
+For example, with ``cnp_ready_i`` held low, marks for QP 0 and then QP 1 put QP 0 in the
+register and QP 1 in the queue. A destroy of QP 0 drops the register, QP 1 is loaded in the
+following cycle, and only QP 1's request is sent when the builder becomes ready. A commit
+that moves ``CNP_CLASS`` from 7 to 2 in the same wait sends both with class 2.
 
 Rate cap
 ========

@@ -11,7 +11,9 @@ module fv_np
     input vg_rxmeta_t rx_i,
     input logic qpctl_valid_i,
     input vg_qp_ctl_t qpctl_i,
-    input logic cnp_ready_i
+    input logic cnp_ready_i,
+    input logic cnp_allow_i,
+    input logic [TC_W-1:0] cnp_tc_i
 );
 
   localparam vg_cfg_t CFG = VG_CFG_PROOF;
@@ -40,6 +42,7 @@ module fv_np
     glob = GLOB_PARAM_RESET;
     glob.cap_interval = 16'(cap_interval_i);
     glob.cap_burst = 8'd2;
+    glob.cnp_tc = cnp_tc_i;
   end
 
   // Timebase from an arbitrary start
@@ -59,8 +62,11 @@ module fv_np
   logic drop_not_created;
   logic err_queue_full;
   logic cnp_ready;
+  logic cnp_shown;
 
-  assign cnp_ready = DRAIN ? 1'b1 : cnp_ready_i;
+  // The arbiter shows the request while it allows it, and passes the builder's ready then
+  assign cnp_shown = cnp_valid && (DRAIN || cnp_allow_i);
+  assign cnp_ready = DRAIN ? 1'b1 : cnp_allow_i && cnp_ready_i;
 
   vg_np #(
       .CFG       (CFG),
@@ -80,6 +86,7 @@ module fv_np
       .qpctl_ready_o     (qpctl_ready),
       .qpctl_i           (qpctl_i),
       .cnp_valid_o       (cnp_valid),
+      .cnp_shown_i       (cnp_shown),
       .cnp_ready_i       (cnp_ready),
       .cnp_o             (cnp),
       .stat_ce_marked_o  (stat_ce_marked),
@@ -141,7 +148,26 @@ module fv_np
   assign mark_q = rx_i.qpn[QW-1:0];
   assign cnp_q  = cnp.qpn[QW-1:0];
   assign mark   = rst_ni && rx_valid_i && rx_i.ce && !rx_i.cnp && rx_i.qpn < QPN_W'(NQ);
-  assign accept = cnp_valid && cnp_ready;
+  assign accept = cnp_shown && cnp_ready;
+
+  // Class of the request at its first cycle at the port
+  logic shown_before;
+  logic [QW-1:0] shown_qpn;
+  logic [TC_W-1:0] shown_tc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_before <= 1'b0;
+      shown_qpn <= '0;
+      shown_tc <= '0;
+    end else begin
+      if (cnp_shown && !shown_before) begin
+        shown_qpn <= cnp_q;
+        shown_tc  <= cnp.tc;
+      end
+      shown_before <= shown_before ? !accept : cnp_shown && !accept;
+    end
+  end
 
   logic [NQ-1:0][3:0] created_age;
   logic [NQ-1:0] waiting;
@@ -192,9 +218,11 @@ module fv_np
   // Checks
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      request_fields :
-      assert (!cnp_valid || (cnp.qpn < QPN_W'(NQ) && cnp.tc == glob.cnp_tc &&
-                                              created_age[cnp_q] != '0));
+      request_fields : assert (!cnp_valid || (cnp.qpn < QPN_W'(NQ) && created_age[cnp_q] != '0));
+      request_class :
+      assert (!cnp_valid || (shown_before ? cnp_q == shown_qpn && cnp.tc == shown_tc :
+                                            cnp.tc == glob.cnp_tc));
+      request_kept : assert (!shown_before || cnp_valid);
       request_has_mark : assert (!accept || mark_since[cnp_q]);
       one_per_two_cycles : assert (!(accept_q && cnp_valid));
       queue_never_full : assert (!err_queue_full && !stat_cnp_dropped.valid);

@@ -81,9 +81,9 @@ module fv_txarb
     end
   end
 
-  // The notification point holds a request until it is taken
+  // The notification point holds a request from its first cycle at the port until it is taken
   always_ff @(posedge clk_i) begin
-    if (started && $past(rst_ni) && $past(cnp_valid_i && !cnp_ready_o)) begin
+    if (started && $past(rst_ni) && $past(cnp_valid_o && !cnp_ready_o)) begin
       assume (cnp_valid_i && cnp_i == $past(cnp_i));
     end
   end

@@ -16,6 +16,7 @@ module vg_np_sva
     input logic qpctl_ready_o,
     input vg_qp_ctl_t qpctl_i,
     input logic cnp_valid_o,
+    input logic cnp_shown_i,
     input logic cnp_ready_i,
     input vg_cnpreq_t cnp_o,
     input logic err_queue_full_o
@@ -35,12 +36,30 @@ module vg_np_sva
   logic [NQ-1:0] waiting;
   logic [NQ-1:0][15:0] waiting_age;
   logic drain_mode;
+  logic shown_before;
+  logic [QPN_W-1:0] shown_qpn;
+  logic [TC_W-1:0] shown_tc;
 
   assign accept = cnp_valid_o && cnp_ready_i;
   assign mark = rx_valid_i && rx_i.ce && !rx_i.cnp && rx_i.qpn < QPN_W'(NQ);
 
   // The drain bound applies while the packet builder is always ready and the cap is off
   assign drain_mode = cnp_ready_i && glob_i.cap_interval == '0;
+
+  // Request and class at the first cycle at the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_before <= 1'b0;
+      shown_qpn <= '0;
+      shown_tc <= '0;
+    end else begin
+      if (cnp_shown_i && !shown_before) begin
+        shown_qpn <= cnp_o.qpn;
+        shown_tc  <= cnp_o.tc;
+      end
+      shown_before <= shown_before ? !accept : cnp_shown_i && !accept;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,8 +101,17 @@ module vg_np_sva
   endclocking
 
   default disable iff (!rst_ni); request_fields :
-  assert property (cnp_valid_o |-> cnp_o.qpn < QPN_W'(NQ) && cnp_o.tc == glob_i.cnp_tc)
-  else $error("vg_np_sva: CNP request with a bad QPN or class");
+  assert property (cnp_valid_o |-> cnp_o.qpn < QPN_W'(NQ))
+  else $error("vg_np_sva: CNP request with a bad QPN");
+
+  request_class :
+  assert property (cnp_valid_o |-> shown_before ? cnp_o.qpn == shown_qpn && cnp_o.tc == shown_tc :
+                   cnp_o.tc == glob_i.cnp_tc)
+  else $error("vg_np_sva: CNP request changed since its first cycle at the port");
+
+  request_kept :
+  assert property (shown_before |-> cnp_valid_o)
+  else $error("vg_np_sva: CNP request dropped after its first cycle at the port");
 
   request_has_mark :
   assert property (accept |-> mark_since[cnp_o.qpn])

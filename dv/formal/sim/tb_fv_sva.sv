@@ -90,6 +90,8 @@ module tb_fv_sva;
   logic [1:0] np_cnp_valid;
   vg_cnpreq_t [1:0] np_cnp;
   logic [1:0] np_cnp_ready;
+  logic [1:0] np_allow;
+  logic [1:0][TC_W-1:0] np_tc;
   logic rx_valid;
   vg_rxmeta_t rx;
   vg_class_param_t [1:0][NUM_TC-1:0] np_prm;
@@ -112,6 +114,7 @@ module tb_fv_sva;
       np_glob[n] = GLOB_PARAM_RESET;
       np_glob[n].cap_interval = (n == 0) ? 16'd0 : 16'd3;
       np_glob[n].cap_burst = 8'd2;
+      np_glob[n].cnp_tc = np_tc[n];
     end
 
     vg_np #(
@@ -132,7 +135,8 @@ module tb_fv_sva;
         .qpctl_ready_o     (np_qpctl_ready[n]),
         .qpctl_i           (np_qpctl[n]),
         .cnp_valid_o       (np_cnp_valid[n]),
-        .cnp_ready_i       (np_cnp_ready[n]),
+        .cnp_shown_i       (np_cnp_valid[n] && np_allow[n]),
+        .cnp_ready_i       (np_cnp_ready[n] && np_allow[n]),
         .cnp_o             (np_cnp[n]),
         .stat_ce_marked_o  (np_stat[0]),
         .stat_ce_ignored_o (np_stat[1]),
@@ -217,6 +221,8 @@ module tb_fv_sva;
       np_qpctl_valid <= '0;
       np_qpctl <= '0;
       np_cnp_ready <= '0;
+      np_allow <= '0;
+      np_tc <= '0;
       rx_valid <= 1'b0;
       rx <= '0;
       arm_valid <= '0;
@@ -256,6 +262,10 @@ module tb_fv_sva;
       end
       np_cnp_ready[0] <= 1'b1;
       np_cnp_ready[1] <= chance(60);
+      // the second one also sees the arbiter hold its request back and CNP_CLASS commits
+      np_allow[0] <= 1'b1;
+      np_allow[1] <= chance(70);
+      if (chance(2)) np_tc[1] <= TC_W'($urandom);
       rx_valid <= chance(40);
       rx <= '{
           qpn: QPN_W'($urandom % (2 * NQ)),

@@ -58,6 +58,7 @@ module tb_np;
       .qpctl_ready_o     (qpctl_ready),
       .qpctl_i           (qpctl),
       .cnp_valid_o       (cnp_valid),
+      .cnp_shown_i       (cnp_valid),
       .cnp_ready_i       (cnp_ready),
       .cnp_o             (cnp),
       .stat_ce_marked_o  (stat_ce_marked),
