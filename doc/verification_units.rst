@@ -563,6 +563,15 @@ which does not wrap.
        while scrub visits meet queueing marks. Only the N rule and the assertions check here,
        and the test fails if the scrub forgot no time (it forgets about 6,500 and is refused
        the write port about 70 times).
+   * - ``np_proof_port``
+     - 400,000 cycles with N = 0 and a mark in 3 cycles of 10. The testbench stands in for the
+       arbiter, which allows the request in half of the cycles, and the builder is ready in
+       half. ``CNP_CLASS`` moves in 2 cycles of 100, and a destroy or a create of a random QP
+       is issued in 3 cycles of 100 while none waits. A request must carry the class in force until its first cycle
+       at the port and then keep its QP and class until it is accepted. A destroy must drop
+       every request of its QP not shown by then, and every other request must be sent. The
+       test fails unless destroys and class moves both met a request that was still waiting
+       (about 1,100 requests are dropped by a destroy and 33,000 shown).
 
 ``np_proof_wrap`` failed on the scrub that used only cycles without a mark, because the
 victim's stamp was never visited and its mark after the wrap found it in its window. It

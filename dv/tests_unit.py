@@ -39,6 +39,8 @@ TESTS = [
          plusargs=["+phase=wrap"], defines=["VG_TB_PROOF"]),
     Test("np_proof_random", "unit", top="tb_np", filelist="dv/unit/np/np.f", seed=2,
          plusargs=["+phase=random", "+cycles=8000000"], defines=["VG_TB_PROOF"]),
+    Test("np_proof_port", "unit", top="tb_np", filelist="dv/unit/np/np.f", seed=3,
+         plusargs=["+phase=port", "+cycles=400000"], defines=["VG_TB_PROOF"]),
     Test("evpipe_timer_starve", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",
          seed=1, plusargs=["+phase=timer_starve"], post=[EVPIPE_REPLAY]),
     Test("evpipe_byte_wait", "unit", top="tb_evpipe", filelist="dv/unit/evpipe/evpipe.f",

@@ -1,4 +1,5 @@
-// Notification point under CE marks in every cycle, across the wrap of the last-CNP time
+// Notification point under CE marks in every cycle, across the wrap of the last-CNP time, and
+// under an arbiter that holds requests back
 module tb_np;
   import vg_pkg::*;
 
@@ -31,6 +32,9 @@ module tb_np;
   vg_qp_ctl_t qpctl;
   logic cnp_valid;
   logic cnp_ready;
+  logic cnp_allow;
+  logic cnp_shown;
+  logic cnp_port_ready;
   vg_cnpreq_t cnp;
   vg_stat_inc_t stat_ce_marked;
   vg_stat_inc_t stat_ce_ignored;
@@ -58,8 +62,8 @@ module tb_np;
       .qpctl_ready_o     (qpctl_ready),
       .qpctl_i           (qpctl),
       .cnp_valid_o       (cnp_valid),
-      .cnp_shown_i       (cnp_valid),
-      .cnp_ready_i       (cnp_ready),
+      .cnp_shown_i       (cnp_shown),
+      .cnp_ready_i       (cnp_port_ready),
       .cnp_o             (cnp),
       .stat_ce_marked_o  (stat_ce_marked),
       .stat_ce_ignored_o (stat_ce_ignored),
@@ -69,6 +73,10 @@ module tb_np;
       .drop_not_created_o(drop_not_created),
       .err_queue_full_o  (err_queue_full)
   );
+
+  // The arbiter shows the request and passes the builder's ready while it allows it
+  assign cnp_shown = cnp_valid && cnp_allow;
+  assign cnp_port_ready = cnp_ready && cnp_allow;
 
   int errors = 0;
   int cycle = 0;
@@ -101,7 +109,7 @@ module tb_np;
 
   // N rule on every accepted request, in whole time
   always @(posedge clk) begin
-    if (rst_n && cnp_valid && cnp_ready) begin
+    if (rst_n && cnp_shown && cnp_port_ready) begin
       accepts++;
       if (cnp.qpn == VICTIM) victim_accepts++;
       if (cnp.qpn == NUM_QP - 1) rare_accepts++;
@@ -114,6 +122,55 @@ module tb_np;
       end
       accepted_once[cnp.qpn]  = 1'b1;
       last_accept_ns[cnp.qpn] = full_ns;
+    end
+  end
+
+  // Port rules under an arbiter that holds requests back. A request carries the CNP class in
+  // force until its first cycle at the port, and from then on keeps its QP and class until it
+  // is accepted. A destroy drops every request of its QP not shown by then, and every other
+  // request is sent.
+  bit port_check = 1'b0;
+  bit shown_before = 1'b0;
+  vg_cnpreq_t shown_request;
+  int unsigned unshown[NUM_QP];
+  int shown_requests = 0;
+  int destroy_drops = 0;
+  int class_moves = 0;
+  logic [TC_W-1:0] class_before;
+
+  always @(posedge clk) begin
+    if (rst_n && port_check) begin
+      if (shown_before && !(cnp_valid && cnp == shown_request)) begin
+        fail($sformatf(
+             "request for QP %0d changed or dropped after its first cycle at the port",
+             shown_request.qpn
+             ));
+      end
+      if (cnp_shown && !shown_before) begin
+        shown_requests++;
+        shown_request = cnp;
+        if (cnp.tc != glob.cnp_tc) begin
+          fail($sformatf(
+               "request for QP %0d first shown with class %0d, CNP_CLASS %0d",
+               cnp.qpn,
+               cnp.tc,
+               glob.cnp_tc
+               ));
+        end
+        if (unshown[cnp.qpn] == 0) begin
+          fail($sformatf("request for QP %0d shown with none queued since its destroy", cnp.qpn));
+        end else begin
+          unshown[cnp.qpn]--;
+        end
+      end
+      shown_before = (shown_before || cnp_shown) && !(cnp_shown && cnp_port_ready);
+      if (cnp_valid && !shown_before && glob.cnp_tc != class_before) class_moves++;
+      class_before = glob.cnp_tc;
+      if (u_dut.destroy_go) begin
+        destroy_drops += unshown[u_dut.ctl_addr_q];
+        unshown[u_dut.ctl_addr_q] = 0;
+      end
+      if (u_dut.enqueue) unshown[u_dut.decide_q.visit.addr]++;
     end
   end
 
@@ -181,6 +238,41 @@ module tb_np;
     cnp_ready <= 1'b1;
   endtask
 
+  // Random marks, destroys and creates, CNP_CLASS commits, and an arbiter that allows the
+  // request and a builder that is ready half of the time each
+  bit ctl_taken;
+
+  always @(posedge clk) ctl_taken <= qpctl_valid && qpctl_ready;
+
+  task automatic run_port(input int cycles);
+    bit live[NUM_QP];
+    int qpn;
+    for (int q = 0; q < NUM_QP; q++) live[q] = 1'b1;
+    port_check = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      if ($urandom_range(99) < 30) mark($urandom_range(NUM_QP - 1));
+      else rx_valid <= 1'b0;
+      cnp_allow <= ($urandom_range(99) < 50);
+      cnp_ready <= ($urandom_range(99) < 50);
+      if ($urandom_range(99) < 2) glob.cnp_tc <= TC_W'($urandom);
+      if (qpctl_valid && ctl_taken) begin
+        qpctl_valid <= 1'b0;
+      end else if (!qpctl_valid && $urandom_range(99) < 3) begin
+        qpn = $urandom_range(NUM_QP - 1);
+        qpctl_valid <= 1'b1;
+        qpctl <= '{create: !live[qpn], qpn: QPN_W'(qpn), tc: '0};
+        live[qpn] = !live[qpn];
+      end
+      @(negedge clk);
+    end
+    rx_valid  <= 1'b0;
+    cnp_allow <= 1'b1;
+    cnp_ready <= 1'b1;
+    do @(negedge clk); while (qpctl_valid && !ctl_taken);
+    qpctl_valid <= 1'b0;
+    repeat (200) @(negedge clk);
+  endtask
+
   initial begin
     bit sent;
     longint unsigned stamp_ns;
@@ -189,6 +281,7 @@ module tb_np;
       ns_per_cycle = NS_PER_CYCLE_RANDOM;
       n_ns = N_NS_RANDOM;
     end
+    if (phase == "port") n_ns = 0;
     for (int c = 0; c < NUM_TC; c++) begin
       prm[c] = CLASS_PARAM_RESET;
       prm[c].n_ns = NWIN_W'(n_ns);
@@ -200,6 +293,7 @@ module tb_np;
     qpctl_valid = 1'b0;
     qpctl = '0;
     cnp_ready = 1'b1;
+    cnp_allow = 1'b1;
 
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
@@ -222,6 +316,23 @@ module tb_np;
                expiries, refusals);
       if (rare_accepts == 0) fail("the rarely marked QP got no request");
       if (expiries == 0) fail("the scrub forgot no last-CNP time");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+
+    if (phase == "port") begin
+      if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 200_000;
+      run_port(random_cycles);
+      $display(
+          "MEASURED: %0d requests shown at the port, %0d dropped by a destroy before it, %0d cycles with CNP_CLASS moved under a request not yet shown",
+          shown_requests, destroy_drops, class_moves);
+      for (int q = 0; q < NUM_QP; q++) begin
+        if (unshown[q] != 0) fail($sformatf("%0d requests for QP %0d never sent", unshown[q], q));
+      end
+      if (shown_before) fail("a request shown at the port was never accepted");
+      if (destroy_drops == 0) fail("no destroy met a request not yet shown");
+      if (class_moves == 0) fail("no CNP_CLASS commit met a request not yet shown");
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
