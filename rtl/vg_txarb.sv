@@ -105,12 +105,13 @@ module vg_txarb
   // A selected class whose deficit is not positive has just had its turn as a fill-in
   assign sel_ready = sel_valid_q && (sel_onehot_q & above_zero) != '0;
   assign sel_offer = sel_ready && (sel_onehot_q & head_valid_i & ~pause_q) != '0;
-  assign fill_offer = fill_found && (fill_onehot & head_valid_i & ~pause_q) != '0;
 
   // A grant that waited is held by the selected class. When that class cannot show it again
   // (paused, or its QP flushed), the cycle stays empty, since a fill-in here would replace
   // the withdrawn grant under a transport that already took its payload.
-  assign grant_valid = (sel_offer || (fill_offer && !grant_wait_q)) && !cnp_go;
+  assign fill_offer = fill_found && !grant_wait_q && (fill_onehot & head_valid_i & ~pause_q) != '0;
+
+  assign grant_valid = (sel_offer || fill_offer) && !cnp_go;
   assign take = grant_valid && gnt_ready_i;
   assign grant_head = sel_offer ? sel_head : fill_head;
   assign grant_tc = sel_offer ? sel_q : fill_tc;
