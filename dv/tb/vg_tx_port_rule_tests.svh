@@ -75,7 +75,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         else withdrawals_destroyed++;
       end else if (waiting && vif.gnt !== held) begin
         grants_replaced++;
-        st.error_kind(pause_before[held.tc] ? "replaced at pause" : "replaced at destroy", $sformatf(
+        st.error_kind(pause_before[held.tc] ? "replaced at pause" : "replaced at destroy",
+                      $sformatf(
                       "grant QP %0d class %0d len %0d replaced by QP %0d class %0d len %0d with gnt_valid_o high (pause %b, QP %0d %s)",
                       held.qpn,
                       held.tc,
@@ -85,7 +86,9 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                       vif.gnt.len,
                       pause_before,
                       held.qpn,
-                      st.is_destroying(held.qpn) ? "being destroyed" : "live"
+                      st.is_destroying(
+                          held.qpn
+                      ) ? "being destroyed" : "live"
                       ));
       end
 
@@ -171,7 +174,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
 
   task automatic commit_cnp_class(int unsigned c);
     cnp_class_before = regs.active[regs.CNP_CLASS+regs.ACTIVE_OFFSET];
-    cnp_class_after = c;
+    cnp_class_after  = c;
     env.write_shadow(regs.CNP_CLASS, c);
     cnp_commit_running = 1'b1;
     env.commit_expect(vg_pkg::ST_OK);
@@ -290,7 +293,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       longint unsigned from;
       env.pb.hold = 1'b1;
       env.wait_cycles(400);
-      from = vif.cycle;
+      from   = vif.cycle;
       marked = "";
       foreach (order[r][i]) begin
         mark_now(order[r][i]);
@@ -308,8 +311,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       if (accepted_for(0, from) != 0)
         st.error($sformatf("round %0d: a request for destroyed QP 0 was sent", r));
       if (order[r].size() > 1 && accepted_for(1, from) != 1)
-        st.error($sformatf("round %0d: %0d requests for QP 1 sent, expected 1", r,
-                           accepted_for(1, from)));
+        st.error($sformatf(
+                 "round %0d: %0d requests for QP 1 sent, expected 1", r, accepted_for(1, from)));
       destroyed_at.delete(0);
       create_range(0, 1, 0, qpns);
     end
@@ -366,17 +369,23 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         st.error($sformatf(
                  "round %0d: %0d of 2 requests sent while only the old CNP class %0d was paused",
                  r,
-                 accepted_since(from),
+                 accepted_since(
+                     from
+                 ),
                  old_class
                  ));
       env.mac.pause[old_class] = 1'b0;
       env.wait_cycles(300);
       foreach (cnp_accepted[i])
-        if (cnp_accepted[i].cycle >= from)
-          $display("MEASURED: round %0d, request for QP %0d accepted in class %0d, %0d cycles %s the pause was lifted",
-                   r, cnp_accepted[i].qpn, cnp_accepted[i].tc,
-                   cnp_accepted[i].cycle >= released ? cnp_accepted[i].cycle - released : released - cnp_accepted[i].cycle,
-                   cnp_accepted[i].cycle >= released ? "after" : "before");
+      if (cnp_accepted[i].cycle >= from)
+        $display(
+            "MEASURED: round %0d, request for QP %0d accepted in class %0d, %0d cycles %s the pause was lifted",
+            r,
+            cnp_accepted[i].qpn,
+            cnp_accepted[i].tc,
+            cnp_accepted[i].cycle >= released ? cnp_accepted[i].cycle - released : released - cnp_accepted[i].cycle,
+            cnp_accepted[i].cycle >= released ? "after" : "before"
+        );
     end
 
     env.snapshot();
@@ -384,7 +393,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     for (int c = 0; c < 8; c++) begin
       int unsigned n = 0;
       foreach (cnp_accepted[i]) if (cnp_accepted[i].tc == c) n++;
-      if (sent[c] != n) st.error($sformatf("CNP_SENT of class %0d is %0d, %0d accepted", c, sent[c], n));
+      if (sent[c] != n)
+        st.error($sformatf("CNP_SENT of class %0d is %0d, %0d accepted", c, sent[c], n));
     end
   endtask
 
@@ -418,7 +428,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     // Hold the head back
     case (hold)
       "builder": env.pb.hold = 1'b1;
-      "pause": env.mac.pause[7] = 1'b1;
+      "pause":   env.mac.pause[7] = 1'b1;
       "cap": begin
         // One token every 65,535 cycles, and the one left is spent on the primer
         env.write_shadow(regs.CNP_CAP, {8'd0, 8'd1, 16'hFFFF});
@@ -427,7 +437,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         env.wait_cycles(200);
         if (accepted_for(PRIMER, 0) != 1) st.error("the primer request was not sent");
       end
-      default: st.error($sformatf("unknown +np_hold=%s", hold));
+      default:   st.error($sformatf("unknown +np_hold=%s", hold));
     endcase
     env.wait_cycles(20);
 
@@ -437,10 +447,10 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     sent_held = accepted_since(from);
 
     // Release
-    released = vif.cycle;
+    released  = vif.cycle;
     case (hold)
       "builder": env.pb.hold = 1'b0;
-      "pause": env.mac.pause[7] = 1'b0;
+      "pause":   env.mac.pause[7] = 1'b0;
       "cap": begin
         env.write_shadow(regs.CNP_CAP, {8'd0, 8'd1, 16'd0});
         env.commit_expect(vg_pkg::ST_OK);
@@ -459,9 +469,11 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         hold, MARKED, sent_held, sent_after, missing, dropped, irq[regs.IRQ_CNP_QUEUE_FULL]);
     if (sent_after > DEPTH)
       st.error($sformatf(
-               "%0d requests waited behind the %s, np_queue_depth is %0d", sent_after, hold, DEPTH));
+               "%0d requests waited behind the %s, np_queue_depth is %0d", sent_after, hold, DEPTH
+               ));
     if (sent_held + sent_after + dropped != MARKED)
-      st.error($sformatf("%0d sent and %0d dropped for %0d marks", sent_held + sent_after, dropped, MARKED));
+      st.error($sformatf(
+               "%0d sent and %0d dropped for %0d marks", sent_held + sent_after, dropped, MARKED));
     if (missing != dropped)
       st.error($sformatf("%0d marked QPs got no request, CNP_DROPPED is %0d", missing, dropped));
     if (dropped != 0 && !irq[regs.IRQ_CNP_QUEUE_FULL])
@@ -478,10 +490,13 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // 20,000 cycles after its CMD write, so that the test ends and the figure is printed.
   task automatic test_create_under_traffic();
     localparam int unsigned LATE_QPN = 8190;
+    localparam int unsigned IDLE_QPN = 8189;
+    localparam int unsigned LOAD_CYCLES = 500;
     localparam int unsigned STOP_AFTER = 20_000;
     localparam int unsigned BUSY_LIMIT = 96;
     int unsigned qpns[$];
-    longint unsigned written, done, stopped = 0, first_grant, grants_before;
+    longint unsigned written, done, stopped = 0, first_grant;
+    longint unsigned grants_before = 0, reports_before = 0;
     longint unsigned record = 0;
     int unsigned records;
     vg_pkg::vg_status_e status;
@@ -501,9 +516,21 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     env.wait_cycles(200);
     foreach (qpns[i]) keep_backlogged(qpns[i], '{500}, 6);
     env.wait_init_done();
-    env.wait_cycles(500);
+
+    // The load: a grant and a report taken in every cycle
+    repeat (LOAD_CYCLES) begin
+      @(posedge vif.clk);
+      if (vif.gnt_valid && vif.gnt_ready) grants_before++;
+      if (vif.bl_valid && vif.bl_ready) reports_before++;
+    end
     first_grant = env.tp.grant_log.size() != 0 ? env.tp.grant_log[0].cycle : 0;
-    grants_before = env.tp.grant_log.size();
+    if (grants_before != LOAD_CYCLES || reports_before != LOAD_CYCLES)
+      st.error($sformatf(
+               "%0d grants and %0d reports taken in the %0d cycles before the create",
+               grants_before,
+               reports_before,
+               LOAD_CYCLES
+               ));
 
     // The create under traffic
     records = env.trace.records.size();
@@ -523,19 +550,20 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     join
     written = env.cmd_performed;
     done = env.cmd_done_sample;
-    if (status != vg_pkg::ST_OK) st.error($sformatf("create of QP %0d: %s", LATE_QPN, status.name()));
+    if (status != vg_pkg::ST_OK)
+      st.error($sformatf("create of QP %0d: %s", LATE_QPN, status.name()));
     for (int i = records; i < env.trace.records.size(); i++)
-    if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
+      if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
           env.trace.records[i].qpn == LATE_QPN) begin
-      record = env.trace.cycles[i];
-      break;
-    end
+        record = env.trace.cycles[i];
+        break;
+      end
 
     $display(
-        "MEASURED: grants from cycle %0d, %0d taken in the 500 cycles before the create; create of QP %0d written at cycle %0d, trace record %0d cycles later, seen done %0d cycles later%s",
-        first_grant, count_grants_since(written - 500) - count_grants_since(written), LATE_QPN,
-        written, record != 0 ? record - written : 0, done - written,
-        stopped != 0 ? $sformatf(", traffic stopped %0d cycles after the write", stopped - written) : "");
+        "MEASURED: grants from cycle %0d, %0d grants and %0d reports taken in the %0d cycles before the create; create of QP %0d written at cycle %0d, trace record %0d cycles later, seen done %0d cycles later%s",
+        first_grant, grants_before, reports_before, LOAD_CYCLES, LATE_QPN, written,
+        record != 0 ? record - written : 0, done - written, stopped != 0 ? $sformatf
+        (", traffic stopped %0d cycles after the write", stopped - written) : "");
     if (stopped != 0)
       st.error($sformatf(
                "create of QP %0d still busy %0d cycles after its CMD write while grants were taken in every cycle; done %0d cycles after the traffic stopped",
@@ -551,16 +579,32 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                env.cmd_busy_sample - record,
                BUSY_LIMIT
                ));
-    env.tp.hold = 1'b0;
-    foreach (qpns[i]) stop_backlog(qpns[i]);
-    env.wait_cycles(2000);
-  endtask
 
-  function longint unsigned count_grants_since(longint unsigned from);
-    longint unsigned n = 0;
-    foreach (env.tp.grant_log[i]) if (env.tp.grant_log[i].cycle >= from) n++;
-    return n;
-  endfunction
+    // The same create on an idle block
+    foreach (qpns[i]) stop_backlog(qpns[i]);
+    env.tp.hold = 1'b0;
+    env.wait_cycles(3000);
+    records = env.trace.records.size();
+    env.create(IDLE_QPN, 0);
+    record = 0;
+    for (int i = records; i < env.trace.records.size(); i++)
+      if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
+          env.trace.records[i].qpn == IDLE_QPN) begin
+        record = env.trace.cycles[i];
+        break;
+      end
+    $display(
+        "MEASURED: create of QP %0d on an idle block: trace record %0d cycles after the CMD write, busy at %0d, seen done %0d cycles after it",
+        IDLE_QPN, record != 0 ? record - env.cmd_performed : 0,
+        env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed);
+    if (record == 0) st.error($sformatf("create of QP %0d left no trace record", IDLE_QPN));
+    else if (env.cmd_busy_sample > record + BUSY_LIMIT)
+      st.error($sformatf(
+               "create of QP %0d on an idle block still busy %0d cycles after its trace record",
+               IDLE_QPN,
+               env.cmd_busy_sample - record
+               ));
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // Full size with the timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN
@@ -598,7 +642,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     watch_ns_per_cycle = real'(SIX_NS) / 16_777_216.0;
     foreach (qpns[i]) begin
       departure_low[qpns[i]] = 0.0;
-      interval_ns[qpns[i]] = 256_000.0 / RATE * (1.0 - 1.0 / 16_384.0);
+      interval_ns[qpns[i]]   = 256_000.0 / RATE * (1.0 - 1.0 / 16_384.0);
     end
     fork
       watch_departures();
@@ -613,7 +657,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       // Pause, unlimited and back, release
       paused = vif.cycle;
       env.mac.pause[STATIC_TC] = 1'b1;
-      env.mac.pause[DCQCN_TC]  = 1'b1;
+      env.mac.pause[DCQCN_TC] = 1'b1;
       env.wait_cycles(20);
       unlimited_window[STATIC_TC] = 1'b1;
       unlimited_window[DCQCN_TC]  = 1'b1;
@@ -628,22 +672,25 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       unlimited_window[DCQCN_TC]  = 1'b0;
       env.wait_cycles(20);
       env.mac.pause[STATIC_TC] = 1'b0;
-      env.mac.pause[DCQCN_TC]  = 1'b0;
+      env.mac.pause[DCQCN_TC] = 1'b0;
       released = vif.cycle;
 
       wait_grants(qpns, start, 2, 12_000);
       foreach (qpns[i]) begin
         longint unsigned shown[$];
         foreach (env.tp.grant_log[k])
-          if (env.tp.grant_log[k].qpn == qpns[i] && env.tp.grant_log[k].cycle >= start)
-            shown.push_back(env.tp.grant_log[k].shown);
+        if (env.tp.grant_log[k].qpn == qpns[i] && env.tp.grant_log[k].cycle >= start)
+          shown.push_back(env.tp.grant_log[k].shown);
         if (shown.size() >= 2)
           $display(
               "MEASURED: round %0d, %0d cycles unlimited, QP %0d: second grant shown %0.2f us after the first, %0.2f us after the release, packet time %0.2f us",
-              r, unlimited_cycles[r], qpns[i],
+              r,
+              unlimited_cycles[r],
+              qpns[i],
               real'(shown[1] - shown[0]) * watch_ns_per_cycle / 1000.0,
               (real'(shown[1]) - real'(released)) * watch_ns_per_cycle / 1000.0,
-              PACKET * 256_000.0 / RATE / 1000.0);
+              PACKET * 256_000.0 / RATE / 1000.0
+          );
       end
 
       // The QPs go idle and past their departures before the next round
