@@ -1492,9 +1492,10 @@ that saw it done, which is a few cycles late and so lenient.
      - A grant and a report taken in each of the 500 cycles before the create, its trace
        record, and ``CMD_BUSY`` low within 96 cycles of that record, for this create and for
        one of QP 8189 3,000 cycles after the traffic.
-   * - ``top_tx_paced_mode_pause``
-     - Full size, timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN class
-       4 (RP off) run at 500 Mb/s with two 2,000-byte packets per round. After the first
+   * - ``top_tx_paced_mode_pause``, ``_proof``
+     - Full size with the timebase at 6 ns per cycle, and proof size at 30 ns
+       (``+ns_per_cycle=N``). QP 20 in static class 2 and QP 40 in DCQCN class 4 (RP off),
+       QPs 1 and 2 at proof size, run at 500 Mb/s with two 2,000-byte packets per round. After the first
        grants both classes are paused, committed to unlimited and back U cycles later, and
        released. Four rounds with U of 200, 50, 2,000 and 600.
      - The departure watch on every grant of both QPs, at least 14 grants held to it.
@@ -1531,3 +1532,7 @@ that saw it done, which is a few cycles late and so lenient.
      - known issue: in every round both QPs are granted in the cycle after the release, 1.45
        to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
        first grants of rounds 2 to 4 keep to the bound
+   * - ``top_tx_paced_mode_pause_proof``
+     - known issue: granted just after the release 7.9 to 24.4 us before the departure in the
+       rounds with 50, 200 and 600 cycles unlimited. After 2,000 cycles unlimited the grant
+       comes 65.76 us after the first, past its departure

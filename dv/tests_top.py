@@ -254,4 +254,9 @@ TESTS = [
          known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
          "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
+    Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
+                                                    "+ns_per_cycle=30"],
+         defines=["VG_TB_PROOF"], seed=179, known_issue="as at full size, at 30 ns per cycle: "
+         "granted just after the release 7.9 to 24.4 us before the departure in the rounds "
+         "with 50, 200 and 600 cycles unlimited; with 2,000 the grant comes after it", **TB),
 ]

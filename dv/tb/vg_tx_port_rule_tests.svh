@@ -607,39 +607,42 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Full size with the timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN
-  // class 4 (RP off, Rc set) both run at 500 Mb/s, 16 ns per byte, and are given two 2,000-byte
-  // packets per round. After the first grants both classes are paused, committed to unlimited,
+  // The timebase runs at +ns_per_cycle=N (6 by default). QP 20 in static class 2 and QP 40 in
+  // DCQCN class 4 (RP off, Rc set), QPs 1 and 2 at proof size, both run at 500 Mb/s, 16 ns per
+  // byte, and are given two 2,000-byte packets per round. After the first grants both classes are paused, committed to unlimited,
   // committed back U cycles later and released, with U of 200, 50, 2,000 and 600. Every grant
   // of the two QPs is held to a lower bound of its departure.
   task automatic test_paced_mode_pause();
-    localparam int unsigned STATIC_QP = 20;
-    localparam int unsigned DCQCN_QP = 40;
     localparam int unsigned STATIC_TC = 2;
     localparam int unsigned DCQCN_TC = 4;
     localparam int unsigned RATE = 16_000;
     localparam int unsigned PACKET = 2000;
-    localparam logic [31:0] SIX_NS = 32'd6 << 24;
     int unsigned unlimited_cycles[4] = '{200, 50, 2000, 600};
+    int unsigned static_qp = st.num_qp > 40 ? 20 : 1;
+    int unsigned dcqcn_qp = st.num_qp > 40 ? 40 : 2;
+    int unsigned ns_per_cycle = 6;
+    logic [31:0] tb_inc;
     int unsigned qpns[$];
     logic [31:0] stamp;
+    void'($value$plusargs("ns_per_cycle=%d", ns_per_cycle));
+    tb_inc = 32'(ns_per_cycle) << 24;
 
     bring_up();
-    env.write_shadow(regs.TB_INC, SIX_NS);
+    env.write_shadow(regs.TB_INC, tb_inc);
     class_ctrl(STATIC_TC, vg_pkg::MODE_STATIC, 1'b0, 1'b0);
     env.write_shadow(regs.class_addr(STATIC_TC, regs.STATIC_RATE), RATE);
     class_ctrl(DCQCN_TC, vg_pkg::MODE_DCQCN, 1'b0, 1'b0);
     env.commit_expect(vg_pkg::ST_OK);
-    create_range(STATIC_QP, 1, STATIC_TC, qpns);
-    create_range(DCQCN_QP, 1, DCQCN_TC, qpns);
-    set_rate(DCQCN_QP, RATE);
+    create_range(static_qp, 1, STATIC_TC, qpns);
+    create_range(dcqcn_qp, 1, DCQCN_TC, qpns);
+    set_rate(dcqcn_qp, RATE);
     env.wait_cycles(200);
 
     // Timebase against the cycle count
     axi.read(regs.TIME_LO, stamp);
     watch_cycle_at_stamp = axi.ar_cycle + 2;
     watch_ns_at_stamp = real'(stamp);
-    watch_ns_per_cycle = real'(SIX_NS) / 16_777_216.0;
+    watch_ns_per_cycle = real'(tb_inc) / 16_777_216.0;
     foreach (qpns[i]) begin
       departure_low[qpns[i]] = 0.0;
       interval_ns[qpns[i]]   = 256_000.0 / RATE * (1.0 - 1.0 / 16_384.0);
