@@ -1420,9 +1420,9 @@ neither ``B_BYTES`` nor ``N_NS`` changes during a run.
 Port rules under pause, destroy and commit
 ------------------------------------------
 
-These tests hold the ports to rules that change hands at a pause, a destroy or a commit. Each
-keeps its own watch over the whole run, so the rule is checked in every cycle or at every
-grant or request and not only at the instance that the stimulus sets up. They live in
+These tests hold the ports to rules that a pause, a destroy or a commit can upset. Each keeps
+its own watch over the whole run, so the rule is checked in every cycle or at every grant or
+request, not only at the instance that the stimulus sets up. They live in
 ``dv/tb/vg_tx_port_rule_tests.svh``.
 
 The grant watch of ``top_tx_grant_withdraw`` is stricter than the transport's. Once a grant
@@ -1495,9 +1495,9 @@ that saw it done, which is a few cycles late and so lenient.
    * - ``top_tx_paced_mode_pause``, ``_proof``
      - Full size with the timebase at 6 ns per cycle, and proof size at 30 ns
        (``+ns_per_cycle=N``). QP 20 in static class 2 and QP 40 in DCQCN class 4 (RP off),
-       QPs 1 and 2 at proof size, run at 500 Mb/s with two 2,000-byte packets per round. After the first
-       grants both classes are paused, committed to unlimited and back U cycles later, and
-       released. Four rounds with U of 200, 50, 2,000 and 600.
+       QPs 1 and 2 at proof size, run at 500 Mb/s with two 2,000-byte packets per round.
+       After the first grants both classes are paused, committed to unlimited and back U
+       cycles later, and released. Four rounds with U of 200, 50, 2,000 and 600.
      - The departure watch on every grant of both QPs, at least 14 grants held to it.
 
 .. list-table::
