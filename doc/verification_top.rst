@@ -1465,9 +1465,12 @@ that saw it done, which is a few cycles late and so lenient.
    * - ``top_tx_np_destroy_queued``
      - Proof size, class 0 in DCQCN mode with ``N_NS`` of 1,000. With ``cnp_ready_i`` low, QPs
        0 and 1 are marked, QP 0 is destroyed and ``cnp_ready_i`` rises. Three rounds, with QP
-       0 marked first, behind QP 1, and alone. QP 0 is created again after each.
-     - The request watch, no request of QP 0 accepted after its destroy, exactly one of QP 1,
-       ``CNP_SENT`` equal to the requests taken and ``CNP_DROPPED`` zero.
+       0 marked first, behind QP 1, and alone. QP 0 is created again after each. In a fourth
+       round ``cnp_ready_i`` alternates, so QP 0's request is presented and not taken, and QP
+       0 is destroyed then.
+     - The request watch, no request of QP 0 accepted after its destroy in the first three
+       rounds and exactly one in the fourth, exactly one of QP 1, ``CNP_SENT`` equal to the
+       requests taken and ``CNP_DROPPED`` zero.
    * - ``top_tx_np_class_change``
      - Proof size. With ``cnp_ready_i`` low, QPs 0 and 1 of class 0 are marked under
        ``CNP_CLASS`` 7, a commit sets it to 2, class 7 is paused and ``cnp_ready_i`` rises.
@@ -1512,7 +1515,8 @@ that saw it done, which is a few cycles late and so lenient.
    * - ``top_tx_np_destroy_queued``
      - known issue: a request of QP 0 that was never presented before the destroy is
        presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of
-       the queue (first and third rounds). Behind QP 1's request it is dropped.
+       the queue (first and third rounds). Behind QP 1's request it is dropped, and a
+       request presented before the destroy is sent.
    * - ``top_tx_np_class_change``
      - known issue: in both rounds the first request keeps the old class, waits out the old
        class's pause with the second request behind it (none taken in 300 cycles) and is

@@ -274,7 +274,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // Proof size, class 0 in DCQCN mode with N at 1 us. With the packet builder held off, QPs 0
   // and 1 are marked in that order, QP 0 is destroyed and the builder is released: only QP 1's
   // request may be sent. QP 0 is created again and the round is repeated with QP 0 marked
-  // behind QP 1, and once with QP 0 marked alone.
+  // behind QP 1, and once with QP 0 marked alone. Last, QP 0 is destroyed while its request is
+  // presented and not taken, and that request must still be sent.
   task automatic test_np_destroy_queued();
     int unsigned qpns[$];
     int unsigned order[3][$] = '{'{0, 1}, '{1, 0}, '{0}};
@@ -315,6 +316,33 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                  "round %0d: %0d requests for QP 1 sent, expected 1", r, accepted_for(1, from)));
       destroyed_at.delete(0);
       create_range(0, 1, 0, qpns);
+    end
+
+    // A request presented and not taken before the destroy is still sent. With cnp_ready_i
+    // alternating, every presentation meets a low ready.
+    begin
+      longint unsigned from, deadline;
+      env.wait_cycles(400);
+      env.pb.ready_pattern = '{1'b1, 1'b0};
+      from = vif.cycle;
+      mark_now(0);
+      deadline = vif.cycle + 200;
+      while (!(vif.cnp_valid && vif.cnp.qpn == 0) && vif.cycle < deadline) @(posedge vif.clk);
+      if (vif.cycle >= deadline) st.error("the request for QP 0 was never presented");
+      env.wait_cycles(4);
+      destroy_marked(0);
+      env.pb.ready_pattern.delete();
+      env.wait_cycles(300);
+      $display(
+          "MEASURED: request for QP 0 presented and not taken before its destroy: %0d accepted",
+          accepted_for(0, from));
+      if (accepted_for(0, from) != 1)
+        st.error($sformatf(
+                 "%0d requests sent for QP 0, presented before its destroy, expected 1",
+                 accepted_for(
+                     0, from
+                 )
+                 ));
     end
 
     env.snapshot();
