@@ -1462,6 +1462,14 @@ that saw it done, which is a few cycles late and so lenient.
        and the QP on show is destroyed while held and created again, 12 times.
      - The grant watch in every cycle, at least one withdrawal by a pause and one by a
        destroy, and at least one destroy with another QP of the class backlogged.
+   * - ``top_tx_grant_withdraw_random``
+     - Full size, three QPs in each class, the classes unlimited, static at 50 Gb/s or DCQCN
+       in turn, packets of 64 to 4,200 bytes. For 80,000 cycles ``gnt_ready_i`` is high in
+       40% of cycles and every pause bit toggles at random (4 in 1,000 per cycle). Every
+       4,000 cycles the transport holds off and the QP on show is destroyed and created
+       again.
+     - The grant watch in every cycle, withdrawals by both causes, and a grant of every QP
+       in the last 2,500 cycles.
    * - ``top_tx_np_destroy_queued``
      - Proof size, class 0 in DCQCN mode with ``N_NS`` of 1,000. With ``cnp_ready_i`` low, QPs
        0 and 1 are marked, QP 0 is destroyed and ``cnp_ready_i`` rises. Three rounds, with QP
@@ -1512,6 +1520,9 @@ that saw it done, which is a few cycles late and so lenient.
      - known issue: all 36 withdrawals (24 pauses, 12 destroys, 8 of them beside a backlogged
        QP of the same class) show the other class's grant with ``gnt_valid_o`` high in the
        cycle where the held grant should fall
+   * - ``top_tx_grant_withdraw_random``
+     - known issue: 170 held grants replaced with ``gnt_valid_o`` high at a pause or a
+       destroy, and 21 withdrawals that fall as they should
    * - ``top_tx_np_destroy_queued``
      - known issue: a request of QP 0 that was never presented before the destroy is
        presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of

@@ -226,6 +226,10 @@ TESTS = [
          seed=171, known_issue="a held grant whose class is paused or whose QP is destroyed is "
          "replaced in the next cycle by another class's grant with gnt_valid_o high instead of "
          "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
+    Test("top_tx_grant_withdraw_random", plusargs=["+test=tx_grant_withdraw_random"],
+         seed=180, known_issue="under random pauses and back-pressure 170 held grants are "
+         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy; 20 "
+         "fall as they should", **TB),
 
     # Notification point queue and CNP class
     Test("top_tx_np_destroy_queued", plusargs=["+test=tx_np_destroy_queued"],

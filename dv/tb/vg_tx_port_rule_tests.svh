@@ -35,6 +35,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     handled = 1'b1;
     case (name)
       "tx_grant_withdraw": test_grant_withdraw();
+      "tx_grant_withdraw_random": test_grant_withdraw_random();
       "tx_np_destroy_queued": test_np_destroy_queued();
       "tx_np_class_change": test_np_class_change();
       "tx_np_depth": test_np_depth();
@@ -267,6 +268,79 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     if (same_class_destroys == 0) st.error("no destroy left another QP of its class backlogged");
     foreach (qpns[i])
       if (count_grants(qpns[i], vif.cycle - 400, vif.cycle) == 0)
+        st.error($sformatf("QP %0d not granted at the end", qpns[i]));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Full size, three QPs in each class, classes unlimited, static at 50 Gb/s or DCQCN (RP off)
+  // in turn, packets of 64 to 4,200 bytes. For 80,000 cycles gnt_ready_i is high in 40% of
+  // cycles and every pause bit toggles at random, about every 250 cycles. Every 4,000 cycles
+  // the transport holds off and the QP on show is destroyed and created again.
+  task automatic test_grant_withdraw_random();
+    localparam int unsigned RUN_CYCLES = 80_000;
+    localparam int unsigned DESTROY_EVERY = 4000;
+    int unsigned qpns[$];
+    int unsigned lengths[int][$];
+    int unsigned destroys = 0;
+    longint unsigned deadline;
+    vg_pkg::vg_grant_t g;
+
+    bring_up();
+    fork
+      watch_grants();
+    join_none
+    for (int c = 0; c < 8; c++) begin
+      class_ctrl(c,
+                 c % 3 == 0 ? vg_pkg::MODE_UNLIMITED :
+                 c % 3 == 1 ? vg_pkg::MODE_STATIC : vg_pkg::MODE_DCQCN,
+                 1'b0, 1'b0);
+      env.write_shadow(regs.class_addr(c, regs.STATIC_RATE), 50 * GBPS);
+    end
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int c = 0; c < 8; c++) create_range(100 + 10 * c, 3, c, qpns);
+    foreach (qpns[i]) begin
+      repeat (5) lengths[qpns[i]].push_back($urandom_range(4200, 64));
+      keep_backlogged(qpns[i], lengths[qpns[i]]);
+    end
+
+    env.tp.ready_pct = 40;
+    env.mac.toggle_permille = 4;
+    deadline = vif.cycle + RUN_CYCLES;
+    while (vif.cycle < deadline) begin
+      int unsigned q;
+      env.wait_cycles(DESTROY_EVERY);
+      env.tp.hold = 1'b1;
+      env.wait_cycles(4);
+      presented_grant(g, 20_000);
+      if (!vif.gnt_valid) begin
+        env.tp.hold = 1'b0;
+        continue;
+      end
+      q = g.qpn;
+      stop_backlog(q);
+      env.destroy(q);
+      destroys++;
+      env.tp.hold = 1'b0;
+      env.tp.sendq.delete(q);
+      begin
+        int unsigned none[$];
+        create_range(q, 1, g.tc, none);
+      end
+      keep_backlogged(q, lengths[q]);
+    end
+
+    env.mac.toggle_permille = 0;
+    env.mac.pause = '0;
+    env.tp.ready_pct = 100;
+    env.wait_cycles(3000);
+    $display(
+        "MEASURED: %0d grants, %0d destroys, %0d withdrawals by pause, %0d by destroy, %0d held grants replaced with gnt_valid_o high",
+        env.tp.grant_log.size(), destroys, withdrawals_paused, withdrawals_destroyed,
+        grants_replaced);
+    if (withdrawals_paused == 0) st.error("no grant was withdrawn by a pause");
+    if (withdrawals_destroyed == 0) st.error("no grant was withdrawn by a destroy");
+    foreach (qpns[i])
+      if (count_grants(qpns[i], vif.cycle - 2500, vif.cycle) == 0)
         st.error($sformatf("QP %0d not granted at the end", qpns[i]));
   endtask
 
