@@ -228,7 +228,7 @@ TESTS = [
          "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
     Test("top_tx_grant_withdraw_random", plusargs=["+test=tx_grant_withdraw_random"],
          seed=180, known_issue="under random pauses and back-pressure 170 held grants are "
-         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy; 20 "
+         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy; 21 "
          "fall as they should", **TB),
 
     # Notification point queue and CNP class
