@@ -226,6 +226,10 @@ TESTS = [
          seed=171, known_issue="a held grant whose class is paused or whose QP is destroyed is "
          "replaced in the next cycle by another class's grant with gnt_valid_o high instead of "
          "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
+    Test("top_tx_grant_withdraw_random", plusargs=["+test=tx_grant_withdraw_random"],
+         seed=180, known_issue="under random pauses and back-pressure 170 held grants are "
+         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy; 21 "
+         "fall as they should", **TB),
 
     # Notification point queue and CNP class
     Test("top_tx_np_destroy_queued", plusargs=["+test=tx_np_destroy_queued"],
@@ -254,4 +258,9 @@ TESTS = [
          known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
          "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
+    Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
+                                                    "+ns_per_cycle=30"],
+         defines=["VG_TB_PROOF"], seed=179, known_issue="as at full size, at 30 ns per cycle: "
+         "granted just after the release 7.9 to 24.4 us before the departure in the rounds "
+         "with 50, 200 and 600 cycles unlimited; with 2,000 the grant comes after it", **TB),
 ]
