@@ -215,5 +215,7 @@ Timing
 ======
 
 The select stage is the longest path: the seven-way forward select followed by the 30-bit
-age subtract. Synthesis at the ASAP7 slow corner estimated it as met at 3.0 ns with little
-margin. If layout misses it, the subtract can be done per candidate ahead of the select.
+age subtract. Synthesis of the unit alone at the ASAP7 slow corner puts it at -9.3 ps
+(``wr_q`` into ``decide_q``), while in the full top no failing endpoint lies in the
+notification point. If layout misses it, the subtract can be done per candidate ahead of the
+select.

@@ -270,12 +270,18 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 75.5
      - 291.7
      - -85.9
-   * - one-round fill-in (current)
+   * - one-round fill-in
      - 5,553
      - 746
      - 157.9
      - 440.9
      - met
+   * - no fill-in while a grant waits (current)
+     - 5,428
+     - 732
+     - 124.9
+     - 486.2
+     - -13.0
 
 The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
 row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
@@ -290,4 +296,6 @@ ends in the arbiter, so its in-top figure is only known to be positive. The in-t
 whole design on that RTL. Before the parked selection, the worst arbiter path in the top
 started at the pacer's report snoop and ended in ``deficit_q``. The unit run gives every
 input 900 ps of the period on the far side, so its setup column is the port budget and not
-a failing path.
+a failing path. In the current row the worst port path runs from ``head_valid_i`` to
+``take_o``, and in the full top one failing endpoint starts in the arbiter, ``deficit_q``
+into ``head_near`` of a pacer class head.
