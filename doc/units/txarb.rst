@@ -49,6 +49,15 @@ and has a deficit above zero. If it does not, the fill-in class's head is presen
 when it has one and is not paused. ``take_o`` is the grant handshake and ``take_tc_o`` is the
 class of the presented grant.
 
+A grant that waited (``grant_wait_q``) always belongs to the selected class, because the
+hold keeps it selected. If that class is paused or has lost its head in the next cycle, the
+grant is withdrawn and we present nothing, not even a fill-in. A transport may already have
+taken the withdrawn payload, and another class's grant in the same cycle would then be
+accepted under the old grant's QP. For example, with QP 1 of class 1 waiting and class 3
+backlogged, a pause of class 1 leaves ``gnt_valid_o`` low for one cycle, and class 3 is
+granted from the cycle after. A destroy always shows up as a lost head, because the pacer
+clears a flushed head register and can load the class's next QP only at the following edge.
+
 At the clock edge the selection and deficits move on:
 
 * a grant of the selected class was presented and not taken: everything is held, except
@@ -261,12 +270,18 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 75.5
      - 291.7
      - -85.9
-   * - one-round fill-in (current)
+   * - one-round fill-in
      - 5,553
      - 746
      - 157.9
      - 440.9
      - met
+   * - no fill-in while a grant waits (current)
+     - 5,428
+     - 732
+     - 124.9
+     - 486.2
+     - -13.0
 
 The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
 row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
@@ -281,4 +296,6 @@ ends in the arbiter, so its in-top figure is only known to be positive. The in-t
 whole design on that RTL. Before the parked selection, the worst arbiter path in the top
 started at the pacer's report snoop and ended in ``deficit_q``. The unit run gives every
 input 900 ps of the period on the far side, so its setup column is the port budget and not
-a failing path.
+a failing path. In the current row the worst port path runs from ``head_valid_i`` to
+``take_o``, and in the full top one failing endpoint starts in the arbiter, ``deficit_q``
+into ``head_near`` of a pacer class head.

@@ -78,6 +78,7 @@ module tb_top;
   vg_rp_overload_tests rp_tests;
   vg_rp_return_tests return_tests;
   vg_cov_tests cov_tests;
+  vg_tx_port_rule_tests port_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -183,6 +184,10 @@ module tb_top;
     if (!handled) begin
       cov_tests = new(env);
       cov_tests.run_cov(name, handled);
+    end
+    if (!handled) begin
+      port_tests = new(env);
+      port_tests.run_port(name, handled);
     end
     if (!handled) tests.run(name);
     finish();
