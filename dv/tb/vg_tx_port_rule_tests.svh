@@ -3,13 +3,11 @@
 class vg_tx_port_rule_tests extends vg_tx_contract_tests;
 
   // Grant watch
-  bit grant_watch_on;
   longint unsigned withdrawals_paused;
   longint unsigned withdrawals_destroyed;
   longint unsigned grants_replaced;
 
   // CNP request watch: first presentation of each request and the destroys it may meet
-  bit cnp_watch_on;
   longint unsigned cnp_presented_at[int];
   longint unsigned destroyed_at[int];
   bit cnp_commit_running;
@@ -50,13 +48,12 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // ---------------------------------------------------------------------------------------------
   // Common steps
 
-  // A held grant keeps its payload deadline it is taken or falls. A grant in cycle t must belong
+  // A held grant keeps its payload until it is taken or falls. A grant in cycle t must belong
   // to a class that was not paused in cycle t-1.
   task automatic watch_grants();
     bit waiting = 1'b0;
     vg_pkg::vg_grant_t held;
     logic [vg_pkg::NUM_TC-1:0] pause_before = '0;
-    grant_watch_on = 1'b1;
     forever begin
       @(posedge vif.clk);
       if (!vif.blk_rst_n) begin
@@ -75,6 +72,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         if (pause_before[held.tc]) withdrawals_paused++;
         else withdrawals_destroyed++;
       end else if (waiting && vif.gnt !== held) begin
+        string state = st.is_destroying(held.qpn) ? "being destroyed" : "live";
         grants_replaced++;
         st.error_kind(pause_before[held.tc] ? "replaced at pause" : "replaced at destroy",
                       $sformatf(
@@ -87,9 +85,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                       vif.gnt.len,
                       pause_before,
                       held.qpn,
-                      st.is_destroying(
-                          held.qpn
-                      ) ? "being destroyed" : "live"
+                      state
                       ));
       end
 
@@ -99,7 +95,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     end
   endtask
 
-  // Waits deadline a grant is presented with the transport held off, and returns it
+  // Waits until a grant is presented with the transport held off, and returns it
   task automatic presented_grant(output vg_pkg::vg_grant_t g, input int unsigned limit = 2000);
     longint unsigned deadline = vif.cycle + limit;
     while (!vif.gnt_valid && vif.cycle < deadline) @(posedge vif.clk);
@@ -119,7 +115,6 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // force, and its QP must not have been destroyed since the mark. Accepted requests are kept.
   task automatic watch_cnp();
     bit held = 1'b0;
-    cnp_watch_on = 1'b1;
     forever begin
       @(posedge vif.clk);
       if (!vif.blk_rst_n) begin
@@ -478,16 +473,15 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                  ));
       env.mac.pause[old_class] = 1'b0;
       env.wait_cycles(300);
-      foreach (cnp_accepted[i])
-      if (cnp_accepted[i].cycle >= from)
+      foreach (cnp_accepted[i]) begin
+        longint unsigned at = cnp_accepted[i].cycle;
+        string side = at >= released ? "after" : "before";
+        if (at < from) continue;
         $display(
             "MEASURED: round %0d, request for QP %0d accepted in class %0d, %0d cycles %s the pause was lifted",
-            r,
-            cnp_accepted[i].qpn,
-            cnp_accepted[i].tc,
-            cnp_accepted[i].cycle >= released ? cnp_accepted[i].cycle - released : released - cnp_accepted[i].cycle,
-            cnp_accepted[i].cycle >= released ? "after" : "before"
-        );
+            r, cnp_accepted[i].qpn, cnp_accepted[i].tc,
+            at >= released ? at - released : released - at, side);
+      end
     end
 
     env.snapshot();
@@ -804,7 +798,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
 
     $display("MEASURED: %0d grants held to their departure bound, least margin %0.1f ns",
              departures_checked, departure_margin_least);
-    if (departures_checked < 2 * (2 * unlimited_cycles.size() - 1))
+    if (departures_checked < 2 * (2 * $size(unlimited_cycles) - 1))
       st.error($sformatf("only %0d grants checked against their departure", departures_checked));
   endtask
 
