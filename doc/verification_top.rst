@@ -1433,8 +1433,8 @@ class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration r
 
 Section Commands gives no figure for a create that has nothing to wait for, so
 ``top_tx_create_under_traffic`` holds it to the bound that section Destroy time gives a
-destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. The test then stops the
-traffic and creates QP 8189 on the idle block for comparison, held to the same bound.
+destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. The test ends with a create
+on the idle block for comparison, held to the same bound.
 
 The departure watch of ``top_tx_paced_mode_pause`` keeps a lower bound of each QP's departure
 *d* from section Pacer. Every grant must be first shown at or after the bound (one cycle of
@@ -1498,11 +1498,12 @@ that saw it done, which is a few cycles late and so lenient.
    * - ``top_tx_create_under_traffic``
      - Full size. Right after reset class 0 is committed to unlimited and QPs 3, 10, 17 and
        24 are created and kept backlogged with 500-byte packets, with ``gnt_ready_i`` high
-       and a report after every grant. After ``INIT_DONE`` QP 8190 is created. The traffic
-       is stopped if the create is still busy 20,000 cycles after its ``CMD`` write.
-     - A grant and a report taken in each of the 500 cycles before the create, its trace
-       record, and ``CMD_BUSY`` low within 96 cycles of that record, for this create and for
-       one of QP 8189 3,000 cycles after the traffic.
+       and a report after every grant. After ``INIT_DONE`` QPs 8190, 4097 and 1000 are
+       created in turn. The traffic is stopped while a create is still busy 20,000 cycles
+       after its ``CMD`` write, and started again for the next. QP 8189 is created 3,000
+       cycles after the traffic ends.
+     - A grant and a report taken in each of the 500 cycles before each create under
+       traffic, a trace record of every create, and ``CMD_BUSY`` low within 96 cycles of it.
    * - ``top_tx_paced_mode_pause``, ``_proof``
      - Full size with the timebase at 6 ns per cycle, and proof size at 30 ns
        (``+ns_per_cycle=N``). QP 20 in static class 2 and QP 40 in DCQCN class 4 (RP off),
@@ -1539,10 +1540,10 @@ that saw it done, which is a few cycles late and so lenient.
    * - ``top_tx_np_depth_cap``
      - passes: 64 sent after the release and 8 dropped and counted
    * - ``top_tx_create_under_traffic``
-     - known issue: a grant and a report in each of the 500 cycles before the create, trace
-       record 12 cycles after the ``CMD`` write, still busy when the traffic stops 19,995
-       cycles after it, and done 7,849 cycles later. QP 8189 on the idle block leaves its
-       record 12 cycles after its ``CMD`` write and is seen done 24 cycles after it
+     - known issue: the create of QP 8190 leaves its trace record 12 cycles after the
+       ``CMD`` write, is still busy when the traffic stops 19,995 cycles after it, and is
+       done 7,849 cycles later. The creates of QPs 4097 and 1000 under the restarted traffic
+       and of QP 8189 on the idle block are seen done 24 to 29 cycles after their write
    * - ``top_tx_paced_mode_pause``
      - known issue: in every round both QPs are granted in the cycle after the release, 1.45
        to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The

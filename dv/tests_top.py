@@ -251,9 +251,10 @@ TESTS = [
 
     # A create under full traffic, and paced grants across mode changes while paused
     Test("top_tx_create_under_traffic", plusargs=["+test=tx_create_under_traffic"], seed=177,
-         known_issue="a create of QP 8190 after INIT_DONE, with a grant taken in every cycle, "
-         "is still busy 19,995 cycles after its CMD write (trace record after 12) and done "
-         "7,849 cycles after the traffic is stopped", **TB),
+         known_issue="the first create after INIT_DONE (QP 8190), with a grant and a report "
+         "taken in every cycle since before INIT_DONE, is still busy 19,995 cycles after its CMD "
+         "write (trace record after 12) and done 7,849 cycles after the traffic is stopped; "
+         "later creates under restarted traffic take 24 to 29 cycles", **TB),
     Test("top_tx_paced_mode_pause", plusargs=["+test=tx_paced_mode_pause"], seed=178,
          known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "

@@ -581,22 +581,18 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // ---------------------------------------------------------------------------------------------
   // Full size. Right after reset class 0 is committed to unlimited and QPs 3, 10, 17 and 24 are
   // created and kept backlogged with 500-byte packets, with gnt_ready_i high and a report after
-  // every grant, so that a grant and a report are taken in nearly every cycle. After INIT_DONE
-  // QP 8190 is created under that traffic. The traffic is stopped if the create is still busy
-  // 20,000 cycles after its CMD write, so that the test ends and the figure is printed.
+  // every grant, so that a grant and a report are taken in every cycle. After INIT_DONE QPs
+  // 8190, 4097 and 1000 are created in turn under that traffic. The traffic is stopped while a
+  // create is still busy 20,000 cycles after its CMD write, so that the test goes on, and it is
+  // started again for the next. Last, QP 8189 is created on the idle block.
+  localparam int unsigned CREATE_LOAD_CYCLES = 500;
+  localparam int unsigned CREATE_STOP_AFTER = 20_000;
+  localparam int unsigned CREATE_BUSY_LIMIT = 96;
+
+  int unsigned loaded_qpns[$];
+
   task automatic test_create_under_traffic();
-    localparam int unsigned LATE_QPN = 8190;
-    localparam int unsigned IDLE_QPN = 8189;
-    localparam int unsigned LOAD_CYCLES = 500;
-    localparam int unsigned STOP_AFTER = 20_000;
-    localparam int unsigned BUSY_LIMIT = 96;
-    int unsigned qpns[$];
-    longint unsigned written, done, stopped = 0, first_grant;
-    longint unsigned grants_before = 0, reports_before = 0;
-    longint unsigned record = 0;
-    int unsigned records;
-    vg_pkg::vg_status_e status;
-    bit finished = 1'b0;
+    int unsigned late[3] = '{8190, 4097, 1000};
 
     // Bring-up without waiting for the sweep
     env.reset($urandom_range(8, 1));
@@ -607,98 +603,99 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     join_none
     class_ctrl(0, vg_pkg::MODE_UNLIMITED, 1'b0, 1'b0);
     env.commit_expect(vg_pkg::ST_OK);
-    qpns = '{3, 10, 17, 24};
-    foreach (qpns[i]) env.create(qpns[i], 0);
+    loaded_qpns = '{3, 10, 17, 24};
+    foreach (loaded_qpns[i]) env.create(loaded_qpns[i], 0);
     env.wait_cycles(200);
-    foreach (qpns[i]) keep_backlogged(qpns[i], '{500}, 6);
+    foreach (loaded_qpns[i]) keep_backlogged(loaded_qpns[i], '{500}, 6);
     env.wait_init_done();
+    $display("MEASURED: grants from cycle %0d",
+             env.tp.grant_log.size() != 0 ? env.tp.grant_log[0].cycle : 0);
+
+    foreach (late[i]) begin
+      if (env.tp.hold) begin
+        env.tp.hold = 1'b0;
+        foreach (loaded_qpns[k]) keep_backlogged(loaded_qpns[k], '{500}, 1);
+        env.wait_cycles(200);
+      end
+      timed_create(late[i], 1'b1);
+    end
+
+    foreach (loaded_qpns[i]) stop_backlog(loaded_qpns[i]);
+    env.tp.hold = 1'b0;
+    env.wait_cycles(3000);
+    timed_create(8189, 1'b0);
+  endtask
+
+  // One create held to the bound of CMD_BUSY low within 96 cycles of its trace record
+  task automatic timed_create(int unsigned qpn, bit loaded);
+    longint unsigned written, stopped = 0, record = 0;
+    longint unsigned grants_before = 0, reports_before = 0;
+    int unsigned records;
+    vg_pkg::vg_status_e status;
+    bit finished = 1'b0;
+    string load = "on the idle block";
 
     // The load: a grant and a report taken in every cycle
-    repeat (LOAD_CYCLES) begin
-      @(posedge vif.clk);
-      if (vif.gnt_valid && vif.gnt_ready) grants_before++;
-      if (vif.bl_valid && vif.bl_ready) reports_before++;
+    if (loaded) begin
+      repeat (CREATE_LOAD_CYCLES) begin
+        @(posedge vif.clk);
+        if (vif.gnt_valid && vif.gnt_ready) grants_before++;
+        if (vif.bl_valid && vif.bl_ready) reports_before++;
+      end
+      load = $sformatf(
+          "after %0d grants and %0d reports in %0d cycles",
+          grants_before,
+          reports_before,
+          CREATE_LOAD_CYCLES
+      );
+      if (grants_before != CREATE_LOAD_CYCLES || reports_before != CREATE_LOAD_CYCLES)
+        st.error($sformatf("create of QP %0d %s, not one of each per cycle", qpn, load));
     end
-    first_grant = env.tp.grant_log.size() != 0 ? env.tp.grant_log[0].cycle : 0;
-    if (grants_before != LOAD_CYCLES || reports_before != LOAD_CYCLES)
-      st.error($sformatf(
-               "%0d grants and %0d reports taken in the %0d cycles before the create",
-               grants_before,
-               reports_before,
-               LOAD_CYCLES
-               ));
 
-    // The create under traffic
     records = env.trace.records.size();
     fork
       begin
-        env.command(regs.OP_CREATE, LATE_QPN, 0, status);
+        env.command(regs.OP_CREATE, qpn, 0, status);
         finished = 1'b1;
       end
       begin
-        env.wait_cycles(STOP_AFTER);
-        if (!finished) begin
-          foreach (qpns[i]) stop_backlog(qpns[i]);
+        env.wait_cycles(CREATE_STOP_AFTER);
+        if (!finished && loaded) begin
+          foreach (loaded_qpns[i]) stop_backlog(loaded_qpns[i]);
           env.tp.hold = 1'b1;
           stopped = vif.cycle;
         end
       end
     join
     written = env.cmd_performed;
-    done = env.cmd_done_sample;
-    if (status != vg_pkg::ST_OK)
-      st.error($sformatf("create of QP %0d: %s", LATE_QPN, status.name()));
+    if (status != vg_pkg::ST_OK) st.error($sformatf("create of QP %0d: %s", qpn, status.name()));
     for (int i = records; i < env.trace.records.size(); i++)
       if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
-          env.trace.records[i].qpn == LATE_QPN) begin
+          env.trace.records[i].qpn == qpn) begin
         record = env.trace.cycles[i];
         break;
       end
 
     $display(
-        "MEASURED: grants from cycle %0d, %0d grants and %0d reports taken in the %0d cycles before the create; create of QP %0d written at cycle %0d, trace record %0d cycles later, seen done %0d cycles later%s",
-        first_grant, grants_before, reports_before, LOAD_CYCLES, LATE_QPN, written,
-        record != 0 ? record - written : 0, done - written, stopped != 0 ? $sformatf
-        (", traffic stopped %0d cycles after the write", stopped - written) : "");
+        "MEASURED: create of QP %0d %s: trace record %0d cycles after its CMD write, seen busy %0d and done %0d cycles after it%s",
+        qpn, load, record != 0 ? record - written : 0, env.cmd_busy_sample - written,
+        env.cmd_done_sample - written, stopped != 0 ? $sformatf
+        (", traffic stopped %0d cycles after it", stopped - written) : "");
     if (stopped != 0)
       st.error($sformatf(
                "create of QP %0d still busy %0d cycles after its CMD write while grants were taken in every cycle; done %0d cycles after the traffic stopped",
-               LATE_QPN,
+               qpn,
                stopped - written,
-               done - stopped
+               env.cmd_done_sample - stopped
                ));
-    else if (record == 0) st.error($sformatf("create of QP %0d left no trace record", LATE_QPN));
-    else if (env.cmd_busy_sample > record + BUSY_LIMIT)
+    else if (record == 0) st.error($sformatf("create of QP %0d left no trace record", qpn));
+    else if (env.cmd_busy_sample > record + CREATE_BUSY_LIMIT)
       st.error($sformatf(
-               "create of QP %0d still busy %0d cycles after its trace record, bound %0d",
-               LATE_QPN,
+               "create of QP %0d %s still busy %0d cycles after its trace record, bound %0d",
+               qpn,
+               load,
                env.cmd_busy_sample - record,
-               BUSY_LIMIT
-               ));
-
-    // The same create on an idle block
-    foreach (qpns[i]) stop_backlog(qpns[i]);
-    env.tp.hold = 1'b0;
-    env.wait_cycles(3000);
-    records = env.trace.records.size();
-    env.create(IDLE_QPN, 0);
-    record = 0;
-    for (int i = records; i < env.trace.records.size(); i++)
-      if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
-          env.trace.records[i].qpn == IDLE_QPN) begin
-        record = env.trace.cycles[i];
-        break;
-      end
-    $display(
-        "MEASURED: create of QP %0d on an idle block: trace record %0d cycles after the CMD write, busy at %0d, seen done %0d cycles after it",
-        IDLE_QPN, record != 0 ? record - env.cmd_performed : 0,
-        env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed);
-    if (record == 0) st.error($sformatf("create of QP %0d left no trace record", IDLE_QPN));
-    else if (env.cmd_busy_sample > record + BUSY_LIMIT)
-      st.error($sformatf(
-               "create of QP %0d on an idle block still busy %0d cycles after its trace record",
-               IDLE_QPN,
-               env.cmd_busy_sample - record
+               CREATE_BUSY_LIMIT
                ));
   endtask
 
