@@ -1511,6 +1511,12 @@ that saw it done, which is a few cycles late and so lenient.
        After the first grants both classes are paused, committed to unlimited and back U
        cycles later, and released. Four rounds with U of 200, 50, 2,000 and 600.
      - The departure watch on every grant of both QPs, at least 14 grants held to it.
+   * - ``top_tx_paced_mode_pause_random``
+     - Full size at 6 ns per cycle. Classes 1 and 2 static at 1 and 2 Gb/s, classes 3 and 4
+       DCQCN (RP off) with their two QPs at 1 and 3 Gb/s, every QP kept backlogged with
+       2,000-byte packets. In each of 16 events a random class is paused, committed to
+       unlimited and back 50 to 3,000 cycles later and released, at random points.
+     - The departure watch on every grant, and at least 4 grants of every QP.
 
 .. list-table::
    :header-rows: 1
@@ -1548,6 +1554,9 @@ that saw it done, which is a few cycles late and so lenient.
      - known issue: in every round both QPs are granted in the cycle after the release, 1.45
        to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
        first grants of rounds 2 to 4 keep to the bound
+   * - ``top_tx_paced_mode_pause_random``
+     - known issue: 1 of 478 grants early, QP 230 of class 3 shown 7.7 us before its
+       departure just after its class was released
    * - ``top_tx_paced_mode_pause_proof``
      - known issue: granted just after the release 7.9 to 24.4 us before the departure in the
        rounds with 50, 200 and 600 cycles unlimited. After 2,000 cycles unlimited the grant

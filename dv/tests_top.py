@@ -259,6 +259,10 @@ TESTS = [
          known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
          "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
+    Test("top_tx_paced_mode_pause_random", plusargs=["+test=tx_paced_mode_pause_random"],
+         seed=181, known_issue="1 of 478 grants comes before its departure: QP 230 of DCQCN "
+         "class 3, 7.7 us early, shown just after its class was released from a pause in "
+         "which it went unlimited and back", **TB),
     Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
                                                     "+ns_per_cycle=30"],
          defines=["VG_TB_PROOF"], seed=179, known_issue="as at full size, at 30 ns per cycle: "

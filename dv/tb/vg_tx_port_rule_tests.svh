@@ -39,6 +39,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       "tx_np_depth": test_np_depth();
       "tx_create_under_traffic": test_create_under_traffic();
       "tx_paced_mode_pause": test_paced_mode_pause();
+      "tx_paced_mode_pause_random": test_paced_mode_pause_random();
       default: handled = 1'b0;
     endcase
     if (handled && expect_fd != 0) $fclose(expect_fd);
@@ -797,6 +798,78 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
              departures_checked, departure_margin_least);
     if (departures_checked < 2 * (2 * $size(unlimited_cycles) - 1))
       st.error($sformatf("only %0d grants checked against their departure", departures_checked));
+  endtask
+
+  // The timebase runs at +ns_per_cycle=N (6 by default). Classes 1 and 2 are static at 1 and
+  // 2 Gb/s, classes 3 and 4 DCQCN (RP off) with their two QPs at 1 and 3 Gb/s, and every QP is
+  // kept backlogged with 2,000-byte packets. In each of 16 events one class is paused, committed
+  // to unlimited and back 50 to 3,000 cycles later and released, at random points. Every grant
+  // of every QP is held to a lower bound of its departure.
+  task automatic test_paced_mode_pause_random();
+    localparam int unsigned EVENTS = 16;
+    localparam int unsigned PACKET = 2000;
+    int unsigned static_rate[5] = '{0, GBPS, 2 * GBPS, 0, 0};
+    int unsigned dcqcn_rate[2] = '{GBPS, 3 * GBPS};
+    int unsigned ns_per_cycle = 6;
+    logic [31:0] tb_inc;
+    int unsigned qpns[$];
+    logic [31:0] stamp;
+    void'($value$plusargs("ns_per_cycle=%d", ns_per_cycle));
+    tb_inc = 32'(ns_per_cycle) << 24;
+
+    bring_up();
+    env.write_shadow(regs.TB_INC, tb_inc);
+    for (int c = 1; c <= 4; c++) begin
+      class_ctrl(c, c <= 2 ? vg_pkg::MODE_STATIC : vg_pkg::MODE_DCQCN, 1'b0, 1'b0);
+      if (c <= 2) env.write_shadow(regs.class_addr(c, regs.STATIC_RATE), static_rate[c]);
+    end
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int c = 1; c <= 4; c++) create_range(200 + 10 * c, 2, c, qpns);
+    for (int c = 3; c <= 4; c++)
+      for (int i = 0; i < 2; i++) set_rate(200 + 10 * c + i, dcqcn_rate[i]);
+    env.wait_cycles(200);
+
+    // Timebase against the cycle count
+    axi.read(regs.TIME_LO, stamp);
+    watch_cycle_at_stamp = axi.ar_cycle + 2;
+    watch_ns_at_stamp = real'(stamp);
+    watch_ns_per_cycle = real'(tb_inc) / 16_777_216.0;
+    foreach (qpns[i]) begin
+      int unsigned c = st.qp_tc[qpns[i]];
+      int unsigned rate = c <= 2 ? static_rate[c] : dcqcn_rate[qpns[i]%10];
+      departure_low[qpns[i]] = 0.0;
+      interval_ns[qpns[i]]   = 256_000.0 / rate * (1.0 - 1.0 / 16_384.0);
+    end
+    fork
+      watch_departures();
+    join_none
+    foreach (qpns[i]) keep_backlogged(qpns[i], '{PACKET}, 3);
+    env.wait_cycles(5000);
+
+    for (int e = 0; e < EVENTS; e++) begin
+      int unsigned c = $urandom_range(4, 1);
+      int unsigned mode = c <= 2 ? vg_pkg::MODE_STATIC : vg_pkg::MODE_DCQCN;
+      int unsigned unlimited_for = $urandom_range(3000, 50);
+      env.mac.pause[c] = 1'b1;
+      env.wait_cycles($urandom_range(300, 5));
+      unlimited_window[c] = 1'b1;
+      class_ctrl(c, vg_pkg::MODE_UNLIMITED, 1'b0, 1'b0);
+      env.commit_expect(vg_pkg::ST_OK);
+      env.wait_cycles(unlimited_for);
+      class_ctrl(c, mode, 1'b0, 1'b0);
+      env.commit_expect(vg_pkg::ST_OK);
+      unlimited_window[c] = 1'b0;
+      env.wait_cycles($urandom_range(200, 5));
+      env.mac.pause[c] = 1'b0;
+      idle_wait($urandom_range(8000, 2000));
+    end
+
+    $display(
+        "MEASURED: %0d events, %0d grants held to their departure bound, least margin %0.1f ns",
+        EVENTS, departures_checked, departure_margin_least);
+    foreach (qpns[i])
+      if (grants_seen.exists(qpns[i]) ? grants_seen[qpns[i]] < 4 : 1'b1)
+        st.error($sformatf("QP %0d granted fewer than 4 times", qpns[i]));
   endtask
 
   task automatic wait_grants(int unsigned qpns[$], longint unsigned from, int unsigned count,
