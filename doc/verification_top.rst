@@ -1436,10 +1436,10 @@ Section Commands gives no figure for a create that has nothing to wait for, so
 destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. The test ends with a create
 on the idle block for comparison, held to the same bound.
 
-The departure watch of ``top_tx_paced_mode_pause`` keeps a lower bound of each QP's departure
-*d* from section Pacer. Every grant must be first shown at or after the bound (one cycle of
-slack), and each grant of length L moves it to max(bound, now - ``allowance_ns``) + L x
-``ivl``, with now taken four cycles before the grant was shown and ``ivl`` 2^-14 short of
+The departure watch of the ``top_tx_paced_mode_pause`` tests keeps a lower bound of each QP's
+departure *d* from section Pacer. Every grant must be first shown at or after the bound (one
+cycle of slack), and each grant of length L moves it to max(bound, now - ``allowance_ns``) +
+L x ``ivl``, with now taken four cycles before the grant was shown and ``ivl`` 2^-14 short of
 256,000 / rate ns. A grant shown while its class may be unlimited is not checked and starts
 the bound again.
 
