@@ -342,13 +342,18 @@ TESTS = [
 
     # A create under full traffic, and paced grants across mode changes while paused
     Test("top_tx_create_under_traffic", plusargs=["+test=tx_create_under_traffic"], seed=177,
-         known_issue="a create of QP 8190 after INIT_DONE, with a grant taken in every cycle, "
-         "is still busy 19,995 cycles after its CMD write (trace record after 12) and done "
-         "7,849 cycles after the traffic is stopped", **TB),
+         known_issue="the first create after INIT_DONE (QP 8190), with a grant and a report "
+         "taken in every cycle since before INIT_DONE, is still busy 19,995 cycles after its CMD "
+         "write (trace record after 12) and done 7,849 cycles after the traffic is stopped; "
+         "later creates under restarted traffic take 24 to 29 cycles", **TB),
     Test("top_tx_paced_mode_pause", plusargs=["+test=tx_paced_mode_pause"], seed=178,
          known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
          "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
+    Test("top_tx_paced_mode_pause_random", plusargs=["+test=tx_paced_mode_pause_random"],
+         seed=181, known_issue="1 of 478 grants comes before its departure: QP 230 of DCQCN "
+         "class 3, 7.7 us early, shown just after its class was released from a pause in "
+         "which it went unlimited and back", **TB),
     Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
                                                     "+ns_per_cycle=30"],
          defines=["VG_TB_PROOF"], seed=179, known_issue="as at full size, at 30 ns per cycle: "

@@ -3,13 +3,11 @@
 class vg_tx_port_rule_tests extends vg_tx_contract_tests;
 
   // Grant watch
-  bit grant_watch_on;
   longint unsigned withdrawals_paused;
   longint unsigned withdrawals_destroyed;
   longint unsigned grants_replaced;
 
   // CNP request watch: first presentation of each request and the destroys it may meet
-  bit cnp_watch_on;
   longint unsigned cnp_presented_at[int];
   longint unsigned destroyed_at[int];
   bit cnp_commit_running;
@@ -41,6 +39,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       "tx_np_depth": test_np_depth();
       "tx_create_under_traffic": test_create_under_traffic();
       "tx_paced_mode_pause": test_paced_mode_pause();
+      "tx_paced_mode_pause_random": test_paced_mode_pause_random();
       default: handled = 1'b0;
     endcase
     if (handled && expect_fd != 0) $fclose(expect_fd);
@@ -50,13 +49,12 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // ---------------------------------------------------------------------------------------------
   // Common steps
 
-  // A held grant keeps its payload deadline it is taken or falls. A grant in cycle t must belong
+  // A held grant keeps its payload until it is taken or falls. A grant in cycle t must belong
   // to a class that was not paused in cycle t-1.
   task automatic watch_grants();
     bit waiting = 1'b0;
     vg_pkg::vg_grant_t held;
     logic [vg_pkg::NUM_TC-1:0] pause_before = '0;
-    grant_watch_on = 1'b1;
     forever begin
       @(posedge vif.clk);
       if (!vif.blk_rst_n) begin
@@ -75,6 +73,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         if (pause_before[held.tc]) withdrawals_paused++;
         else withdrawals_destroyed++;
       end else if (waiting && vif.gnt !== held) begin
+        string state = st.is_destroying(held.qpn) ? "being destroyed" : "live";
         grants_replaced++;
         st.error_kind(pause_before[held.tc] ? "replaced at pause" : "replaced at destroy",
                       $sformatf(
@@ -87,9 +86,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                       vif.gnt.len,
                       pause_before,
                       held.qpn,
-                      st.is_destroying(
-                          held.qpn
-                      ) ? "being destroyed" : "live"
+                      state
                       ));
       end
 
@@ -99,7 +96,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     end
   endtask
 
-  // Waits deadline a grant is presented with the transport held off, and returns it
+  // Waits until a grant is presented with the transport held off, and returns it
   task automatic presented_grant(output vg_pkg::vg_grant_t g, input int unsigned limit = 2000);
     longint unsigned deadline = vif.cycle + limit;
     while (!vif.gnt_valid && vif.cycle < deadline) @(posedge vif.clk);
@@ -119,7 +116,6 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // force, and its QP must not have been destroyed since the mark. Accepted requests are kept.
   task automatic watch_cnp();
     bit held = 1'b0;
-    cnp_watch_on = 1'b1;
     forever begin
       @(posedge vif.clk);
       if (!vif.blk_rst_n) begin
@@ -478,16 +474,15 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                  ));
       env.mac.pause[old_class] = 1'b0;
       env.wait_cycles(300);
-      foreach (cnp_accepted[i])
-      if (cnp_accepted[i].cycle >= from)
+      foreach (cnp_accepted[i]) begin
+        longint unsigned at = cnp_accepted[i].cycle;
+        string side = at >= released ? "after" : "before";
+        if (at < from) continue;
         $display(
             "MEASURED: round %0d, request for QP %0d accepted in class %0d, %0d cycles %s the pause was lifted",
-            r,
-            cnp_accepted[i].qpn,
-            cnp_accepted[i].tc,
-            cnp_accepted[i].cycle >= released ? cnp_accepted[i].cycle - released : released - cnp_accepted[i].cycle,
-            cnp_accepted[i].cycle >= released ? "after" : "before"
-        );
+            r, cnp_accepted[i].qpn, cnp_accepted[i].tc,
+            at >= released ? at - released : released - at, side);
+      end
     end
 
     env.snapshot();
@@ -587,22 +582,18 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // ---------------------------------------------------------------------------------------------
   // Full size. Right after reset class 0 is committed to unlimited and QPs 3, 10, 17 and 24 are
   // created and kept backlogged with 500-byte packets, with gnt_ready_i high and a report after
-  // every grant, so that a grant and a report are taken in nearly every cycle. After INIT_DONE
-  // QP 8190 is created under that traffic. The traffic is stopped if the create is still busy
-  // 20,000 cycles after its CMD write, so that the test ends and the figure is printed.
+  // every grant, so that a grant and a report are taken in every cycle. After INIT_DONE QPs
+  // 8190, 4097 and 1000 are created in turn under that traffic. The traffic is stopped while a
+  // create is still busy 20,000 cycles after its CMD write, so that the test goes on, and it is
+  // started again for the next. Last, QP 8189 is created on the idle block.
+  localparam int unsigned CREATE_LOAD_CYCLES = 500;
+  localparam int unsigned CREATE_STOP_AFTER = 20_000;
+  localparam int unsigned CREATE_BUSY_LIMIT = 96;
+
+  int unsigned loaded_qpns[$];
+
   task automatic test_create_under_traffic();
-    localparam int unsigned LATE_QPN = 8190;
-    localparam int unsigned IDLE_QPN = 8189;
-    localparam int unsigned LOAD_CYCLES = 500;
-    localparam int unsigned STOP_AFTER = 20_000;
-    localparam int unsigned BUSY_LIMIT = 96;
-    int unsigned qpns[$];
-    longint unsigned written, done, stopped = 0, first_grant;
-    longint unsigned grants_before = 0, reports_before = 0;
-    longint unsigned record = 0;
-    int unsigned records;
-    vg_pkg::vg_status_e status;
-    bit finished = 1'b0;
+    int unsigned late[3] = '{8190, 4097, 1000};
 
     // Bring-up without waiting for the sweep
     env.reset($urandom_range(8, 1));
@@ -613,98 +604,99 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     join_none
     class_ctrl(0, vg_pkg::MODE_UNLIMITED, 1'b0, 1'b0);
     env.commit_expect(vg_pkg::ST_OK);
-    qpns = '{3, 10, 17, 24};
-    foreach (qpns[i]) env.create(qpns[i], 0);
+    loaded_qpns = '{3, 10, 17, 24};
+    foreach (loaded_qpns[i]) env.create(loaded_qpns[i], 0);
     env.wait_cycles(200);
-    foreach (qpns[i]) keep_backlogged(qpns[i], '{500}, 6);
+    foreach (loaded_qpns[i]) keep_backlogged(loaded_qpns[i], '{500}, 6);
     env.wait_init_done();
+    $display("MEASURED: grants from cycle %0d",
+             env.tp.grant_log.size() != 0 ? env.tp.grant_log[0].cycle : 0);
+
+    foreach (late[i]) begin
+      if (env.tp.hold) begin
+        env.tp.hold = 1'b0;
+        foreach (loaded_qpns[k]) keep_backlogged(loaded_qpns[k], '{500}, 1);
+        env.wait_cycles(200);
+      end
+      timed_create(late[i], 1'b1);
+    end
+
+    foreach (loaded_qpns[i]) stop_backlog(loaded_qpns[i]);
+    env.tp.hold = 1'b0;
+    env.wait_cycles(3000);
+    timed_create(8189, 1'b0);
+  endtask
+
+  // One create held to the bound of CMD_BUSY low within 96 cycles of its trace record
+  task automatic timed_create(int unsigned qpn, bit loaded);
+    longint unsigned written, stopped = 0, record = 0;
+    longint unsigned grants_before = 0, reports_before = 0;
+    int unsigned records;
+    vg_pkg::vg_status_e status;
+    bit finished = 1'b0;
+    string load = "on the idle block";
 
     // The load: a grant and a report taken in every cycle
-    repeat (LOAD_CYCLES) begin
-      @(posedge vif.clk);
-      if (vif.gnt_valid && vif.gnt_ready) grants_before++;
-      if (vif.bl_valid && vif.bl_ready) reports_before++;
+    if (loaded) begin
+      repeat (CREATE_LOAD_CYCLES) begin
+        @(posedge vif.clk);
+        if (vif.gnt_valid && vif.gnt_ready) grants_before++;
+        if (vif.bl_valid && vif.bl_ready) reports_before++;
+      end
+      load = $sformatf(
+          "after %0d grants and %0d reports in %0d cycles",
+          grants_before,
+          reports_before,
+          CREATE_LOAD_CYCLES
+      );
+      if (grants_before != CREATE_LOAD_CYCLES || reports_before != CREATE_LOAD_CYCLES)
+        st.error($sformatf("create of QP %0d %s, not one of each per cycle", qpn, load));
     end
-    first_grant = env.tp.grant_log.size() != 0 ? env.tp.grant_log[0].cycle : 0;
-    if (grants_before != LOAD_CYCLES || reports_before != LOAD_CYCLES)
-      st.error($sformatf(
-               "%0d grants and %0d reports taken in the %0d cycles before the create",
-               grants_before,
-               reports_before,
-               LOAD_CYCLES
-               ));
 
-    // The create under traffic
     records = env.trace.records.size();
     fork
       begin
-        env.command(regs.OP_CREATE, LATE_QPN, 0, status);
+        env.command(regs.OP_CREATE, qpn, 0, status);
         finished = 1'b1;
       end
       begin
-        env.wait_cycles(STOP_AFTER);
-        if (!finished) begin
-          foreach (qpns[i]) stop_backlog(qpns[i]);
+        env.wait_cycles(CREATE_STOP_AFTER);
+        if (!finished && loaded) begin
+          foreach (loaded_qpns[i]) stop_backlog(loaded_qpns[i]);
           env.tp.hold = 1'b1;
           stopped = vif.cycle;
         end
       end
     join
     written = env.cmd_performed;
-    done = env.cmd_done_sample;
-    if (status != vg_pkg::ST_OK)
-      st.error($sformatf("create of QP %0d: %s", LATE_QPN, status.name()));
+    if (status != vg_pkg::ST_OK) st.error($sformatf("create of QP %0d: %s", qpn, status.name()));
     for (int i = records; i < env.trace.records.size(); i++)
       if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
-          env.trace.records[i].qpn == LATE_QPN) begin
+          env.trace.records[i].qpn == qpn) begin
         record = env.trace.cycles[i];
         break;
       end
 
     $display(
-        "MEASURED: grants from cycle %0d, %0d grants and %0d reports taken in the %0d cycles before the create; create of QP %0d written at cycle %0d, trace record %0d cycles later, seen done %0d cycles later%s",
-        first_grant, grants_before, reports_before, LOAD_CYCLES, LATE_QPN, written,
-        record != 0 ? record - written : 0, done - written, stopped != 0 ? $sformatf
-        (", traffic stopped %0d cycles after the write", stopped - written) : "");
+        "MEASURED: create of QP %0d %s: trace record %0d cycles after its CMD write, seen busy %0d and done %0d cycles after it%s",
+        qpn, load, record != 0 ? record - written : 0, env.cmd_busy_sample - written,
+        env.cmd_done_sample - written, stopped != 0 ? $sformatf
+        (", traffic stopped %0d cycles after it", stopped - written) : "");
     if (stopped != 0)
       st.error($sformatf(
                "create of QP %0d still busy %0d cycles after its CMD write while grants were taken in every cycle; done %0d cycles after the traffic stopped",
-               LATE_QPN,
+               qpn,
                stopped - written,
-               done - stopped
+               env.cmd_done_sample - stopped
                ));
-    else if (record == 0) st.error($sformatf("create of QP %0d left no trace record", LATE_QPN));
-    else if (env.cmd_busy_sample > record + BUSY_LIMIT)
+    else if (record == 0) st.error($sformatf("create of QP %0d left no trace record", qpn));
+    else if (env.cmd_busy_sample > record + CREATE_BUSY_LIMIT)
       st.error($sformatf(
-               "create of QP %0d still busy %0d cycles after its trace record, bound %0d",
-               LATE_QPN,
+               "create of QP %0d %s still busy %0d cycles after its trace record, bound %0d",
+               qpn,
+               load,
                env.cmd_busy_sample - record,
-               BUSY_LIMIT
-               ));
-
-    // The same create on an idle block
-    foreach (qpns[i]) stop_backlog(qpns[i]);
-    env.tp.hold = 1'b0;
-    env.wait_cycles(3000);
-    records = env.trace.records.size();
-    env.create(IDLE_QPN, 0);
-    record = 0;
-    for (int i = records; i < env.trace.records.size(); i++)
-      if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
-          env.trace.records[i].qpn == IDLE_QPN) begin
-        record = env.trace.cycles[i];
-        break;
-      end
-    $display(
-        "MEASURED: create of QP %0d on an idle block: trace record %0d cycles after the CMD write, busy at %0d, seen done %0d cycles after it",
-        IDLE_QPN, record != 0 ? record - env.cmd_performed : 0,
-        env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed);
-    if (record == 0) st.error($sformatf("create of QP %0d left no trace record", IDLE_QPN));
-    else if (env.cmd_busy_sample > record + BUSY_LIMIT)
-      st.error($sformatf(
-               "create of QP %0d on an idle block still busy %0d cycles after its trace record",
-               IDLE_QPN,
-               env.cmd_busy_sample - record
+               CREATE_BUSY_LIMIT
                ));
   endtask
 
@@ -804,8 +796,80 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
 
     $display("MEASURED: %0d grants held to their departure bound, least margin %0.1f ns",
              departures_checked, departure_margin_least);
-    if (departures_checked < 2 * (2 * unlimited_cycles.size() - 1))
+    if (departures_checked < 2 * (2 * $size(unlimited_cycles) - 1))
       st.error($sformatf("only %0d grants checked against their departure", departures_checked));
+  endtask
+
+  // The timebase runs at +ns_per_cycle=N (6 by default). Classes 1 and 2 are static at 1 and
+  // 2 Gb/s, classes 3 and 4 DCQCN (RP off) with their two QPs at 1 and 3 Gb/s, and every QP is
+  // kept backlogged with 2,000-byte packets. In each of 16 events one class is paused, committed
+  // to unlimited and back 50 to 3,000 cycles later and released, at random points. Every grant
+  // of every QP is held to a lower bound of its departure.
+  task automatic test_paced_mode_pause_random();
+    localparam int unsigned EVENTS = 16;
+    localparam int unsigned PACKET = 2000;
+    int unsigned static_rate[5] = '{0, GBPS, 2 * GBPS, 0, 0};
+    int unsigned dcqcn_rate[2] = '{GBPS, 3 * GBPS};
+    int unsigned ns_per_cycle = 6;
+    logic [31:0] tb_inc;
+    int unsigned qpns[$];
+    logic [31:0] stamp;
+    void'($value$plusargs("ns_per_cycle=%d", ns_per_cycle));
+    tb_inc = 32'(ns_per_cycle) << 24;
+
+    bring_up();
+    env.write_shadow(regs.TB_INC, tb_inc);
+    for (int c = 1; c <= 4; c++) begin
+      class_ctrl(c, c <= 2 ? vg_pkg::MODE_STATIC : vg_pkg::MODE_DCQCN, 1'b0, 1'b0);
+      if (c <= 2) env.write_shadow(regs.class_addr(c, regs.STATIC_RATE), static_rate[c]);
+    end
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int c = 1; c <= 4; c++) create_range(200 + 10 * c, 2, c, qpns);
+    for (int c = 3; c <= 4; c++)
+      for (int i = 0; i < 2; i++) set_rate(200 + 10 * c + i, dcqcn_rate[i]);
+    env.wait_cycles(200);
+
+    // Timebase against the cycle count
+    axi.read(regs.TIME_LO, stamp);
+    watch_cycle_at_stamp = axi.ar_cycle + 2;
+    watch_ns_at_stamp = real'(stamp);
+    watch_ns_per_cycle = real'(tb_inc) / 16_777_216.0;
+    foreach (qpns[i]) begin
+      int unsigned c = st.qp_tc[qpns[i]];
+      int unsigned rate = c <= 2 ? static_rate[c] : dcqcn_rate[qpns[i]%10];
+      departure_low[qpns[i]] = 0.0;
+      interval_ns[qpns[i]]   = 256_000.0 / rate * (1.0 - 1.0 / 16_384.0);
+    end
+    fork
+      watch_departures();
+    join_none
+    foreach (qpns[i]) keep_backlogged(qpns[i], '{PACKET}, 3);
+    env.wait_cycles(5000);
+
+    for (int e = 0; e < EVENTS; e++) begin
+      int unsigned c = $urandom_range(4, 1);
+      int unsigned mode = c <= 2 ? vg_pkg::MODE_STATIC : vg_pkg::MODE_DCQCN;
+      int unsigned unlimited_for = $urandom_range(3000, 50);
+      env.mac.pause[c] = 1'b1;
+      env.wait_cycles($urandom_range(300, 5));
+      unlimited_window[c] = 1'b1;
+      class_ctrl(c, vg_pkg::MODE_UNLIMITED, 1'b0, 1'b0);
+      env.commit_expect(vg_pkg::ST_OK);
+      env.wait_cycles(unlimited_for);
+      class_ctrl(c, mode, 1'b0, 1'b0);
+      env.commit_expect(vg_pkg::ST_OK);
+      unlimited_window[c] = 1'b0;
+      env.wait_cycles($urandom_range(200, 5));
+      env.mac.pause[c] = 1'b0;
+      idle_wait($urandom_range(8000, 2000));
+    end
+
+    $display(
+        "MEASURED: %0d events, %0d grants held to their departure bound, least margin %0.1f ns",
+        EVENTS, departures_checked, departure_margin_least);
+    foreach (qpns[i])
+      if (grants_seen.exists(qpns[i]) ? grants_seen[qpns[i]] < 4 : 1'b1)
+        st.error($sformatf("QP %0d granted fewer than 4 times", qpns[i]));
   endtask
 
   task automatic wait_grants(int unsigned qpns[$], longint unsigned from, int unsigned count,
