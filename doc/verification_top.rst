@@ -1529,7 +1529,7 @@ that saw it done, which is a few cycles late and so lenient.
        cycle where the held grant should fall
    * - ``top_tx_grant_withdraw_random``
      - known issue: 170 held grants replaced with ``gnt_valid_o`` high at a pause or a
-       destroy, and 21 withdrawals that fall as they should
+       destroy, and 21 withdrawals that fall as they should (175 and 24 in Verilator)
    * - ``top_tx_np_destroy_queued``
      - known issue: a request of QP 0 that was never presented before the destroy is
        presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of
@@ -1555,8 +1555,9 @@ that saw it done, which is a few cycles late and so lenient.
        to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
        first grants of rounds 2 to 4 keep to the bound
    * - ``top_tx_paced_mode_pause_random``
-     - known issue: 1 of 478 grants early, QP 230 of class 3 shown 7.7 us before its
-       departure just after its class was released
+     - known issue: grants shown just after their class is released come before their
+       departure, 1 of 478 (7.7 us early) in the team's simulator and 7 of 593 (2.2 to
+       7.2 us) in Verilator, whose random sequence differs
    * - ``top_tx_paced_mode_pause_proof``
      - known issue: granted just after the release 7.9 to 24.4 us before the departure in the
        rounds with 50, 200 and 600 cycles unlimited. After 2,000 cycles unlimited the grant

@@ -227,9 +227,9 @@ TESTS = [
          "replaced in the next cycle by another class's grant with gnt_valid_o high instead of "
          "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
     Test("top_tx_grant_withdraw_random", plusargs=["+test=tx_grant_withdraw_random"],
-         seed=180, known_issue="under random pauses and back-pressure 170 held grants are "
-         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy; 21 "
-         "fall as they should", **TB),
+         seed=180, known_issue="under random pauses and back-pressure held grants are "
+         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy: 170 "
+         "in the team's simulator and 175 in Verilator", **TB),
 
     # Notification point queue and CNP class
     Test("top_tx_np_destroy_queued", plusargs=["+test=tx_np_destroy_queued"],
@@ -260,9 +260,9 @@ TESTS = [
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
          "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
     Test("top_tx_paced_mode_pause_random", plusargs=["+test=tx_paced_mode_pause_random"],
-         seed=181, known_issue="1 of 478 grants comes before its departure: QP 230 of DCQCN "
-         "class 3, 7.7 us early, shown just after its class was released from a pause in "
-         "which it went unlimited and back", **TB),
+         seed=181, known_issue="grants shown just after their class is released from a pause "
+         "in which it went unlimited and back come before their departure: 1 of 478 (7.7 us "
+         "early) in the team's simulator, 7 of 593 (2.2 to 7.2 us) in Verilator", **TB),
     Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
                                                     "+ns_per_cycle=30"],
          defines=["VG_TB_PROOF"], seed=179, known_issue="as at full size, at 30 ns per cycle: "
