@@ -1,4 +1,4 @@
-# Worst setup and hold slack at each corner with its path, and the nets left without wires
+# Worst slack of each check at each corner with its path, and the nets left without wires
 
 set report_file $::env(REPORTS_DIR)/6_layout.rpt
 set paths_file $::env(REPORTS_DIR)/6_corner_paths.rpt
@@ -12,6 +12,21 @@ foreach corner $::env(CORNERS) {
     puts $channel "slack $corner $check [format %.1f $slack] [format %.1f $tns]"
     report_checks -corner $corner -path_delay $delay -group_path_count 1 \
       -format full_clock_expanded >> $paths_file
+  }
+
+  # Recovery and removal at the asynchronous pins. A unit whose reset reaches no such pin
+  # writes none, which the table counts as a miss.
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -corner $corner -path_delay $delay \
+      -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $channel "slack $corner $check none"
+      continue
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $channel "slack $corner $check [format %.1f $slack]"
+    report_checks -path_group asynchronous -corner $corner -path_delay $delay \
+      -group_path_count 1 -format full_clock_expanded >> $paths_file
   }
 }
 

@@ -55,6 +55,12 @@ def layout(pnr_dir, top):
             if not match:
                 raise Miss(f"no {corner} {check} slack in 6_layout.rpt")
             rows[(corner, check)] = (float(match[1]), float(match[2]))
+    for corner in CORNERS:
+        for check in ("recovery", "removal"):
+            match = re.search(rf"^slack {corner} {check} (\S+)$", text, re.M)
+            if not match:
+                raise Miss(f"no {corner} {check} slack in 6_layout.rpt")
+            rows[(corner, check)] = (None if match[1] == "none" else float(match[1]), None)
     match = re.search(r"^nets routed (\d+) unrouted (\d+)$", text, re.M)
     if not match:
         raise Miss("no net count in 6_layout.rpt")
@@ -106,6 +112,16 @@ def unit_row(pnr_dir, top, failures, notes):
                     miss(f"{corner} {check} slack {slack:.1f}, tns {tns:.1f}")
                 notes.append(f"{top} {corner} {check} {slack:.1f} ps, tns {tns:.1f}: "
                              f"{worst_path(paths, corner, check)}")
+        for corner in CORNERS:
+            for check in ("recovery", "removal"):
+                slack = rows[(corner, check)][0]
+                if slack is None:
+                    cells.append("none")
+                    miss(f"{corner} {check}: no path to an asynchronous pin was timed")
+                    continue
+                cells.append(f"{slack:.1f}")
+                if slack < 0:
+                    miss(f"{corner} {check} slack {slack:.1f}")
         cells.append(f"{nets[0]}, {nets[1]}")
         if nets[1] != 0 or nets[0] == 0:
             miss(f"nets routed {nets[0]}, unrouted {nets[1]}")
@@ -113,7 +129,7 @@ def unit_row(pnr_dir, top, failures, notes):
         if drc != 0:
             miss(f"{drc} router DRC violations")
     except (Miss, ValueError) as error:
-        cells.extend(["-"] * 6)
+        cells.extend(["-"] * 10)
         miss(f"layout: {error}")
 
     try:
@@ -138,8 +154,9 @@ def main():
     units = sys.argv[2:]
     failures = []
     notes = []
-    header = ["unit", "cells", "WC setup", "WC hold", "BC setup", "BC hold",
-              "nets routed, unrouted", "DRC", "equivalence"]
+    header = ["unit", "cells", "WC setup", "WC hold", "BC setup", "BC hold", "WC recovery",
+              "WC removal", "BC recovery", "BC removal", "nets routed, unrouted", "DRC",
+              "equivalence"]
     lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
     for top in units:
         lines.append("| " + " | ".join([top] + unit_row(pnr_dir, top, failures, notes)) + " |")
