@@ -63,7 +63,7 @@ set unit_budgets {
   }
   vg_np {
     in {prm_i glob_i now_ns_i qpctl_valid_i qpctl_i} 800
-    in cnp_ready_i 1600
+    in {cnp_ready_i cnp_shown_i} 1600
     out {qpctl_ready_o cnp_valid_o cnp_o stat_ce_marked_o stat_ce_ignored_o stat_cnp_sent_o
       stat_cnp_dropped_o drop_bad_qpn_o drop_not_created_o err_queue_full_o} 800
   }
@@ -99,7 +99,7 @@ set unit_budgets {
     in {prm_i glob_i head_valid_i head_i cnp_valid_i cnp_i} 800
     out {stat_grants_o stat_grant_bytes_o} 800
     out {take_o take_tc_o} 1800
-    out cnp_ready_o 1600
+    out {cnp_ready_o cnp_valid_o} 1600
   }
 }
 
