@@ -33,14 +33,15 @@ if {$design ne "vg_top" && [lsearch -exact $unit_names $design] < 0} {
 # receiver takes the arrival as its input delay and the sender the rest of the period as its
 # output delay, so the two shares add up to the period less the wire. Registered outputs arrive
 # at 800 ps. A combinational path through a unit (head to take in vg_txarb, alu_i to alu_o in
-# vg_evpipe) gets an arrival at each end, and the unit in the middle keeps the difference.
+# vg_evpipe, glob_i to cnp_o in vg_np) gets an arrival at each end, and the unit in the middle
+# keeps the difference.
 set top_wire 100
 set unit_budgets {
   vg_csr {
     in {cnp_room_i cfg_ready_i cfg_rsp_valid_i cfg_rsp_i qp_done_i qp_done_qpn_i
       sweep_ptr_i now_ns_i stat_rd_data_i err_i} 800
-    in static_ready_i 1200
-    in drained_i 1100
+    in static_ready_i 1300
+    in drained_i 1200
     out {prm_o glob_o drain_req_o cfg_valid_o cfg_o static_valid_o static_o tb_load_o
       tb_value_o snap_o stat_rd_en_o stat_rd_addr_o} 800
   }
@@ -58,14 +59,15 @@ set unit_budgets {
       arm_valid_o arm_o epoch_valid_o epoch_o qpctl_valid_o qpctl_o stat_cnp_rx_o
       stat_cnp_ignored_o stat_rate_cuts_o stat_timer_o stat_byte_o drop_bad_qpn_o
       drop_not_created_o drop_overflow_o} 800
-    out drained_o 1100
+    out drained_o 1200
     out {alu_valid_o alu_o} 1400
   }
   vg_np {
     in {prm_i glob_i now_ns_i qpctl_valid_i qpctl_i} 800
-    in {cnp_ready_i cnp_shown_i} 1600
-    out {qpctl_ready_o cnp_valid_o cnp_o stat_ce_marked_o stat_ce_ignored_o stat_cnp_sent_o
+    in {cnp_ready_i cnp_shown_i} 1700
+    out {qpctl_ready_o stat_ce_marked_o stat_ce_ignored_o stat_cnp_sent_o
       stat_cnp_dropped_o drop_bad_qpn_o drop_not_created_o err_queue_full_o} 800
+    out {cnp_valid_o cnp_o} 1100
   }
   vg_pacer {
     in {prm_i now_ns_i now_frac_i ivl_valid_i ivl_i} 800
@@ -76,7 +78,7 @@ set unit_budgets {
   vg_recip {
     in {in_valid_i in_i static_valid_i static_i} 800
     out {in_ready_o out_valid_o out_o} 800
-    out static_ready_o 1200
+    out static_ready_o 1300
   }
   vg_rpalu {
     in {in_valid_i in_i} 1400
@@ -96,10 +98,11 @@ set unit_budgets {
       drop_not_created_o} 800
   }
   vg_txarb {
-    in {prm_i glob_i head_valid_i head_i cnp_valid_i cnp_i} 800
+    in {prm_i glob_i head_valid_i head_i} 800
+    in {cnp_valid_i cnp_i} 1100
     out {stat_grants_o stat_grant_bytes_o} 800
     out {take_o take_tc_o} 1800
-    out {cnp_ready_o cnp_valid_o} 1600
+    out {cnp_ready_o cnp_valid_o} 1700
   }
 }
 
