@@ -67,6 +67,9 @@ if {$count > 0} {
     set x [expr {$core_lx + ($column + 1) * $channel + $column * $width}]
     set y [expr {$core_ly + $row * ($height + $row_gap)}]
     set x [expr {[snap_down $x $grid] + $track_offset}]
+    while {$x + $width > $core_lx + $core_width} {
+      set x [expr {$x - $grid}]
+    }
     set y [snap_up $y $grid]
     place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation R0
     incr index
