@@ -163,11 +163,13 @@ defaults are these:
      - reason
    * - constraints
      - ``syn/vg_top.sdc``, shared with synthesis
-     - one clock of 3.0 ns with 100 ps of uncertainty for setup and hold, separate maximum
-       (900 ps) and minimum (50 ps) delays on every data input and output, ``rst_ni`` a false
-       path because it is synchronized inside. The port delays are taken against a port
-       clock whose latency (50 ps fast, 100 ps slow) stands for the clock tree of the flops
-       beyond the ports.
+     - one clock of 3.0 ns with 100 ps of uncertainty for setup and hold. Ports to and from
+       outside the block have separate maximum (900 ps) and minimum (50 ps) delays, and the
+       nets between units have the budgets below. The top's ``rst_ni`` is a false path
+       because it is synchronized inside, while a unit's ``rst_ni`` is timed as a registered
+       output (see Budgets between units). The port delays are taken against a port clock
+       whose latency (50 ps fast, 100 ps slow) stands for the clock tree of the flops beyond
+       the ports.
    * - macros
      - ``fakeregfile_128x64`` through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a halo of
        2 um, no GDS of their own
@@ -235,11 +237,68 @@ defaults are these:
 The netlist goes into the flow as its synthesis result, so the flow's own synthesis does not
 run.
 
+Budgets between units
+---------------------
+
+Each unit is closed alone, so a path between two units is split into two checks, one in each
+unit. Every net between units has an arrival time at the receiving port. The receiver takes
+it as the input delay of that port, and the sender must drive the net 100 ps earlier, which
+is left for the top's wires, so it takes the period less the arrival plus 100 ps as its output
+delay. Both shares and the wire then add up to the 3,000 ps period. Take ``take_tc`` as an
+example: the pacer drives ``head_o`` from a register by 700 ps, the arbiter has until
+1,700 ps to turn it into ``take_tc_o``, and the pacer has the 1,200 ps from 1,800 ps to the
+next edge to use ``take_tc_i``.
+
+Registered outputs arrive at 800 ps. Where a unit passes a net on without a register, the
+net that leaves it arrives later, by the time the unit needs plus the 250 ps that each check
+loses to the port clock's uncertainty, its skew and the wire. These are the nets that differ
+from 800 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - net (sender to receiver)
+     - arrival
+     - combinational path that sets it
+   * - ``out_o``, ``out_valid_o`` (``vg_rpalu`` to ``vg_evpipe``)
+     - 400 ps
+     - the reaction loop through ``vg_evpipe`` back into ``vg_rpalu``
+   * - ``alu_o``, ``alu_valid_o`` (``vg_evpipe`` to ``vg_rpalu``)
+     - 1,400 ps
+     - ``alu_i`` to ``alu_o`` in ``vg_evpipe``
+   * - ``cnp_o``, ``cnp_valid_o`` (``vg_np`` to ``vg_txarb``)
+     - 1,100 ps
+     - ``glob_i`` to ``cnp_o`` in ``vg_np``
+   * - ``cnp_ready_o``, ``cnp_valid_o`` (``vg_txarb`` to ``vg_np``)
+     - 1,700 ps
+     - ``cnp_i`` to ``cnp_ready_o`` in ``vg_txarb``
+   * - ``take_o``, ``take_tc_o`` (``vg_txarb`` to ``vg_pacer``)
+     - 1,800 ps
+     - ``head_valid_i`` to ``take_tc_o`` in ``vg_txarb``
+   * - ``drained_o`` (``vg_evpipe`` to ``vg_csr``)
+     - 1,200 ps
+     - ``drain_req_i`` to ``drained_o`` in ``vg_evpipe``
+   * - ``static_ready_o`` (``vg_recip`` to ``vg_csr``)
+     - 1,300 ps
+     - ``in_valid_i`` to ``static_ready_o`` in ``vg_recip``
+
+The arbiter's ``cnp_valid_o`` and ``gnt_o`` also leave the block, and the earlier of the two
+requirements applies. The minimum delay stays 50 ps on every port. We found the combinational
+paths by timing each synthesized unit from its inputs to its outputs. A new one that the table
+does not list is timed against 800 ps at both ends, which leaves it no time at all, so it shows
+up as a setup miss of that unit.
+
+A unit's ``rst_ni`` is the output of the top's reset synchronizer, a register, so it takes
+800 ps as its maximum and 50 ps as its minimum input delay like any registered net. The
+router builds the reset's buffer tree inside the unit, and the final report gives recovery and
+removal at the asynchronous pins at WC and BC. The top's own ``rst_ni`` stays a false path.
+
 The run fails on any of these:
 
 - a failed synthesis, a failed stage of the flow or a missing report, or a line of a report
   that the table cannot read
-- negative setup or hold slack at either corner
+- negative setup, hold, recovery or removal slack at either corner, or no asynchronous pin
+  timed
 - a signal net without wires, or a router DRC violation
 - an equivalence check that does not end in a proof (exit 0)
 - a gate-level run that does not exit cleanly with ``TEST PASSED``, or that prints a failure

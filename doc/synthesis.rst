@@ -37,11 +37,14 @@ share one constraints file, ``syn/vg_top.sdc``.
    * - clock ``clk`` on ``clk_i``
      - 3,000 ps, 100 ps uncertainty for setup and hold
    * - data inputs
-     - 900 ps maximum and 50 ps minimum input delay, driven by ``BUFx2_ASAP7_75t_R``
+     - 900 ps maximum and 50 ps minimum input delay from outside the block, the budgets of
+       the layout notes (Budgets between units) between units, driven by
+       ``BUFx2_ASAP7_75t_R``
    * - outputs
-     - 900 ps maximum and 50 ps minimum output delay, 2 fF load
+     - the same delays as output delays, 2 fF load
    * - ``rst_ni``
-     - false path, because it is synchronized inside
+     - a false path at the top, where it is synchronized, and in a unit 800 ps maximum and
+       50 ps minimum input delay, as the synchronizer's output
 
 Two settings differ from a plain run. Synthesis builds the buffer trees of wide nets into
 the netlist rather than leaving them to placement, so that a timing report of the netlist
