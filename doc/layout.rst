@@ -267,10 +267,10 @@ from 800 ps:
      - 1,400 ps
      - ``alu_i`` to ``alu_o`` in ``vg_evpipe``
    * - ``cnp_o``, ``cnp_valid_o`` (``vg_np`` to ``vg_txarb``)
-     - 1,100 ps
+     - 1,250 ps
      - ``glob_i`` to ``cnp_o`` in ``vg_np``
    * - ``cnp_ready_o``, ``cnp_valid_o`` (``vg_txarb`` to ``vg_np``)
-     - 1,700 ps
+     - 1,750 ps
      - ``cnp_i`` to ``cnp_ready_o`` in ``vg_txarb``
    * - ``take_o``, ``take_tc_o`` (``vg_txarb`` to ``vg_pacer``)
      - 1,800 ps

@@ -64,10 +64,10 @@ set unit_budgets {
   }
   vg_np {
     in {prm_i glob_i now_ns_i qpctl_valid_i qpctl_i} 800
-    in {cnp_ready_i cnp_shown_i} 1700
+    in {cnp_ready_i cnp_shown_i} 1750
     out {qpctl_ready_o stat_ce_marked_o stat_ce_ignored_o stat_cnp_sent_o
       stat_cnp_dropped_o drop_bad_qpn_o drop_not_created_o err_queue_full_o} 800
-    out {cnp_valid_o cnp_o} 1100
+    out {cnp_valid_o cnp_o} 1250
   }
   vg_pacer {
     in {prm_i now_ns_i now_frac_i ivl_valid_i ivl_i} 800
@@ -99,10 +99,10 @@ set unit_budgets {
   }
   vg_txarb {
     in {prm_i glob_i head_valid_i head_i} 800
-    in {cnp_valid_i cnp_i} 1100
+    in {cnp_valid_i cnp_i} 1250
     out {stat_grants_o stat_grant_bytes_o} 800
     out {take_o take_tc_o} 1800
-    out {cnp_ready_o cnp_valid_o} 1700
+    out {cnp_ready_o cnp_valid_o} 1750
   }
 }
 
