@@ -77,15 +77,20 @@ def layout(pnr_dir, top):
 
 
 def worst_path(paths, corner, check):
-    """Start and end of the first path printed for a corner and check."""
+    """Start and end of the worst clocked path printed for a corner and check."""
+    worst = None
     for block in paths.split("Startpoint: ")[1:]:
         start = block.split()[0]
         end = re.search(r"Endpoint: (\S+)", block)
         scene = re.search(r"(?:Corner|Scene): (\S+)", block)
         kind = re.search(r"Path Type: (\S+)", block)
-        if scene and kind and scene[1] == corner and kind[1] == ("max" if check == "setup" else "min"):
-            return f"{start} -> {end[1] if end else '?'}"
-    return "?"
+        slack = re.search(r"(-?[0-9.]+)\s+slack \(", block)
+        if re.search(r"Path Group: asynchronous", block) or not (scene and kind and slack):
+            continue
+        if scene[1] == corner and kind[1] == ("max" if check == "setup" else "min"):
+            if worst is None or float(slack[1]) < worst[0]:
+                worst = (float(slack[1]), f"{start} -> {end[1] if end else '?'}")
+    return worst[1] if worst else "?"
 
 
 def unit_row(pnr_dir, top, failures, notes):
