@@ -63,12 +63,12 @@ endif
 # The hold repairs work on estimated wires, and after the detailed route vg_evpipe missed
 # hold at BC by 1.4 ps on extracted ones. The small units therefore repair hold to 5 ps, and
 # vg_evpipe, which still missed by 1.2 ps at 5 ps, to 9 ps. At 15 ps the second repair ran
-# out of buffers on vg_evpipe.
-ifneq ($(filter $(DESIGN_NAME),vg_csr vg_ctx vg_rpalu vg_recip vg_txacct vg_np vg_txarb \
-  vg_stats),)
+# out of buffers on vg_evpipe. vg_txarb missed by 0.7 ps at 5 ps on a register that drives
+# cnp_ready_o, and takes 9 ps too.
+ifneq ($(filter $(DESIGN_NAME),vg_csr vg_ctx vg_rpalu vg_recip vg_txacct vg_np vg_stats),)
   export HOLD_SLACK_MARGIN = 5
 endif
-ifeq ($(DESIGN_NAME),vg_evpipe)
+ifneq ($(filter $(DESIGN_NAME),vg_evpipe vg_txarb),)
   export HOLD_SLACK_MARGIN = 9
 endif
 
