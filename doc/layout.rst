@@ -261,10 +261,10 @@ from 800 ps:
      - arrival
      - combinational path that sets it
    * - ``out_o``, ``out_valid_o`` (``vg_rpalu`` to ``vg_evpipe``)
-     - 400 ps
+     - 480 ps
      - the reaction loop through ``vg_evpipe`` back into ``vg_rpalu``
    * - ``alu_o``, ``alu_valid_o`` (``vg_evpipe`` to ``vg_rpalu``)
-     - 1,400 ps
+     - 1,420 ps
      - ``alu_i`` to ``alu_o`` in ``vg_evpipe``
    * - ``cnp_o``, ``cnp_valid_o`` (``vg_np`` to ``vg_txarb``)
      - 1,250 ps

@@ -53,14 +53,14 @@ set unit_budgets {
     in {cfg_valid_i cfg_i drain_req_i prm_i now_us_i timer_valid_i timer_i byte_valid_i
       byte_i ctx_rd_data_i sweep_ptr_i rate_ready_i arm_ready_i epoch_ready_i
       qpctl_ready_i} 800
-    in {alu_valid_i alu_i} 400
+    in {alu_valid_i alu_i} 480
     out {cfg_ready_o cfg_rsp_valid_o cfg_rsp_o cnp_room_o timer_ready_o byte_ready_o
       ctx_rd_en_o ctx_rd_qpn_o ctx_wr_en_o ctx_wr_qpn_o ctx_wr_data_o rate_valid_o rate_o
       arm_valid_o arm_o epoch_valid_o epoch_o qpctl_valid_o qpctl_o stat_cnp_rx_o
       stat_cnp_ignored_o stat_rate_cuts_o stat_timer_o stat_byte_o drop_bad_qpn_o
       drop_not_created_o drop_overflow_o} 800
     out drained_o 1200
-    out {alu_valid_o alu_o} 1400
+    out {alu_valid_o alu_o} 1420
   }
   vg_np {
     in {prm_i glob_i now_ns_i qpctl_valid_i qpctl_i} 800
@@ -81,8 +81,8 @@ set unit_budgets {
     out static_ready_o 1300
   }
   vg_rpalu {
-    in {in_valid_i in_i} 1400
-    out {out_valid_o out_o} 400
+    in {in_valid_i in_i} 1420
+    out {out_valid_o out_o} 480
   }
   vg_stats {
     in {class_inc_i port_drop_i snap_i rd_en_i rd_addr_i} 800
