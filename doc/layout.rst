@@ -281,6 +281,10 @@ from 800 ps:
    * - ``static_ready_o`` (``vg_recip`` to ``vg_csr``)
      - 1,300 ps
      - ``in_valid_i`` to ``static_ready_o`` in ``vg_recip``
+   * - ``timer_o``, ``timer_valid_o`` (``vg_twheel`` to ``vg_evpipe``) and ``byte_o``,
+       ``byte_valid_o`` (``vg_txacct`` to ``vg_evpipe``)
+     - 1,000 ps
+     - the read select of the sender's event FIFO, which the event pipeline registers at once
 
 The arbiter's ``cnp_valid_o`` and ``gnt_o`` also leave the block, and the earlier of the two
 requirements applies. The minimum delay stays 50 ps on every port. We found the combinational

@@ -32,7 +32,8 @@ if {$design ne "vg_top" && [lsearch -exact $unit_names $design] < 0} {
 # sending unit must drive it 100 ps earlier, which leaves that much for the top's wires. The
 # receiver takes the arrival as its input delay and the sender the rest of the period as its
 # output delay, so the two shares add up to the period less the wire. Registered outputs arrive
-# at 800 ps. A combinational path through a unit (head to take in vg_txarb, alu_i to alu_o in
+# at 800 ps, and the event FIFOs of vg_twheel and vg_txacct, which are read through a select,
+# at 1,000 ps. A combinational path through a unit (head to take in vg_txarb, alu_i to alu_o in
 # vg_evpipe, glob_i to cnp_o in vg_np) gets an arrival at each end, and the unit in the middle
 # keeps the difference.
 set top_wire 100
@@ -50,9 +51,9 @@ set unit_budgets {
     out {rd_data_o init_done_o sweep_ptr_o} 800
   }
   vg_evpipe {
-    in {cfg_valid_i cfg_i drain_req_i prm_i now_us_i timer_valid_i timer_i byte_valid_i
-      byte_i ctx_rd_data_i sweep_ptr_i rate_ready_i arm_ready_i epoch_ready_i
-      qpctl_ready_i} 800
+    in {cfg_valid_i cfg_i drain_req_i prm_i now_us_i ctx_rd_data_i sweep_ptr_i rate_ready_i
+      arm_ready_i epoch_ready_i qpctl_ready_i} 800
+    in {timer_valid_i timer_i byte_valid_i byte_i} 1000
     in {alu_valid_i alu_i} 480
     out {cfg_ready_o cfg_rsp_valid_o cfg_rsp_o cnp_room_o timer_ready_o byte_ready_o
       ctx_rd_en_o ctx_rd_qpn_o ctx_wr_en_o ctx_wr_qpn_o ctx_wr_data_o rate_valid_o rate_o
@@ -90,12 +91,13 @@ set unit_budgets {
   }
   vg_twheel {
     in {glob_i tb_load_i tb_value_i arm_valid_i arm_i timer_ready_i} 800
-    out {now_ns_o now_frac_o now_us_o arm_ready_o timer_valid_o timer_o} 800
+    out {now_ns_o now_frac_o now_us_o arm_ready_o} 800
+    out {timer_valid_o timer_o} 1000
   }
   vg_txacct {
     in {prm_i epoch_valid_i epoch_i byte_ready_i} 800
-    out {epoch_ready_o byte_valid_o byte_o stat_compl_o stat_compl_bytes_o drop_bad_qpn_o
-      drop_not_created_o} 800
+    out {epoch_ready_o stat_compl_o stat_compl_bytes_o drop_bad_qpn_o drop_not_created_o} 800
+    out {byte_valid_o byte_o} 1000
   }
   vg_txarb {
     in {prm_i glob_i head_valid_i head_i} 800
