@@ -506,19 +506,12 @@ Results
 Units
 -----
 
-Each unit below was laid out alone with the settings above, then ``pnr/pnr_table.py``.
-The ``vg_rpalu`` row is of the current RTL, with the hyper step formed from two-bit digits
-(``make PNR_DIR=build/pnr_rpalu PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_rpalu``); its hold
-buffers were not read from that run.
-Slacks are in ps. Utilization is after the hold repairs, and the hold buffers are those of all
-hold repairs together. The rows of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and ``vg_stats``
-are of the RTL that takes the unknowns out of their references, each run by
-``make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time. The
-rows of ``vg_np`` and ``vg_twheel`` are of the RTL with the CNP queue and the wheel's slot
-lists in modules of their own and no unknown in either reference (``make PNR_CORES=3
-SYNTH_THREADS=3 pnr-unit-vg_np`` and ``pnr-unit-vg_twheel``). The ``vg_np`` row is from before
-the ``vg_fifo`` count rewrite, which changes no function, and the ``vg_twheel`` row from after. The other rows are of the RTL before both
-changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``).
+Each unit below was laid out alone with the settings above, the budgets between units and
+the unit's reset timed for recovery and removal, by ``make PNR_DIR=build/pnr PNR_CORES=2
+SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.py``. Every
+row is of the RTL of commit f3e733d, which holds the arbiter with the fill-in class and the
+latest notification point and event pipeline. Slacks are in ps. Recovery and removal are
+timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
 
 .. list-table::
    :header-rows: 1
@@ -529,147 +522,210 @@ changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-
      - WC hold
      - BC setup
      - BC hold
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
      - signal nets, all routed
      - DRC
      - equivalence
-     - hold buffers
-     - utilization
-   * - ``vg_rpalu``
-     - 5,310
-     - +269.5
-     - +48.9
-     - +1,102.0
-     - +5.1
-     - 11,404
-     - 0
-     - proved
-     - not read
-     - 61%
-   * - ``vg_recip``
-     - 3,144
-     - +890.8
-     - +47.3
-     - +973.9
-     - +5.1
-     - 6,832
-     - 0
-     - proved
-     - 2,902
-     - 64%
-   * - ``vg_txarb``
-     - 3,917
-     - +426.3
-     - +47.6
-     - +797.8
-     - +6.3
-     - 6,295
-     - 0
-     - proved
-     - 1,168
-     - 51%
-   * - ``vg_ctx``
-     - 925 and 12 macros
-     - +1,106.8
-     - +51.5
-     - +1,539.8
-     - +11.5
-     - 4,919
-     - 0
-     - proved
-     - 1,787
-     - 27%
    * - ``vg_csr``
-     - 16,207
-     - +934.6
-     - +77.9
-     - +1,452.6
-     - +5.2
-     - 40,622
-     - 0
-     - proved, ``golden_x: free``
-     - 19,825
-     - 69%
-   * - ``vg_evpipe``
-     - 19,480
-     - +173.5
-     - +66.3
-     - +624.6
-     - +1.8
-     - 55,792
-     - 0
-     - proved, ``golden_x: free``
-     - 30,130
-     - 81%
-   * - ``vg_np``
-     - 21,277 and 2 macros
-     - +446.5
-     - +36.8
-     - +1,210.4
-     - +7.7
-     - 47,400
+     - 16,219
+     - +62.8
+     - +82.8
+     - +349.2
+     - +8.0
+     - +1,478.3
+     - +112.7
+     - +1,755.7
+     - +40.3
+     - 41,357
      - 0
      - proved
-     - 24,378
-     - 66%
-   * - ``vg_txacct``
-     - 30,961 and 2 macros
-     - +156.6
-     - +51.6
-     - +1,086.9
-     - +7.7
-     - 69,177
+   * - ``vg_ctx``
+     - 924 and 12 macros
+     - +58.0
+     - +37.7
+     - +358.0
+     - +12.6
+     - +1,220.0
+     - +163.2
+     - +1,611.9
+     - +80.3
+     - 5,135
      - 0
-     - proved, ``golden_x: free``
-     - 36,432
-     - 67%
+     - proved
+   * - ``vg_evpipe``
+     - 19,574
+     - +4.6
+     - +61.0
+     - +82.7
+     - +1.1
+     - +1,736.4
+     - +117.4
+     - +1,881.1
+     - +50.9
+     - 56,524
+     - 0
+     - proved
+   * - ``vg_np``
+     - 21,280 and 2 macros
+     - +34.5
+     - +63.0
+     - +122.9
+     - +7.8
+     - +1,635.3
+     - +139.6
+     - +1,830.4
+     - +60.8
+     - 47,711
+     - 0
+     - proved
+   * - ``vg_recip``
+     - 3,154
+     - +121.1
+     - +54.9
+     - +188.9
+     - +6.1
+     - +1,917.3
+     - +54.9
+     - +1,962.5
+     - +22.5
+     - 6,872
+     - 0
+     - proved
+   * - ``vg_rpalu``
+     - 5,425
+     - +8.7
+     - +49.6
+     - +170.1
+     - -11.4
+     - +1,924.5
+     - +49.6
+     - +1,964.2
+     - +19.8
+     - 11,465
+     - 0
+     - proved
    * - ``vg_stats``
-     - 56,580
-     - +746.3
-     - +112.2
-     - +1,443.8
-     - +5.6
-     - 140,486
+     - 56,567
+     - +243.8
+     - +94.0
+     - +434.0
+     - +1.3
+     - +900.1
+     - +195.9
+     - +1,478.6
+     - +86.1
+     - 139,796
      - 0
-     - proved, ``golden_x: free``
-     - 76,588
-     - 68%
+     - proved
+   * - ``vg_txacct``
+     - 31,004 and 2 macros
+     - +129.8
+     - +51.5
+     - +399.4
+     - +7.9
+     - +1,548.2
+     - +127.9
+     - +1,791.8
+     - +56.7
+     - 69,976
+     - 0
+     - proved
+   * - ``vg_txarb``
+     - 5,478
+     - +28.5
+     - +62.3
+     - +141.4
+     - +4.5
+     - +1,547.3
+     - +62.3
+     - +1,792.8
+     - +23.8
+     - 8,215
+     - 0
+     - proved
+
+Every unit in the table but ``vg_rpalu`` closes. Setup, hold, recovery and removal are met
+at both corners, every signal net is routed, the router leaves no DRC violation, and the
+equivalence checker proves each routed netlist equal to its RTL (exit 0). Recovery has at
+least 900 ps to spare, because ``rst_ni`` arrives at 800 ps and the reset's buffer
+tree inside a unit takes a few hundred. Removal is the tighter check at BC (19.8 ps on
+``vg_rpalu``), since the minimum input delay of 50 ps starts ahead of the unit's own clock
+tree, and the hold repairs pad the reset net as they pad data.
+
+Under the budgets the worst setup path at WC of every unit but ``vg_stats`` starts or ends at
+a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``cnp_valid_o`` (+28.5 ps), and the
+grant path from ``head_valid_i`` to ``take_tc_o`` is met as well. In ``vg_evpipe`` it runs
+from the read pointer of its rate FIFO to ``rate_o`` (+4.6 ps), in ``vg_np`` from
+``cnp_ready_i`` into the CNP queue (+34.5 ps), and in ``vg_rpalu`` to ``out_o``, a registered
+output that must reach the port by 380 ps (+8.7 ps).
+
+Three units needed a second attempt, each with its first figure below. The budgets of the
+nets concerned were then split again, which leaves the sum at the period:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - first attempt
+     - change
+     - second attempt
+   * - ``vg_np``
+     - WC setup -42.7, BC hold -13.0, both from ``glob_i`` to ``cnp_o`` (``cnp_o`` at
+       1,100 ps, the arbiter's answer at 1,700 ps)
+     - ``cnp_o`` at 1,250 ps and the answer at 1,750 ps
+     - closed (table)
+   * - ``vg_txacct``
+     - WC setup -32.4 from the event FIFO's read pointer to ``byte_o`` (800 ps)
+     - ``byte_o`` at 1,000 ps, which the event pipeline registers after a few gates
+     - closed (table)
+   * - ``vg_rpalu``
+     - WC setup -13.9 on ``out_valid_o`` and BC hold -31.4 on ``out_o`` (outputs at 400 ps,
+       ``alu_o`` at 1,400 ps)
+     - outputs at 480 ps and ``alu_o`` at 1,420 ps, from the 90 ps that the event pipeline
+       had left on ``alu_i`` to ``alu_o`` and the 28 ps at the unit's own inputs
+     - WC setup +8.7, BC hold -11.4 (table), a miss
+
+``vg_txarb`` also missed hold at BC by 0.7 ps once (``builder_ready_q`` to ``cnp_ready_o``)
+and closed with a hold margin of 9 ps (``HOLD_SLACK_MARGIN``).
+
+The miss of ``vg_rpalu`` comes from the reaction loop, which runs from its output registers
+through ``alu_i`` to ``alu_o`` of the event pipeline and back into its own first stage
+without a register in the event pipeline. The three checks on that loop each lose 250 ps to
+the port clock's uncertainty, its skew and the wire, and together they had about 100 ps to
+spare. The registered outputs of ``vg_rpalu`` then have a window too narrow for the hold
+cells that BC asks of them: setup at WC needs them at the port by 380 ps, and the repair
+cannot add delay there without breaking it. A register at ``alu_o`` in the event pipeline, or
+at ``in_i`` of ``vg_rpalu``, would remove the loop from the budgets at the cost of a cycle in
+the reaction path.
+
+``vg_twheel`` and ``vg_pacer`` were not laid out under these constraints. Their figures under
+Unit by unit below are of the old ones, with 900 ps on every port and the reset untimed.
+Synthesis of both at the layout size with the budgets gives these figures before layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - setup before layout
+     - worst path
    * - ``vg_twheel``
-     - 133,042 and 4 macros
-     - +12.2
-     - +23.2
-     - +1,027.2
-     - +3.2
-     - 263,665
-     - 0
-     - proved, ``golden_x: free``
-     - 123,370
-     - 61%
+     - 135,508 and 4 macros
+     - +14.5, and +42.8 by the estimate of the layout
+     - ``glob_i`` to ``u_timebase.ns_q[45]``, and by the estimate ``rotate_q[0]`` to
+       ``timer_o[8]``
+   * - ``vg_pacer``
+     - 420,225 and 99 macros
+     - -119.6 (30 ends), and -276.8 by the estimate of the layout
+     - ``head_near`` of class head 2 to ``head_valid_o[2]``, which must reach the port by
+       700 ps, and by the estimate ``now_dep[22]`` to ``head_valid_o[1]``
 
-Every unit in the table closes. Setup and hold are met at both corners (no
-negative slack, so no total negative slack), every signal net is routed, the router leaves no
-DRC violation, and the equivalence checker proves each routed netlist equal to its RTL (exit
-0). The same settings closed the same units on the RTL before the deadline and epoch changes,
-with figures within a few ps of these.
-
-``vg_twheel`` missed hold at BC by 1.7 ps at one end in its first run on the split RTL, from
-``sweep_ptr_q[4]`` of bank 2's tables to the write address of its node-table macro, with a
-hold margin of 10 ps (+231.7 ps WC setup). With a margin of 15 ps (``HOLD_SLACK_MARGIN``) the
-second run closed, on the RTL with the ``vg_fifo`` count rewrite as well (``make PNR_DIR=build/pnr
-PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_twheel``). Its worst setup path at WC is now the
-timebase input (``glob_i`` to ``ns_q[47]``) at +12.2 ps, and the first hold repair stopped at
-its buffer limit (29,075 buffers) before the second finished the job. The run on the RTL
-before the split, with 134,444 cells, closed with +6.4 ps of BC hold and +22.8 ps of WC setup. With the macro placer's own placement that RTL had stopped with 467 violations at the
-pin edge of a macro (a second call of the router did not change that), and the macro columns
-of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` cleared them. The first run on the current RTL was
-killed in the clock tree stage when the shared machine ran out of memory.
-
-Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
-register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
-(``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
-76,588 on the 56,580 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
-The worst hold slacks at BC stay small even with the margin (a few ps, +1.8 ps on
-``vg_evpipe``), because the repair stops once each
-path meets it on estimated wires.
+The pacer's ``head_valid_o`` is formed from ``head_near`` after the register, so the head is
+not presented straight from a flop, and the grant loop through the arbiter leaves it only
+the first 700 ps of the cycle.
 
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
@@ -680,13 +736,16 @@ pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on i
 (CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
 state with every control output known over 3,055 cycles, ready 10 cycles into the run.
 
-The pacer does not close (see Unit by unit, the wheel and the pacer below), so ``make pnr``
-fails on its row. This is the second attempt at the layout, and the miss is recorded with
-its best figures.
+The pacer does not close, and the wheel was not laid out again, so ``make pnr`` fails on
+their rows.
 
 Open items:
 
-- ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
+- ``vg_rpalu``: BC hold -11.4 ps on its outputs, from the reaction loop through the event
+  pipeline
+- ``vg_pacer``: ``head_valid_o`` misses its 700 ps budget before layout, and its layout is of
+  the old constraints
+- ``vg_twheel``: not laid out under the budgets or with its reset timed
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
@@ -809,9 +868,13 @@ Both units were laid out alone from the layout configuration with ``make PNR_COR
 pnr-unit-vg_twheel`` and ``pnr-unit-vg_pacer``, with the SDC of the ports' own clock
 (``clk_io``, 50 ps and 100 ps of source latency). The machine was shared, so the wall times
 below are long for 3 threads. These runs used the RTL of commit 8372321, before the 18-bit
-timer deadlines, the 8-bit byte epoch and the latest pacer fixes. The wheel's run on the
-current RTL is given under Units above, and the pacer's runs on it follow its earlier runs
-below.
+timer deadlines, the 8-bit byte epoch and the latest pacer fixes, and none of them had the
+budgets between units or a timed reset. The wheel's last run, on the RTL with its slot lists
+in a module of their own and a hold margin of 15 ps, closed at 133,042 cells with +12.2 ps of
+WC setup (``glob_i`` to ``ns_q[47]``), +23.2 WC hold, +1,027.2 BC setup and +3.2 BC hold,
+263,665 nets routed with no DRC violation, and a proof with ``golden_x: free``
+(``make PNR_DIR=build/pnr PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_twheel``). The pacer's runs
+on later RTL follow its earlier runs below.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden
