@@ -195,10 +195,11 @@ defaults are these:
        register-to-register path needs delay cells, and the flow's own repair stops at a
        fifth of the instance count.
    * - ``HOLD_SLACK_MARGIN`` for the units in the Results table
-     - 5 ps for every hold repair, 9 ps in ``vg_evpipe``
+     - 5 ps for every hold repair, 9 ps in ``vg_evpipe`` and ``vg_txarb``
      - the repairs work on estimated wires. On the extracted wires after the route
        ``vg_evpipe`` missed hold at BC by 1.4 ps without a margin and by 1.2 ps with 5 ps,
-       and at 15 ps its second repair ran out of buffers.
+       and at 15 ps its second repair ran out of buffers. ``vg_txarb`` missed by 0.7 ps with
+       5 ps.
    * - ``PLACE_PINS_ARGS`` for ``vg_txarb`` and ``vg_evpipe``
      - ``-min_distance 1 -min_distance_in_tracks``, pins on every track
      - these units have more ports than the edges of their cores hold at the default spacing
