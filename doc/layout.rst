@@ -287,8 +287,8 @@ from 800 ps:
      - 1,000 ps
      - the read select of the sender's event FIFO, which the event pipeline registers at once
 
-The arbiter's ``cnp_valid_o`` and ``gnt_o`` also leave the block, and the earlier of the two
-requirements applies. The minimum delay stays 50 ps on every port. We found the combinational
+The arbiter's ``cnp_valid_o`` also leaves the block, and the budget of the net to
+``vg_np``, the earlier of the two requirements, applies. The minimum delay stays 50 ps on every port. We found the combinational
 paths by timing each synthesized unit from its inputs to its outputs. A new one that the table
 does not list is timed against 800 ps at both ends, which leaves it no time at all, so it shows
 up as a setup miss of that unit.
