@@ -731,11 +731,15 @@ the first 700 ps of the cycle.
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
 
-The top itself is synthesized whole at the layout size (``make pnr-top``): 521,711 cells,
-104,977 registers and 156 macros, with a worst setup slack of -82.5 ps before layout, in the
-pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on its netlist
-(CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
-state with every control output known over 3,055 cycles, ready 10 cycles into the run.
+The top itself is synthesized whole at the layout size on the same RTL (``make PNR_DIR=build/pnr
+SYNTH_THREADS=2 pnr-top``): 716,517 cells, 141,529 registers and 119 macros. Its worst setup
+slack before layout is -44.2 ps at 22 ends, and both of its worst paths cross units, where
+the budgets split them. One runs from ``u_csr.active_glob_q`` to the timebase of the wheel
+(``u_twheel.u_timebase.ns_q[39]``), the other from ``u_txarb.deficit_q`` through the grant into
+a class head of the pacer (-26.7 ps at ``report_hold``). ``top_cnp_port`` passes on its
+netlist (CNP request accepted 7 cycles after the mark), and the netlist leaves reset from
+unknown state with every control output known over 3,055 cycles, ready 10 cycles into the
+run.
 
 The pacer does not close, and the wheel was not laid out again, so ``make pnr`` fails on
 their rows.
