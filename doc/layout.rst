@@ -246,9 +246,9 @@ unit. Every net between units has an arrival time at the receiving port. The rec
 it as the input delay of that port, and the sender must drive the net 100 ps earlier, which
 is left for the top's wires, so it takes the period less the arrival plus 100 ps as its output
 delay. Both shares and the wire then add up to the 3,000 ps period. Take ``take_tc`` as an
-example: the pacer drives ``head_o`` from a register by 700 ps, the arbiter has until
-1,700 ps to turn it into ``take_tc_o``, and the pacer has the 1,200 ps from 1,800 ps to the
-next edge to use ``take_tc_i``.
+example: the pacer drives ``head_o`` by 820 ps, the arbiter has until 1,620 ps to turn it into
+``take_tc_o``, and the pacer has the 1,280 ps from 1,720 ps to the next edge to use
+``take_tc_i``.
 
 Registered outputs arrive at 800 ps. Where a unit passes a net on without a register, the
 net that leaves it arrives later, by the time the unit needs plus the 250 ps that each check
@@ -273,8 +273,11 @@ from 800 ps:
    * - ``cnp_ready_o``, ``cnp_valid_o`` (``vg_txarb`` to ``vg_np``)
      - 1,750 ps
      - ``cnp_i`` to ``cnp_ready_o`` in ``vg_txarb``
+   * - ``head_o``, ``head_valid_o`` (``vg_pacer`` to ``vg_txarb``)
+     - 920 ps
+     - the pacer's due test after ``head_near``, on the grant loop
    * - ``take_o``, ``take_tc_o`` (``vg_txarb`` to ``vg_pacer``)
-     - 1,800 ps
+     - 1,720 ps
      - ``head_valid_i`` to ``take_tc_o`` in ``vg_txarb``
    * - ``drained_o`` (``vg_evpipe`` to ``vg_csr``)
      - 1,200 ps

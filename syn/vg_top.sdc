@@ -72,9 +72,9 @@ set unit_budgets {
   }
   vg_pacer {
     in {prm_i now_ns_i now_frac_i ivl_valid_i ivl_i} 800
-    in {take_i take_tc_i} 1800
-    out {head_valid_o head_o qp_done_o qp_done_qpn_o drop_bad_qpn_o drop_not_created_o
-      drop_bad_class_o} 800
+    in {take_i take_tc_i} 1720
+    out {qp_done_o qp_done_qpn_o drop_bad_qpn_o drop_not_created_o drop_bad_class_o} 800
+    out {head_valid_o head_o} 920
   }
   vg_recip {
     in {in_valid_i in_i static_valid_i static_i} 800
@@ -100,10 +100,11 @@ set unit_budgets {
     out {byte_valid_o byte_o} 1000
   }
   vg_txarb {
-    in {prm_i glob_i head_valid_i head_i} 800
+    in {prm_i glob_i} 800
+    in {head_valid_i head_i} 920
     in {cnp_valid_i cnp_i} 1250
     out {stat_grants_o stat_grant_bytes_o} 800
-    out {take_o take_tc_o} 1800
+    out {take_o take_tc_o} 1720
     out {cnp_ready_o cnp_valid_o} 1750
   }
 }
