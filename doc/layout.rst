@@ -638,16 +638,16 @@ timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
      - 0
      - proved
    * - ``vg_txarb``
-     - 5,478
-     - +28.5
-     - +62.3
-     - +141.4
-     - +4.5
-     - +1,547.3
-     - +62.3
-     - +1,792.8
-     - +23.8
-     - 8,215
+     - 5,611
+     - +29.1
+     - +55.6
+     - +127.4
+     - +5.6
+     - +1,644.0
+     - +70.4
+     - +1,838.9
+     - +28.8
+     - 8,404
      - 0
      - proved
 
@@ -660,8 +660,8 @@ tree inside a unit takes a few hundred. Removal is the tighter check at BC (19.8
 tree, and the hold repairs pad the reset net as they pad data.
 
 Under the budgets the worst setup path at WC of every unit but ``vg_stats`` starts or ends at
-a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``cnp_valid_o`` (+28.5 ps), and the
-grant path from ``head_valid_i`` to ``take_tc_o`` is met as well. In ``vg_evpipe`` it runs
+a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``cnp_ready_o`` (+29.1 ps), and the
+grant path from ``head_valid_i`` to ``take_tc_o`` keeps +122.1 ps. In ``vg_evpipe`` it runs
 from the read pointer of its rate FIFO to ``rate_o`` (+4.6 ps), in ``vg_np`` from
 ``cnp_ready_i`` into the CNP queue (+34.5 ps), and in ``vg_rpalu`` to ``out_o``, a registered
 output that must reach the port by 380 ps (+8.7 ps).
@@ -693,7 +693,10 @@ nets concerned were then split again, which leaves the sum at the period:
      - WC setup +8.7, BC hold -11.4 (table), a miss
 
 ``vg_txarb`` also missed hold at BC by 0.7 ps once (``builder_ready_q`` to ``cnp_ready_o``)
-and closed with a hold margin of 9 ps (``HOLD_SLACK_MARGIN``).
+and closed with a hold margin of 9 ps (``HOLD_SLACK_MARGIN``). Its row is of a later run,
+after the grant loop gave the pacer 200 ps of the 284.1 ps that the arbiter had left from
+``head_valid_i`` to ``take_tc_o`` (heads at 920 ps and take at 1,720 ps, from 800 ps and
+1,800 ps).
 
 The miss of ``vg_rpalu`` comes from the reaction loop, which runs from its output registers
 through ``alu_i`` to ``alu_o`` of the event pipeline and back into its own first stage
