@@ -513,8 +513,9 @@ Units
 Each unit below was laid out alone with the settings above, the budgets between units and
 the unit's reset timed for recovery and removal, by ``make PNR_DIR=build/pnr PNR_CORES=2
 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.py``. Every
-row is of the RTL of commit f3e733d, which holds the arbiter with the fill-in class and the
-latest notification point and event pipeline. Slacks are in ps. Recovery and removal are
+row but ``vg_txarb`` is of the RTL of commit f3e733d, which holds the arbiter with the fill-in
+class and the latest notification point and event pipeline. The ``vg_txarb`` row is of commit
+7b6e24f, whose arbiter gates the fill-in offer itself while a grant waits. Slacks are in ps. Recovery and removal are
 timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
 
 .. list-table::
@@ -638,16 +639,16 @@ timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
      - 0
      - proved
    * - ``vg_txarb``
-     - 5,611
-     - +29.1
-     - +55.6
-     - +127.4
-     - +5.6
-     - +1,644.0
-     - +70.4
-     - +1,838.9
-     - +28.8
-     - 8,404
+     - 5,626
+     - +29.7
+     - +60.1
+     - +126.9
+     - +5.5
+     - +1,552.4
+     - +65.9
+     - +1,793.8
+     - +26.7
+     - 8,415
      - 0
      - proved
 
@@ -660,8 +661,8 @@ tree inside a unit takes a few hundred. Removal is the tighter check at BC (19.8
 tree, and the hold repairs pad the reset net as they pad data.
 
 Under the budgets the worst setup path at WC of every unit but ``vg_stats`` starts or ends at
-a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``cnp_ready_o`` (+29.1 ps), and the
-grant path from ``head_valid_i`` to ``take_tc_o`` keeps +122.1 ps. In ``vg_evpipe`` it runs
+a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``take_o`` (+29.7 ps), and the
+grant path from ``head_valid_i`` to ``take_tc_o`` keeps +133.4 ps. In ``vg_evpipe`` it runs
 from the read pointer of its rate FIFO to ``rate_o`` (+4.6 ps), in ``vg_np`` from
 ``cnp_ready_i`` into the CNP queue (+34.5 ps), and in ``vg_rpalu`` to ``out_o``, a registered
 output that must reach the port by 380 ps (+8.7 ps).
@@ -725,14 +726,18 @@ Synthesis of both at the layout size with the budgets gives these figures before
      - ``glob_i`` to ``u_timebase.ns_q[45]``, and by the estimate ``rotate_q[0]`` to
        ``timer_o[8]``
    * - ``vg_pacer``
-     - 420,225 and 99 macros
-     - -119.6 (30 ends), and -276.8 by the estimate of the layout
-     - ``head_near`` of class head 2 to ``head_valid_o[2]``, which must reach the port by
-       700 ps, and by the estimate ``now_dep[22]`` to ``head_valid_o[1]``
+     - 419,933 and 99 macros
+     - -37.0 (2 ends), and -148.1 by the estimate of the layout
+     - ``head_near`` of class head 3 to ``head_valid_o[3]``, which must reach the port by
+       820 ps, and by the estimate ``now_dep[21]`` to ``head_valid_o[0]``
 
-The pacer's ``head_valid_o`` is formed from ``head_near`` after the register, so the head is
-not presented straight from a flop, and the grant loop through the arbiter leaves it only
-the first 700 ps of the cycle.
+The pacer's ``head_valid_o`` is formed from ``head_near`` and ``now_dep`` after the
+registers, so the head is not presented straight from a flop. At 800 ps for the heads and
+1,800 ps for the take the pacer missed by 119.6 ps at ``head_valid_o`` and by 76.4 ps from
+``take_tc_i`` into ``report_hold``. The arbiter had 284.1 ps to spare on the loop, so the
+heads now arrive at 920 ps and the take at 1,720 ps, and the take side of the pacer keeps
++24.9 ps. The heads still miss, and a register after the due test would take them off the
+loop.
 
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
