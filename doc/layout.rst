@@ -742,8 +742,8 @@ loop.
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
 
-The top itself is synthesized whole at the layout size on the same RTL (``make PNR_DIR=build/pnr
-SYNTH_THREADS=2 pnr-top``): 716,517 cells, 141,529 registers and 119 macros. Its worst setup
+The top itself is synthesized whole at the layout size on the RTL of commit f3e733d
+(``make PNR_DIR=build/pnr SYNTH_THREADS=2 pnr-top``): 716,517 cells, 141,529 registers and 119 macros. Its worst setup
 slack before layout is -44.2 ps at 22 ends, and both of its worst paths cross units, where
 the budgets split them. One runs from ``u_csr.active_glob_q`` to the timebase of the wheel
 (``u_twheel.u_timebase.ns_q[39]``), the other from ``u_txarb.deficit_q`` through the grant into
@@ -759,7 +759,7 @@ Open items:
 
 - ``vg_rpalu``: BC hold -11.4 ps on its outputs, from the reaction loop through the event
   pipeline
-- ``vg_pacer``: ``head_valid_o`` misses its 700 ps budget before layout, and its layout is of
+- ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget before layout, and its layout is of
   the old constraints
 - ``vg_twheel``: not laid out under the budgets or with its reset timed
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
