@@ -49,8 +49,8 @@ foreach net [[ord::get_db_block] getNets] {
 puts $channel "nets routed $routed unrouted $unrouted"
 
 # The pacer presents its heads from registers, so no path may run from one of its input ports
-# to an output port, whether it is timed or not. A path found fails the report. The false path
-# of the reset is dropped first, because a false path is never reported, even unconstrained.
+# to an output port, whether it is timed or not. A path found fails the report. Exceptions from
+# the inputs are dropped first, because a false path is never reported, even unconstrained.
 set port_paths 0
 if {$::env(DESIGN_NAME) eq "vg_pacer"} {
   unset_path_exceptions -from [all_inputs -no_clocks]
