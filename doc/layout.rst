@@ -639,7 +639,7 @@ timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
      - 0
      - proved
    * - ``vg_txarb``
-     - 5,626
+     - 5,597
      - +29.7
      - +60.1
      - +126.9
