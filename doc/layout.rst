@@ -163,11 +163,13 @@ defaults are these:
      - reason
    * - constraints
      - ``syn/vg_top.sdc``, shared with synthesis
-     - one clock of 3.0 ns with 100 ps of uncertainty for setup and hold, separate maximum
-       (900 ps) and minimum (50 ps) delays on every data input and output, ``rst_ni`` a false
-       path because it is synchronized inside. The port delays are taken against a port
-       clock whose latency (50 ps fast, 100 ps slow) stands for the clock tree of the flops
-       beyond the ports.
+     - one clock of 3.0 ns with 100 ps of uncertainty for setup and hold. Ports to and from
+       outside the block have separate maximum (900 ps) and minimum (50 ps) delays, and the
+       nets between units have the budgets below. The top's ``rst_ni`` is a false path
+       because it is synchronized inside, while a unit's ``rst_ni`` is timed as a registered
+       output (see Budgets between units). The port delays are taken against a port clock
+       whose latency (50 ps fast, 100 ps slow) stands for the clock tree of the flops beyond
+       the ports.
    * - macros
      - ``fakeregfile_128x64`` through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, a halo of
        2 um, no GDS of their own
@@ -193,10 +195,11 @@ defaults are these:
        register-to-register path needs delay cells, and the flow's own repair stops at a
        fifth of the instance count.
    * - ``HOLD_SLACK_MARGIN`` for the units in the Results table
-     - 5 ps for every hold repair, 9 ps in ``vg_evpipe``
+     - 5 ps for every hold repair, 9 ps in ``vg_evpipe`` and ``vg_txarb``
      - the repairs work on estimated wires. On the extracted wires after the route
        ``vg_evpipe`` missed hold at BC by 1.4 ps without a margin and by 1.2 ps with 5 ps,
-       and at 15 ps its second repair ran out of buffers.
+       and at 15 ps its second repair ran out of buffers. ``vg_txarb`` missed by 0.7 ps with
+       5 ps.
    * - ``PLACE_PINS_ARGS`` for ``vg_txarb`` and ``vg_evpipe``
      - ``-min_distance 1 -min_distance_in_tracks``, pins on every track
      - these units have more ports than the edges of their cores hold at the default spacing
@@ -235,11 +238,75 @@ defaults are these:
 The netlist goes into the flow as its synthesis result, so the flow's own synthesis does not
 run.
 
+Budgets between units
+---------------------
+
+Each unit is closed alone, so a path between two units is split into two checks, one in each
+unit. Every net between units has an arrival time at the receiving port. The receiver takes
+it as the input delay of that port, and the sender must drive the net 100 ps earlier, which
+is left for the top's wires, so it takes the period less the arrival plus 100 ps as its output
+delay. Both shares and the wire then add up to the 3,000 ps period. Take ``take_tc`` as an
+example: the pacer drives ``head_o`` by 820 ps, the arbiter has until 1,620 ps to turn it into
+``take_tc_o``, and the pacer has the 1,280 ps from 1,720 ps to the next edge to use
+``take_tc_i``.
+
+Registered outputs arrive at 800 ps. Where a unit passes a net on without a register, the
+net that leaves it arrives later, by the time the unit needs plus the 250 ps that each check
+loses to the port clock's uncertainty, its skew and the wire. These are the nets that differ
+from 800 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - net (sender to receiver)
+     - arrival
+     - combinational path that sets it
+   * - ``out_o``, ``out_valid_o`` (``vg_rpalu`` to ``vg_evpipe``)
+     - 480 ps
+     - the reaction loop through ``vg_evpipe`` back into ``vg_rpalu``
+   * - ``alu_o``, ``alu_valid_o`` (``vg_evpipe`` to ``vg_rpalu``)
+     - 1,420 ps
+     - ``alu_i`` to ``alu_o`` in ``vg_evpipe``
+   * - ``cnp_o``, ``cnp_valid_o`` (``vg_np`` to ``vg_txarb``)
+     - 1,250 ps
+     - ``glob_i`` to ``cnp_o`` in ``vg_np``
+   * - ``cnp_ready_o``, ``cnp_valid_o`` (``vg_txarb`` to ``vg_np``)
+     - 1,750 ps
+     - ``cnp_i`` to ``cnp_ready_o`` in ``vg_txarb``
+   * - ``head_o``, ``head_valid_o`` (``vg_pacer`` to ``vg_txarb``)
+     - 920 ps
+     - the pacer's due test after ``head_near``, on the grant loop
+   * - ``take_o``, ``take_tc_o`` (``vg_txarb`` to ``vg_pacer``)
+     - 1,720 ps
+     - ``head_valid_i`` to ``take_tc_o`` in ``vg_txarb``
+   * - ``drained_o`` (``vg_evpipe`` to ``vg_csr``)
+     - 1,200 ps
+     - ``drain_req_i`` to ``drained_o`` in ``vg_evpipe``
+   * - ``static_ready_o`` (``vg_recip`` to ``vg_csr``)
+     - 1,300 ps
+     - ``in_valid_i`` to ``static_ready_o`` in ``vg_recip``
+   * - ``timer_o``, ``timer_valid_o`` (``vg_twheel`` to ``vg_evpipe``) and ``byte_o``,
+       ``byte_valid_o`` (``vg_txacct`` to ``vg_evpipe``)
+     - 1,000 ps
+     - the read select of the sender's event FIFO, which the event pipeline registers at once
+
+The arbiter's ``cnp_valid_o`` also leaves the block, and the budget of the net to
+``vg_np``, the earlier of the two requirements, applies. The minimum delay stays 50 ps on every port. We found the combinational
+paths by timing each synthesized unit from its inputs to its outputs. A new one that the table
+does not list is timed against 800 ps at both ends, which leaves it no time at all, so it shows
+up as a setup miss of that unit.
+
+A unit's ``rst_ni`` is the output of the top's reset synchronizer, a register, so it takes
+800 ps as its maximum and 50 ps as its minimum input delay like any registered net. The
+router builds the reset's buffer tree inside the unit, and the final report gives recovery and
+removal at the asynchronous pins at WC and BC. The top's own ``rst_ni`` stays a false path.
+
 The run fails on any of these:
 
 - a failed synthesis, a failed stage of the flow or a missing report, or a line of a report
   that the table cannot read
-- negative setup or hold slack at either corner
+- negative setup, hold, recovery or removal slack at either corner, or no asynchronous pin
+  timed
 - a signal net without wires, or a router DRC violation
 - an equivalence check that does not end in a proof (exit 0)
 - a gate-level run that does not exit cleanly with ``TEST PASSED``, or that prints a failure
@@ -443,19 +510,13 @@ Results
 Units
 -----
 
-Each unit below was laid out alone with the settings above, then ``pnr/pnr_table.py``.
-The ``vg_rpalu`` row is of the current RTL, with the hyper step formed from two-bit digits
-(``make PNR_DIR=build/pnr_rpalu PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_rpalu``); its hold
-buffers were not read from that run.
-Slacks are in ps. Utilization is after the hold repairs, and the hold buffers are those of all
-hold repairs together. The rows of ``vg_csr``, ``vg_evpipe``, ``vg_txacct`` and ``vg_stats``
-are of the RTL that takes the unknowns out of their references, each run by
-``make PNR_DIR=build/pnr PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time. The
-rows of ``vg_np`` and ``vg_twheel`` are of the RTL with the CNP queue and the wheel's slot
-lists in modules of their own and no unknown in either reference (``make PNR_CORES=3
-SYNTH_THREADS=3 pnr-unit-vg_np`` and ``pnr-unit-vg_twheel``). The ``vg_np`` row is from before
-the ``vg_fifo`` count rewrite, which changes no function, and the ``vg_twheel`` row from after. The other rows are of the RTL before both
-changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-<unit>``).
+Each unit below was laid out alone with the settings above, the budgets between units and
+the unit's reset timed for recovery and removal, by ``make PNR_DIR=build/pnr PNR_CORES=2
+SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.py``. Every
+row but ``vg_txarb`` is of the RTL of commit f3e733d, which holds the arbiter with the fill-in
+class and the latest notification point and event pipeline. The ``vg_txarb`` row is of commit
+7b6e24f, whose arbiter gates the fill-in offer itself while a grant waits. Slacks are in ps. Recovery and removal are
+timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
 
 .. list-table::
    :header-rows: 1
@@ -466,164 +527,241 @@ changes and were not run again (``make -j3 PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-
      - WC hold
      - BC setup
      - BC hold
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
      - signal nets, all routed
      - DRC
      - equivalence
-     - hold buffers
-     - utilization
-   * - ``vg_rpalu``
-     - 5,310
-     - +269.5
-     - +48.9
-     - +1,102.0
-     - +5.1
-     - 11,404
-     - 0
-     - proved
-     - not read
-     - 61%
-   * - ``vg_recip``
-     - 3,144
-     - +890.8
-     - +47.3
-     - +973.9
-     - +5.1
-     - 6,832
-     - 0
-     - proved
-     - 2,902
-     - 64%
-   * - ``vg_txarb``
-     - 3,917
-     - +426.3
-     - +47.6
-     - +797.8
-     - +6.3
-     - 6,295
-     - 0
-     - proved
-     - 1,168
-     - 51%
-   * - ``vg_ctx``
-     - 925 and 12 macros
-     - +1,106.8
-     - +51.5
-     - +1,539.8
-     - +11.5
-     - 4,919
-     - 0
-     - proved
-     - 1,787
-     - 27%
    * - ``vg_csr``
-     - 16,207
-     - +934.6
-     - +77.9
-     - +1,452.6
-     - +5.2
-     - 40,622
-     - 0
-     - proved, ``golden_x: free``
-     - 19,825
-     - 69%
-   * - ``vg_evpipe``
-     - 19,480
-     - +173.5
-     - +66.3
-     - +624.6
-     - +1.8
-     - 55,792
-     - 0
-     - proved, ``golden_x: free``
-     - 30,130
-     - 81%
-   * - ``vg_np``
-     - 21,277 and 2 macros
-     - +446.5
-     - +36.8
-     - +1,210.4
-     - +7.7
-     - 47,400
+     - 16,219
+     - +62.8
+     - +82.8
+     - +349.2
+     - +8.0
+     - +1,478.3
+     - +112.7
+     - +1,755.7
+     - +40.3
+     - 41,357
      - 0
      - proved
-     - 24,378
-     - 66%
-   * - ``vg_txacct``
-     - 30,961 and 2 macros
-     - +156.6
-     - +51.6
-     - +1,086.9
-     - +7.7
-     - 69,177
+   * - ``vg_ctx``
+     - 924 and 12 macros
+     - +58.0
+     - +37.7
+     - +358.0
+     - +12.6
+     - +1,220.0
+     - +163.2
+     - +1,611.9
+     - +80.3
+     - 5,135
      - 0
-     - proved, ``golden_x: free``
-     - 36,432
-     - 67%
+     - proved
+   * - ``vg_evpipe``
+     - 19,574
+     - +4.6
+     - +61.0
+     - +82.7
+     - +1.1
+     - +1,736.4
+     - +117.4
+     - +1,881.1
+     - +50.9
+     - 56,524
+     - 0
+     - proved
+   * - ``vg_np``
+     - 21,280 and 2 macros
+     - +34.5
+     - +63.0
+     - +122.9
+     - +7.8
+     - +1,635.3
+     - +139.6
+     - +1,830.4
+     - +60.8
+     - 47,711
+     - 0
+     - proved
+   * - ``vg_recip``
+     - 3,154
+     - +121.1
+     - +54.9
+     - +188.9
+     - +6.1
+     - +1,917.3
+     - +54.9
+     - +1,962.5
+     - +22.5
+     - 6,872
+     - 0
+     - proved
+   * - ``vg_rpalu``
+     - 5,425
+     - +8.7
+     - +49.6
+     - +170.1
+     - -11.4
+     - +1,924.5
+     - +49.6
+     - +1,964.2
+     - +19.8
+     - 11,465
+     - 0
+     - proved
    * - ``vg_stats``
-     - 56,580
-     - +746.3
-     - +112.2
-     - +1,443.8
-     - +5.6
-     - 140,486
+     - 56,567
+     - +243.8
+     - +94.0
+     - +434.0
+     - +1.3
+     - +900.1
+     - +195.9
+     - +1,478.6
+     - +86.1
+     - 139,796
      - 0
-     - proved, ``golden_x: free``
-     - 76,588
-     - 68%
+     - proved
+   * - ``vg_txacct``
+     - 31,004 and 2 macros
+     - +129.8
+     - +51.5
+     - +399.4
+     - +7.9
+     - +1,548.2
+     - +127.9
+     - +1,791.8
+     - +56.7
+     - 69,976
+     - 0
+     - proved
+   * - ``vg_txarb``
+     - 5,597
+     - +29.7
+     - +60.1
+     - +126.9
+     - +5.5
+     - +1,552.4
+     - +65.9
+     - +1,793.8
+     - +26.7
+     - 8,415
+     - 0
+     - proved
+
+Every unit in the table but ``vg_rpalu`` closes. Setup, hold, recovery and removal are met
+at both corners, every signal net is routed, the router leaves no DRC violation, and the
+equivalence checker proves each routed netlist equal to its RTL (exit 0). Recovery has at
+least 900 ps to spare, because ``rst_ni`` arrives at 800 ps and the reset's buffer
+tree inside a unit takes a few hundred. Removal is the tighter check at BC (19.8 ps on
+``vg_rpalu``), since the minimum input delay of 50 ps starts ahead of the unit's own clock
+tree, and the hold repairs pad the reset net as they pad data.
+
+Under the budgets the worst setup path at WC of every unit but ``vg_stats`` starts or ends at
+a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``take_o`` (+29.7 ps), and the
+grant path from ``head_valid_i`` to ``take_tc_o`` keeps +133.4 ps. In ``vg_evpipe`` it runs
+from the read pointer of its rate FIFO to ``rate_o`` (+4.6 ps), in ``vg_np`` from
+``cnp_ready_i`` into the CNP queue (+34.5 ps), and in ``vg_rpalu`` to ``out_o``, a registered
+output that must reach the port by 380 ps (+8.7 ps).
+
+Three units needed a second attempt, each with its first figure below. The budgets of the
+nets concerned were then split again, which leaves the sum at the period:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - first attempt
+     - change
+     - second attempt
+   * - ``vg_np``
+     - WC setup -42.7, BC hold -13.0, both from ``glob_i`` to ``cnp_o`` (``cnp_o`` at
+       1,100 ps, the arbiter's answer at 1,700 ps)
+     - ``cnp_o`` at 1,250 ps and the answer at 1,750 ps
+     - closed (table)
+   * - ``vg_txacct``
+     - WC setup -32.4 from the event FIFO's read pointer to ``byte_o`` (800 ps)
+     - ``byte_o`` at 1,000 ps, which the event pipeline registers after a few gates
+     - closed (table)
+   * - ``vg_rpalu``
+     - WC setup -13.9 on ``out_valid_o`` and BC hold -31.4 on ``out_o`` (outputs at 400 ps,
+       ``alu_o`` at 1,400 ps)
+     - outputs at 480 ps and ``alu_o`` at 1,420 ps, from the 90 ps that the event pipeline
+       had left on ``alu_i`` to ``alu_o`` and the 28 ps at the unit's own inputs
+     - WC setup +8.7, BC hold -11.4 (table), a miss
+
+``vg_txarb`` also missed hold at BC by 0.7 ps once (``builder_ready_q`` to ``cnp_ready_o``)
+and closed with a hold margin of 9 ps (``HOLD_SLACK_MARGIN``). Its row is of a later run,
+after the grant loop gave the pacer 200 ps of the 284.1 ps that the arbiter had left from
+``head_valid_i`` to ``take_tc_o`` (heads at 920 ps and take at 1,720 ps, from 800 ps and
+1,800 ps).
+
+The miss of ``vg_rpalu`` comes from the reaction loop, which runs from its output registers
+through ``alu_i`` to ``alu_o`` of the event pipeline and back into its own first stage
+without a register in the event pipeline. The three checks on that loop each lose 250 ps to
+the port clock's uncertainty, its skew and the wire, and together they had about 100 ps to
+spare. The registered outputs of ``vg_rpalu`` then have a window too narrow for the hold
+cells that BC asks of them: setup at WC needs them at the port by 380 ps, and the repair
+cannot add delay there without breaking it. A register at ``alu_o`` in the event pipeline, or
+at ``in_i`` of ``vg_rpalu``, would remove the loop from the budgets at the cost of a cycle in
+the reaction path.
+
+``vg_twheel`` and ``vg_pacer`` were not laid out under these constraints. Their figures under
+Unit by unit below are of the old ones, with 900 ps on every port and the reset untimed.
+Synthesis of both at the layout size with the budgets gives these figures before layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - setup before layout
+     - worst path
    * - ``vg_twheel``
-     - 133,042 and 4 macros
-     - +12.2
-     - +23.2
-     - +1,027.2
-     - +3.2
-     - 263,665
-     - 0
-     - proved, ``golden_x: free``
-     - 123,370
-     - 61%
+     - 135,508 and 4 macros
+     - +14.5, and +42.8 by the estimate of the layout
+     - ``glob_i`` to ``u_timebase.ns_q[45]``, and by the estimate ``rotate_q[0]`` to
+       ``timer_o[8]``
+   * - ``vg_pacer``
+     - 419,933 and 99 macros
+     - -37.0 (2 ends), and -148.1 by the estimate of the layout
+     - ``head_near`` of class head 3 to ``head_valid_o[3]``, which must reach the port by
+       820 ps, and by the estimate ``now_dep[21]`` to ``head_valid_o[0]``
 
-Every unit in the table closes. Setup and hold are met at both corners (no
-negative slack, so no total negative slack), every signal net is routed, the router leaves no
-DRC violation, and the equivalence checker proves each routed netlist equal to its RTL (exit
-0). The same settings closed the same units on the RTL before the deadline and epoch changes,
-with figures within a few ps of these.
-
-``vg_twheel`` missed hold at BC by 1.7 ps at one end in its first run on the split RTL, from
-``sweep_ptr_q[4]`` of bank 2's tables to the write address of its node-table macro, with a
-hold margin of 10 ps (+231.7 ps WC setup). With a margin of 15 ps (``HOLD_SLACK_MARGIN``) the
-second run closed, on the RTL with the ``vg_fifo`` count rewrite as well (``make PNR_DIR=build/pnr
-PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_twheel``). Its worst setup path at WC is now the
-timebase input (``glob_i`` to ``ns_q[47]``) at +12.2 ps, and the first hold repair stopped at
-its buffer limit (29,075 buffers) before the second finished the job. The run on the RTL
-before the split, with 134,444 cells, closed with +6.4 ps of BC hold and +22.8 ps of WC setup. With the macro placer's own placement that RTL had stopped with 467 violations at the
-pin edge of a macro (a second call of the router did not change that), and the macro columns
-of ``vg_ctx``, ``vg_np`` and ``vg_txacct`` cleared them. The first run on the current RTL was
-killed in the clock tree stage when the shared machine ran out of memory.
-
-Hold sets the size of these layouts. With 100 ps of uncertainty on hold, nearly every
-register-to-register path at the fast corner needs delay cells. The repairs add between 0.3
-(``vg_txarb``) and 2 (``vg_ctx``) hold buffers for every cell of the netlist, for example
-76,588 on the 56,580 cells of ``vg_stats``, and cores that start at 40% end 51% to 81% full.
-The worst hold slacks at BC stay small even with the margin (a few ps, +1.8 ps on
-``vg_evpipe``), because the repair stops once each
-path meets it on estimated wires.
+The pacer's ``head_valid_o`` is formed from ``head_near`` and ``now_dep`` after the
+registers, so the head is not presented straight from a flop. At 800 ps for the heads and
+1,800 ps for the take the pacer missed by 119.6 ps at ``head_valid_o`` and by 76.4 ps from
+``take_tc_i`` into ``report_hold``. The arbiter had 284.1 ps to spare on the loop, so the
+heads now arrive at 920 ps and the take at 1,720 ps, and the take side of the pacer keeps
++24.9 ps. The heads still miss, and a register after the due test would take them off the
+loop.
 
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
 
-The top itself is synthesized whole at the layout size (``make pnr-top``): 521,711 cells,
-104,977 registers and 156 macros, with a worst setup slack of -82.5 ps before layout, in the
-pacer's class head (``gap`` to ``ring_threshold``). ``top_cnp_port`` passes on its netlist
-(CNP request accepted 7 cycles after the mark), and the netlist leaves reset from unknown
-state with every control output known over 3,055 cycles, ready 10 cycles into the run.
+The top itself is synthesized whole at the layout size on the RTL of commit f3e733d
+(``make PNR_DIR=build/pnr SYNTH_THREADS=2 pnr-top``): 716,517 cells, 141,529 registers and 119 macros. Its worst setup
+slack before layout is -44.2 ps at 22 ends, and both of its worst paths cross units, where
+the budgets split them. One runs from ``u_csr.active_glob_q`` to the timebase of the wheel
+(``u_twheel.u_timebase.ns_q[39]``), the other from ``u_txarb.deficit_q`` through the grant into
+a class head of the pacer (-26.7 ps at ``report_hold``). ``top_cnp_port`` passes on its
+netlist (CNP request accepted 7 cycles after the mark), and the netlist leaves reset from
+unknown state with every control output known over 3,055 cycles, ready 10 cycles into the
+run.
 
-The pacer does not close (see Unit by unit, the wheel and the pacer below), so ``make pnr``
-fails on its row. This is the second attempt at the layout, and the miss is recorded with
-its best figures.
+The pacer does not close, and the wheel was not laid out again, so ``make pnr`` fails on
+their rows.
 
 Open items:
 
-- ``vg_pacer``: detailed routing stalls at the pin edges of its register-file macros
+- ``vg_rpalu``: BC hold -11.4 ps on its outputs, from the reaction loop through the event
+  pipeline
+- ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget before layout, and its layout is of
+  the old constraints
+- ``vg_twheel``: not laid out under the budgets or with its reset timed
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
@@ -746,9 +884,13 @@ Both units were laid out alone from the layout configuration with ``make PNR_COR
 pnr-unit-vg_twheel`` and ``pnr-unit-vg_pacer``, with the SDC of the ports' own clock
 (``clk_io``, 50 ps and 100 ps of source latency). The machine was shared, so the wall times
 below are long for 3 threads. These runs used the RTL of commit 8372321, before the 18-bit
-timer deadlines, the 8-bit byte epoch and the latest pacer fixes. The wheel's run on the
-current RTL is given under Units above, and the pacer's runs on it follow its earlier runs
-below.
+timer deadlines, the 8-bit byte epoch and the latest pacer fixes, and none of them had the
+budgets between units or a timed reset. The wheel's last run, on the RTL with its slot lists
+in a module of their own and a hold margin of 15 ps, closed at 133,042 cells with +12.2 ps of
+WC setup (``glob_i`` to ``ns_q[47]``), +23.2 WC hold, +1,027.2 BC setup and +3.2 BC hold,
+263,665 nets routed with no DRC violation, and a proof with ``golden_x: free``
+(``make PNR_DIR=build/pnr PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_twheel``). The pacer's runs
+on later RTL follow its earlier runs below.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden
