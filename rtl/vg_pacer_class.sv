@@ -35,6 +35,7 @@ module vg_pacer_class
     // Arbiter
     output logic  head_valid_o,
     output head_t head_o,
+    input  logic  offer_i,
     input  logic  take_i,
 
     // Updates, already filtered to this class
@@ -221,6 +222,9 @@ module vg_pacer_class
 
   assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
                !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+  // Only a grant the arbiter has put on the port is held. A head that was due but not shown
+  // (another class granted, or its class paused) is judged afresh every cycle, so a later
+  // presentation carries the current length and departure.
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
 
@@ -653,7 +657,7 @@ module vg_pacer_class
       add_pending <= 1'b0;
       len_pending <= 1'b0;
     end else begin
-      presented <= head_valid_o && !take_i && !head_killed;
+      presented <= offer_i && !take_i && !head_killed;
       if (head_killed) begin
         head_full   <= 1'b0;
         head_far    <= 1'b0;
@@ -761,24 +765,51 @@ module vg_pacer_class
   // Checks
 `ifndef SYNTHESIS
   property p_take_presented;
-    @(posedge clk_i) disable iff (!rst_ni) take_i |-> head_valid_o;
+    @(posedge clk_i) disable iff (!rst_ni) take_i |-> offer_i && head_valid_o;
   endproperty
   assert property (p_take_presented)
   else $error("vg_pacer_class: take of a class with no head");
 
+  property p_offer_valid;
+    @(posedge clk_i) disable iff (!rst_ni) offer_i |-> head_valid_o;
+  endproperty
+  assert property (p_offer_valid)
+  else $error("vg_pacer_class: grant shown for a class with no head");
+
   property p_head_stable;
-    @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !take_i && !flush_i |=> head_valid_o && $stable(
+    @(posedge clk_i) disable iff (!rst_ni) head_valid_o && !take_i && !flush_i |=> $stable(
         head_o
     );
   endproperty
   assert property (p_head_stable)
   else $error("vg_pacer_class: head changed while presented");
 
+  property p_shown_held;
+    @(posedge clk_i) disable iff (!rst_ni) offer_i && !take_i && !flush_i |=> head_valid_o;
+  endproperty
+  assert property (p_shown_held)
+  else $error("vg_pacer_class: grant withdrawn by its class head");
+
+  // Held grants of a paced class
+  // A grant first shown while the class was unlimited, or whose departure a large positive
+  // correction moved while it was held, may be behind its departure, and is left out.
+  logic shown_paced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_paced <= 1'b0;
+    end else if (presented) begin
+      shown_paced <= offer_i && !take_i && !head_killed && shown_paced &&
+                     !(apply_adj && !adj_early);
+    end else begin
+      shown_paced <= offer_i && !take_i && !head_killed && (mode_q != MODE_UNLIMITED);
+    end
+  end
+
   // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;
     @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !presented && mode_q != MODE_UNLIMITED |->
+      head_valid_o && (!presented || shown_paced) && mode_q != MODE_UNLIMITED |->
         !head_far && (head_passed || slot_passed(
         head_dep[DEP_W-1:SLOT_LSB], now_slot_i
     ));

@@ -29,6 +29,7 @@ module vg_pacer_head
     // Arbiter
     output logic  [NUM_TC-1:0] head_valid_o,
     output head_t [NUM_TC-1:0] head_o,
+    input  logic               offer_i,
     input  logic               take_i,
     input  logic  [  TC_W-1:0] take_tc_i,
 
@@ -112,6 +113,7 @@ module vg_pacer_head
         .walk_lagging_i(walk_lagging_i),
         .head_valid_o(head_valid_o[cls]),
         .head_o(head_o[cls]),
+        .offer_i(offer_i && take_tc_i == TC_W'(cls)),
         .take_i(take_i && take_tc_i == TC_W'(cls)),
         .len_snoop_i(len_snoop_i && len_upd_i.cls == TC_W'(cls)),
         .len_upd_i(len_upd_i),

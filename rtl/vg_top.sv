@@ -451,6 +451,7 @@ module vg_top
       .ivl_i             (ivl_upd),
       .head_valid_o      (head_valid),
       .head_o            (head),
+      .offer_i           (gnt_valid_int),
       .take_i            (take),
       .take_tc_i         (take_tc),
       .qp_done_o         (qp_done),

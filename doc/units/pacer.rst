@@ -429,10 +429,16 @@ Head loop
 The class head register holds the QP, its length, interval, the low bits of *d* and the gap
 ``L x ivl``. Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be
 granted again in the next cycle. A QP is presented (``head_valid_o``) when its slot has
-passed, or at once in an unlimited class. Once presented, ``head_o`` stays until a take.
-Both outputs depend only on the head's own registers and the registered timebase, so no input
-port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``take_i``
-acts at the clock edge.
+passed, or at once in an unlimited class. Once the arbiter shows it at the port
+(``offer_i`` with ``take_tc_i`` naming the class), the head and its valid stay until a take,
+a pause of the class or a destroy of the QP. A head that is valid but not shown, because
+another class holds the port or its own class is paused, is judged again in every cycle, so
+it drops when a length change or a mode change makes it not due. This keeps a QP that waited
+at the head of an unlimited class from being granted early after the class is paced again,
+and keeps a head that waited behind other classes from showing a length that a newer report
+has replaced. Both outputs depend only on the head's own registers and the registered
+timebase, so no input port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same
+cycle, and ``offer_i`` and ``take_i`` act at the clock edge.
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -997,9 +1003,9 @@ Hazards
        already reads it from the table and its issue stage skips it, and the prefetch queue
        skips the correction of the push cycle because the pop engine has added it to the
        pushed entry (``pacer_adj_pop``).
-   * - a length update for a presented head
+   * - a length update for a head shown at the port
      - held as pending and applied at the take, because ``head_o`` must not change while
-       presented. The take still charges the old length. A length of zero is never presented
+       shown. The take still charges the old length. A length of zero is never presented
        again and sends the QP back as idle.
    * - a length change on its way through the report path while the head re-grants its QP
      - a large change (128 ns or more at the head's interval) holds a new presentation from

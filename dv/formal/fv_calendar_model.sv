@@ -26,6 +26,7 @@ module fv_calendar_model
     input logic qp_done_i,
     input logic [QPN_W-1:0] qp_done_qpn_i,
     input logic [NUM_TC-1:0] pfc_i,
+    input logic gnt_valid_i,
     input vg_grant_t gnt_i,
 
     output logic [DEP_W-1:0] now_dep_o,
@@ -67,40 +68,44 @@ module fv_calendar_model
   end
 
   // Head history
-  logic [NUM_TC-1:0] head_valid_q;
   vg_head_t [NUM_TC-1:0] head_q;
   logic [NUM_TC-1:0] took;
   logic [NUM_TC-1:0] took_q;
+  logic [NUM_TC-1:0] shown;
+  logic [NUM_TC-1:0] shown_q;
 
   always_comb begin
-    took = '0;
+    took  = '0;
+    shown = '0;
     if (take_i) took[take_tc_i] = 1'b1;
+    if (gnt_valid_i) shown[gnt_i.tc] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= '0;
       head_q <= '0;
       took_q <= '0;
+      shown_q <= '0;
       pause_q_o <= '0;
     end else begin
-      head_valid_q <= head_valid_i;
       head_q <= head_i;
       took_q <= took;
+      shown_q <= shown;
       pause_q_o <= pfc_i;
     end
   end
 
   assign head_q_o = head_q;
 
-  // A head is new in the first cycle it is presented after an empty cycle or a take
+  // A head is held only after the arbiter showed it at the port without a take. Any other
+  // valid head is new and is checked again in every cycle.
   logic [NQ-1:0] destroying;
 
   for (genvar c = 0; c < NUM_TC; c++) begin : g_head
     logic [QW-1:0] prev_q;
 
     assign prev_q = head_q[c].qpn[QW-1:0];
-    assign head_kept_o[c] = head_valid_q[c] && !took_q[c];
+    assign head_kept_o[c] = shown_q[c] && !took_q[c];
     assign head_new_o[c] = head_valid_i[c] && !head_kept_o[c];
     assign head_flushed_o[c] = head_kept_o[c] && (32'(head_q[c].qpn) < NQ) && destroying[prev_q];
   end

@@ -75,6 +75,7 @@ module vg_calendar_sva
       .qp_done_i       (qp_done_i),
       .qp_done_qpn_i   (qp_done_qpn_i),
       .pfc_i           (pfc_i),
+      .gnt_valid_i     (gnt_valid_i),
       .gnt_i           (gnt_i),
       .now_dep_o       (now_dep),
       .paced_o         (paced),

@@ -60,6 +60,7 @@ module tb_pacer;
   vg_ivl_upd_t ivl_upd = '0;
   logic [NUM_TC-1:0] head_valid;
   vg_head_t [NUM_TC-1:0] head;
+  logic offer;
   logic take;
   logic [TC_W-1:0] take_tc;
   logic qp_done;
@@ -86,6 +87,7 @@ module tb_pacer;
       .ivl_i             (ivl_upd),
       .head_valid_o      (head_valid),
       .head_o            (head),
+      .offer_i           (offer),
       .take_i            (take),
       .take_tc_i         (take_tc),
       .qp_done_o         (qp_done),
@@ -104,7 +106,8 @@ module tb_pacer;
   logic arb_ready = 1'b0;
   logic arb_sel_valid = 1'b0;
   logic [TC_W-1:0] arb_sel = '0;
-  assign take = rst_n && arb_ready && arb_sel_valid && head_valid[arb_sel];
+  assign offer = rst_n && arb_sel_valid && head_valid[arb_sel];
+  assign take = offer && arb_ready;
   assign take_tc = arb_sel;
 
   // Knobs set by each phase
@@ -223,7 +226,7 @@ module tb_pacer;
   int recreates_pending = 0;
 
   // Head history for stability
-  bit prev_valid[NUM_TC];
+  bit prev_shown[NUM_TC];
   int prev_q[NUM_TC];
   bit prev_took[NUM_TC];
   int offer_start[NUM_TC];
@@ -734,20 +737,21 @@ module tb_pacer;
     transport_grant(q, len);
   endfunction
 
-  // Every offered head belongs to a live, backlogged QP of its class, and holds until taken
+  // Every offered head belongs to a live, backlogged QP of its class, and a head shown by the
+  // arbiter holds until taken
   function automatic void check_heads();
     int q, pq;
     bit fresh;
     int seen  [int];
     for (int c = 0; c < NUM_TC; c++) begin
-      if (prev_valid[c] && !prev_took[c] && (!head_valid[c] || int'(head[c].qpn) != prev_q[c])) begin
+      if (prev_shown[c] && !prev_took[c] && (!head_valid[c] || int'(head[c].qpn) != prev_q[c])) begin
         pq = prev_q[c];
         if (pq < NUM_QP && created[pq] && !destroying[pq] && len_force[pq] != 0)
           fail($sformatf("class %0d head QP %0d withdrawn without a take", c, pq));
       end
       if (!head_valid[c]) continue;
       q = int'(head[c].qpn);
-      fresh = !prev_valid[c] || prev_took[c] || prev_q[c] != q;
+      fresh = !prev_shown[c] || prev_took[c] || prev_q[c] != q;
       if (fresh) offer_start[c] = cycle;
       if (q >= NUM_QP) begin
         fail($sformatf("class %0d offers QPN %0d", c, q));
@@ -867,7 +871,7 @@ module tb_pacer;
       end
       if (lost_on && cycle % 256 == 0) check_lost();
       for (int c = 0; c < NUM_TC; c++) begin
-        prev_valid[c] = head_valid[c];
+        prev_shown[c] = offer && int'(arb_sel) == c;
         prev_q[c] = int'(head[c].qpn);
         prev_took[c] = take && int'(take_tc) == c;
       end
@@ -2065,7 +2069,7 @@ module tb_pacer;
     for (int c = 0; c < NUM_TC; c++) begin
       class_takes[c] = 0;
       static_cycle[c] = -1_000_000;
-      prev_valid[c] = 1'b0;
+      prev_shown[c] = 1'b0;
       prev_took[c] = 1'b0;
       offer_start[c] = 0;
       last_take_q[c] = -1;
