@@ -220,4 +220,47 @@ TESTS = [
          post=[TX_CHECK], seed=151, known_issue="17,086 of 87,258 grants, all in the eight "
          "80 Gb/s QPs, are first shown 6 to 50 cycles after a report of another length and "
          "carry an earlier report's length", **TB),
+
+    # Withdrawn grants
+    Test("top_tx_grant_withdraw", plusargs=["+test=tx_grant_withdraw"], defines=["VG_TB_PROOF"],
+         seed=171, known_issue="a held grant whose class is paused or whose QP is destroyed is "
+         "replaced in the next cycle by another class's grant with gnt_valid_o high instead of "
+         "falling: 36 of 36 withdrawals (24 pauses, 12 destroys), none seen low", **TB),
+    Test("top_tx_grant_withdraw_random", plusargs=["+test=tx_grant_withdraw_random"],
+         seed=180, known_issue="under random pauses and back-pressure 170 held grants are "
+         "replaced by another class's grant with gnt_valid_o high at a pause or a destroy; 21 "
+         "fall as they should", **TB),
+
+    # Notification point queue and CNP class
+    Test("top_tx_np_destroy_queued", plusargs=["+test=tx_np_destroy_queued"],
+         defines=["VG_TB_PROOF"], seed=172, known_issue="a destroyed QP's request never "
+         "presented before the destroy is sent when it was at the head of the CNP queue (2 of "
+         "3 rounds), first presented 25 cycles after CMD_BUSY fell; behind another it is "
+         "dropped", **TB),
+    Test("top_tx_np_class_change", plusargs=["+test=tx_np_class_change"],
+         defines=["VG_TB_PROOF"], seed=173, known_issue="the head request first presented "
+         "after a commit of CNP_CLASS carries the old class and waits on its pause, with the "
+         "next request behind it, in both rounds (7 to 2 and 2 to 7)", **TB),
+    Test("top_tx_np_depth_builder", plusargs=["+test=tx_np_depth", "+np_hold=builder"],
+         seed=174, known_issue="with cnp_ready_i low 65 of 72 requests wait and are sent, 7 "
+         "dropped; np_queue_depth is 64", **TB),
+    Test("top_tx_np_depth_pause", plusargs=["+test=tx_np_depth", "+np_hold=pause"], seed=175,
+         known_issue="with the CNP class paused 65 of 72 requests wait and are sent, 7 "
+         "dropped; np_queue_depth is 64", **TB),
+    Test("top_tx_np_depth_cap", plusargs=["+test=tx_np_depth", "+np_hold=cap"], seed=176, **TB),
+
+    # A create under full traffic, and paced grants across mode changes while paused
+    Test("top_tx_create_under_traffic", plusargs=["+test=tx_create_under_traffic"], seed=177,
+         known_issue="a create of QP 8190 after INIT_DONE, with a grant taken in every cycle, "
+         "is still busy 19,995 cycles after its CMD write (trace record after 12) and done "
+         "7,849 cycles after the traffic is stopped", **TB),
+    Test("top_tx_paced_mode_pause", plusargs=["+test=tx_paced_mode_pause"], seed=178,
+         known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
+         "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
+         "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
+    Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
+                                                    "+ns_per_cycle=30"],
+         defines=["VG_TB_PROOF"], seed=179, known_issue="as at full size, at 30 ns per cycle: "
+         "granted just after the release 7.9 to 24.4 us before the departure in the rounds "
+         "with 50, 200 and 600 cycles unlimited; with 2,000 the grant comes after it", **TB),
 ]
