@@ -196,6 +196,8 @@ module vg_pacer
   vg_pc_issue_t issue;
   logic [1:0] len_flight_valid;
   vg_pc_snoop_t [1:0] len_flight;
+  logic [LATE_SLOTS-1:0] late_valid;
+  vg_pc_snoop_t [LATE_SLOTS-1:0] late;
   logic [LATER_SLOTS-1:0] later_valid;
   vg_pc_later_t [LATER_SLOTS-1:0] later;
   logic later_done;
@@ -237,6 +239,8 @@ module vg_pacer
       .issue_o           (issue),
       .flight_valid_o    (len_flight_valid),
       .flight_o          (len_flight),
+      .late_valid_o      (late_valid),
+      .late_o            (late),
       .later_valid_o     (later_valid),
       .later_o           (later),
       .later_done_i      (later_done),
@@ -444,6 +448,8 @@ module vg_pacer
       .issue_i       (issue),
       .flight_valid_i(len_flight_valid),
       .flight_i      (len_flight),
+      .late_valid_i  (late_valid),
+      .late_i        (late),
       .later_valid_i (later_valid),
       .later_i       (later),
       .adj_snoop_i   (adj_snoop),

@@ -47,6 +47,8 @@ module vg_pacer_class
     input vg_pc_snoop_t [            1:0] flight_i,
     input logic         [LATER_SLOTS-1:0] later_valid_i,
     input vg_pc_later_t [LATER_SLOTS-1:0] later_i,
+    input logic         [ LATE_SLOTS-1:0] late_valid_i,
+    input vg_pc_snoop_t [ LATE_SLOTS-1:0] late_i,
     input logic                           adj_snoop_i,
     input logic         [      QPN_W-1:0] adj_qpn_i,
     input logic signed  [     PEND_W-1:0] adj_amount_i,
@@ -485,11 +487,35 @@ module vg_pacer_class
       ahead_later
   );
 
+  // Late reports of any size
+  function automatic logic late_differs(input logic [QPN_W-1:0] qpn, input logic [LEN_W-1:0] len,
+                                        input logic [LATE_SLOTS-1:0] slot_valid,
+                                        input vg_pc_snoop_t [LATE_SLOTS-1:0] slots);
+    logic hold;
+    hold = 1'b0;
+    for (int slot = 0; slot < LATE_SLOTS; slot++) begin
+      if (slot_valid[slot] && slots[slot].qpn == qpn && slots[slot].len != len) begin
+        hold = 1'b1;
+      end
+    end
+    return hold;
+  endfunction
+
+  logic late_stay;
+  logic late_load;
+
+  assign late_stay = len_switch ? late_differs(
+      head.qpn, len_next, late_valid_i, late_i
+  ) : late_differs(
+      head.qpn, head.len, late_valid_i, late_i
+  );
+  assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_hold <= 1'b0;
     end else begin
-      report_hold <= load ? load_hold : stay_hold;
+      report_hold <= load ? (load_hold || late_load) : (stay_hold || late_stay);
     end
   end
 

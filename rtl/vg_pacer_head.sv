@@ -42,6 +42,8 @@ module vg_pacer_head
     input vg_pc_snoop_t [            1:0] flight_i,
     input logic         [LATER_SLOTS-1:0] later_valid_i,
     input vg_pc_later_t [LATER_SLOTS-1:0] later_i,
+    input logic         [ LATE_SLOTS-1:0] late_valid_i,
+    input vg_pc_snoop_t [ LATE_SLOTS-1:0] late_i,
     input logic                           adj_snoop_i,
     input logic         [      QPN_W-1:0] adj_qpn_i,
     input logic signed  [     PEND_W-1:0] adj_amount_i,
@@ -85,11 +87,15 @@ module vg_pacer_head
 
   // Positive corrections ahead, sorted by class
   logic [NUM_TC-1:0][LATER_SLOTS-1:0] later_class;
+  logic [NUM_TC-1:0][LATE_SLOTS-1:0] late_class;
 
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
       for (int slot = 0; slot < LATER_SLOTS; slot++) begin
         later_class[cls][slot] = (later_i[slot].cls == TC_W'(cls));
+      end
+      for (int slot = 0; slot < LATE_SLOTS; slot++) begin
+        late_class[cls][slot] = (late_i[slot].cls == TC_W'(cls));
       end
     end
   end
@@ -123,6 +129,8 @@ module vg_pacer_head
         .flight_i(flight_i),
         .later_valid_i(later_valid_i & later_class[cls]),
         .later_i(later_i),
+        .late_valid_i(late_valid_i & late_class[cls]),
+        .late_i(late_i),
         .adj_snoop_i(adj_snoop_i && adj_cls_i == TC_W'(cls)),
         .adj_qpn_i(adj_qpn_i),
         .adj_amount_i(adj_amount_i),

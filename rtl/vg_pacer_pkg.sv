@@ -122,6 +122,11 @@ package vg_pacer_pkg;
     logic [LEN_W-1:0] len;
   } vg_pc_snoop_t;
 
+  // Reports that have waited long enough in the report path that a class head must hold their
+  // QP while its length differs: the input queue, report stages 1 and 2 and the length update
+  localparam int unsigned REPORT_QUEUE = 8;
+  localparam int unsigned LATE_SLOTS = REPORT_QUEUE + 3;
+
   // Positive corrections on their way to the schedule pipeline: a ring of those past the
   // report check and the two report stages ahead of it, with their bytes
   localparam int unsigned LATER_RING = 16;

@@ -54,12 +54,14 @@ module vg_pacer_report
     output vg_pc_rep_t rep_o,
 
     // Updates for queued entries, and the reports still ahead of them
-    output logic               snoop_valid_o,
-    output vg_pc_snoop_t       snoop_o,
-    output logic               issue_valid_o,
-    output vg_pc_issue_t       issue_o,
-    output logic         [1:0] flight_valid_o,
-    output vg_pc_snoop_t [1:0] flight_o,
+    output logic                          snoop_valid_o,
+    output vg_pc_snoop_t                  snoop_o,
+    output logic                          issue_valid_o,
+    output vg_pc_issue_t                  issue_o,
+    output logic         [           1:0] flight_valid_o,
+    output vg_pc_snoop_t [           1:0] flight_o,
+    output logic         [LATE_SLOTS-1:0] late_valid_o,
+    output vg_pc_snoop_t [LATE_SLOTS-1:0] late_o,
 
     // Positive corrections not yet applied, released in order as the schedule pipeline
     // applies them
@@ -78,6 +80,13 @@ module vg_pacer_report
     logic [LEN_W-1:0] len;
   } hlen_t;
 
+  // Cycles since a report was accepted, saturating
+  localparam int unsigned AGE_W = 3;
+
+  function automatic logic [AGE_W-1:0] older(input logic [AGE_W-1:0] age);
+    return (age == '1) ? age : age + AGE_W'(1);
+  endfunction
+
   typedef struct packed {
     logic valid;
     logic ctl;
@@ -86,11 +95,12 @@ module vg_pacer_report
     logic [TC_W-1:0] cls;
     logic [LEN_W-1:0] len;
     logic signed [ADJ_W-1:0] adj;
+    logic [AGE_W-1:0] age;
   } op_t;
 
   localparam int unsigned REP_DEPTH = 8;
   localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1);
-  localparam int unsigned IN_DEPTH = 8;
+  localparam int unsigned IN_DEPTH = REPORT_QUEUE;
   localparam int unsigned IN_PTR_W = $clog2(IN_DEPTH);
   localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
 
@@ -187,11 +197,16 @@ module vg_pacer_report
   end
 
   always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < IN_DEPTH; entry++) begin
+      in_mem[entry].age <= older(in_mem[entry].age);
+    end
     if (push_ctl) begin
       in_mem[in_wr] <= ctl_op;
+      in_mem[in_wr].age <= AGE_W'(1);
     end
     if (push_bl) begin
       in_mem[in_wr+IN_PTR_W'(push_ctl)] <= bl_op;
+      in_mem[in_wr+IN_PTR_W'(push_ctl)].age <= AGE_W'(1);
     end
   end
 
@@ -236,7 +251,9 @@ module vg_pacer_report
       w2_valid <= 1'b0;
     end else begin
       op_s1 <= op_s0;
+      op_s1.age <= older(op_s0.age);
       op_s2 <= op_s1;
+      op_s2.age <= older(op_s1.age);
       w1_valid <= wr_en;
       w2_valid <= w1_valid;
     end
@@ -329,6 +346,32 @@ module vg_pacer_report
   assign flight_valid_o[1] = op_s2.valid && !op_s2.ctl;
   assign flight_o[1] = '{qpn: op_s2.qpn, cls: op_s2.cls, len: op_s2.len};
 
+  // Late reports
+  // A report reaches the head's pending length four cycles after it leaves the input queue,
+  // and the head holds a differing length from the cycle after that. A report that waited two
+  // cycles or more in the queue would miss the six cycles that the new-length rule allows, so
+  // from five cycles after its acceptance each report is listed until its length is pending
+  // in the head, and the head holds its QP while the lengths differ.
+  localparam logic [AGE_W-1:0] LATE_AGE = AGE_W'(5);
+
+  logic [IN_PTR_W-1:0] in_index[IN_DEPTH];
+  logic snoop_late;
+
+  always_comb begin
+    for (int entry = 0; entry < IN_DEPTH; entry++) begin
+      in_index[entry] = IN_PTR_W'(entry) - in_rd;
+      late_valid_o[entry] = (IN_CNT_W'(in_index[entry]) < in_count) && !in_mem[entry].ctl &&
+                            (in_mem[entry].age >= LATE_AGE);
+      late_o[entry] = '{qpn: in_mem[entry].qpn, cls: in_mem[entry].cls, len: in_mem[entry].len};
+    end
+    late_valid_o[IN_DEPTH] = op_s1.valid && !op_s1.ctl && (op_s1.age >= LATE_AGE);
+    late_o[IN_DEPTH] = '{qpn: op_s1.qpn, cls: op_s1.cls, len: op_s1.len};
+    late_valid_o[IN_DEPTH+1] = op_s2.valid && !op_s2.ctl && (op_s2.age >= LATE_AGE);
+    late_o[IN_DEPTH+1] = '{qpn: op_s2.qpn, cls: op_s2.cls, len: op_s2.len};
+    late_valid_o[IN_DEPTH+2] = snoop_valid_o && snoop_late;
+    late_o[IN_DEPTH+2] = snoop_o;
+  end
+
   // Positive corrections ahead of the schedule pipeline
   // A head register must not grant a QP whose departure a large correction is about to move
   // later, so every positive one is listed from issue until the schedule pipeline has applied
@@ -383,8 +426,10 @@ module vg_pacer_report
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snoop_valid_o <= 1'b0;
+      snoop_late <= 1'b0;
     end else begin
       snoop_valid_o <= good_report;
+      snoop_late <= (older(op_s2.age) >= LATE_AGE);
     end
   end
 

@@ -570,11 +570,17 @@ A length update for the head's QP is taken as pending in the cycle after the rep
 update (report stage 3) and applied at the next take, or in a cycle in which the head
 presents nothing. The head may still present the old length in the first cycle it holds the
 pending length, and from the second it presents nothing new until the length is applied.
-A new length therefore applies to every grant presented from five cycles after the report is
-accepted in the cases we traced. The calendar's assertions in simulation (``formal_sva``)
-still saw three new presentations of the old length in the fifth cycle, which were not
-traced, so the interface specification states six cycles. A small change holds nothing back while it
-is in the report path. The transport reports after every grant, so a QP granted on
+A report that passes straight through the input queue is pending in the head four cycles
+after its acceptance, so a new length applies to every grant presented from six cycles after
+it. A report that waits in the input queue (behind a create or destroy, or while the
+activation FIFO is nearly full) would arrive later than that. The report path therefore lists
+every report from five cycles after its acceptance until its length is pending in a head
+(the queue entries, report stages 1 and 2 and the length update, ``late_o``), and a head
+whose QP has a listed report of another length presents nothing new (``late_stay``,
+``late_load`` into ``report_hold``). For example, a report that waits three cycles behind a
+destroy reaches the head's pending register in cycle 7 after its acceptance, and the hold
+covers cycles 6 and 7. Apart from that, a small change holds nothing back while it is in the
+report path. The transport reports after every grant, so a QP granted on
 consecutive cycles is charged the stale length for a few packets, and the difference arrives
 later through ``adj``, which is charged as described below. A large change, whose bytes may
 reach 128 ns at the head's interval by the test used for corrections below, holds a new
