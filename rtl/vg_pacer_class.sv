@@ -203,7 +203,7 @@ module vg_pacer_class
   endfunction
 
   // A new length that has reached the head is applied at the next take, or in the next
-  // cycle that nothing is presented. A small change holds nothing back: the head may still
+  // cycle that the arbiter does not show the head. A small change holds nothing back: the head may still
   // present the old length in the first cycle after the snoop, and holds a new presentation
   // only once the length has waited longer (len_late). The grants it overtakes are corrected
   // through adj. A large change holds a new presentation while it is in the report path,
@@ -617,8 +617,7 @@ module vg_pacer_class
   assign apply_adj = stays && !keep_take && (adj_big || adj_early) && !adj_stuck;
   assign apply_gap = stays && !keep_take && !apply_adj && add_pending && charge_ok && charge_fits &&
                      !head_far;
-  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
-                     !add_pending;
+  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !offer_i && !add_pending;
   // A far QP whose departure the floor has passed becomes near at the floor
   assign far_lands = head_far && far_below && (keep_take || !add_pending);
 
@@ -803,18 +802,13 @@ module vg_pacer_class
   else $error("vg_pacer_class: grant shown for a class with no head");
 
   property p_head_stable;
-    @(posedge clk_i) disable iff (!rst_ni) head_valid_o && !take_i && !flush_i |=> $stable(
+    @(posedge clk_i) disable iff (!rst_ni)
+      offer_i && !take_i && !flush_i |=> head_valid_o && $stable(
         head_o
     );
   endproperty
   assert property (p_head_stable)
-  else $error("vg_pacer_class: head changed while presented");
-
-  property p_shown_held;
-    @(posedge clk_i) disable iff (!rst_ni) offer_i && !take_i && !flush_i |=> head_valid_o;
-  endproperty
-  assert property (p_shown_held)
-  else $error("vg_pacer_class: grant withdrawn by its class head");
+  else $error("vg_pacer_class: head changed or dropped while shown at the port");
 
   // Held grants of a paced class
   // A grant first shown while the class was unlimited, or whose departure a large positive

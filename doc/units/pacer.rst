@@ -567,9 +567,11 @@ allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate
 good.
 
 A length update for the head's QP is taken as pending in the cycle after the report's length
-update (report stage 3) and applied at the next take, or in a cycle in which the head
-presents nothing. The head may still present the old length in the first cycle it holds the
-pending length, and from the second it presents nothing new until the length is applied.
+update (report stage 3) and applied at the next take, or in any cycle in which the arbiter
+does not show the head at the port, so a head that waits behind other classes switches its
+length without falling idle. The head may still present the old length in the first cycle it
+holds the pending length, and from the second it presents nothing new until the length is
+applied.
 A report that passes straight through the input queue is pending in the head four cycles
 after its acceptance, so a new length applies to every grant presented from six cycles after
 it. A report that waits in the input queue (behind a create or destroy, or while the
