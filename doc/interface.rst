@@ -171,7 +171,8 @@ A new head length applies to every grant presented from six cycles after the rep
 accepted, and a grant already presented is charged the length it shows. A change of ``n``
 bytes with ``n x I`` of 128 ns or more keeps the QP from being newly presented from the cycle
 after the report leaves the input queue until the length is applied (``I`` as in section
-Grants). One below 64 ns never holds the QP.
+Grants). A smaller change can hold the QP from five cycles after the report is accepted
+until the length is applied, and one below 64 ns never holds it before then.
 
 A QP owes a report for every grant whose report has not yet reached the check. A report with
 ``len`` = 0 clears what the QP owes. When a QP leaves its class head register while it owes

@@ -257,8 +257,9 @@ with the product truncated to the 16-bit fraction, which is the interface specif
 rule with ``earliest`` in place of *d*. Since the pacer's own *d* is never smaller, a QP
 whose slot has passed for *d* has passed it for ``earliest`` too.
 
-A head is new in the first cycle it is presented after an empty cycle or a take. The
-harness checks, in every cycle:
+A head is held in a cycle after the arbiter showed it at the port (``gnt_valid_o``) and did
+not take it. Every other presented head is new, so a head that waits unshown is checked
+again in every cycle. The harness checks, in every cycle:
 
 .. list-table::
    :header-rows: 1
@@ -275,8 +276,8 @@ harness checks, in every cycle:
      - a new head of a paced class shows a QP only after ``now`` has passed the end of the
        16 ns slot holding ``earliest``
    * - ``head_held``
-     - a presented head that is not taken stays presented and unchanged, unless its QP is
-       being destroyed
+     - a head shown at the port and not taken stays presented and unchanged in the next
+       cycle, unless its QP is being destroyed
    * - ``grant_allowed``
      - a grant goes to a class not paused in the previous cycle, is that class's head and is
        for a live QP of that class
