@@ -202,12 +202,13 @@ module vg_pacer_class
     return (magnitude & mask) != '0;
   endfunction
 
-  // A new length that has reached the head is applied at the next take, or in the next
-  // cycle that the arbiter does not show the head. A small change holds nothing back: the head may still
-  // present the old length in the first cycle after the snoop, and holds a new presentation
-  // only once the length has waited longer (len_late). The grants it overtakes are corrected
-  // through adj. A large change holds a new presentation while it is in the report path,
-  // because its correction would come too late for a QP that is not kept in its head.
+  // A new length that has reached the head is applied at the next take, or in any cycle that
+  // the arbiter does not show the head. A small change holds nothing back at first: the head
+  // may still present the old length in the first cycle after the snoop, and holds a new
+  // presentation only once the length has waited longer (len_late) or its report was late
+  // (late_stay). The grants it overtakes are corrected through adj. A large change holds a new
+  // presentation while it is in the report path, because its correction would come too late
+  // for a QP that is not kept in its head.
   logic len_late;
   logic len_differs;
   logic len_big;
