@@ -31,6 +31,7 @@ module vg_pacer
     // Class heads toward the arbiter
     output logic  [NUM_TC-1:0] head_valid_o,
     output head_t [NUM_TC-1:0] head_o,
+    input  logic               offer_i,
     input  logic               take_i,
     input  logic  [  TC_W-1:0] take_tc_i,
 
@@ -195,6 +196,8 @@ module vg_pacer
   vg_pc_issue_t issue;
   logic [1:0] len_flight_valid;
   vg_pc_snoop_t [1:0] len_flight;
+  logic [LATE_SLOTS-1:0] late_valid;
+  vg_pc_snoop_t [LATE_SLOTS-1:0] late;
   logic [LATER_SLOTS-1:0] later_valid;
   vg_pc_later_t [LATER_SLOTS-1:0] later;
   logic later_done;
@@ -236,6 +239,8 @@ module vg_pacer
       .issue_o           (issue),
       .flight_valid_o    (len_flight_valid),
       .flight_o          (len_flight),
+      .late_valid_o      (late_valid),
+      .late_o            (late),
       .later_valid_o     (later_valid),
       .later_o           (later),
       .later_done_i      (later_done),
@@ -434,6 +439,7 @@ module vg_pacer
       .walk_lagging_i(walk_lagging),
       .head_valid_o  (head_valid_o),
       .head_o        (head_o),
+      .offer_i       (offer_i),
       .take_i        (take_i),
       .take_tc_i     (take_tc_i),
       .len_snoop_i   (len_snoop),
@@ -442,6 +448,8 @@ module vg_pacer
       .issue_i       (issue),
       .flight_valid_i(len_flight_valid),
       .flight_i      (len_flight),
+      .late_valid_i  (late_valid),
+      .late_i        (late),
       .later_valid_i (later_valid),
       .later_i       (later),
       .adj_snoop_i   (adj_snoop),

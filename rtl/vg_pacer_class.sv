@@ -35,6 +35,7 @@ module vg_pacer_class
     // Arbiter
     output logic  head_valid_o,
     output head_t head_o,
+    input  logic  offer_i,
     input  logic  take_i,
 
     // Updates, already filtered to this class
@@ -46,6 +47,8 @@ module vg_pacer_class
     input vg_pc_snoop_t [            1:0] flight_i,
     input logic         [LATER_SLOTS-1:0] later_valid_i,
     input vg_pc_later_t [LATER_SLOTS-1:0] later_i,
+    input logic         [ LATE_SLOTS-1:0] late_valid_i,
+    input vg_pc_snoop_t [ LATE_SLOTS-1:0] late_i,
     input logic                           adj_snoop_i,
     input logic         [      QPN_W-1:0] adj_qpn_i,
     input logic signed  [     PEND_W-1:0] adj_amount_i,
@@ -199,12 +202,13 @@ module vg_pacer_class
     return (magnitude & mask) != '0;
   endfunction
 
-  // A new length that has reached the head is applied at the next take, or in the next
-  // cycle that nothing is presented. A small change holds nothing back: the head may still
-  // present the old length in the first cycle after the snoop, and holds a new presentation
-  // only once the length has waited longer (len_late). The grants it overtakes are corrected
-  // through adj. A large change holds a new presentation while it is in the report path,
-  // because its correction would come too late for a QP that is not kept in its head.
+  // A new length that has reached the head is applied at the next take, or in any cycle that
+  // the arbiter does not show the head. A small change holds nothing back at first: the head
+  // may still present the old length in the first cycle after the snoop, and holds a new
+  // presentation only once the length has waited longer (len_late) or its report was late
+  // (late_stay). The grants it overtakes are corrected through adj. A large change holds a new
+  // presentation while it is in the report path, because its correction would come too late
+  // for a QP that is not kept in its head.
   logic len_late;
   logic len_differs;
   logic len_big;
@@ -221,6 +225,9 @@ module vg_pacer_class
 
   assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
                !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+  // Only a grant the arbiter has put on the port is held. A head that was due but not shown
+  // (another class granted, or its class paused) is judged afresh every cycle, so a later
+  // presentation carries the current length and departure.
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
 
@@ -481,11 +488,35 @@ module vg_pacer_class
       ahead_later
   );
 
+  // Late reports of any size
+  function automatic logic late_differs(input logic [QPN_W-1:0] qpn, input logic [LEN_W-1:0] len,
+                                        input logic [LATE_SLOTS-1:0] slot_valid,
+                                        input vg_pc_snoop_t [LATE_SLOTS-1:0] slots);
+    logic hold;
+    hold = 1'b0;
+    for (int slot = 0; slot < LATE_SLOTS; slot++) begin
+      if (slot_valid[slot] && slots[slot].qpn == qpn && slots[slot].len != len) begin
+        hold = 1'b1;
+      end
+    end
+    return hold;
+  endfunction
+
+  logic late_stay;
+  logic late_load;
+
+  assign late_stay = len_switch ? late_differs(
+      head.qpn, len_next, late_valid_i, late_i
+  ) : late_differs(
+      head.qpn, head.len, late_valid_i, late_i
+  );
+  assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_hold <= 1'b0;
     end else begin
-      report_hold <= load ? load_hold : stay_hold;
+      report_hold <= load ? (load_hold || late_load) : (stay_hold || late_stay);
     end
   end
 
@@ -587,8 +618,7 @@ module vg_pacer_class
   assign apply_adj = stays && !keep_take && (adj_big || adj_early) && !adj_stuck;
   assign apply_gap = stays && !keep_take && !apply_adj && add_pending && charge_ok && charge_fits &&
                      !head_far;
-  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
-                     !add_pending;
+  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !offer_i && !add_pending;
   // A far QP whose departure the floor has passed becomes near at the floor
   assign far_lands = head_far && far_below && (keep_take || !add_pending);
 
@@ -653,7 +683,7 @@ module vg_pacer_class
       add_pending <= 1'b0;
       len_pending <= 1'b0;
     end else begin
-      presented <= head_valid_o && !take_i && !head_killed;
+      presented <= offer_i && !take_i && !head_killed;
       if (head_killed) begin
         head_full   <= 1'b0;
         head_far    <= 1'b0;
@@ -761,24 +791,46 @@ module vg_pacer_class
   // Checks
 `ifndef SYNTHESIS
   property p_take_presented;
-    @(posedge clk_i) disable iff (!rst_ni) take_i |-> head_valid_o;
+    @(posedge clk_i) disable iff (!rst_ni) take_i |-> offer_i && head_valid_o;
   endproperty
   assert property (p_take_presented)
   else $error("vg_pacer_class: take of a class with no head");
 
+  property p_offer_valid;
+    @(posedge clk_i) disable iff (!rst_ni) offer_i |-> head_valid_o;
+  endproperty
+  assert property (p_offer_valid)
+  else $error("vg_pacer_class: grant shown for a class with no head");
+
   property p_head_stable;
     @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !take_i && !flush_i |=> head_valid_o && $stable(
+      offer_i && !take_i && !flush_i |=> head_valid_o && $stable(
         head_o
     );
   endproperty
   assert property (p_head_stable)
-  else $error("vg_pacer_class: head changed while presented");
+  else $error("vg_pacer_class: head changed or dropped while shown at the port");
+
+  // Held grants of a paced class
+  // A grant first shown while the class was unlimited, or whose departure a large positive
+  // correction moved while it was held, may be behind its departure, and is left out.
+  logic shown_paced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_paced <= 1'b0;
+    end else if (presented) begin
+      shown_paced <= offer_i && !take_i && !head_killed && shown_paced &&
+                     !(apply_adj && !adj_early);
+    end else begin
+      shown_paced <= offer_i && !take_i && !head_killed && (mode_q != MODE_UNLIMITED);
+    end
+  end
 
   // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;
     @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !presented && mode_q != MODE_UNLIMITED |->
+      head_valid_o && (!presented || shown_paced) && mode_q != MODE_UNLIMITED |->
         !head_far && (head_passed || slot_passed(
         head_dep[DEP_W-1:SLOT_LSB], now_slot_i
     ));

@@ -429,10 +429,16 @@ Head loop
 The class head register holds the QP, its length, interval, the low bits of *d* and the gap
 ``L x ivl``. Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be
 granted again in the next cycle. A QP is presented (``head_valid_o``) when its slot has
-passed, or at once in an unlimited class. Once presented, ``head_o`` stays until a take.
-Both outputs depend only on the head's own registers and the registered timebase, so no input
-port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``take_i``
-acts at the clock edge.
+passed, or at once in an unlimited class. Once the arbiter shows it at the port
+(``offer_i`` with ``take_tc_i`` naming the class), the head and its valid stay until a take,
+a pause of the class or a destroy of the QP. A head that is valid but not shown, because
+another class holds the port or its own class is paused, is judged again in every cycle, so
+it drops when a length change or a mode change makes it not due. This keeps a QP that waited
+at the head of an unlimited class from being granted early after the class is paced again,
+and keeps a head that waited behind other classes from showing a length that a newer report
+has replaced. Both outputs depend only on the head's own registers and the registered
+timebase, so no input port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same
+cycle, and ``offer_i`` and ``take_i`` act at the clock edge.
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -561,14 +567,22 @@ allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate
 good.
 
 A length update for the head's QP is taken as pending in the cycle after the report's length
-update (report stage 3) and applied at the next take, or in a cycle in which the head
-presents nothing. The head may still present the old length in the first cycle it holds the
-pending length, and from the second it presents nothing new until the length is applied.
-A new length therefore applies to every grant presented from five cycles after the report is
-accepted in the cases we traced. The calendar's assertions in simulation (``formal_sva``)
-still saw three new presentations of the old length in the fifth cycle, which were not
-traced, so the interface specification states six cycles. A small change holds nothing back while it
-is in the report path. The transport reports after every grant, so a QP granted on
+update (report stage 3) and applied at the next take, or in any cycle in which the arbiter
+does not show the head at the port, so a head that waits behind other classes switches its
+length without falling idle. The head may still present the old length in the first cycle it
+holds the pending length, and from the second it presents nothing new until the length is
+applied.
+A report that passes straight through the input queue is pending in the head four cycles
+after its acceptance, so a new length applies to every grant presented from six cycles after
+it. A report that waits in the input queue (behind a create or destroy, or while the
+activation FIFO is nearly full) would arrive later than that. The report path therefore lists
+every report from five cycles after its acceptance until its length is pending in a head
+(the queue entries, report stages 1 and 2 and the length update, ``late_o``), and a head
+whose QP has a listed report of another length presents nothing new (``late_stay``,
+``late_load`` into ``report_hold``). For example, a report that waits three cycles behind a
+destroy reaches the head's pending register in cycle 7 after its acceptance, and the hold
+covers cycles 6 and 7. Apart from that, a small change holds nothing back while it is in the
+report path. The transport reports after every grant, so a QP granted on
 consecutive cycles is charged the stale length for a few packets, and the difference arrives
 later through ``adj``, which is charged as described below. A large change, whose bytes may
 reach 128 ns at the head's interval by the test used for corrections below, holds a new
@@ -997,9 +1011,9 @@ Hazards
        already reads it from the table and its issue stage skips it, and the prefetch queue
        skips the correction of the push cycle because the pop engine has added it to the
        pushed entry (``pacer_adj_pop``).
-   * - a length update for a presented head
+   * - a length update for a head shown at the port
      - held as pending and applied at the take, because ``head_o`` must not change while
-       presented. The take still charges the old length. A length of zero is never presented
+       shown. The take still charges the old length. A length of zero is never presented
        again and sends the QP back as idle.
    * - a length change on its way through the report path while the head re-grants its QP
      - a large change (128 ns or more at the head's interval) holds a new presentation from
