@@ -629,7 +629,7 @@ module vg_pacer_class
       .consume_i       (consume),
       .apply_pend_i    (apply_adj && !adj_early),
       .apply_neg_i     (apply_adj && adj_early),
-      .len_switch_i    (len_switch),
+      .len_switch_i    (len_switch && len_differs),
       .adj_hit_i       (adj_hit),
       .adj_amount_i    (adj_amount_i),
       .gap_o           (gap),
@@ -774,6 +774,15 @@ module vg_pacer_class
   endproperty
   assert property (p_head_stable)
   else $error("vg_pacer_class: head changed while presented");
+
+  // A switch to the length already held keeps the gap in use
+  property p_switch_keeps_gap;
+    @(posedge clk_i) disable iff (!rst_ni)
+      len_switch && !len_differs && gap_ok && !setting_change &&
+        !(ivl_snoop_i && head.qpn == ivl_qpn_i) |=> gap_ok;
+  endproperty
+  assert property (p_switch_keeps_gap)
+  else $error("vg_pacer_class: length switch without a change lost the gap");
 
   // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;

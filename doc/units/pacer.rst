@@ -535,7 +535,12 @@ pipeline has caught up with the new head. A second multiply of the same shape fo
 newest report for the head's QP from report stage 1, in three register stages (length,
 partial products, scaled gap), so its gap is ready in the cycle the length becomes pending in
 the head. The take that switches the head to that length then also switches the gap, and the
-next take can charge it. The charge keeps the length and interval of the gap it was built on
+next take can charge it. A switch to the length the head already holds keeps the gap it has.
+The second multiply takes the interval of whichever QP holds the head, so for a QP loaded
+while its report is in those stages it pairs the QP's length with the previous QP's
+interval. A switch to that product would leave the head without a valid gap, and the next
+take would send the QP back through the schedule pipeline. ``p_switch_keeps_gap`` checks
+the rule. The charge keeps the length and interval of the gap it was built on
 and is used only while they match the head. The class mode and static interval are taken one
 cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
 and would otherwise sit in front of the multiply. A change of either marks every queued gap
