@@ -13,7 +13,7 @@ module vg_pacer_class
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter type head_t = vg_head_t,
-    parameter int unsigned RING_DEPTH = 4,
+    parameter int unsigned RING_DEPTH = 16,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
 ) (
@@ -30,6 +30,7 @@ module vg_pacer_class
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic                        list_append_i,
     input  logic                        walk_lagging_i,
 
     // Arbiter
@@ -130,6 +131,7 @@ module vg_pacer_class
   logic [DEP_W-1:0] pf_front_dep;
   logic ring_front_valid;
   logic ring_front_due;
+  logic ring_front_passed;
   logic [DEP_W-1:0] ring_front_dep;
   logic ring_room;
   logic ring_push;
@@ -300,7 +302,7 @@ module vg_pacer_class
   assign list_nonempty = (list_count_i != '0);
   assign head_killed = flush_i && head_full && (head.qpn == flush_qpn_i);
   assign candidate = pf_front_valid || ring_front_valid;
-  assign other = pf_front_valid || ring_front_due || list_nonempty;
+  assign other = pf_front_valid || ring_front_passed || list_nonempty;
   assign load_ring = ring_front_valid && (!pf_front_valid || ring_front_due);
   // An empty QP leaves at once
   assign empty_now = (head.len == '0) || (len_pending && len_next == '0);
@@ -506,6 +508,27 @@ module vg_pacer_class
     end
   end
 
+  // QPs on their way back
+  // A QP that leaves with backlog is counted until a QP of the class is appended to its
+  // eligible lists. Activations take the count down as well, and QPs that never come back
+  // (emptied or destroyed on the way) leave it high. Neither can hold a QP back for long,
+  // because a ring entry whose slot has passed counts as waiting for the keep decision
+  // whatever it counts ahead.
+  logic [QI:0] returning;
+  logic leaves_backlogged;
+
+  assign leaves_backlogged = release_head && !empty_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returning <= '0;
+    end else if (leaves_backlogged && !list_append_i && returning != '1) begin
+      returning <= returning + (QI + 1)'(1);
+    end else if (list_append_i && !leaves_backlogged && returning != '0) begin
+      returning <= returning - (QI + 1)'(1);
+    end
+  end
+
   // Granted QP going to the ring
   assign ring_push = to_ring;
   assign ring_gap_valid = !len_pending || (len_next == head.len) || (mode_q == MODE_UNLIMITED);
@@ -534,10 +557,12 @@ module vg_pacer_class
       .pf_entry_i       (pf_entry_i),
       .pf_free_o        (pf_free_o),
       .list_count_i     (list_count_i),
+      .returning_i      (returning),
       .pf_valid_o       (pf_front_valid),
       .pf_dep_o         (pf_front_dep),
       .ring_valid_o     (ring_front_valid),
       .ring_due_o       (ring_front_due),
+      .ring_passed_o    (ring_front_passed),
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .load_i           (load),

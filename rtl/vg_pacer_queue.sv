@@ -28,12 +28,14 @@ module vg_pacer_queue
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic         [        QI:0] returning_i,
 
     // Queue fronts
     output logic             pf_valid_o,
     output logic [DEP_W-1:0] pf_dep_o,
     output logic             ring_valid_o,
     output logic             ring_due_o,
+    output logic             ring_passed_o,
     output logic [DEP_W-1:0] ring_dep_o,
     output logic             ring_room_o,
 
@@ -188,17 +190,19 @@ module vg_pacer_queue
   // Ring front due
   // Each entry is compared with now on its own, and the read pointer picks one result, so the
   // pointer's fan-out does not sit in front of the slot compare.
+  logic [RING_DEPTH-1:0] ring_passed;
   logic [RING_DEPTH-1:0] ring_ready;
 
   always_comb begin
     for (int index = 0; index < RING_DEPTH; index++) begin
       logic [SLOT_W-1:0] age;
       age = now_slot_i - ring_item[index].entry.dep[DEP_W-1:SLOT_LSB];
-      ring_ready[index] = (ring_item[index].ahead == '0) &&
-          ((mode_i == MODE_UNLIMITED) || (!age[SLOT_W-1] && (age != '0)));
+      ring_passed[index] = (mode_i == MODE_UNLIMITED) || (!age[SLOT_W-1] && (age != '0));
+      ring_ready[index] = (ring_item[index].ahead == '0) && ring_passed[index];
     end
   end
 
+  assign ring_passed_o = ring_valid_o && ring_passed[ring_rd];
   assign ring_due_o = ring_valid_o && ring_ready[ring_rd];
 
   // Pops
@@ -206,10 +210,11 @@ module vg_pacer_queue
   assign pf_pop = (load_i && !load_ring_i) || (pf_front_dead && !(load_i && !load_ring_i));
   assign ring_pop = (load_i && load_ring_i) || (ring_front_dead && !(load_i && load_ring_i));
 
-  // A ring entry waits for every QP queued ahead of it in the class
+  // A ring entry waits for every QP queued ahead of it in the class, and for the QPs of the
+  // class still on their way back through the schedule pipeline and the calendar
   logic [AHEAD_W-1:0] waiting_ahead;
 
-  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) +
+  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) + AHEAD_W'(returning_i) +
                          AHEAD_W'(pf_push_i) - AHEAD_W'(load_i && !load_ring_i);
 
   always_comb begin

@@ -547,7 +547,7 @@ and would otherwise sit in front of the multiply. A change of either marks every
 of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
-a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
+a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
 ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
 the next QP is loaded in the same cycle. Two refinements keep the head from falling idle for
 a cycle:
@@ -555,7 +555,7 @@ a cycle:
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
   only leave the head empty for a cycle and then load the same QP from the ring.
-* A QP with a gap of 32 ns or more does not stay for a ring entry whose turn has not come.
+* A QP with a gap of 32 ns or more does not stay for a ring entry whose slot has not passed.
   It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
   QP would not be due in the next cycle anyway.
 
@@ -635,9 +635,25 @@ later. When the head held its QP for every length report and every positive corr
 its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and got
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
-The ring (four entries per class) gives a fast QP a short way back. A ring entry records how
-many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
-loaded only after that many prefetch loads, so it takes its turn and does not jump the queue.
+The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
+many QPs of its class were waiting ahead of it and is preferred over the prefetch queue only
+after that many prefetch loads, so it takes its turn and does not jump the queue. The count
+covers the eligible list, the prefetch queue and the QPs of the class on their way back
+(``returning``). A QP that leaves its head register with backlog adds one to ``returning``,
+and every append to the class's eligible lists takes one off. Activations take it down too,
+and a QP that empties or is destroyed on its way back leaves it one too high, so the count
+is not exact. Neither error can stop a QP for long. A ring entry is still loaded whenever the
+prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
+as waiting whatever its count says.
+
+Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
+is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
+ring holds the others. The ring therefore holds up to 15 QPs besides the one in the head, and
+with the returning QPs counted, 5, 8 or 16 QPs get equal shares to within one grant in 3,000
+cycles, and 24 QPs to within one grant as well. With 32 and 48 QPs the shares spread to 90
+to 97 and 56 to 75 grants, because a ring entry is loaded whenever the prefetch queue runs
+empty.
+
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
 of their schedule.
