@@ -436,6 +436,11 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
      - ``pacer_proof_adj`` at full size, with three reports right after reset: one for a
        swept QP that was never created, then two for QPs the sweep has not reached, so that
        both kinds of not-created drop fall in one cycle. Every drop must be counted.
+   * - ``pacer_sweep_load``
+     - Four QPs of an unlimited class (3, 10, 17 and 24) created from cycle 24, with
+       500-byte packets, taken and reported in every cycle through the sweep. The create of
+       QPN ``num_qp - 2`` sent 16 cycles after the sweep would end at one entry per cycle must
+       complete within 32 cycles.
    * - ``pacer_destroy_busy``
      - Each class keeps one QP at 400 Gb/s in its head register (classes 0 to 3 unlimited),
        and the transport reports 4,194 bytes but sends 162, so every grant brings a

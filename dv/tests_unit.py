@@ -104,6 +104,8 @@ TESTS = [
     Test("pacer_create_early", seed=15,
          plusargs=["+phase=rates", "+sweep_wait=24", "+cycles=50000"], post=[PACER_RATES],
          **PACER),
+    Test("pacer_sweep_load", seed=27,
+         plusargs=["+phase=sweep_load", "+sweep_wait=24", "+cycles=5000"], **PACER),
     # The formal properties as concurrent checkers, bound under random stimulus
     Test("formal_sva", "unit", top="tb_fv_sva", filelist="dv/formal/sim/fv_sva.f", seed=1,
          plusargs=["+cycles=50000"]),

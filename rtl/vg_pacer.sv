@@ -51,8 +51,9 @@ module vg_pacer
   // 256,000 / 12,800,000 ns per byte, the reset static rate of 400 Gb/s
   localparam vg_ivl_t IVL_400G = '{mant: 16'd41943, exp: 6'd19};
 
-  // Reset sweep of the per-QP tables. It stops for a cycle whenever the report path or the
-  // schedule pipeline writes its table, because QPs it has passed can be in use already.
+  // Reset sweep of the created flags in the report path and the schedule pipeline. It steps
+  // aside for a create or destroy writing them, so it ends within num_qp cycles plus two for
+  // each create or destroy applied meanwhile, whatever the reports and grants.
   logic sweep;
   logic [QI-1:0] sweep_qpn;
   logic report_table_wr;
@@ -528,6 +529,25 @@ module vg_pacer
 
   // Checks
 `ifndef SYNTHESIS
+  int unsigned sweep_cycles;
+  int unsigned sweep_ctl_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_cycles <= 0;
+      sweep_ctl_count <= 0;
+    end else if (sweep) begin
+      sweep_cycles <= sweep_cycles + 1;
+      sweep_ctl_count <= sweep_ctl_count + 32'(ctl_valid);
+    end
+  end
+
+  property p_sweep_bound;
+    @(posedge clk_i) disable iff (!rst_ni) sweep |-> sweep_cycles <= 32'(sweep_qpn) + 2 * sweep_ctl_count;
+  endproperty
+  assert property (p_sweep_bound)
+  else $error("vg_pacer: reset sweep held up by more than its creates and destroys");
+
   property p_hold_room;
     @(posedge clk_i) disable iff (!rst_ni) hold_push |-> hold_ready;
   endproperty

@@ -19,8 +19,9 @@ module vg_pacer_report
     input logic rst_ni,
 
     // Reset sweep
-    input logic          sweep_i,
-    input logic [QI-1:0] sweep_qpn_i,
+    input  logic          sweep_i,
+    input  logic [QI-1:0] sweep_qpn_i,
+    output logic          table_wr_o,
 
     // Reports
     input  logic     bl_valid_i,
@@ -36,7 +37,6 @@ module vg_pacer_report
     output logic [QPN_W-1:0] create_qpn_o,
 
     // Head-length writes, shared by every copy of the table
-    output logic              table_wr_o,
     output logic              hlen_wr_en_o,
     output logic [    QI-1:0] hlen_wr_qpn_o,
     output logic [HLEN_W-1:0] hlen_wr_data_o,
@@ -227,6 +227,27 @@ module vg_pacer_report
       .wr_data_i(hlen_wr_data_o)
   );
 
+  // Created flags. They are kept apart from the head lengths so that the reset sweep only
+  // meets creates and destroys on this write port, never a report.
+  logic rd_created;
+  logic created_wr;
+
+  assign created_wr = op_s2.valid && op_s2.ctl;
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    (1),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_created (
+      .clk_i    (clk_i),
+      .rd_en_i  (op_s0.valid),
+      .rd_addr_i(op_s0.qpn[QI-1:0]),
+      .rd_data_o(rd_created),
+      .wr_en_i  (sweep_i || created_wr),
+      .wr_addr_i(created_wr ? wr_qpn : sweep_qpn_i),
+      .wr_data_i(created_wr && op_s2.create)
+  );
+
   // Pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,6 +273,7 @@ module vg_pacer_report
   // Writes of the last two cycles are not yet visible in the read data
   always_comb begin
     cur = rd_data;
+    cur.created = rd_created;
     if (w2_valid && w2_qpn == op_s2.qpn[QI-1:0]) begin
       cur = w2_data;
     end
@@ -277,11 +299,11 @@ module vg_pacer_report
   assign wr_qpn = op_s2.qpn[QI-1:0];
   assign wr_data = next_entry;
 
-  // The reset sweep gives way to every other write
-  assign table_wr_o = wr_en;
-  assign hlen_wr_en_o = sweep_i || wr_en;
-  assign hlen_wr_qpn_o = wr_en ? wr_qpn : sweep_qpn_i;
-  assign hlen_wr_data_o = wr_en ? wr_data : '0;
+  // Head lengths are read only for created QPs, so they need no sweep
+  assign table_wr_o = created_wr;
+  assign hlen_wr_en_o = wr_en;
+  assign hlen_wr_qpn_o = wr_qpn;
+  assign hlen_wr_data_o = wr_data;
 
   // Activations and corrections
   assign fold_valid_o = good_report;

@@ -233,13 +233,33 @@ module vg_pacer_sched
       .rd_en_i  (op_s0.valid),
       .rd_addr_i(op_s0.qpn[QI-1:0]),
       .rd_data_o(rd_sched),
-      .wr_en_i  (sweep_i || wr_en),
-      .wr_addr_i(wr_en ? wr_qpn : sweep_qpn_i),
-      .wr_data_i(wr_en ? wr_data : '0)
+      .wr_en_i  (wr_en),
+      .wr_addr_i(wr_qpn),
+      .wr_data_i(wr_data)
   );
 
-  // The reset sweep gives way to this write and repeats its entry a cycle later
-  assign table_wr_o = wr_en;
+  // Created flags. The reset sweep clears only these, so it meets creates and destroys on
+  // their write port but never a return or a report.
+  logic rd_created;
+  logic s3_created;
+  logic created_wr;
+
+  assign created_wr = op_s3.valid && (op_s3.kind == OP_CREATE || op_s3.kind == OP_DESTROY);
+  assign table_wr_o = created_wr;
+
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    (1),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_created (
+      .clk_i    (clk_i),
+      .rd_en_i  (op_s0.valid),
+      .rd_addr_i(op_s0.qpn[QI-1:0]),
+      .rd_data_o(rd_created),
+      .wr_en_i  (sweep_i || created_wr),
+      .wr_addr_i(created_wr ? wr_qpn : sweep_qpn_i),
+      .wr_data_i(created_wr && (op_s3.kind == OP_CREATE))
+  );
 
   vg_ram_1r1w #(
       .DEPTH    (CFG.num_qp),
@@ -322,6 +342,7 @@ module vg_pacer_sched
 
   always_ff @(posedge clk_i) begin
     s3_sched <= rd_sched;
+    s3_created <= rd_created;
     s3_hlen <= rd_hlen;
     s3_scaled <= scale_product(32'(s2_magnitude) * 32'(s2_ivl.mant), s2_ivl.exp);
     s3_negative <= s2_negative;
@@ -332,6 +353,7 @@ module vg_pacer_sched
 
   always_comb begin
     cur = s3_sched;
+    cur.created = s3_created;
     for (int age = 3; age >= 1; age--) begin
       if (wb_valid[age] && wb_qpn[age] == op_s3.qpn[QI-1:0]) begin
         cur = wb_data[age];

@@ -21,7 +21,7 @@ Structure
    * - module
      - job
    * - ``vg_pacer``
-     - wiring, reset sweep of the per-QP tables, hold of creates and destroys the sweep has
+     - wiring, reset sweep of the created flags, hold of creates and destroys the sweep has
        not reached, ``now - allowance`` per class, static intervals, routing of ``ivl_i``
        (rate, create, destroy, static)
    * - ``vg_pacer_report``
@@ -835,6 +835,13 @@ the destroy unlink.
      - pop engine
      - 1 read at the pop
      - 1 write per rate change
+   * - created flags, report path and schedule pipeline copies
+     - 1
+     - creates and destroys, the reset sweep
+     - report path check, schedule pipeline
+     - none
+     - report, create, destroy: 1 read in the report path; activation, correction, create,
+       destroy: 1 read in the schedule pipeline; create, destroy: 1 write each
    * - head length, copies A, B, C
      - 18: created, class, length
      - report path
@@ -891,6 +898,10 @@ the destroy unlink.
      - destroy sequencer, drop checks at the eligible append and the cascade, create check
      - up to three writes for different QPs
      - destroy: 1 read, 1 write
+
+The created bits of the schedule and head-length words are not read. Each pipeline takes
+the flag from its own created-flag table and forwards it with the rest of the entry, so that
+reports and returns never share a write port with the reset sweep.
 
 The eligible prev words hold the list identity (class and sub-list) next to the link, so an
 unlink needs no other state than the place table. The place codes are neither, calendar,
@@ -1091,9 +1102,12 @@ Hazards
      - the ring is measured from the claim pointer, so the insert goes to the coarse level
        rather than to a slot index the walk has still to claim for this lap
        (``pacer_walk_lag_ring``)
-   * - the schedule and head-length tables after reset
-     - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
-       and repeats its entry in the next cycle. A report for a QP the sweep has not reached
+   * - the per-QP tables after reset
+     - only the two created-flag tables are swept, at one entry per cycle. Every other table
+       is read only for created QPs, whose create writes the entry in full. Only creates and
+       destroys write the flags, so the sweep gives way to them alone and ends within
+       ``num_qp`` cycles plus two for each create or destroy applied during it, however busy
+       the report path and the schedule pipeline are (``pacer_sweep_load``). A report for a QP the sweep has not reached
        is dropped as not created at issue, and its drop is signalled two cycles later, when a
        report dropped by the table check would be, so two drops never share one pulse
        (``pacer_sweep_drops``). A create or destroy for such a QP waits in a four-entry

@@ -23,6 +23,9 @@ module tb_pacer;
   // interface specification allows 1,048,576 ns from the destroy, about 350,000 cycles.
   localparam int CREATE_CYCLES = 350_000;
 
+  // Create right after the sweep under load
+  localparam int SWEEP_CREATE_CYCLES = 32;
+
   // A destroy ends within this many cycles of reaching the pacer, whatever the backlog: the
   // interface specification's 96 cycles from the trace record, less the 10 cycles of its way
   // to the pacer and 4 from qp_done_o to the fall of CMD_BUSY
@@ -1888,6 +1891,44 @@ module tb_pacer;
     drain(400_000);
   endtask
 
+  // Four unlimited QPs taken and reported in every cycle from early in the sweep, then a
+  // create of the last QPN but one just after the context sweep would end. The pacer's own
+  // sweep must have passed that QPN by then, so the create takes its usual few cycles.
+  task automatic phase_sweep_load(input int cycles);
+    int q, start, latency;
+    set_modes(MODE_UNLIMITED, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    for (q = 3; q < 32 && q < NUM_QP - 2; q += 7) begin
+      refill_len[q] = 500;
+      create_one(q, 0, RATE_400G);
+      steady[q] = 1'b1;
+    end
+    refill   = 1'b1;
+    take_pct = 100;
+    for (q = 3; q < 32 && q < NUM_QP - 2; q += 7) begin
+      arrive(q, 500);
+      arrive(q, 500);
+      arrive(q, 500);
+    end
+    while (cycle - reset_release < NUM_QP + 16) @(negedge clk);
+
+    q = NUM_QP - 2;
+    start = cycle;
+    qp_rate[q] = RATE_1G;
+    send_ivl(RU_CREATE, q, 1, RATE_1G);
+    while ((ivl_q.size() != 0 || !created[q] || create_waiting[q]) && cycle - start < 20_000)
+      @(negedge clk);
+    latency = cycle - start;
+    $display("MEASURED: pacer create of QP %0d at %0d cycles after reset under load: %0d cycles",
+             q, start - reset_release, latency);
+    if (latency > SWEEP_CREATE_CYCLES)
+      fail($sformatf(
+           "create after the sweep took %0d cycles, bound %0d", latency, SWEEP_CREATE_CYCLES));
+
+    wait_cycles(cycles);
+    drain(50_000);
+  endtask
+
   // Returning QPs of class 0 against a stream of activations in class 1. Every class 0 take
   // goes back through the schedule pipeline, because its gap is above 32 ns and others wait.
   task automatic phase_share(input int cycles);
@@ -2179,6 +2220,10 @@ module tb_pacer;
       "destroy_busy": begin
         cycle_limit = cycles + 200_000;
         phase_destroy_busy(cycles);
+      end
+      "sweep_load": begin
+        cycle_limit = cycles + NUM_QP + 100_000;
+        phase_sweep_load(cycles);
       end
       "walk_lag_ring": begin
         cycle_limit = cycles + 500_000;
