@@ -1416,3 +1416,116 @@ grant in the few cycles between ``CMD_BUSY`` falling at a destroy and the testbe
 it is let through by the transport's monitor. Under traffic only the seven port counts of a
 snapshot are bounded. The CNP queue never fills, timers are never late at this load, and
 neither ``B_BYTES`` nor ``N_NS`` changes during a run.
+
+Port rules under pause, destroy and commit
+------------------------------------------
+
+These tests hold the ports to rules that change hands at a pause, a destroy or a commit. Each
+keeps its own watch over the whole run, so the rule is checked in every cycle or at every
+grant or request and not only at the instance that the stimulus sets up. They live in
+``dv/tb/vg_tx_port_rule_tests.svh``.
+
+The grant watch of ``top_tx_grant_withdraw`` is stricter than the transport's. Once a grant
+has been presented and not taken, the next cycle must show either the same payload or
+``gnt_valid_o`` low, whatever the reason, because section Grants lets a pause or a destroy
+withdraw a grant but never replace it. A grant presented in cycle *t* must also belong to a
+class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration requires.
+
+Section Commands gives no figure for a create that has nothing to wait for, so
+``top_tx_create_under_traffic`` holds it to the bound that section Destroy time gives a
+destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. On an idle block such a
+create takes about 35 cycles from its ``CMD`` write.
+
+The departure watch of ``top_tx_paced_mode_pause`` keeps a lower bound of each QP's departure
+*d* from section Pacer. Every grant must be first shown at or after the bound (one cycle of
+slack), and each grant of length L moves it to max(bound, now - ``allowance_ns``) + L x
+``ivl``, with now taken four cycles before the grant was shown and ``ivl`` 2^-14 short of
+256,000 / rate ns. A grant shown while its class may be unlimited is not checked and starts
+the bound again.
+
+The notification-point tests watch each CNP request at its first presentation. Its ``tc``
+must be the ``CNP_CLASS`` in force (either value while a commit runs), and its QP must not
+have been destroyed before that cycle, because section Notification point lets only a request
+already presented outlive a destroy. A destroy counts as done at the first ``CMD_STATUS`` read
+that saw it done, which is a few cycles late and so lenient.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_grant_withdraw``
+     - Proof size. Classes 1 and 3 unlimited, QP 1 (300-byte packets) in class 1 and QP 3
+       (400 bytes) in class 3, both backlogged. With ``gnt_ready_i`` low the class of the
+       grant on show is paused and released, 24 times. QP 2 (350 bytes) then joins class 1,
+       and the QP on show is destroyed while held and created again, 12 times.
+     - The grant watch in every cycle, at least one withdrawal by a pause and one by a
+       destroy, and at least one destroy with another QP of the class backlogged.
+   * - ``top_tx_np_destroy_queued``
+     - Proof size, class 0 in DCQCN mode with ``N_NS`` of 1,000. With ``cnp_ready_i`` low, QPs
+       0 and 1 are marked, QP 0 is destroyed and ``cnp_ready_i`` rises. Three rounds, with QP
+       0 marked first, behind QP 1, and alone. QP 0 is created again after each.
+     - The request watch, no request of QP 0 accepted after its destroy, exactly one of QP 1,
+       ``CNP_SENT`` equal to the requests taken and ``CNP_DROPPED`` zero.
+   * - ``top_tx_np_class_change``
+     - Proof size. With ``cnp_ready_i`` low, QPs 0 and 1 of class 0 are marked under
+       ``CNP_CLASS`` 7, a commit sets it to 2, class 7 is paused and ``cnp_ready_i`` rises.
+       The pause is lifted 300 cycles later. A second round goes from 2 to 7 with class 2
+       paused.
+     - The request watch, both requests taken within 300 cycles while only the old class is
+       paused, and ``CNP_SENT`` of every class equal to the requests taken in it.
+   * - ``top_tx_np_depth_builder``, ``_pause``, ``_cap``
+     - Full size, class 0 with ``N_NS`` of 1,000 and 72 QPs, each marked once, one per cycle,
+       while the head of the CNP queue is held back by ``cnp_ready_i`` low, by a pause of the
+       CNP class, or by the rate cap (one token per 65,535 cycles, the last one spent on
+       another QP first). The hold is then lifted (``+np_hold=builder``, ``pause`` or
+       ``cap``).
+     - At most 64 requests (``np_queue_depth``) sent after the release, every mark either
+       sent or counted in ``CNP_DROPPED``, ``CNP_QUEUE_FULL`` set and ``CNP_SENT`` equal to
+       the requests taken.
+   * - ``top_tx_create_under_traffic``
+     - Full size. Right after reset class 0 is committed to unlimited and QPs 3, 10, 17 and
+       24 are created and kept backlogged with 500-byte packets, with ``gnt_ready_i`` high
+       and a report after every grant. After ``INIT_DONE`` QP 8190 is created. The traffic
+       is stopped if the create is still busy 20,000 cycles after its ``CMD`` write.
+     - A grant in each of the 500 cycles before the create, its trace record, and
+       ``CMD_BUSY`` low within 96 cycles of that record.
+   * - ``top_tx_paced_mode_pause``
+     - Full size, timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN class
+       4 (RP off) run at 500 Mb/s with two 2,000-byte packets per round. After the first
+       grants both classes are paused, committed to unlimited and back U cycles later, and
+       released. Four rounds with U of 200, 50, 2,000 and 600.
+     - The departure watch on every grant of both QPs, at least 14 grants held to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the current RTL
+   * - ``top_tx_grant_withdraw``
+     - known issue: all 36 withdrawals (24 pauses, 12 destroys, 8 of them beside a backlogged
+       QP of the same class) show the other class's grant with ``gnt_valid_o`` high in the
+       cycle where the held grant should fall
+   * - ``top_tx_np_destroy_queued``
+     - known issue: a request of QP 0 that was never presented before the destroy is
+       presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of
+       the queue (first and third rounds). Behind QP 1's request it is dropped.
+   * - ``top_tx_np_class_change``
+     - known issue: in both rounds the first request keeps the old class, waits out the old
+       class's pause with the second request behind it (none taken in 300 cycles) and is
+       sent in the old class 3 cycles after the pause is lifted. The second goes out in the
+       new class.
+   * - ``top_tx_np_depth_builder``, ``_pause``
+     - known issue: 65 requests sent after the release and 7 dropped, so one more request
+       waits than the queue holds
+   * - ``top_tx_np_depth_cap``
+     - passes: 64 sent after the release and 8 dropped and counted
+   * - ``top_tx_create_under_traffic``
+     - known issue: a grant in each of the 500 cycles before the create, trace record 12
+       cycles after the ``CMD`` write, still busy when the traffic stops 19,995 cycles after
+       it, and done 7,849 cycles later
+   * - ``top_tx_paced_mode_pause``
+     - known issue: in every round both QPs are granted in the cycle after the release, 1.45
+       to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
+       first grants of rounds 2 to 4 keep to the bound
