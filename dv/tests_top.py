@@ -254,4 +254,91 @@ TESTS = [
          known_issue="after a pause in which the class went unlimited and back, a 500 Mb/s QP "
          "(static or DCQCN) is granted in the cycle after the release, 18.6 to 30.3 us before "
          "its departure, in all 4 rounds (50 to 2,000 cycles unlimited)", **TB),
+
+    # Turns within a class of 5 to 64 QPs, unlimited and static at 400 Gb/s, and of 8 QPs in
+    # DCQCN mode at 400 Gb/s. The same check passes with 4 QPs.
+    Test("top_tx_turns_unlimited_5",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=5", "+no_drain"], seed=171,
+         known_issue="QPs of one class must take turns: 5 QPs of an unlimited class, always "
+         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of 2,996 runs of 5 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_unlimited_8",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=8", "+no_drain"], seed=172,
+         known_issue="QPs of one class must take turns: 8 QPs of an unlimited class, always "
+         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 of 2,993 runs of 8 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_unlimited_16",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=16", "+no_drain"], seed=173,
+         known_issue="QPs of one class must take turns: 16 QPs of an unlimited class, always "
+         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_static_5",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=5", "+no_drain"], seed=174,
+         known_issue="QPs of one class must take turns: 5 QPs of a static class at 400 Gb/s, always "
+         "eligible, get four QPs 712 or 713 grants and one 150 in 3,000 cycles, and 2,247 of 2,996 runs of 5 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_static_8",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=8", "+no_drain"], seed=175,
+         known_issue="QPs of one class must take turns: 8 QPs of a static class at 400 Gb/s, always "
+         "eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, and 2,993 of 2,993 runs of 8 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_static_16",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=16", "+no_drain"], seed=176,
+         known_issue="QPs of one class must take turns: 16 QPs of a static class at 400 Gb/s, always "
+         "eligible, get four QPs 385 grants and twelve 121 or 122 in 3,000 cycles, and 2,985 of 2,985 runs of 16 "
+         "grants miss a QP", **TB),
+    Test("top_tx_turns_unlimited_32",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=32", "+no_drain"], seed=185,
+         known_issue="QPs of one class must take turns: 32 QPs of an unlimited class, always "
+         "eligible, get 84 to 158 grants each in 3,000 cycles, and every run of 32 grants "
+         "misses a QP", **TB),
+    Test("top_tx_turns_static_64",
+         plusargs=["+test=tx_turns", "+mode=static", "+qps=64", "+no_drain"], seed=186,
+         known_issue="QPs of one class must take turns: 64 QPs of a static class at 400 Gb/s, "
+         "always eligible, get 45 to 64 grants each in 3,000 cycles, and every run of 64 "
+         "grants misses a QP", **TB),
+    Test("top_tx_turns_dcqcn_8",
+         plusargs=["+test=tx_turns", "+mode=dcqcn", "+qps=8", "+no_drain"], seed=182,
+         known_issue="QPs of one class must take turns: 8 QPs of a DCQCN class at 400 Gb/s, "
+         "always eligible, get four QPs 607 or 608 grants and four 142 or 143 in 3,000 cycles, "
+         "and 2,993 of 2,993 runs of 8 grants miss a QP", **TB),
+
+    # One fast QP among slow QPs backlogged one every 5 cycles
+    Test("top_tx_fast_slow_spread", plusargs=["+test=tx_fast_slow_spread"], post=[TX_CHECK],
+         seed=177, known_issue="every 100 us window of a backlogged QP within 0.5% of its "
+         "rate: the 300 Gb/s QP gets 130.21 to 130.69 Gb/s (56.6% low) while 81 slow QPs that "
+         "fell due in successive 16 ns slots are within bounds", **TB),
+
+    # Timers after a class leaves DCQCN mode or RP for 6 us, or static mode for 30 us, and
+    # returns
+    Test("top_rp_timer_return_mode", plusargs=["+test=rp_timer_return", "+leave=mode"],
+         post=[RP_CHECK], seed=178, known_issue="timers armed when a class returns to DCQCN "
+         "with RP on act within K or T plus the lateness bound: after 6 us in static mode the "
+         "QP's timer record shows both timers disarmed, and in 400 us after the return "
+         "there is no decay or increase and Rc stays at 9,600,000", **TB),
+    Test("top_rp_timer_return_rp_en", plusargs=["+test=rp_timer_return", "+leave=rp_en"],
+         post=[RP_CHECK], seed=179, known_issue="timers armed when a class returns to DCQCN "
+         "with RP on act within K or T plus the lateness bound: after 6 us with RP disabled "
+         "the QP's timer record shows both timers disarmed, and in 400 us after the return "
+         "there is no decay or increase and Rc stays at 9,600,000", **TB),
+
+    Test("top_rp_timer_return_mode_long", plusargs=["+test=rp_timer_return", "+leave=mode",
+                                                     "+away_us=30"],
+         post=[RP_CHECK], seed=184, **TB),
+
+    # Random head lengths in four classes of one QP each, proof configuration, two seeds
+    Test("top_tx_head_lengths_random", plusargs=["+test=tx_head_lengths_random"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=180, known_issue="a new head length "
+         "applies to every grant presented from six cycles after its report: 7,242 of 45,015 "
+         "grants carry an older report's length, 51 and 55 in the static QPs 0 and 2, 3,600 and "
+         "3,536 in the unlimited QPs 1 and 3, up to 23 cycles after the QP's last report", **TB),
+
+    Test("top_tx_head_lengths_random_2", plusargs=["+test=tx_head_lengths_random"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=183, known_issue="as with the first "
+         "seed: 7,187 of 45,017 grants carry an older report's length, 64 and 50 in the static "
+         "QPs, 3,558 and 3,515 in the unlimited ones", **TB),
+
+    # CNP at rx_i to the pacer under one CNP per QP per 50 us over 8,192 QPs
+    Test("top_tx_cnp_effect_busy", plusargs=["+test=tx_cnp_effect_busy", "+no_drain"],
+         seed=181, timeout=1800, **TB),
 ]
