@@ -1203,6 +1203,13 @@ extends no wait (see Waiting for the report). The wait stamp has 8 bits, so a ke
 report has not passed the check 256 cycles after its take can read as freshly taken when it
 leaves, and wait up to 96 cycles more.
 
+QPs of one class take turns only while the ring can hold all but one of them. With more
+backlogged QPs, a ring entry still waits for the QPs counted ahead of it, but it is loaded
+whenever the prefetch queue runs empty, so the QPs in the ring get extra turns while the
+others are on their way back. In 3,000 cycles, 32 unlimited QPs get 90 to 97 grants each and
+64 static QPs at 400 Gb/s get 43 to 56, and most runs of 32 or 64 grants miss a QP. Holding
+the ring entry back instead would leave the head empty until the returning QP arrives.
+
 A head that keeps its QP at a take because nothing can be loaded keeps it even when the QP's
 next departure is far off and another QP of the class is on its way from the eligible list.
 When that QP arrives, the head has to hand the kept one back first, and if the class's
@@ -1598,3 +1605,14 @@ from the ring's read pointer into the charge unit's pending amount and from the 
 create and destroy hold queue through the report being issued into the new hold registers,
 and it was not kept. One run moves by 100 ps and more, as noted above, so the figures of this
 table are single samples.
+
+Ring of 16 entries
+------------------
+
+The ring of every class grew from 4 to 16 entries, which adds 12 entries of 249 bits to each
+of the eight classes (about 24,000 flops), each with its own length, interval and correction
+compares and its own 44-bit compare with ``now``. The read pointer now picks from 16 entries,
+two more multiplexer levels on the paths from ``ring_rd`` into ``head_near`` and into the
+charge unit's gap, which already failed in the runs above. This RTL has not been through
+synthesis. If those paths fail, the front entry can be read into a register of its own a
+cycle ahead, since the read pointer only moves at a load or a dropped dead entry.
