@@ -1498,9 +1498,9 @@ neither ``B_BYTES`` nor ``N_NS`` changes during a run.
 Port rules under pause, destroy and commit
 ------------------------------------------
 
-These tests hold the ports to rules that change hands at a pause, a destroy or a commit. Each
-keeps its own watch over the whole run, so the rule is checked in every cycle or at every
-grant or request and not only at the instance that the stimulus sets up. They live in
+These tests hold the ports to rules that a pause, a destroy or a commit can upset. Each keeps
+its own watch over the whole run, so the rule is checked in every cycle or at every grant or
+request, not only at the instance that the stimulus sets up. They live in
 ``dv/tb/vg_tx_port_rule_tests.svh``.
 
 The grant watch of ``top_tx_grant_withdraw`` is stricter than the transport's. Once a grant
@@ -1511,8 +1511,8 @@ class whose ``pfc_pause_i`` bit was low in cycle *t*-1, as section Arbitration r
 
 Section Commands gives no figure for a create that has nothing to wait for, so
 ``top_tx_create_under_traffic`` holds it to the bound that section Destroy time gives a
-destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. On an idle block such a
-create takes about 35 cycles from its ``CMD`` write.
+destroy, ``CMD_BUSY`` low within 96 cycles of the trace record. The test then stops the
+traffic and creates QP 8189 on the idle block for comparison, held to the same bound.
 
 The departure watch of ``top_tx_paced_mode_pause`` keeps a lower bound of each QP's departure
 *d* from section Pacer. Every grant must be first shown at or after the bound (one cycle of
@@ -1540,12 +1540,23 @@ that saw it done, which is a few cycles late and so lenient.
        and the QP on show is destroyed while held and created again, 12 times.
      - The grant watch in every cycle, at least one withdrawal by a pause and one by a
        destroy, and at least one destroy with another QP of the class backlogged.
+   * - ``top_tx_grant_withdraw_random``
+     - Full size, three QPs in each class, the classes unlimited, static at 50 Gb/s or DCQCN
+       in turn, packets of 64 to 4,200 bytes. For 80,000 cycles ``gnt_ready_i`` is high in
+       40% of cycles and every pause bit toggles at random (4 in 1,000 per cycle). Every
+       4,000 cycles the transport holds off and the QP on show is destroyed and created
+       again.
+     - The grant watch in every cycle, withdrawals by both causes, and a grant of every QP
+       in the last 2,500 cycles.
    * - ``top_tx_np_destroy_queued``
      - Proof size, class 0 in DCQCN mode with ``N_NS`` of 1,000. With ``cnp_ready_i`` low, QPs
        0 and 1 are marked, QP 0 is destroyed and ``cnp_ready_i`` rises. Three rounds, with QP
-       0 marked first, behind QP 1, and alone. QP 0 is created again after each.
-     - The request watch, no request of QP 0 accepted after its destroy, exactly one of QP 1,
-       ``CNP_SENT`` equal to the requests taken and ``CNP_DROPPED`` zero.
+       0 marked first, behind QP 1, and alone. QP 0 is created again after each. In a fourth
+       round ``cnp_ready_i`` alternates, so QP 0's request is presented and not taken, and QP
+       0 is destroyed then.
+     - The request watch, no request of QP 0 accepted after its destroy in the first three
+       rounds and exactly one in the fourth, exactly one of QP 1, ``CNP_SENT`` equal to the
+       requests taken and ``CNP_DROPPED`` zero.
    * - ``top_tx_np_class_change``
      - Proof size. With ``cnp_ready_i`` low, QPs 0 and 1 of class 0 are marked under
        ``CNP_CLASS`` 7, a commit sets it to 2, class 7 is paused and ``cnp_ready_i`` rises.
@@ -1567,13 +1578,15 @@ that saw it done, which is a few cycles late and so lenient.
        24 are created and kept backlogged with 500-byte packets, with ``gnt_ready_i`` high
        and a report after every grant. After ``INIT_DONE`` QP 8190 is created. The traffic
        is stopped if the create is still busy 20,000 cycles after its ``CMD`` write.
-     - A grant in each of the 500 cycles before the create, its trace record, and
-       ``CMD_BUSY`` low within 96 cycles of that record.
-   * - ``top_tx_paced_mode_pause``
-     - Full size, timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN class
-       4 (RP off) run at 500 Mb/s with two 2,000-byte packets per round. After the first
-       grants both classes are paused, committed to unlimited and back U cycles later, and
-       released. Four rounds with U of 200, 50, 2,000 and 600.
+     - A grant and a report taken in each of the 500 cycles before the create, its trace
+       record, and ``CMD_BUSY`` low within 96 cycles of that record, for this create and for
+       one of QP 8189 3,000 cycles after the traffic.
+   * - ``top_tx_paced_mode_pause``, ``_proof``
+     - Full size with the timebase at 6 ns per cycle, and proof size at 30 ns
+       (``+ns_per_cycle=N``). QP 20 in static class 2 and QP 40 in DCQCN class 4 (RP off),
+       QPs 1 and 2 at proof size, run at 500 Mb/s with two 2,000-byte packets per round.
+       After the first grants both classes are paused, committed to unlimited and back U
+       cycles later, and released. Four rounds with U of 200, 50, 2,000 and 600.
      - The departure watch on every grant of both QPs, at least 14 grants held to it.
 
 .. list-table::
@@ -1585,10 +1598,14 @@ that saw it done, which is a few cycles late and so lenient.
      - known issue: all 36 withdrawals (24 pauses, 12 destroys, 8 of them beside a backlogged
        QP of the same class) show the other class's grant with ``gnt_valid_o`` high in the
        cycle where the held grant should fall
+   * - ``top_tx_grant_withdraw_random``
+     - known issue: 170 held grants replaced with ``gnt_valid_o`` high at a pause or a
+       destroy, and 21 withdrawals that fall as they should
    * - ``top_tx_np_destroy_queued``
      - known issue: a request of QP 0 that was never presented before the destroy is
        presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of
-       the queue (first and third rounds). Behind QP 1's request it is dropped.
+       the queue (first and third rounds). Behind QP 1's request it is dropped, and a
+       request presented before the destroy is sent.
    * - ``top_tx_np_class_change``
      - known issue: in both rounds the first request keeps the old class, waits out the old
        class's pause with the second request behind it (none taken in 300 cycles) and is
@@ -1600,10 +1617,15 @@ that saw it done, which is a few cycles late and so lenient.
    * - ``top_tx_np_depth_cap``
      - passes: 64 sent after the release and 8 dropped and counted
    * - ``top_tx_create_under_traffic``
-     - known issue: a grant in each of the 500 cycles before the create, trace record 12
-       cycles after the ``CMD`` write, still busy when the traffic stops 19,995 cycles after
-       it, and done 7,849 cycles later
+     - known issue: a grant and a report in each of the 500 cycles before the create, trace
+       record 12 cycles after the ``CMD`` write, still busy when the traffic stops 19,995
+       cycles after it, and done 7,849 cycles later. QP 8189 on the idle block leaves its
+       record 12 cycles after its ``CMD`` write and is seen done 24 cycles after it
    * - ``top_tx_paced_mode_pause``
      - known issue: in every round both QPs are granted in the cycle after the release, 1.45
        to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
        first grants of rounds 2 to 4 keep to the bound
+   * - ``top_tx_paced_mode_pause_proof``
+     - known issue: granted just after the release 7.9 to 24.4 us before the departure in the
+       rounds with 50, 200 and 600 cycles unlimited. After 2,000 cycles unlimited the grant
+       comes 65.76 us after the first, past its departure

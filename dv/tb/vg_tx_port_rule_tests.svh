@@ -35,6 +35,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     handled = 1'b1;
     case (name)
       "tx_grant_withdraw": test_grant_withdraw();
+      "tx_grant_withdraw_random": test_grant_withdraw_random();
       "tx_np_destroy_queued": test_np_destroy_queued();
       "tx_np_class_change": test_np_class_change();
       "tx_np_depth": test_np_depth();
@@ -75,7 +76,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         else withdrawals_destroyed++;
       end else if (waiting && vif.gnt !== held) begin
         grants_replaced++;
-        st.error_kind(pause_before[held.tc] ? "replaced at pause" : "replaced at destroy", $sformatf(
+        st.error_kind(pause_before[held.tc] ? "replaced at pause" : "replaced at destroy",
+                      $sformatf(
                       "grant QP %0d class %0d len %0d replaced by QP %0d class %0d len %0d with gnt_valid_o high (pause %b, QP %0d %s)",
                       held.qpn,
                       held.tc,
@@ -85,7 +87,9 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                       vif.gnt.len,
                       pause_before,
                       held.qpn,
-                      st.is_destroying(held.qpn) ? "being destroyed" : "live"
+                      st.is_destroying(
+                          held.qpn
+                      ) ? "being destroyed" : "live"
                       ));
       end
 
@@ -171,7 +175,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
 
   task automatic commit_cnp_class(int unsigned c);
     cnp_class_before = regs.active[regs.CNP_CLASS+regs.ACTIVE_OFFSET];
-    cnp_class_after = c;
+    cnp_class_after  = c;
     env.write_shadow(regs.CNP_CLASS, c);
     cnp_commit_running = 1'b1;
     env.commit_expect(vg_pkg::ST_OK);
@@ -268,10 +272,84 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Full size, three QPs in each class, classes unlimited, static at 50 Gb/s or DCQCN (RP off)
+  // in turn, packets of 64 to 4,200 bytes. For 80,000 cycles gnt_ready_i is high in 40% of
+  // cycles and every pause bit toggles at random, about every 250 cycles. Every 4,000 cycles
+  // the transport holds off and the QP on show is destroyed and created again.
+  task automatic test_grant_withdraw_random();
+    localparam int unsigned RUN_CYCLES = 80_000;
+    localparam int unsigned DESTROY_EVERY = 4000;
+    int unsigned qpns[$];
+    int unsigned lengths[int][$];
+    int unsigned destroys = 0;
+    longint unsigned deadline;
+    vg_pkg::vg_grant_t g;
+
+    bring_up();
+    fork
+      watch_grants();
+    join_none
+    for (int c = 0; c < 8; c++) begin
+      class_ctrl(c,
+                 c % 3 == 0 ? vg_pkg::MODE_UNLIMITED :
+                 c % 3 == 1 ? vg_pkg::MODE_STATIC : vg_pkg::MODE_DCQCN,
+                 1'b0, 1'b0);
+      env.write_shadow(regs.class_addr(c, regs.STATIC_RATE), 50 * GBPS);
+    end
+    env.commit_expect(vg_pkg::ST_OK);
+    for (int c = 0; c < 8; c++) create_range(100 + 10 * c, 3, c, qpns);
+    foreach (qpns[i]) begin
+      repeat (5) lengths[qpns[i]].push_back($urandom_range(4200, 64));
+      keep_backlogged(qpns[i], lengths[qpns[i]]);
+    end
+
+    env.tp.ready_pct = 40;
+    env.mac.toggle_permille = 4;
+    deadline = vif.cycle + RUN_CYCLES;
+    while (vif.cycle < deadline) begin
+      int unsigned q;
+      env.wait_cycles(DESTROY_EVERY);
+      env.tp.hold = 1'b1;
+      env.wait_cycles(4);
+      presented_grant(g, 20_000);
+      if (!vif.gnt_valid) begin
+        env.tp.hold = 1'b0;
+        continue;
+      end
+      q = g.qpn;
+      stop_backlog(q);
+      env.destroy(q);
+      destroys++;
+      env.tp.hold = 1'b0;
+      env.tp.sendq.delete(q);
+      begin
+        int unsigned none[$];
+        create_range(q, 1, g.tc, none);
+      end
+      keep_backlogged(q, lengths[q]);
+    end
+
+    env.mac.toggle_permille = 0;
+    env.mac.pause = '0;
+    env.tp.ready_pct = 100;
+    env.wait_cycles(3000);
+    $display(
+        "MEASURED: %0d grants, %0d destroys, %0d withdrawals by pause, %0d by destroy, %0d held grants replaced with gnt_valid_o high",
+        env.tp.grant_log.size(), destroys, withdrawals_paused, withdrawals_destroyed,
+        grants_replaced);
+    if (withdrawals_paused == 0) st.error("no grant was withdrawn by a pause");
+    if (withdrawals_destroyed == 0) st.error("no grant was withdrawn by a destroy");
+    foreach (qpns[i])
+      if (count_grants(qpns[i], vif.cycle - 2500, vif.cycle) == 0)
+        st.error($sformatf("QP %0d not granted at the end", qpns[i]));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Proof size, class 0 in DCQCN mode with N at 1 us. With the packet builder held off, QPs 0
   // and 1 are marked in that order, QP 0 is destroyed and the builder is released: only QP 1's
   // request may be sent. QP 0 is created again and the round is repeated with QP 0 marked
-  // behind QP 1, and once with QP 0 marked alone.
+  // behind QP 1, and once with QP 0 marked alone. Last, QP 0 is destroyed while its request is
+  // presented and not taken, and that request must still be sent.
   task automatic test_np_destroy_queued();
     int unsigned qpns[$];
     int unsigned order[3][$] = '{'{0, 1}, '{1, 0}, '{0}};
@@ -290,7 +368,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       longint unsigned from;
       env.pb.hold = 1'b1;
       env.wait_cycles(400);
-      from = vif.cycle;
+      from   = vif.cycle;
       marked = "";
       foreach (order[r][i]) begin
         mark_now(order[r][i]);
@@ -308,10 +386,37 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       if (accepted_for(0, from) != 0)
         st.error($sformatf("round %0d: a request for destroyed QP 0 was sent", r));
       if (order[r].size() > 1 && accepted_for(1, from) != 1)
-        st.error($sformatf("round %0d: %0d requests for QP 1 sent, expected 1", r,
-                           accepted_for(1, from)));
+        st.error($sformatf(
+                 "round %0d: %0d requests for QP 1 sent, expected 1", r, accepted_for(1, from)));
       destroyed_at.delete(0);
       create_range(0, 1, 0, qpns);
+    end
+
+    // A request presented and not taken before the destroy is still sent. With cnp_ready_i
+    // alternating, every presentation meets a low ready.
+    begin
+      longint unsigned from, deadline;
+      env.wait_cycles(400);
+      env.pb.ready_pattern = '{1'b1, 1'b0};
+      from = vif.cycle;
+      mark_now(0);
+      deadline = vif.cycle + 200;
+      while (!(vif.cnp_valid && vif.cnp.qpn == 0) && vif.cycle < deadline) @(posedge vif.clk);
+      if (vif.cycle >= deadline) st.error("the request for QP 0 was never presented");
+      env.wait_cycles(4);
+      destroy_marked(0);
+      env.pb.ready_pattern.delete();
+      env.wait_cycles(300);
+      $display(
+          "MEASURED: request for QP 0 presented and not taken before its destroy: %0d accepted",
+          accepted_for(0, from));
+      if (accepted_for(0, from) != 1)
+        st.error($sformatf(
+                 "%0d requests sent for QP 0, presented before its destroy, expected 1",
+                 accepted_for(
+                     0, from
+                 )
+                 ));
     end
 
     env.snapshot();
@@ -366,17 +471,23 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         st.error($sformatf(
                  "round %0d: %0d of 2 requests sent while only the old CNP class %0d was paused",
                  r,
-                 accepted_since(from),
+                 accepted_since(
+                     from
+                 ),
                  old_class
                  ));
       env.mac.pause[old_class] = 1'b0;
       env.wait_cycles(300);
       foreach (cnp_accepted[i])
-        if (cnp_accepted[i].cycle >= from)
-          $display("MEASURED: round %0d, request for QP %0d accepted in class %0d, %0d cycles %s the pause was lifted",
-                   r, cnp_accepted[i].qpn, cnp_accepted[i].tc,
-                   cnp_accepted[i].cycle >= released ? cnp_accepted[i].cycle - released : released - cnp_accepted[i].cycle,
-                   cnp_accepted[i].cycle >= released ? "after" : "before");
+      if (cnp_accepted[i].cycle >= from)
+        $display(
+            "MEASURED: round %0d, request for QP %0d accepted in class %0d, %0d cycles %s the pause was lifted",
+            r,
+            cnp_accepted[i].qpn,
+            cnp_accepted[i].tc,
+            cnp_accepted[i].cycle >= released ? cnp_accepted[i].cycle - released : released - cnp_accepted[i].cycle,
+            cnp_accepted[i].cycle >= released ? "after" : "before"
+        );
     end
 
     env.snapshot();
@@ -384,7 +495,8 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     for (int c = 0; c < 8; c++) begin
       int unsigned n = 0;
       foreach (cnp_accepted[i]) if (cnp_accepted[i].tc == c) n++;
-      if (sent[c] != n) st.error($sformatf("CNP_SENT of class %0d is %0d, %0d accepted", c, sent[c], n));
+      if (sent[c] != n)
+        st.error($sformatf("CNP_SENT of class %0d is %0d, %0d accepted", c, sent[c], n));
     end
   endtask
 
@@ -418,7 +530,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     // Hold the head back
     case (hold)
       "builder": env.pb.hold = 1'b1;
-      "pause": env.mac.pause[7] = 1'b1;
+      "pause":   env.mac.pause[7] = 1'b1;
       "cap": begin
         // One token every 65,535 cycles, and the one left is spent on the primer
         env.write_shadow(regs.CNP_CAP, {8'd0, 8'd1, 16'hFFFF});
@@ -427,7 +539,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         env.wait_cycles(200);
         if (accepted_for(PRIMER, 0) != 1) st.error("the primer request was not sent");
       end
-      default: st.error($sformatf("unknown +np_hold=%s", hold));
+      default:   st.error($sformatf("unknown +np_hold=%s", hold));
     endcase
     env.wait_cycles(20);
 
@@ -437,10 +549,10 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     sent_held = accepted_since(from);
 
     // Release
-    released = vif.cycle;
+    released  = vif.cycle;
     case (hold)
       "builder": env.pb.hold = 1'b0;
-      "pause": env.mac.pause[7] = 1'b0;
+      "pause":   env.mac.pause[7] = 1'b0;
       "cap": begin
         env.write_shadow(regs.CNP_CAP, {8'd0, 8'd1, 16'd0});
         env.commit_expect(vg_pkg::ST_OK);
@@ -459,9 +571,11 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
         hold, MARKED, sent_held, sent_after, missing, dropped, irq[regs.IRQ_CNP_QUEUE_FULL]);
     if (sent_after > DEPTH)
       st.error($sformatf(
-               "%0d requests waited behind the %s, np_queue_depth is %0d", sent_after, hold, DEPTH));
+               "%0d requests waited behind the %s, np_queue_depth is %0d", sent_after, hold, DEPTH
+               ));
     if (sent_held + sent_after + dropped != MARKED)
-      st.error($sformatf("%0d sent and %0d dropped for %0d marks", sent_held + sent_after, dropped, MARKED));
+      st.error($sformatf(
+               "%0d sent and %0d dropped for %0d marks", sent_held + sent_after, dropped, MARKED));
     if (missing != dropped)
       st.error($sformatf("%0d marked QPs got no request, CNP_DROPPED is %0d", missing, dropped));
     if (dropped != 0 && !irq[regs.IRQ_CNP_QUEUE_FULL])
@@ -478,10 +592,13 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
   // 20,000 cycles after its CMD write, so that the test ends and the figure is printed.
   task automatic test_create_under_traffic();
     localparam int unsigned LATE_QPN = 8190;
+    localparam int unsigned IDLE_QPN = 8189;
+    localparam int unsigned LOAD_CYCLES = 500;
     localparam int unsigned STOP_AFTER = 20_000;
     localparam int unsigned BUSY_LIMIT = 96;
     int unsigned qpns[$];
-    longint unsigned written, done, stopped = 0, first_grant, grants_before;
+    longint unsigned written, done, stopped = 0, first_grant;
+    longint unsigned grants_before = 0, reports_before = 0;
     longint unsigned record = 0;
     int unsigned records;
     vg_pkg::vg_status_e status;
@@ -501,9 +618,21 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     env.wait_cycles(200);
     foreach (qpns[i]) keep_backlogged(qpns[i], '{500}, 6);
     env.wait_init_done();
-    env.wait_cycles(500);
+
+    // The load: a grant and a report taken in every cycle
+    repeat (LOAD_CYCLES) begin
+      @(posedge vif.clk);
+      if (vif.gnt_valid && vif.gnt_ready) grants_before++;
+      if (vif.bl_valid && vif.bl_ready) reports_before++;
+    end
     first_grant = env.tp.grant_log.size() != 0 ? env.tp.grant_log[0].cycle : 0;
-    grants_before = env.tp.grant_log.size();
+    if (grants_before != LOAD_CYCLES || reports_before != LOAD_CYCLES)
+      st.error($sformatf(
+               "%0d grants and %0d reports taken in the %0d cycles before the create",
+               grants_before,
+               reports_before,
+               LOAD_CYCLES
+               ));
 
     // The create under traffic
     records = env.trace.records.size();
@@ -523,19 +652,20 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
     join
     written = env.cmd_performed;
     done = env.cmd_done_sample;
-    if (status != vg_pkg::ST_OK) st.error($sformatf("create of QP %0d: %s", LATE_QPN, status.name()));
+    if (status != vg_pkg::ST_OK)
+      st.error($sformatf("create of QP %0d: %s", LATE_QPN, status.name()));
     for (int i = records; i < env.trace.records.size(); i++)
-    if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
+      if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
           env.trace.records[i].qpn == LATE_QPN) begin
-      record = env.trace.cycles[i];
-      break;
-    end
+        record = env.trace.cycles[i];
+        break;
+      end
 
     $display(
-        "MEASURED: grants from cycle %0d, %0d taken in the 500 cycles before the create; create of QP %0d written at cycle %0d, trace record %0d cycles later, seen done %0d cycles later%s",
-        first_grant, count_grants_since(written - 500) - count_grants_since(written), LATE_QPN,
-        written, record != 0 ? record - written : 0, done - written,
-        stopped != 0 ? $sformatf(", traffic stopped %0d cycles after the write", stopped - written) : "");
+        "MEASURED: grants from cycle %0d, %0d grants and %0d reports taken in the %0d cycles before the create; create of QP %0d written at cycle %0d, trace record %0d cycles later, seen done %0d cycles later%s",
+        first_grant, grants_before, reports_before, LOAD_CYCLES, LATE_QPN, written,
+        record != 0 ? record - written : 0, done - written, stopped != 0 ? $sformatf
+        (", traffic stopped %0d cycles after the write", stopped - written) : "");
     if (stopped != 0)
       st.error($sformatf(
                "create of QP %0d still busy %0d cycles after its CMD write while grants were taken in every cycle; done %0d cycles after the traffic stopped",
@@ -551,54 +681,73 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
                env.cmd_busy_sample - record,
                BUSY_LIMIT
                ));
-    env.tp.hold = 1'b0;
+
+    // The same create on an idle block
     foreach (qpns[i]) stop_backlog(qpns[i]);
-    env.wait_cycles(2000);
+    env.tp.hold = 1'b0;
+    env.wait_cycles(3000);
+    records = env.trace.records.size();
+    env.create(IDLE_QPN, 0);
+    record = 0;
+    for (int i = records; i < env.trace.records.size(); i++)
+      if (env.trace.records[i].cfg && env.trace.records[i].ctx.created &&
+          env.trace.records[i].qpn == IDLE_QPN) begin
+        record = env.trace.cycles[i];
+        break;
+      end
+    $display(
+        "MEASURED: create of QP %0d on an idle block: trace record %0d cycles after the CMD write, busy at %0d, seen done %0d cycles after it",
+        IDLE_QPN, record != 0 ? record - env.cmd_performed : 0,
+        env.cmd_busy_sample - env.cmd_performed, env.cmd_done_sample - env.cmd_performed);
+    if (record == 0) st.error($sformatf("create of QP %0d left no trace record", IDLE_QPN));
+    else if (env.cmd_busy_sample > record + BUSY_LIMIT)
+      st.error($sformatf(
+               "create of QP %0d on an idle block still busy %0d cycles after its trace record",
+               IDLE_QPN,
+               env.cmd_busy_sample - record
+               ));
   endtask
 
-  function longint unsigned count_grants_since(longint unsigned from);
-    longint unsigned n = 0;
-    foreach (env.tp.grant_log[i]) if (env.tp.grant_log[i].cycle >= from) n++;
-    return n;
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
-  // Full size with the timebase at 6 ns per cycle. QP 20 in static class 2 and QP 40 in DCQCN
-  // class 4 (RP off, Rc set) both run at 500 Mb/s, 16 ns per byte, and are given two 2,000-byte
-  // packets per round. After the first grants both classes are paused, committed to unlimited,
+  // The timebase runs at +ns_per_cycle=N (6 by default). QP 20 in static class 2 and QP 40 in
+  // DCQCN class 4 (RP off, Rc set), QPs 1 and 2 at proof size, both run at 500 Mb/s, 16 ns per
+  // byte, and are given two 2,000-byte packets per round. After the first grants both classes are paused, committed to unlimited,
   // committed back U cycles later and released, with U of 200, 50, 2,000 and 600. Every grant
   // of the two QPs is held to a lower bound of its departure.
   task automatic test_paced_mode_pause();
-    localparam int unsigned STATIC_QP = 20;
-    localparam int unsigned DCQCN_QP = 40;
     localparam int unsigned STATIC_TC = 2;
     localparam int unsigned DCQCN_TC = 4;
     localparam int unsigned RATE = 16_000;
     localparam int unsigned PACKET = 2000;
-    localparam logic [31:0] SIX_NS = 32'd6 << 24;
     int unsigned unlimited_cycles[4] = '{200, 50, 2000, 600};
+    int unsigned static_qp = st.num_qp > 40 ? 20 : 1;
+    int unsigned dcqcn_qp = st.num_qp > 40 ? 40 : 2;
+    int unsigned ns_per_cycle = 6;
+    logic [31:0] tb_inc;
     int unsigned qpns[$];
     logic [31:0] stamp;
+    void'($value$plusargs("ns_per_cycle=%d", ns_per_cycle));
+    tb_inc = 32'(ns_per_cycle) << 24;
 
     bring_up();
-    env.write_shadow(regs.TB_INC, SIX_NS);
+    env.write_shadow(regs.TB_INC, tb_inc);
     class_ctrl(STATIC_TC, vg_pkg::MODE_STATIC, 1'b0, 1'b0);
     env.write_shadow(regs.class_addr(STATIC_TC, regs.STATIC_RATE), RATE);
     class_ctrl(DCQCN_TC, vg_pkg::MODE_DCQCN, 1'b0, 1'b0);
     env.commit_expect(vg_pkg::ST_OK);
-    create_range(STATIC_QP, 1, STATIC_TC, qpns);
-    create_range(DCQCN_QP, 1, DCQCN_TC, qpns);
-    set_rate(DCQCN_QP, RATE);
+    create_range(static_qp, 1, STATIC_TC, qpns);
+    create_range(dcqcn_qp, 1, DCQCN_TC, qpns);
+    set_rate(dcqcn_qp, RATE);
     env.wait_cycles(200);
 
     // Timebase against the cycle count
     axi.read(regs.TIME_LO, stamp);
     watch_cycle_at_stamp = axi.ar_cycle + 2;
     watch_ns_at_stamp = real'(stamp);
-    watch_ns_per_cycle = real'(SIX_NS) / 16_777_216.0;
+    watch_ns_per_cycle = real'(tb_inc) / 16_777_216.0;
     foreach (qpns[i]) begin
       departure_low[qpns[i]] = 0.0;
-      interval_ns[qpns[i]] = 256_000.0 / RATE * (1.0 - 1.0 / 16_384.0);
+      interval_ns[qpns[i]]   = 256_000.0 / RATE * (1.0 - 1.0 / 16_384.0);
     end
     fork
       watch_departures();
@@ -613,7 +762,7 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       // Pause, unlimited and back, release
       paused = vif.cycle;
       env.mac.pause[STATIC_TC] = 1'b1;
-      env.mac.pause[DCQCN_TC]  = 1'b1;
+      env.mac.pause[DCQCN_TC] = 1'b1;
       env.wait_cycles(20);
       unlimited_window[STATIC_TC] = 1'b1;
       unlimited_window[DCQCN_TC]  = 1'b1;
@@ -628,22 +777,25 @@ class vg_tx_port_rule_tests extends vg_tx_contract_tests;
       unlimited_window[DCQCN_TC]  = 1'b0;
       env.wait_cycles(20);
       env.mac.pause[STATIC_TC] = 1'b0;
-      env.mac.pause[DCQCN_TC]  = 1'b0;
+      env.mac.pause[DCQCN_TC] = 1'b0;
       released = vif.cycle;
 
       wait_grants(qpns, start, 2, 12_000);
       foreach (qpns[i]) begin
         longint unsigned shown[$];
         foreach (env.tp.grant_log[k])
-          if (env.tp.grant_log[k].qpn == qpns[i] && env.tp.grant_log[k].cycle >= start)
-            shown.push_back(env.tp.grant_log[k].shown);
+        if (env.tp.grant_log[k].qpn == qpns[i] && env.tp.grant_log[k].cycle >= start)
+          shown.push_back(env.tp.grant_log[k].shown);
         if (shown.size() >= 2)
           $display(
               "MEASURED: round %0d, %0d cycles unlimited, QP %0d: second grant shown %0.2f us after the first, %0.2f us after the release, packet time %0.2f us",
-              r, unlimited_cycles[r], qpns[i],
+              r,
+              unlimited_cycles[r],
+              qpns[i],
               real'(shown[1] - shown[0]) * watch_ns_per_cycle / 1000.0,
               (real'(shown[1]) - real'(released)) * watch_ns_per_cycle / 1000.0,
-              PACKET * 256_000.0 / RATE / 1000.0);
+              PACKET * 256_000.0 / RATE / 1000.0
+          );
       end
 
       // The QPs go idle and past their departures before the next round
