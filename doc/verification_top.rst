@@ -467,11 +467,13 @@ and what none of them measures yet.
        lengths charged above 4,194 bytes (``adj`` down to -16,383)
    * - CNP to the pacer within 32 cycles
      - ``top_tx_cnp_effect`` (one QP at 10 Gb/s), ``top_tx_cnp_effect_loaded`` (QPs of a
-       loaded class and a lone QP at 400 Gb/s), ``top_tx_cnp_effect_busy`` (a lone QP at
-       400 Gb/s while 8,191 QPs take a CNP each per 50 us and a completion comes every cycle)
+       loaded class and a lone QP at 400 Gb/s), ``top_tx_cnp_effect_busy`` and ``_random`` (a
+       lone QP at 400 Gb/s while 8,191 QPs take a CNP each per 50 us and a completion comes
+       every cycle)
      - a CNP to a QP whose class is not in DCQCN mode, where the specification promises
-       nothing, and loads with the CNP event FIFO half full or with byte events in most
-       cycles
+       nothing, loads with the CNP event FIFO half full or with byte events in most cycles,
+       and a probe beside backlogged classes, whose grants the round robin delays too much
+       for the spacing to show the interval
 
 ``check_tx.py`` takes the window rate of section Window rate of the interface specification
 over every placement of a 100 us window between the test's first and last measured cycle.
@@ -1151,15 +1153,27 @@ bring almost no byte events.
      - passes: the QP's timer events while away (one, or seven in 30 us) re-arm both timers,
        and in the 400 us after the return come 100 decays and 30 timer increases, at most
        1,332 cycles apart, which bring Rc back to 12,800,000
+   * - ``top_rp_timer_return_mode_slow_away``
+     - as the third, with K = T = 20 us while away, so the first decay and increase after
+       the return may come up to 25 us after it
+     - passes: two timer records while away, the first decay and increase 4,395 cycles
+       after the return, then every 4 us (97 decays and 30 increases)
    * - ``top_tx_cnp_effect_busy``
      - 8,191 QPs of class 0 (DCQCN, reset timers) take one CNP each per 50 us round in a
-       new random order every round, so the gaps run from 0 to 100 us and the 55 us timers
-       fire on the longer ones. A completion is presented in every cycle. 300 CNPs go to the
-       probe in class 1, each followed by a context write back to 400 Gb/s
+       new random order every round, evenly spaced, so the gaps run from 0 to 100 us and the
+       55 us timers fire on the longer ones. A completion is presented in every cycle. 300
+       CNPs go to the probe in class 1, each followed by a context write back to 400 Gb/s.
+       At least half the trials must show a grant at the old spacing after the CNP.
      - passes: in 91,263 cycles of trials 44,905 load CNPs and all 300 probe CNPs applied,
        18,896 timer records and 91,263 completions. The latest grant at the old spacing came
        8 to 15 cycles after the CNP in 189 trials and 16 to 19 in 111, and the first at the
        new spacing 16 to 23 cycles after it in 113 trials and 24 to 30 in 187
+   * - ``top_tx_cnp_effect_busy_random``
+     - the same with each load CNP at a uniform random time of its round, so CNPs bunch up
+       at ``rx_i`` now and then
+     - passes: latest grant at the old spacing 8 to 15 cycles after the CNP in 182 trials and
+       16 to 20 in 118, first at the new spacing 16 to 23 cycles after it in 101 trials and
+       24 to 31 in 199
 
 Soak test
 ---------
