@@ -30,7 +30,6 @@ module vg_pacer_class
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
-    input  logic                        list_append_i,
     input  logic                        walk_lagging_i,
 
     // Arbiter
@@ -539,27 +538,6 @@ module vg_pacer_class
     end
   end
 
-  // QPs on their way back
-  // A QP that leaves with backlog is counted until a QP of the class is appended to its
-  // eligible lists. Activations take the count down as well, and QPs that never come back
-  // (emptied or destroyed on the way) leave it high. Neither can hold a QP back for long,
-  // because a ring entry whose slot has passed counts as waiting for the keep decision
-  // whatever it counts ahead.
-  logic [QI:0] returning;
-  logic leaves_backlogged;
-
-  assign leaves_backlogged = release_head && !empty_now;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      returning <= '0;
-    end else if (leaves_backlogged && !list_append_i && returning != '1) begin
-      returning <= returning + (QI + 1)'(1);
-    end else if (list_append_i && !leaves_backlogged && returning != '0) begin
-      returning <= returning - (QI + 1)'(1);
-    end
-  end
-
   // Granted QP going to the ring
   assign ring_push = to_ring;
   assign ring_gap_valid = !len_pending || (len_next == head.len) || (mode_q == MODE_UNLIMITED);
@@ -588,7 +566,6 @@ module vg_pacer_class
       .pf_entry_i       (pf_entry_i),
       .pf_free_o        (pf_free_o),
       .list_count_i     (list_count_i),
-      .returning_i      (returning),
       .pf_valid_o       (pf_front_valid),
       .pf_dep_o         (pf_front_dep),
       .ring_valid_o     (ring_front_valid),

@@ -650,23 +650,16 @@ its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
 The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
-many QPs of its class were waiting ahead of it and is preferred over the prefetch queue only
-after that many prefetch loads, so it takes its turn and does not jump the queue. The count
-covers the eligible list, the prefetch queue and the QPs of the class on their way back
-(``returning``). A QP that leaves its head register with backlog adds one to ``returning``,
-and every append to the class's eligible lists takes one off. Activations take it down too,
-and a QP that empties or is destroyed on its way back leaves it one too high, so the count
-is not exact. Neither error can stop a QP for long. A ring entry is still loaded whenever the
-prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
-as waiting whatever its count says.
+many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
+preferred over the prefetch queue only after that many prefetch loads, so it takes its turn
+and does not jump the queue. For the keep decision a ring entry whose slot has passed counts
+as waiting whatever its count says, since it is an eligible QP of the class.
 
 Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
 is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
-ring holds the others. The ring therefore holds up to 15 QPs besides the one in the head, and
-with the returning QPs counted, 5, 8 or 16 QPs get equal shares to within one grant in 3,000
-cycles, and 24 QPs to within one grant as well. With 32 and 48 QPs the shares spread to 90
-to 97 and 56 to 75 grants, because a ring entry is loaded whenever the prefetch queue runs
-empty.
+ring holds the others, and meanwhile the QPs in the ring get the turns. The ring therefore
+holds up to 15 QPs besides the one in the head, and 5, 8 or 16 QPs get equal shares to within
+one grant in 3,000 cycles.
 
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
