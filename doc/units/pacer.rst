@@ -1211,11 +1211,13 @@ report has not passed the check 256 cycles after its take can read as freshly ta
 leaves, and wait up to 96 cycles more.
 
 QPs of one class take turns only while the ring can hold all but one of them. With more
-backlogged QPs, a ring entry still waits for the QPs counted ahead of it, but it is loaded
-whenever the prefetch queue runs empty, so the QPs in the ring get extra turns while the
-others are on their way back. In 3,000 cycles, 32 unlimited QPs get 90 to 97 grants each and
-64 static QPs at 400 Gb/s get 43 to 56, and most runs of 32 or 64 grants miss a QP. Holding
-the ring entry back instead would leave the head empty until the returning QP arrives.
+backlogged QPs, the ones that find the ring full go back through the schedule pipeline, and a
+ring entry counts only the QPs on the eligible list and in the prefetch queue, so the QPs in
+the ring overtake those on their way back. In 3,000 cycles, 32 unlimited QPs get 71 to 117
+grants each and 64 static QPs at 400 Gb/s get 43 to 58, and every run of 32 or 64 grants
+misses a QP. Counting the returning QPs in a ring entry's turn is not enough on its own,
+because a ring entry is still loaded whenever the prefetch queue runs empty, and holding it
+back would leave the head empty until the returning QP arrives.
 
 A head that keeps its QP at a take because nothing can be loaded keeps it even when the QP's
 next departure is far off and another QP of the class is on its way from the eligible list.
