@@ -13,7 +13,7 @@ module vg_pacer_class
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter type head_t = vg_head_t,
-    parameter int unsigned RING_DEPTH = 4,
+    parameter int unsigned RING_DEPTH = 16,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
 ) (
@@ -133,6 +133,7 @@ module vg_pacer_class
   logic [DEP_W-1:0] pf_front_dep;
   logic ring_front_valid;
   logic ring_front_due;
+  logic ring_front_passed;
   logic [DEP_W-1:0] ring_front_dep;
   logic ring_room;
   logic ring_push;
@@ -307,7 +308,7 @@ module vg_pacer_class
   assign list_nonempty = (list_count_i != '0);
   assign head_killed = flush_i && head_full && (head.qpn == flush_qpn_i);
   assign candidate = pf_front_valid || ring_front_valid;
-  assign other = pf_front_valid || ring_front_due || list_nonempty;
+  assign other = pf_front_valid || ring_front_passed || list_nonempty;
   assign load_ring = ring_front_valid && (!pf_front_valid || ring_front_due);
   // An empty QP leaves at once
   assign empty_now = (head.len == '0) || (len_pending && len_next == '0);
@@ -569,6 +570,7 @@ module vg_pacer_class
       .pf_dep_o         (pf_front_dep),
       .ring_valid_o     (ring_front_valid),
       .ring_due_o       (ring_front_due),
+      .ring_passed_o    (ring_front_passed),
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .load_i           (load),
@@ -659,7 +661,7 @@ module vg_pacer_class
       .consume_i       (consume),
       .apply_pend_i    (apply_adj && !adj_early),
       .apply_neg_i     (apply_adj && adj_early),
-      .len_switch_i    (len_switch),
+      .len_switch_i    (len_switch && len_differs),
       .adj_hit_i       (adj_hit),
       .adj_amount_i    (adj_amount_i),
       .gap_o           (gap),
@@ -826,6 +828,15 @@ module vg_pacer_class
       shown_paced <= offer_i && !take_i && !head_killed && (mode_q != MODE_UNLIMITED);
     end
   end
+
+  // A switch to the length already held keeps the gap in use
+  property p_switch_keeps_gap;
+    @(posedge clk_i) disable iff (!rst_ni)
+      len_switch && !len_differs && gap_ok && !setting_change &&
+        !(ivl_snoop_i && head.qpn == ivl_qpn_i) |=> gap_ok;
+  endproperty
+  assert property (p_switch_keeps_gap)
+  else $error("vg_pacer_class: length switch without a change lost the gap");
 
   // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;

@@ -34,6 +34,7 @@ module vg_pacer_queue
     output logic [DEP_W-1:0] pf_dep_o,
     output logic             ring_valid_o,
     output logic             ring_due_o,
+    output logic             ring_passed_o,
     output logic [DEP_W-1:0] ring_dep_o,
     output logic             ring_room_o,
 
@@ -188,17 +189,19 @@ module vg_pacer_queue
   // Ring front due
   // Each entry is compared with now on its own, and the read pointer picks one result, so the
   // pointer's fan-out does not sit in front of the slot compare.
+  logic [RING_DEPTH-1:0] ring_passed;
   logic [RING_DEPTH-1:0] ring_ready;
 
   always_comb begin
     for (int index = 0; index < RING_DEPTH; index++) begin
       logic [SLOT_W-1:0] age;
       age = now_slot_i - ring_item[index].entry.dep[DEP_W-1:SLOT_LSB];
-      ring_ready[index] = (ring_item[index].ahead == '0) &&
-          ((mode_i == MODE_UNLIMITED) || (!age[SLOT_W-1] && (age != '0)));
+      ring_passed[index] = (mode_i == MODE_UNLIMITED) || (!age[SLOT_W-1] && (age != '0));
+      ring_ready[index] = (ring_item[index].ahead == '0) && ring_passed[index];
     end
   end
 
+  assign ring_passed_o = ring_valid_o && ring_passed[ring_rd];
   assign ring_due_o = ring_valid_o && ring_ready[ring_rd];
 
   // Pops

@@ -21,7 +21,7 @@ Structure
    * - module
      - job
    * - ``vg_pacer``
-     - wiring, reset sweep of the per-QP tables, hold of creates and destroys the sweep has
+     - wiring, reset sweep of the created flags, hold of creates and destroys the sweep has
        not reached, ``now - allowance`` per class, static intervals, routing of ``ivl_i``
        (rate, create, destroy, static)
    * - ``vg_pacer_report``
@@ -541,14 +541,19 @@ pipeline has caught up with the new head. A second multiply of the same shape fo
 newest report for the head's QP from report stage 1, in three register stages (length,
 partial products, scaled gap), so its gap is ready in the cycle the length becomes pending in
 the head. The take that switches the head to that length then also switches the gap, and the
-next take can charge it. The charge keeps the length and interval of the gap it was built on
+next take can charge it. A switch to the length the head already holds keeps the gap it has.
+The second multiply takes the interval of whichever QP holds the head, so for a QP loaded
+while its report is in those stages it pairs the QP's length with the previous QP's
+interval. A switch to that product would leave the head without a valid gap, and the next
+take would send the QP back through the schedule pipeline. ``p_switch_keeps_gap`` checks
+the rule. The charge keeps the length and interval of the gap it was built on
 and is used only while they match the head. The class mode and static interval are taken one
 cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
 and would otherwise sit in front of the multiply. A change of either marks every queued gap
 of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
-a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
+a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
 ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
 the next QP is loaded in the same cycle. Two refinements keep the head from falling idle for
 a cycle:
@@ -556,7 +561,7 @@ a cycle:
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
   only leave the head empty for a cycle and then load the same QP from the ring.
-* A QP with a gap of 32 ns or more does not stay for a ring entry whose turn has not come.
+* A QP with a gap of 32 ns or more does not stay for a ring entry whose slot has not passed.
   It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
   QP would not be due in the next cycle anyway.
 
@@ -644,9 +649,18 @@ later. When the head held its QP for every length report and every positive corr
 its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and got
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
-The ring (four entries per class) gives a fast QP a short way back. A ring entry records how
+The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
 many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
-loaded only after that many prefetch loads, so it takes its turn and does not jump the queue.
+preferred over the prefetch queue only after that many prefetch loads, so it takes its turn
+and does not jump the queue. For the keep decision a ring entry whose slot has passed counts
+as waiting whatever its count says, since it is an eligible QP of the class.
+
+Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
+is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
+ring holds the others, and meanwhile the QPs in the ring get the turns. The ring therefore
+holds up to 15 QPs besides the one in the head, and 5, 8 or 16 QPs get equal shares to within
+one grant in 3,000 cycles.
+
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
 of their schedule.
@@ -849,6 +863,13 @@ the destroy unlink.
      - pop engine
      - 1 read at the pop
      - 1 write per rate change
+   * - created flags, report path and schedule pipeline copies
+     - 1
+     - creates and destroys, the reset sweep
+     - report path check, schedule pipeline
+     - none
+     - report, create, destroy: 1 read in the report path; activation, correction, create,
+       destroy: 1 read in the schedule pipeline; create, destroy: 1 write each
    * - head length, copies A, B, C
      - 18: created, class, length
      - report path
@@ -905,6 +926,10 @@ the destroy unlink.
      - destroy sequencer, drop checks at the eligible append and the cascade, create check
      - up to three writes for different QPs
      - destroy: 1 read, 1 write
+
+The created bits of the schedule and head-length words are not read. Each pipeline takes
+the flag from its own created-flag table and forwards it with the rest of the entry, so that
+reports and returns never share a write port with the reset sweep.
 
 The eligible prev words hold the list identity (class and sub-list) next to the link, so an
 unlink needs no other state than the place table. The place codes are neither, calendar,
@@ -1105,9 +1130,12 @@ Hazards
      - the ring is measured from the claim pointer, so the insert goes to the coarse level
        rather than to a slot index the walk has still to claim for this lap
        (``pacer_walk_lag_ring``)
-   * - the schedule and head-length tables after reset
-     - swept in ``num_qp`` cycles. The sweep gives way to every other write of these tables
-       and repeats its entry in the next cycle. A report for a QP the sweep has not reached
+   * - the per-QP tables after reset
+     - only the two created-flag tables are swept, at one entry per cycle. Every other table
+       is read only for created QPs, whose create writes the entry in full. Only creates and
+       destroys write the flags, so the sweep gives way to them alone and ends within
+       ``num_qp`` cycles plus two for each create or destroy applied during it, however busy
+       the report path and the schedule pipeline are (``pacer_sweep_load``). A report for a QP the sweep has not reached
        is dropped as not created at issue, and its drop is signalled two cycles later, when a
        report dropped by the table check would be, so two drops never share one pulse
        (``pacer_sweep_drops``). A create or destroy for such a QP waits in a four-entry
@@ -1181,6 +1209,15 @@ A report accepted while its QP is still in its head or release register is not m
 extends no wait (see Waiting for the report). The wait stamp has 8 bits, so a kept QP whose
 report has not passed the check 256 cycles after its take can read as freshly taken when it
 leaves, and wait up to 96 cycles more.
+
+QPs of one class take turns only while the ring can hold all but one of them. With more
+backlogged QPs, the ones that find the ring full go back through the schedule pipeline, and a
+ring entry counts only the QPs on the eligible list and in the prefetch queue, so the QPs in
+the ring overtake those on their way back. In 3,000 cycles, 32 unlimited QPs get 71 to 117
+grants each and 64 static QPs at 400 Gb/s get 43 to 58, and every run of 32 or 64 grants
+misses a QP. Counting the returning QPs in a ring entry's turn is not enough on its own,
+because a ring entry is still loaded whenever the prefetch queue runs empty, and holding it
+back would leave the head empty until the returning QP arrives.
 
 A head that keeps its QP at a take because nothing can be loaded keeps it even when the QP's
 next departure is far off and another QP of the class is on its way from the eligible list.
@@ -1577,3 +1614,14 @@ from the ring's read pointer into the charge unit's pending amount and from the 
 create and destroy hold queue through the report being issued into the new hold registers,
 and it was not kept. One run moves by 100 ps and more, as noted above, so the figures of this
 table are single samples.
+
+Ring of 16 entries
+------------------
+
+The ring of every class grew from 4 to 16 entries, which adds 12 entries of 249 bits to each
+of the eight classes (about 24,000 flops), each with its own length, interval and correction
+compares and its own 44-bit compare with ``now``. The read pointer now picks from 16 entries,
+two more multiplexer levels on the paths from ``ring_rd`` into ``head_near`` and into the
+charge unit's gap, which already failed in the runs above. This RTL has not been through
+synthesis. If those paths fail, the front entry can be read into a register of its own a
+cycle ahead, since the read pointer only moves at a load or a dropped dead entry.
