@@ -330,13 +330,11 @@ test or run that covers it. The tests named in the last column are in ``make tes
      - high
      - A QP that leaves its head waits in the return path while a report of one of its takes
        is owed, folds every report it meets, and stops waiting at a deadline of its departure
-       plus the allowance less 64 ns (section Backlog reports). A QP that its head keeps
-       after a take that changed its length is held there while it owes a report, and the
-       hold ends at the same points.
-     - ``top_tx_alt_class_late`` (worst window 0.184%), ``top_tx_alt_lone_late_100g``
-       (0.331%). ``top_tx_alt_lone_late_12g5`` has windows within 0.115% but no grant needs
-       a correction. Known issues: ``top_tx_alt_lone_late_50g`` (0.665%) and
-       ``top_tx_alt_lone_400g_late`` (1.79%)
+       plus the allowance less 64 ns (section Backlog reports). The hold register for a QP
+       that its head keeps is not built, so a lone QP whose head keeps it still misses.
+     - ``top_tx_alt_class_late`` (worst window 0.184%). Known issues with their figures:
+       ``top_tx_alt_lone_late_12g5``, ``_50g``, ``_100g`` and ``top_tx_alt_lone_400g_late``
+       (a lone QP kept in its head, 1.88% to 2.72%)
    * - 31
      - 120 QPs at 1 to 10 Gb/s in one class, true head lengths, reports 40 cycles late. If
        every grant waited for its report with the wait capped only at the departure plus the

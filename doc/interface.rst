@@ -174,12 +174,8 @@ after the report leaves the input queue until the length is applied (``I`` as in
 Grants). One below 64 ns never holds the QP.
 
 A QP owes a report for every grant whose report has not yet reached the check. A report with
-``len`` = 0 clears what the QP owes. A QP of a paced class that its class head register keeps
-after a grant is not presented again while it owes a report, until the last one has reached
-the check, 96 cycles after the grant or at the deadline below. This holds only when the
-grant's length differed from the one before and the grant was taken 64 ns or more ahead of
-``now - allowance``. When a QP leaves its class head register while it owes reports, it waits in
-the pacer's return path until the last of them has reached the check.
+``len`` = 0 clears what the QP owes. When a QP leaves its class head register while it owes
+reports, it waits in the pacer's return path until the last of them has reached the check.
 Every report of the QP that reaches it from the class head register to the end of the wait is
 folded, and the QP is placed once, with its last grant charged ``len`` plus the sum of the
 folded ``adj``. A negative sum moves the departure back by that many bytes' worth.
@@ -214,12 +210,13 @@ R + F = 66 cycles (198 ns) of its grant. A QP whose wait can last that long wait
 reports, and each correction lands in the departure of the grant it belongs to, so the window
 rate holds to its target. At the reset allowance of 256 ns that is every QP granted on time
 whose ``len x I`` is at least 62 ns, which covers 162-byte packets up to 20 Gb/s. A QP whose
-gap is shorter than its report latency is granted again before its correction arrives, and
-the correction is charged in a later departure than its own. Its ``|adj|`` bytes can then
-fall on the wrong side of a window's end, and each correction still uncharged there changes
-that window's rate by at most ``|adj| / (rate x 100 us)``. For example, a QP at 400 Gb/s with
-162- and 226-byte packets alternating gets corrections of 64 bytes, each worth at most 0.0013%
-of a window.
+gap is shorter than its report latency, or that its class head register keeps, is granted
+again before its correction arrives, and the correction is charged in a later departure than
+its own. Its ``|adj|`` bytes can then fall on the wrong side of a window's end, and each
+correction still uncharged there changes that window's rate by at most
+``|adj| / (rate x 100 us)``. For example, a QP at 400 Gb/s with 162- and
+226-byte packets alternating gets corrections of 64 bytes, each worth at most 0.0013% of a
+window.
 
 A report for a QPN at or above ``num_qp``, for a QP that is not created, or whose ``tc``
 differs from the QP's class is dropped and counted (`Port drop counters`_).

@@ -37,9 +37,6 @@ module vg_pacer_class
     output head_t head_o,
     input  logic  take_i,
 
-    // Reports still owed to the last QP taken
-    input logic owed_i,
-
     // Updates, already filtered to this class
     input logic                           len_snoop_i,
     input vg_pc_snoop_t                   len_upd_i,
@@ -222,10 +219,8 @@ module vg_pacer_class
   logic head_slot_passed;
   logic head_passed;
 
-  logic owed_hold;
-
   assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
-               !report_hold && !owed_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+               !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
 
@@ -596,52 +591,6 @@ module vg_pacer_class
                      !add_pending;
   // A far QP whose departure the floor has passed becomes near at the floor
   assign far_lands = head_far && far_below && (keep_take || !add_pending);
-
-  // Hold of a kept QP for its own report
-  // A paced QP kept after a take that changed its length is not presented again while it
-  // owes a report, so its next grant shows the length that report brings. The hold ends
-  // where a wait in the return path would, so it costs no rate. A QP taken close to the
-  // floor is catching up and is not held.
-  localparam int unsigned HOLD_COUNT_W = $clog2(WAIT_CYCLES + 1);
-
-  logic owed_wait;
-  logic [HOLD_COUNT_W-1:0] owed_count;
-  logic [NEAR_SLOT_W-1:0] owed_age;
-  logic [NEAR_SLOT_W-1:0] owed_lead;
-  logic owed_over;
-  logic owed_behind;
-  logic owed_varied;
-
-  assign owed_age = now_slot_i[NEAR_SLOT_W-1:0] - head_near[NEAR_W-1:SLOT_LSB];
-  assign owed_lead = head_near[NEAR_W-1:SLOT_LSB] - floor_near[NEAR_W-1:SLOT_LSB];
-  assign owed_behind = owed_lead[NEAR_SLOT_W-1] || (owed_lead < NEAR_SLOT_W'(WAIT_SPARE_SLOTS));
-  assign owed_over = (owed_count == '0) ||
-                     (!owed_age[NEAR_SLOT_W-1] && owed_age >= NEAR_SLOT_W'(WAIT_LATE_SLOTS)) ||
-                     owed_behind;
-  assign owed_hold = owed_wait && !owed_over;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_wait   <= 1'b0;
-      owed_count  <= '0;
-      owed_varied <= 1'b0;
-    end else begin
-      if (load) begin
-        owed_varied <= 1'b0;
-      end else if (len_switch) begin
-        owed_varied <= (len_next != head.len);
-      end
-      if (keep_take) begin
-        owed_wait  <= (mode_q != MODE_UNLIMITED) && owed_varied && !owed_behind;
-        owed_count <= HOLD_COUNT_W'(WAIT_CYCLES);
-      end else begin
-        owed_wait <= owed_wait && stays && owed_i && !owed_over;
-        if (owed_count != '0) begin
-          owed_count <= owed_count - HOLD_COUNT_W'(1);
-        end
-      end
-    end
-  end
 
   // Charge and pending correction
   logic consume;

@@ -81,8 +81,6 @@ module vg_pacer_head
   vg_pc_rel_t [NUM_TC-1:0] rel_new;
   vg_pc_rel_t [NUM_TC-1:0] rel_reg;
   logic [NUM_TC-1:0] rel_pick;
-  logic [NUM_TC-1:0][OWED_W-1:0] owed;
-  logic [NUM_TC-1:0] class_owed;
 
   // Positive corrections ahead, sorted by class
   logic [NUM_TC-1:0][LATER_SLOTS-1:0] later_class;
@@ -115,7 +113,6 @@ module vg_pacer_head
         .head_valid_o(head_valid_o[cls]),
         .head_o(head_o[cls]),
         .take_i(take_i && take_tc_i == TC_W'(cls)),
-        .owed_i(class_owed[cls]),
         .len_snoop_i(len_snoop_i && len_upd_i.cls == TC_W'(cls)),
         .len_upd_i(len_upd_i),
         .issue_valid_i(issue_valid_i && issue_i.cls == TC_W'(cls)),
@@ -189,6 +186,7 @@ module vg_pacer_head
   // taken in each class until their reports pass the check, so that the QP waits for all of
   // them when it leaves. A report with len = 0 clears the count, since a grant that the
   // transport drops gets no report.
+  logic [NUM_TC-1:0][OWED_W-1:0] owed;
   logic [NUM_TC-1:0][QPN_W-1:0] taken_qpn;
   logic [NUM_TC-1:0][WAIT_STAMP_W-1:0] taken_stamp;
   logic [WAIT_STAMP_W-1:0] wait_stamp;
@@ -260,12 +258,6 @@ module vg_pacer_head
           owed[cls] <= owed_head[cls];
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int cls = 0; cls < NUM_TC; cls++) begin
-      class_owed[cls] = (owed[cls] != '0);
     end
   end
 

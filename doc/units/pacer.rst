@@ -193,30 +193,6 @@ unlimited class never goes two cycles without a grant. Letting the two streams t
 the leave port then passed ``top_soak_2``, but it halves the rotation's share while most
 arrivals wait, and ``top_tx_adj_slow_class`` lost up to 5.9% at 10 Gb/s with it.
 
-A QP that its class head keeps after a take is held there instead. The head unit passes each
-class a flag that the last QP taken still owes a report, and the class sets ``owed_wait`` at
-a take that keeps its QP in a paced class. While the flag is set the QP is not presented
-again, so the length that the report brings is the one its next grant shows. The hold ends
-at the same points as a wait in the buffer: when nothing is owed any more, ``WAIT_CYCLES``
-after the take, once ``now`` has passed ``WAIT_LATE_SLOTS`` slots from the start of the
-departure's slot, or once the departure is within ``WAIT_SPARE_SLOTS`` of the floor. The
-last two compares are slot-wide differences of ``head_near`` with ``now`` and the floor,
-beside the compare that decides the slot has passed. A held QP goes back through the return
-path when another QP of its class waits, as a kept QP that is not due does.
-
-Two kinds of take set no hold. The first is a take at a length that the last applied
-report did not change (``owed_varied`` is clear), because a QP whose reports keep its length
-gains nothing from waiting for them. Without this rule a QP catching up with prompt reports
-would be held for each of them, and a transport that reports a length it does not send
-(``top_tx_adj_negative_late``) would see every negative correction arrive at the end of a
-hold and be cut at the floor. The second is a take within ``WAIT_SPARE_SLOTS`` of the floor,
-because the QP is then catching up and every cycle it waits is rate lost.
-
-Take a lone QP at 12.5 Gb/s with 162 and 4,194-byte packets alternating and reports 60
-cycles late (``top_tx_alt_lone_late_12g5``). After a 162-byte take it is due again in about
-35 cycles, and the hold keeps it until the report of 4,194 bytes has passed the check, so
-the long packet is charged its own length and no correction is needed.
-
 The head unit copies the buffer's 8-bit cycle stamp into the release entry at a take, or from
 the class's note of its last take when a kept QP leaves later. A report accepted while its QP
 is still in its head or release register extends no wait, and must reach the check within
@@ -1146,12 +1122,6 @@ Hazards
 
 Open issues
 ===========
-
-The hold of a kept QP ends at its deadline, so a lone QP whose gap after a short packet is
-close to its report latency can still be granted its long packet at the short length. With
-162 and 4,194-byte packets alternating, reports 60 cycles late reach the check about as late
-as the deadline of a 50 Gb/s QP, and at 400 Gb/s with reports 40 cycles late most grants are
-taken while reports are owed. The corrections then land a report late, as before the hold.
 
 A negative correction that reaches the schedule pipeline for a QP already in a fine or coarse
 calendar slot lowers its *d* in the departure copy, but the QP stays in its slot and is only
