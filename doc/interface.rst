@@ -171,7 +171,8 @@ A new head length applies to every grant presented from six cycles after the rep
 accepted, and a grant already presented is charged the length it shows. A change of ``n``
 bytes with ``n x I`` of 128 ns or more keeps the QP from being newly presented from the cycle
 after the report leaves the input queue until the length is applied (``I`` as in section
-Grants). One below 64 ns never holds the QP.
+Grants). A smaller change can hold the QP from five cycles after the report is accepted
+until the length is applied, and one below 64 ns never holds it before then.
 
 A QP owes a report for every grant whose report has not yet reached the check. A report with
 ``len`` = 0 clears what the QP owes. When a QP leaves its class head register while it owes
@@ -627,8 +628,9 @@ Combined timer events
 
 The timing wheel keeps one node per QP at the nearer of its armed deadlines, and one timer
 event applies every deadline of the QP that has passed when the event is applied: the alpha
-decay first, then the rate increase. A timer event that finds no passed deadline (the QP was
-re-armed later meanwhile) changes nothing except re-arming the node at the nearer deadline.
+decay first, then the rate increase. A timer event can find no passed deadline after its QP
+was re-armed later or disarmed; it then changes nothing except re-arming the node at the
+nearer armed deadline, if any.
 A timer event whose generation differs from the context's is stale and is discarded.
 
 Deadlines compare modulo 2^18 us: a deadline has passed when ``(now_us - deadline) mod
@@ -651,9 +653,17 @@ QP from the pacer (see `Commands`_). Create and destroy leave ``k_deadline`` and
 A rate change goes to the pacer when the integer part ``rc`` changes. The reaction datapath
 given no operation returns its inputs unchanged.
 
-Timer and byte events of a QP whose class has ``rp_en`` = 0 or is not in DCQCN mode change
-nothing and disarm both timers. A class switched back to DCQCN continues from the stored
-state, with timers armed again at the next CNP.
+While a QP's class has ``rp_en`` = 0 or is not in DCQCN mode, the QP's timers keep running
+but act on nothing. A timer event re-arms each armed deadline that has passed, at
+``now_us + k_us`` or ``now_us + t_us``, and changes nothing else. A byte event changes
+nothing. When a commit puts the class back in DCQCN mode with ``rp_en`` = 1, the stored state
+is kept, and each timer armed at that commit applies its next decay or increase at most
+``k_us`` (or ``t_us``) plus the timer lateness bound of `Timer lateness`_ after it. Here
+``k_us`` and ``t_us`` are the largest values the class held since the QP's deadline was last
+set, which is the current value when they have not changed. A timer that was not armed is
+armed at the next CNP. For example, with K = T = 4 us, a QP cut by a CNP whose class is set to
+static and back to DCQCN 6 us later decays alpha and raises Rc at most 4 us plus the lateness
+bound after the second commit, and then every 4 us as usual.
 
 Each class is in one of three modes:
 
@@ -917,12 +927,38 @@ next departure within 32 cycles of the CNP at ``rx_i``, when no other event is w
 rate change leaves the event pipeline 10 cycles after the CNP is at ``rx_i``.
 
 Every event is committed, with its trace record, config response or count, 8 cycles after the
-event pipeline issues it. From the cycle its port accepts it to that commit an event takes at
-most the cycles below, counted as the event pipeline's notes define (Event pipeline and
-context store, Latency). Cycles in which a commit drain holds issue, or a side-effect queue
-lacks room for the events in flight, are never counted. CNPs and config events also leave out the cycles taken by urgent
-timer and byte events, config events those taken by CNPs, and byte events those taken by
-urgent timer events.
+event pipeline issues it. Its latency is counted from a cycle seen at the ports to that commit,
+leaving out the cycles listed below. We call a cycle closed when a commit drain holds issue or
+a side-effect queue lacks room for the events in flight. An urgent timer or byte event is one
+that has waited too long at the head of its input (see `Timer lateness`_ and `Byte event
+wait`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - counted after
+     - cycles not counted
+   * - CNP
+     - the cycle ``rx_i`` accepts it
+     - closed cycles, cycles in which an urgent timer or byte event is issued and the two
+       after each, and cycles in which an urgent byte event holds CNPs back
+   * - config
+     - the cycle the event pipeline accepts the command
+     - those of a CNP, and cycles in which a CNP is issued and the two after each
+   * - byte
+     - the cycle ``cpl_i`` accepts the completion that brings the QP's count to B
+     - closed cycles, and cycles in which an urgent timer event is issued and the two after
+       each
+   * - timer
+     - the cycle in which ``now_us`` reaches the deadline
+     - cycles in which a commit drain holds issue
+
+The bounds below hold for every event, whatever is queued ahead of it. Events of the same QP
+ahead of it are included, since each waits out its spacing within its own share of the
+bound. For example, a byte event queued behind 13 byte events of its own QP is issued 39
+cycles after the first of them when nothing else holds them, well inside 138. A byte event has up to 17 byte events ahead of it at full
+size (5 at the proof size) in the byte counter's queue and the byte input.
 
 .. list-table::
    :header-rows: 1
@@ -937,14 +973,15 @@ urgent timer events.
      - 14
      - 14
    * - byte
-     - 22
-     - 22
+     - 54
+     - 138
    * - timer
-     - 30
-     - 30
-   * - timer, CNP FIFO half full meanwhile
-     - 2,062
-     - 2,062
+     - L_low or L_max of `Timer lateness`_
+     - L_low or L_max of `Timer lateness`_
+
+Of a timer event's bound, at most 30 cycles that are not closed fall between the event
+pipeline taking the event from the timing wheel and its commit, or 2,062 when the CNP FIFO is
+half full in any of them.
 
 At full size with every receiver ready only commit drains close issue, so the timer figures
 are then cycles outside drains.
@@ -976,8 +1013,11 @@ With every QP rate-limited, K = T and CNPs for every QP at a spacing S >= K, the
 phase gives one CNP and one combined timer event per QP per S, so the pipeline load is
 ``2 x num_qp / S`` events per second against a capacity of one event per cycle. At reset
 defaults (K = T = 55 us, S = 56 us, 8,192 QPs) that is 293 M/s, 88% of 333 M/s. With
-K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. Beyond capacity
-timer events are applied late, never lost; lateness is reported by the load test.
+K != T, a QP needs up to ``1/S + 1/min(K, T)`` timer events per second. The timers of a QP
+whose class has ``rp_en`` = 0 or is not in DCQCN mode never stop on their own, and with
+K = T such a QP takes one timer event per K beside its ignored CNPs, ``1/S + 1/K`` events per
+second (295 M/s, 89%, at reset defaults). Beyond capacity timer events are applied late,
+never lost; lateness is reported by the load test.
 
 Timer lateness
 --------------
@@ -988,9 +1028,22 @@ again while its event waits gets a second event later. The first then finds no p
 deadline, unless the new deadline has passed too by the time it is applied, in which case
 the first applies it and the second finds none.
 
-With the event pipeline taking timer events and no bank of the timing wheel busier than one
-operation per cycle in any microsecond, a timer event reaches the event pipeline at most
-4 us after ``now_us`` reaches its deadline.
+Under normal load a timer event's trace record comes at most 4 us plus 30 cycles after
+``now_us`` reaches its deadline, not counting closed cycles (see `Latency`_). Under that load
+a closed cycle is one in which a commit drain holds issue, or one of a short run in which the
+timing wheel takes arms into one bank more slowly than they come. The load is counted from the trace, for each bank of the timing wheel (the QPs with the same QPN
+mod ``wheel_banks``) and each microsecond of ``now_us``:
+
+* every record of a CNP, timer event or destroy of the bank's QPs in that microsecond, twice
+  if it sets the QP's nearer armed deadline earlier than it was;
+* every nearer armed deadline set by such a record that falls in that microsecond;
+* every such deadline set 64 us or more ahead, once more in the first microsecond of its
+  64 us block.
+
+The bound holds while no bank counts more than the cycles of a microsecond (333 at 333 MHz)
+and fewer than ``cnp_fifo_depth / 2`` CNPs are at any time between ``rx_i`` and their
+outcome. With a CNP every 56 us on every QP and K = T = 55 us, a bank of 2,048 QPs counts
+about 146.
 
 Above that load two rules keep timer events moving:
 
@@ -1063,9 +1116,8 @@ inc_byte flags of what was applied), ``cfg`` (a config event), ``qpn``, ``now_us
 microsecond time used for deadlines) and the context after the event. A discarded event
 (stale generation or epoch, or a QP not created) produces no record. Ignored CNPs produce
 no record. A record is also produced for a timer event that finds no passed deadline, for a
-timer or byte event of a QP whose class has RP disabled or is not in DCQCN mode (both timers
-are then disarmed), and for every config event that completes with ``OK``, including a
-context read. A config event that fails produces no record.
+timer or byte event of a QP whose class has RP disabled or is not in DCQCN mode, and for
+every config event that completes with ``OK``, including a context read. A config event that fails produces no record.
 
 
 Registers

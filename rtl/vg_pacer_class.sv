@@ -13,7 +13,7 @@ module vg_pacer_class
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter type head_t = vg_head_t,
-    parameter int unsigned RING_DEPTH = 4,
+    parameter int unsigned RING_DEPTH = 16,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
 ) (
@@ -30,11 +30,13 @@ module vg_pacer_class
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic                        list_append_i,
     input  logic                        walk_lagging_i,
 
     // Arbiter
     output logic  head_valid_o,
     output head_t head_o,
+    input  logic  offer_i,
     input  logic  take_i,
 
     // Updates, already filtered to this class
@@ -46,6 +48,8 @@ module vg_pacer_class
     input vg_pc_snoop_t [            1:0] flight_i,
     input logic         [LATER_SLOTS-1:0] later_valid_i,
     input vg_pc_later_t [LATER_SLOTS-1:0] later_i,
+    input logic         [ LATE_SLOTS-1:0] late_valid_i,
+    input vg_pc_snoop_t [ LATE_SLOTS-1:0] late_i,
     input logic                           adj_snoop_i,
     input logic         [      QPN_W-1:0] adj_qpn_i,
     input logic signed  [     PEND_W-1:0] adj_amount_i,
@@ -130,6 +134,7 @@ module vg_pacer_class
   logic [DEP_W-1:0] pf_front_dep;
   logic ring_front_valid;
   logic ring_front_due;
+  logic ring_front_passed;
   logic [DEP_W-1:0] ring_front_dep;
   logic ring_room;
   logic ring_push;
@@ -199,12 +204,13 @@ module vg_pacer_class
     return (magnitude & mask) != '0;
   endfunction
 
-  // A new length that has reached the head is applied at the next take, or in the next
-  // cycle that nothing is presented. A small change holds nothing back: the head may still
-  // present the old length in the first cycle after the snoop, and holds a new presentation
-  // only once the length has waited longer (len_late). The grants it overtakes are corrected
-  // through adj. A large change holds a new presentation while it is in the report path,
-  // because its correction would come too late for a QP that is not kept in its head.
+  // A new length that has reached the head is applied at the next take, or in any cycle that
+  // the arbiter does not show the head. A small change holds nothing back at first: the head
+  // may still present the old length in the first cycle after the snoop, and holds a new
+  // presentation only once the length has waited longer (len_late) or its report was late
+  // (late_stay). The grants it overtakes are corrected through adj. A large change holds a new
+  // presentation while it is in the report path, because its correction would come too late
+  // for a QP that is not kept in its head.
   logic len_late;
   logic len_differs;
   logic len_big;
@@ -221,6 +227,9 @@ module vg_pacer_class
 
   assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
                !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+  // Only a grant the arbiter has put on the port is held. A head that was due but not shown
+  // (another class granted, or its class paused) is judged afresh every cycle, so a later
+  // presentation carries the current length and departure.
   assign head_valid_o = presented || due;
   assign head_o = '{qpn: head.qpn, len: head.len};
 
@@ -300,7 +309,7 @@ module vg_pacer_class
   assign list_nonempty = (list_count_i != '0);
   assign head_killed = flush_i && head_full && (head.qpn == flush_qpn_i);
   assign candidate = pf_front_valid || ring_front_valid;
-  assign other = pf_front_valid || ring_front_due || list_nonempty;
+  assign other = pf_front_valid || ring_front_passed || list_nonempty;
   assign load_ring = ring_front_valid && (!pf_front_valid || ring_front_due);
   // An empty QP leaves at once
   assign empty_now = (head.len == '0) || (len_pending && len_next == '0);
@@ -481,11 +490,35 @@ module vg_pacer_class
       ahead_later
   );
 
+  // Late reports of any size
+  function automatic logic late_differs(input logic [QPN_W-1:0] qpn, input logic [LEN_W-1:0] len,
+                                        input logic [LATE_SLOTS-1:0] slot_valid,
+                                        input vg_pc_snoop_t [LATE_SLOTS-1:0] slots);
+    logic hold;
+    hold = 1'b0;
+    for (int slot = 0; slot < LATE_SLOTS; slot++) begin
+      if (slot_valid[slot] && slots[slot].qpn == qpn && slots[slot].len != len) begin
+        hold = 1'b1;
+      end
+    end
+    return hold;
+  endfunction
+
+  logic late_stay;
+  logic late_load;
+
+  assign late_stay = len_switch ? late_differs(
+      head.qpn, len_next, late_valid_i, late_i
+  ) : late_differs(
+      head.qpn, head.len, late_valid_i, late_i
+  );
+  assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_hold <= 1'b0;
     end else begin
-      report_hold <= load ? load_hold : stay_hold;
+      report_hold <= load ? (load_hold || late_load) : (stay_hold || late_stay);
     end
   end
 
@@ -503,6 +536,27 @@ module vg_pacer_class
         len_differs <= (pending_len != head.len);
         len_big <= len_large(pending_len, head.len, stay_mask);
       end
+    end
+  end
+
+  // QPs on their way back
+  // A QP that leaves with backlog is counted until a QP of the class is appended to its
+  // eligible lists. Activations take the count down as well, and QPs that never come back
+  // (emptied or destroyed on the way) leave it high. Neither can hold a QP back for long,
+  // because a ring entry whose slot has passed counts as waiting for the keep decision
+  // whatever it counts ahead.
+  logic [QI:0] returning;
+  logic leaves_backlogged;
+
+  assign leaves_backlogged = release_head && !empty_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returning <= '0;
+    end else if (leaves_backlogged && !list_append_i && returning != '1) begin
+      returning <= returning + (QI + 1)'(1);
+    end else if (list_append_i && !leaves_backlogged && returning != '0) begin
+      returning <= returning - (QI + 1)'(1);
     end
   end
 
@@ -534,10 +588,12 @@ module vg_pacer_class
       .pf_entry_i       (pf_entry_i),
       .pf_free_o        (pf_free_o),
       .list_count_i     (list_count_i),
+      .returning_i      (returning),
       .pf_valid_o       (pf_front_valid),
       .pf_dep_o         (pf_front_dep),
       .ring_valid_o     (ring_front_valid),
       .ring_due_o       (ring_front_due),
+      .ring_passed_o    (ring_front_passed),
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .load_i           (load),
@@ -587,8 +643,7 @@ module vg_pacer_class
   assign apply_adj = stays && !keep_take && (adj_big || adj_early) && !adj_stuck;
   assign apply_gap = stays && !keep_take && !apply_adj && add_pending && charge_ok && charge_fits &&
                      !head_far;
-  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !head_valid_o &&
-                     !add_pending;
+  assign apply_len = stays && !keep_take && !apply_adj && len_pending && !offer_i && !add_pending;
   // A far QP whose departure the floor has passed becomes near at the floor
   assign far_lands = head_far && far_below && (keep_take || !add_pending);
 
@@ -629,7 +684,7 @@ module vg_pacer_class
       .consume_i       (consume),
       .apply_pend_i    (apply_adj && !adj_early),
       .apply_neg_i     (apply_adj && adj_early),
-      .len_switch_i    (len_switch),
+      .len_switch_i    (len_switch && len_differs),
       .adj_hit_i       (adj_hit),
       .adj_amount_i    (adj_amount_i),
       .gap_o           (gap),
@@ -653,7 +708,7 @@ module vg_pacer_class
       add_pending <= 1'b0;
       len_pending <= 1'b0;
     end else begin
-      presented <= head_valid_o && !take_i && !head_killed;
+      presented <= offer_i && !take_i && !head_killed;
       if (head_killed) begin
         head_full   <= 1'b0;
         head_far    <= 1'b0;
@@ -761,24 +816,55 @@ module vg_pacer_class
   // Checks
 `ifndef SYNTHESIS
   property p_take_presented;
-    @(posedge clk_i) disable iff (!rst_ni) take_i |-> head_valid_o;
+    @(posedge clk_i) disable iff (!rst_ni) take_i |-> offer_i && head_valid_o;
   endproperty
   assert property (p_take_presented)
   else $error("vg_pacer_class: take of a class with no head");
 
+  property p_offer_valid;
+    @(posedge clk_i) disable iff (!rst_ni) offer_i |-> head_valid_o;
+  endproperty
+  assert property (p_offer_valid)
+  else $error("vg_pacer_class: grant shown for a class with no head");
+
   property p_head_stable;
     @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !take_i && !flush_i |=> head_valid_o && $stable(
+      offer_i && !take_i && !flush_i |=> head_valid_o && $stable(
         head_o
     );
   endproperty
   assert property (p_head_stable)
-  else $error("vg_pacer_class: head changed while presented");
+  else $error("vg_pacer_class: head changed or dropped while shown at the port");
+
+  // Held grants of a paced class
+  // A grant first shown while the class was unlimited, or whose departure a large positive
+  // correction moved while it was held, may be behind its departure, and is left out.
+  logic shown_paced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_paced <= 1'b0;
+    end else if (presented) begin
+      shown_paced <= offer_i && !take_i && !head_killed && shown_paced &&
+                     !(apply_adj && !adj_early);
+    end else begin
+      shown_paced <= offer_i && !take_i && !head_killed && (mode_q != MODE_UNLIMITED);
+    end
+  end
+
+  // A switch to the length already held keeps the gap in use
+  property p_switch_keeps_gap;
+    @(posedge clk_i) disable iff (!rst_ni)
+      len_switch && !len_differs && gap_ok && !setting_change &&
+        !(ivl_snoop_i && head.qpn == ivl_qpn_i) |=> gap_ok;
+  endproperty
+  assert property (p_switch_keeps_gap)
+  else $error("vg_pacer_class: length switch without a change lost the gap");
 
   // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;
     @(posedge clk_i) disable iff (!rst_ni)
-      head_valid_o && !presented && mode_q != MODE_UNLIMITED |->
+      head_valid_o && (!presented || shown_paced) && mode_q != MODE_UNLIMITED |->
         !head_far && (head_passed || slot_passed(
         head_dep[DEP_W-1:SLOT_LSB], now_slot_i
     ));

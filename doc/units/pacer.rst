@@ -429,10 +429,16 @@ Head loop
 The class head register holds the QP, its length, interval, the low bits of *d* and the gap
 ``L x ivl``. Prefetch entries carry a gap multiplied at push, so a freshly loaded QP can be
 granted again in the next cycle. A QP is presented (``head_valid_o``) when its slot has
-passed, or at once in an unlimited class. Once presented, ``head_o`` stays until a take.
-Both outputs depend only on the head's own registers and the registered timebase, so no input
-port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``take_i``
-acts at the clock edge.
+passed, or at once in an unlimited class. Once the arbiter shows it at the port
+(``offer_i`` with ``take_tc_i`` naming the class), the head and its valid stay until a take,
+a pause of the class or a destroy of the QP. A head that is valid but not shown, because
+another class holds the port or its own class is paused, is judged again in every cycle, so
+it drops when a length change or a mode change makes it not due. This keeps a QP that waited
+at the head of an unlimited class from being granted early after the class is paced again,
+and keeps a head that waited behind other classes from showing a length that a newer report
+has replaced. Both outputs depend only on the head's own registers and the registered
+timebase, so no input port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same
+cycle, and ``offer_i`` and ``take_i`` act at the clock edge.
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -535,14 +541,19 @@ pipeline has caught up with the new head. A second multiply of the same shape fo
 newest report for the head's QP from report stage 1, in three register stages (length,
 partial products, scaled gap), so its gap is ready in the cycle the length becomes pending in
 the head. The take that switches the head to that length then also switches the gap, and the
-next take can charge it. The charge keeps the length and interval of the gap it was built on
+next take can charge it. A switch to the length the head already holds keeps the gap it has.
+The second multiply takes the interval of whichever QP holds the head, so for a QP loaded
+while its report is in those stages it pairs the QP's length with the previous QP's
+interval. A switch to that product would leave the head without a valid gap, and the next
+take would send the QP back through the schedule pipeline. ``p_switch_keeps_gap`` checks
+the rule. The charge keeps the length and interval of the gap it was built on
 and is used only while they match the head. The class mode and static interval are taken one
 cycle late into ``mode_q`` and ``class_ivl_q``, because they come from the register block
 and would otherwise sit in front of the multiply. A change of either marks every queued gap
 of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
-a ring entry whose turn has come, or a non-empty eligible list). Otherwise the QP goes to the
+a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
 ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
 the next QP is loaded in the same cycle. Two refinements keep the head from falling idle for
 a cycle:
@@ -550,7 +561,7 @@ a cycle:
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
   only leave the head empty for a cycle and then load the same QP from the ring.
-* A QP with a gap of 32 ns or more does not stay for a ring entry whose turn has not come.
+* A QP with a gap of 32 ns or more does not stay for a ring entry whose slot has not passed.
   It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
   QP would not be due in the next cycle anyway.
 
@@ -561,14 +572,22 @@ allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate
 good.
 
 A length update for the head's QP is taken as pending in the cycle after the report's length
-update (report stage 3) and applied at the next take, or in a cycle in which the head
-presents nothing. The head may still present the old length in the first cycle it holds the
-pending length, and from the second it presents nothing new until the length is applied.
-A new length therefore applies to every grant presented from five cycles after the report is
-accepted in the cases we traced. The calendar's assertions in simulation (``formal_sva``)
-still saw three new presentations of the old length in the fifth cycle, which were not
-traced, so the interface specification states six cycles. A small change holds nothing back while it
-is in the report path. The transport reports after every grant, so a QP granted on
+update (report stage 3) and applied at the next take, or in any cycle in which the arbiter
+does not show the head at the port, so a head that waits behind other classes switches its
+length without falling idle. The head may still present the old length in the first cycle it
+holds the pending length, and from the second it presents nothing new until the length is
+applied.
+A report that passes straight through the input queue is pending in the head four cycles
+after its acceptance, so a new length applies to every grant presented from six cycles after
+it. A report that waits in the input queue (behind a create or destroy, or while the
+activation FIFO is nearly full) would arrive later than that. The report path therefore lists
+every report from five cycles after its acceptance until its length is pending in a head
+(the queue entries, report stages 1 and 2 and the length update, ``late_o``), and a head
+whose QP has a listed report of another length presents nothing new (``late_stay``,
+``late_load`` into ``report_hold``). For example, a report that waits three cycles behind a
+destroy reaches the head's pending register in cycle 7 after its acceptance, and the hold
+covers cycles 6 and 7. Apart from that, a small change holds nothing back while it is in the
+report path. The transport reports after every grant, so a QP granted on
 consecutive cycles is charged the stale length for a few packets, and the difference arrives
 later through ``adj``, which is charged as described below. A large change, whose bytes may
 reach 128 ns at the head's interval by the test used for corrections below, holds a new
@@ -630,9 +649,25 @@ later. When the head held its QP for every length report and every positive corr
 its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and got
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
-The ring (four entries per class) gives a fast QP a short way back. A ring entry records how
-many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
-loaded only after that many prefetch loads, so it takes its turn and does not jump the queue.
+The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
+many QPs of its class were waiting ahead of it and is preferred over the prefetch queue only
+after that many prefetch loads, so it takes its turn and does not jump the queue. The count
+covers the eligible list, the prefetch queue and the QPs of the class on their way back
+(``returning``). A QP that leaves its head register with backlog adds one to ``returning``,
+and every append to the class's eligible lists takes one off. Activations take it down too,
+and a QP that empties or is destroyed on its way back leaves it one too high, so the count
+is not exact. Neither error can stop a QP for long. A ring entry is still loaded whenever the
+prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
+as waiting whatever its count says.
+
+Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
+is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
+ring holds the others. The ring therefore holds up to 15 QPs besides the one in the head, and
+with the returning QPs counted, 5, 8 or 16 QPs get equal shares to within one grant in 3,000
+cycles, and 24 QPs to within one grant as well. With 32 and 48 QPs the shares spread to 90
+to 97 and 56 to 75 grants, because a ring entry is loaded whenever the prefetch queue runs
+empty.
+
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
 of their schedule.
@@ -1008,9 +1043,9 @@ Hazards
        already reads it from the table and its issue stage skips it, and the prefetch queue
        skips the correction of the push cycle because the pop engine has added it to the
        pushed entry (``pacer_adj_pop``).
-   * - a length update for a presented head
+   * - a length update for a head shown at the port
      - held as pending and applied at the take, because ``head_o`` must not change while
-       presented. The take still charges the old length. A length of zero is never presented
+       shown. The take still charges the old length. A length of zero is never presented
        again and sends the QP back as idle.
    * - a length change on its way through the report path while the head re-grants its QP
      - a large change (128 ns or more at the head's interval) holds a new presentation from
@@ -1181,6 +1216,13 @@ A report accepted while its QP is still in its head or release register is not m
 extends no wait (see Waiting for the report). The wait stamp has 8 bits, so a kept QP whose
 report has not passed the check 256 cycles after its take can read as freshly taken when it
 leaves, and wait up to 96 cycles more.
+
+QPs of one class take turns only while the ring can hold all but one of them. With more
+backlogged QPs, a ring entry still waits for the QPs counted ahead of it, but it is loaded
+whenever the prefetch queue runs empty, so the QPs in the ring get extra turns while the
+others are on their way back. In 3,000 cycles, 32 unlimited QPs get 90 to 97 grants each and
+64 static QPs at 400 Gb/s get 43 to 56, and most runs of 32 or 64 grants miss a QP. Holding
+the ring entry back instead would leave the head empty until the returning QP arrives.
 
 A head that keeps its QP at a take because nothing can be loaded keeps it even when the QP's
 next departure is far off and another QP of the class is on its way from the eligible list.
@@ -1577,3 +1619,14 @@ from the ring's read pointer into the charge unit's pending amount and from the 
 create and destroy hold queue through the report being issued into the new hold registers,
 and it was not kept. One run moves by 100 ps and more, as noted above, so the figures of this
 table are single samples.
+
+Ring of 16 entries
+------------------
+
+The ring of every class grew from 4 to 16 entries, which adds 12 entries of 249 bits to each
+of the eight classes (about 24,000 flops), each with its own length, interval and correction
+compares and its own 44-bit compare with ``now``. The read pointer now picks from 16 entries,
+two more multiplexer levels on the paths from ``ring_rd`` into ``head_near`` and into the
+charge unit's gap, which already failed in the runs above. This RTL has not been through
+synthesis. If those paths fail, the front entry can be read into a register of its own a
+cycle ahead, since the read pointer only moves at a load or a dropped dead entry.
