@@ -604,6 +604,7 @@ module tb_fv_sva;
       .ivl_i             (cal_ivl),
       .head_valid_o      (cal_head_valid),
       .head_o            (cal_head),
+      .offer_i           (cal_gnt_valid),
       .take_i            (cal_take),
       .take_tc_i         (cal_take_tc),
       .qp_done_o         (cal_done),
