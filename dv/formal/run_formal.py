@@ -56,7 +56,8 @@ PROOFS = [
     ("twheel_kind", "twheel.sby", "kind", "undecided", "the induction step fails"),
     ("calendar_rules", "calendar.sby", "bmc", "bounded", None),
     ("calendar_grants", "calendar.sby", "grants", "known",
-     "head_length fails in step 21: a new head shows the old length six cycles after a report"),
+     "undecided after 3,000 s in step 21; it failed head_length there before the class heads "
+     "held late reports"),
     ("calendar_reach_take", "calendar.sby", "reach_take", "reach", None),
     ("calendar_reach_regrant", "calendar.sby", "reach_regrant", "extra", None),
     ("calendar_reach_unlimited", "calendar.sby", "reach_unlimited", "extra", None),
