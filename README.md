@@ -11,11 +11,13 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the layout of the pacer has not closed, the pacer misses 3.0 ns in synthesis,
-one grant per cycle is not sustained from a cold start with packet lengths mixed in every QP,
-the window rate misses 0.5% for a lone QP with alternating lengths and reports 40 to 60
-cycles late and for a class whose reports queue behind another class's activations, and
-some grants show a head length older than the specification allows. Each is in the
+still missing: the pacer and the timing wheel have not been laid out under the budgets
+between units, the pacer's layout has never closed and the reaction datapath's misses hold
+at BC by 11.4 ps, the pacer misses 3.0 ns in synthesis, one grant per cycle is not sustained
+from a cold start with packet lengths mixed in every QP, QPs of a class with more than 16
+eligible QPs do not take turns, and the window rate misses 0.5% for a lone QP with
+alternating lengths and late reports, for a class whose reports queue behind another
+class's activations, and for slow QPs with 4 KB packets beside busy classes. Each is in the
 known-issues list below with its figure.
 
 ## Block diagram
@@ -100,7 +102,8 @@ Everything listed here is in the RTL and exercised by `make test`.
 - Timebase with a fractional per-cycle increment and a four-bank two-level timing wheel
   with combined K and T events, lazy re-arm, and a walk that gets one operation in four
   ahead of arms. Deadlines are 18-bit microseconds, so a timer event applied up to 131 ms
-  late still finds its deadline passed.
+  late still finds its deadline passed. A QP's timers keep moving on while its class is out
+  of DCQCN mode or has RP disabled, so they act again within one interval of the return.
 - Byte accounting against B, restarted on every CNP and create through a tag that cannot
   alias however many CNPs arrive without a completion.
 - Pacer with 48-bit departure times and a 16-bit fraction, a 2,048-slot fine calendar with
@@ -110,14 +113,20 @@ Everything listed here is in the RTL and exercised by `make test`.
   backlog-report path with the `adj` correction, a wait buffer that holds a QP leaving its
   head register until every report it owes has come, up to a deadline after its departure,
   so that their corrections are folded into its next departure, class heads whose valid and
-  QP come from registers and a timebase registered at the pacer's input, and a destroy that
-  unlinks the QP from its eligible list, flushes the heads and leaves a calendar entry to be
-  dropped by the walk, so that no mover stops.
+  QP come from registers and a timebase registered at the pacer's input, a head held only
+  while the arbiter shows it at the port and held back while a late report of its QP with
+  another length is still in the report path, a ring of 16 entries per class in which QPs
+  take turns, a reset sweep of created flags that no report or return holds up, and a
+  destroy that unlinks the QP from its eligible list, flushes the heads and leaves a calendar
+  entry to be dropped by the walk, so that no mover stops.
 - Transmit arbiter: CNP first, deficit round robin by bytes over unpaused classes, a fill-in
   class from registers when the selected class has nothing to present, grant withdrawal on
-  pause, a deficit bounded by construction and stated service and byte share bounds.
+  pause or destroy with the withdrawal cycle left empty, a deficit bounded by construction
+  and stated service and byte share bounds.
 - Notification point with the N window, pending mark, stamping at acceptance, a scrub with
-  its own read port that CE traffic cannot hold off, CNP queue and global rate cap.
+  its own read port that CE traffic cannot hold off, CNP queue and global rate cap. The
+  presented request counts toward the queue depth, and its class and a destroy of its QP
+  follow its first cycle at the port.
 - Registers: shadow and active parameter sets with an atomic commit, commands for create,
   destroy, context read and write, timebase load and statistics snapshot, interrupt with
   enables and sticky errors. 64-bit statistics with a one-cycle snapshot.
@@ -138,6 +147,13 @@ target named. The targets are the requirements' figures.
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
 | window rate error after a class is paused for 1 ms and released | worst 0.24% | 0.5% | `make test`: `top_tx_pause_release` |
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
+| window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots | 0.019% (was 56.6% low) | 0.5% | `make test`: `top_tx_fast_slow_spread` |
+| grants per QP in 3,000 cycles, 5, 8 and 16 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
+| the same with 32 and 64 QPs | 71 to 117 and 43 to 58 grants per QP (fail, known issues) | QPs take turns | `make test`: `top_tx_turns_unlimited_32`, `top_tx_turns_static_64` |
+| held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
+| grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
+| grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
+| create after `INIT_DONE` with a grant and a report accepted in every cycle | done 24 to 29 cycles after its CMD write (over 19,995 before) | no wait beyond section Commands | `make test`: `top_tx_create_under_traffic`, unit test `pacer_sweep_load` |
 | window rate error, 162 and 4,194-byte packets alternating at 200 Gb/s with late head reports | 0.020% | 0.5% | `make test`: `top_tx_adj_mix` |
 | window rate error, QPs at 40 to 80 Gb/s alternating 162 and 4,194-byte packets, alone or sharing a class with seven 1 Gb/s QPs, positive corrections | worst 0.105% | 0.5% | `make test`: `top_tx_adj_positive` |
 | window rate error, 120 QPs of one class at 1 to 10 Gb/s, heads reported at 4,194 bytes and 162-byte packets sent, corrections at once | worst 0.106% (was 96.1%) | 0.5% | `make test`: `top_tx_adj_slow_class` |
@@ -159,6 +175,10 @@ target named. The targets are the requirements' figures.
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
 | CNP at rx to the new rate at the pacer | 20 cycles, and 19 in a loaded class | 32 cycles | `make test`: `top_tx_cnp_effect`, `top_tx_cnp_effect_loaded` |
+| the same under one CNP per QP per 50 us over 8,191 QPs, a completion every cycle and 55 us timers, 300 trials each | new spacing from at most 30 and 31 cycles, old spacing up to 19 and 20 cycles (the probe resolves about 7.5 cycles) | 32 cycles | `make test`: `top_tx_cnp_effect_busy`, `_busy_random` |
+| CNP requests that can wait behind the packet builder, a pause of the CNP class or the rate cap, 72 marks | 64 in each case, 8 dropped and counted (65 before behind the builder or a pause) | `np_queue_depth`, 64 | `make test`: `top_tx_np_depth_builder`, `_pause`, `_cap` |
+| a destroyed QP's request not yet shown at the port, and the CNP class of a request first shown after a commit of `CNP_CLASS` | dropped, and the new class, in every round | as specified (section Notification point) | `make test`: `top_tx_np_destroy_queued`, `top_tx_np_class_change` |
+| timers of a QP whose class leaves DCQCN mode or RP for 6 or 30 us and returns | 100 decays and 30 timer increases in 400 us after the return, longest gap 1,332 cycles against 2,997 (none before) | within K or T plus the timer lateness bound | `make test`: `top_rp_timer_return_mode`, `_rp_en`, `_mode_long`, `_mode_slow_away` |
 | CE-marked packet to CNP request | 7 cycles | 64 cycles | `make test`: `top_tx_np_latency` |
 | CNP requests for one QP closer than N | none in 1,595 | none | `make test`: `top_tx_np_window` |
 | CNP requests closer than N or missing, CE marks in every cycle across a whole last-CNP time wrap (proof size, fast timebase) | none in 41,367 | none | `make test`: `top_tx_np_scrub` |
@@ -202,41 +222,48 @@ Layout (`make pnr`, `doc/layout.rst`) lays every unit out alone at 512 QPs (`VG_
 with every bank, sub-list and pipeline of the full size, from one `pnr/config.mk` and the SDC
 of synthesis, because the whole top is far past what the flow places and routes in a release
 run (the first attempt, on the whole top, did not close). The ports are timed against a
-clock that carries the insertion delay of the flops beyond them (50 to 100 ps).
+clock that carries the insertion delay of the flops beyond them (50 to 100 ps). Every net
+between units has a budget, an arrival time at the receiver that the sender meets 100 ps
+earlier, so that the two units' shares and the top's wire add up to the 3.0 ns period, and a
+unit's reset is timed for recovery and removal at both corners (`doc/layout.rst`, Budgets
+between units). The full top at the layout size is synthesized and timed whole, before layout.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| units laid out and closed: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 10 of the 11 units, all but the pacer | every unit | `make pnr` |
-| least slack over the closed units | WC setup +12.2 ps (`vg_twheel`), WC hold +23.2 ps (`vg_twheel`), BC hold +1.8 ps (`vg_evpipe`) | 0 ps | `make pnr` |
-| `vg_np` layout | closed: WC setup +446.5 ps, WC hold +36.8 ps, BC hold +7.7 ps, 47,400 nets routed, no DRC violation, routed netlist proved equal without the unknown allowance | closed | `make pnr-unit-vg_np` |
+| units laid out and closed on the RTL of this release under the budgets between units: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, routed netlist proved equal to the RTL | 8 of the 11 units (`vg_csr`, `vg_ctx`, `vg_evpipe`, `vg_np`, `vg_recip`, `vg_stats`, `vg_txacct`, `vg_txarb`); `vg_rpalu` misses BC hold by 11.4 ps after two attempts; `vg_twheel` and `vg_pacer` were not laid out under these constraints | every unit | `make pnr-unit-<unit>` |
+| least slack over those 8 units | WC setup +4.6 ps (`vg_evpipe`), WC hold +37.7 ps (`vg_ctx`), BC hold +1.1 ps (`vg_evpipe`), removal +22.5 ps (`vg_recip`, BC), recovery +900.1 ps (`vg_stats`, WC) | 0 ps | `make pnr-unit-<unit>` |
+| `vg_txarb` layout, the arbiter with the fill-in class and the empty withdrawal cycle | closed: WC setup +29.7 ps, WC hold +60.1 ps, BC hold +5.5 ps, 8,415 nets routed, no DRC violation, routed netlist proved equal | closed | `make pnr-unit-vg_txarb` |
+| full top at the layout size, synthesized under the budgets (RTL before this release's pacer changes, commit f3e733d) | 716,517 cells, setup -44.2 ps before layout, on paths from `u_csr` into the wheel's timebase and from `u_txarb` through the grant into the pacer | 0 ps | `make pnr-top` |
 | `vg_pacer` layout | not closed. Best run: every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance (RTL before the wait buffer and the narrow head loop, `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`). Latest run, on the RTL with the destroy rework and before the charge register: 674,244 nets routed, no DRC violation, WC setup -23.8 ps, WC hold -83.8 ps, BC hold -97.2 ps, worst from `now_ns_i` through a class head to `head_valid_o`, routed netlist proved equal under the allowance | closed | `make pnr-unit-vg_pacer` |
-| top at the layout size, synthesized | 521,711 cells, 104,977 registers, 156 macros | reported | `make pnr-top` |
-| `top_cnp_port` on the synthesized top | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
-| synthesized top from unknown state through reset | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
+| `top_cnp_port` on the synthesized top (commit f3e733d) | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
+| synthesized top from unknown state through reset (commit f3e733d) | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
 
 ## Known issues
 
 Every test in `make test` passes in the team's simulator, except those marked as known issues
 in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn`,
 `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`,
-`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_window_sweep_lengths`,
-`top_tx_adj_positive_lengths` and `top_tx_destroy_corr_storm_lengths`. The list below holds
-the targets not yet met, the checks not yet run and the weaknesses we know of.
+`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_turns_unlimited_32`,
+`top_tx_turns_static_64` and `top_tx_destroy_corr_storm_busy`, which passed before this
+release. The list below holds the targets not yet met, the checks not yet run and the
+weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner on the RTL of this release puts the pacer at -115.3 ps at 50 endpoints, from the class heads' release turn into the wait buffer's arrival allowance (`u_head.rel_turn` to `u_wait.arrival_allowance`), with every other unit positive (np +91.5 ps least, arbiter +425.6 ps) and an estimate after layout of +35.8 ps (`make synth SYNTH_TOPS=vg_top`: 828,771 cells, 130,878 registers, 1,002 macros). It was -120.2 ps before this release's changes. The pacer alone gives -140.9 ps at 10 endpoints, from a head's negative-correction flag into the head register (`make synth SYNTH_TOPS=vg_pacer`), and the heads from registers before the merge with the other pacer changes gave -47.8 ps. Runs of one RTL spread by about 100 ps. These paths have not been restructured |
-| layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. The other ten units close with the platform's abstract |
-| heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers |
+| setup timing | synthesis of the full top at the slow corner on the RTL of this release puts the pacer at -115.3 ps at 50 endpoints, from the class heads' release turn into the wait buffer's arrival allowance (`u_head.rel_turn` to `u_wait.arrival_allowance`), with every other unit positive (np +91.5 ps least, arbiter +425.6 ps) and an estimate after layout of +35.8 ps (`make synth SYNTH_TOPS=vg_top`: 828,771 cells, 130,878 registers, 1,002 macros). It was -120.2 ps before this release's changes. The pacer alone gives -140.9 ps at 10 endpoints, from a head's negative-correction flag into the head register (`make synth SYNTH_TOPS=vg_pacer`), and the heads from registers before the merge with the other pacer changes gave -47.8 ps. Runs of one RTL spread by about 100 ps. These paths have not been restructured. The full top was not synthesized again on the final RTL of this release. On the RTL with the arbiter's and notification point's changes and before the pacer's, it gave -250.2 ps at 724 endpoints, almost all in the pacer and the wheel on paths those changes do not touch. Under the budgets between units the pacer alone gives -37.0 ps at `head_valid_o` (-148.1 ps estimated after layout) and the wheel +14.5 ps, and the top at the layout size -44.2 ps (`make pnr-top`) |
+| layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. Neither the pacer nor the wheel was laid out under the budgets between units and the timed unit reset. Of the other nine units eight close under them, and `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The pacer uses a copy of the register-file abstract, not the platform's abstract as shipped |
+| heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers, and one from the heads through the arbiter's grant valid (`offer_i`) back into each head's held flag and length update, beside the take. The budgets between units give the grant loop 920 ps to the arbiter and 1,720 ps back |
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
-| alternating lengths, lone QP | a QP that its class head keeps after a take is not held by a register of the head while a report is owed (that part of the pacer closure is not built), so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.88% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`, known issues) |
+| alternating lengths, lone QP | a QP that its class head keeps after a take is not held by a register of the head while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.88% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`, known issues). A hold of a kept QP whose length changed until the report of its take, up to the wait's deadline, gave 0.115%, 0.665%, 0.331% and 1.79% on these four loads (the best figures so far) but is not in this release: at 50 Gb/s the deadline ends a few cycles before the report, at 400 Gb/s most grants are taken while reports are owed, and with it no grant of `top_tx_adj_mix` needs a correction, so that test's check that its corrections were exercised fails |
+| window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed; the worst figures measured are those of the alternating-lengths tests above (2.72%) |
+| turns in a large class | QPs of one class take turns while the class has at most 16 eligible QPs, which the 16-entry ring of each class head holds. With 32 and 64 QPs always eligible the shares spread to 71 to 117 and 43 to 58 grants per QP in 3,000 cycles, because a ring entry is loaded whenever the prefetch queue runs empty and QPs on their way back through the schedule pipeline are not counted ahead of it (`top_tx_turns_unlimited_32`, `top_tx_turns_static_64`, known issues). A count of those QPs made the pacer's random unit test take a QP 711 ns before its departure after a correction and a rate change in consecutive cycles, a cause not yet traced, so it was taken out. The 16-entry ring (about 24,000 flops more than the 4 entries before) has not been through synthesis |
+| slow QPs beside busy classes | a class head now stays valid while the arbiter shows it, so a class keeps its turn for about 20 grants where it lost it after about 10. With two 80 Gb/s QPs and two 1 Gb/s QPs with 4,194-byte packets in each of eight classes, a second slow QP due with the first in its class waits one to two rounds of the port, past the 256 ns allowance, and 2 of the 16 slow QPs have windows 0.63% and 1.12% off (`top_tx_destroy_corr_storm_busy`, known issue; it passed before this release) |
 | reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000 |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit. With a lone 1 Gb/s QP in the heaviest class and pauses, 71 of 399,603 cycles had no grant while an unpaused class was backlogged, 31 of them within 8 cycles of a pause of the last granted class, longest run 23 cycles (`top_tx_arb_lone_slow`, known issue). The arbiter's `take_tc_o` now depends on `head_valid_i`, as `take_o` did |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
-| new head length | the interface specification states that a new length applies to grants presented from six cycles after its report is accepted. A check of every grant against it finds grants with an older length after runs of reports of one QP back to back or behind queued entries: 718 of 101,617 grants in `top_tx_window_sweep` (6 to 21 cycles after the report), 2 of 10,795 in `top_tx_adj_positive`, 17,086 of 87,258 in `top_tx_destroy_corr_storm` (6 to 50 cycles) and 10,246 of 146,028 in its busy variant, and 386 to 484 of about 500,000 in each soak seed, some of them up to 18,407 cycles after a report, which the check may count falsely for reports dropped before a create. The calendar proof reaches the same case at depth 24: a report queued behind a create is applied a cycle late. Those tests count the figure and run their other checks, and `top_tx_window_sweep_lengths`, `top_tx_adj_positive_lengths` and `top_tx_destroy_corr_storm_lengths` check it (known issues). The cause in the report path is not traced |
 | CI time | every check of `.ci/run` now runs beside the test suite in as many job slots as the machine has cores, and the event-pipeline datapath proof passes on the bounded engine of ABC in 42 s where the SMT engine took 1,359 s. A run took 45 min 37 s with its coverage model of the top failing to build, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs (about 12 min of process time each) set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
@@ -244,6 +271,8 @@ the targets not yet met, the checks not yet run and the weaknesses we know of.
 | pacer place table | the destroy's table of where each QP is (none, calendar, eligible list, stale) is a flop array of 2 bits per QP, 16,384 bits at full size, written by up to four moves a cycle late and by the destroy sequencer. It was part of the synthesis runs of this release, whose worst paths lie elsewhere, but its reads by three unregistered QPNs were not looked at on their own |
 | correction latency | the checker holds every grant to the departure that the corrections reported 54 cycles before it give (Backlog reports). That is a lower bound only, so it finds a correction applied too late only when the grant comes early, and the cycles in which the schedule pipeline issues nothing, which the bound leaves out, cannot be seen at the ports |
 | equivalence allowance | only `vg_pacer` is named in `pnr/equiv_allow.txt`, for the return FIFO and the fine level's divert FIFOs, which are read past their end. The unused select arms of the coarse level, the fine claim pointer and the list unlink are fixed in the RTL. Every other unit's reference holds no unknown, and its routed netlist is proved with unknowns of the reference matching nothing (`doc/layout.rst`) |
-| hold margins | the closed units meet hold at BC with +1.8 to +11.5 ps, and the wheel meets WC setup by only 12.2 ps, so a small change can turn them negative |
-| formal | the calendar proof (pacer and arbiter at the proof size, all tables cleared at power-up) reaches a paced grant in step 21 (`calendar_reach_take`) and passes its rules at depth 21 (`calendar_rules`), which checks the first heads but no grant. At depth 24 (`calendar_grants`, listed as a known issue of the proofs) it fails the new-length rule in step 21 on a report queued behind a create (see new head length). The proofs no longer cover tables that power up with leftover contents. The induction runs of the event pipeline, notification point and wheel stay undecided |
+| hold margins | the closed units meet hold at BC with +1.1 to +12.6 ps, and the event pipeline meets WC setup by only 4.6 ps, so a small change can turn them negative. The budgets between units were set by hand from each unit's measured paths, in a table keyed by port name, and each boundary costs 250 ps of uncertainty, skew and wire, so a loop through three units pays it three times |
+| timers in idle classes | a QP in a class that stays out of DCQCN mode, or with RP disabled, keeps a timer event every K until it is destroyed, which at the reset defaults is 89% of the event pipeline's capacity (88% before) and a steady stream of trace records that change nothing |
+| CNP latency under load | the tests read the CNP's effect from the grant spacing of a probe QP, which resolves about 7.5 cycles, so a latency just over 32 cycles would be caught only in some trials, and with every QP backlogged the probe cannot measure it at all |
+| formal | the calendar proof (pacer and arbiter at the proof size, all tables cleared at power-up) reaches a paced grant in step 21 (`calendar_reach_take`) and passes its rules at depth 21 (`calendar_rules`), which checks the first heads but no grant. At depth 24 (`calendar_grants`, listed as a known issue of the proofs) it failed the new-length rule in step 21 on a report queued behind a create, and with the class heads' holds of late reports it is undecided after 3,000 s in step 21. The proofs no longer cover tables that power up with leftover contents. The induction runs of the event pipeline, notification point and wheel stay undecided |
 | mutants | two rows are waived: M25 (a RAM select that is equivalent by construction) and M27 (a pending correction in an empty head, argued unobservable; an induction equivalence check gave no answer). The argument for M27 was written before the narrow head loop gave `add_pending` the further job of a deferred charge and has not been made again. M04, M08, M18 and M32 left the table with their lines (M32 with the class head's later-ahead flag, which the heads from registers fold into their report hold), and M33 and M34 were drawn in their places |
