@@ -12,7 +12,9 @@ wait buffer, narrow head loop and grant-gap rule added rows 20 to 24, of which r
 open. The change that lets a grant overtake a small correction added row 25, and a reading of
 that change and of the destroy rework added rows 26 to 29. A reading of the pacer's closure
 plan (a fill-in grant in the arbiter, a report contract with a wait for every owed report,
-heads presented from registers and a destroy that stops no mover) added rows 30 to 34. Each row below is a fault that the
+heads presented from registers and a destroy that stops no mover) added rows 30 to 34. Rows 35
+to 41 are faults found at the ports of the built design, with the repairs that followed; those
+repairs were not read as a plan before they were built. Each row below is a fault that the
 plan had, with the case that shows it, how bad it is, what the design does about it, and the
 test or run that covers it. The tests named in the last column are in ``make test``.
 
@@ -381,3 +383,69 @@ test or run that covers it. The tests named in the last column are in ``make tes
        waiting QP extends it until the report has left the input queue. Reports that activate
        nothing still queue behind activations of other QPs.
      - ``top_tx_alt_class_burst``
+   * - 35
+     - Classes 1 and 3 each hold a backlogged QP and ``gnt_ready_i`` is low, so QP 1's grant
+       waits. Class 1 is paused, or QP 1 destroyed, and in the withdrawal cycle the fill-in
+       presents QP 3 with ``gnt_valid_o`` still high. A transport that took the payload when
+       valid rose sends a packet against the wrong QP.
+     - high
+     - No fill-in is offered in a cycle in which a grant that waited is withdrawn, so the
+       withdrawal cycle stays empty. The arbiter's held-grant assertion requires the payload
+       to stay or the valid to fall.
+     - ``top_tx_grant_withdraw``, ``top_tx_grant_withdraw_random``, proof ``txarb_prove``
+   * - 36
+     - Four QPs are granted and reported in every cycle from before ``INIT_DONE``. The
+       pacer's reset sweep stepped aside for every table write of the report path and the
+       schedule pipeline, so it never passed QP 104, and a create of QPN 8190 waited for as
+       long as the traffic ran.
+     - high
+     - The sweep clears only a created flag per QP in each pipeline, which creates and
+       destroys alone write. It ends within ``num_qp`` cycles plus two per create or destroy.
+     - ``top_tx_create_under_traffic``, ``pacer_sweep_load``
+   * - 37
+     - With eight QPs always eligible in one class, the four in the class head's ring overtook
+       the others at every turn, because QPs on their way back through the schedule pipeline
+       were not counted ahead of a ring entry (607 against 142 grants).
+     - high
+     - Partly built. The ring holds 16 entries per class, and a ring entry whose slot has
+       passed counts as waiting in the keep decision. With more than 16 eligible QPs the
+       shares still spread.
+     - ``top_tx_turns_*``. Known issues: ``top_tx_turns_unlimited_32``,
+       ``top_tx_turns_static_64``
+   * - 38
+     - A 300 Gb/s QP shares a DCQCN class with 81 QPs at 1 Gb/s backlogged one every 5
+       cycles. When the fast QP came back while its own report was in the head's length
+       stages, the next take swapped in a gap worked out from a slow QP's interval, and the
+       fast QP went round the schedule pipeline at most takes (131.7 Gb/s).
+     - high
+     - The head switches its gap only when the pending length differs.
+     - ``top_tx_fast_slow_spread`` (0.019%)
+   * - 39
+     - A class of 4 us timers is committed to static mode and back within 6 us. Timer events
+       of the inactive class disarmed both timers, so alpha never decayed and Rc never rose
+       by timer again until the next CNP.
+     - high
+     - Timers of a QP in a class out of DCQCN mode or with RP disabled move their passed
+       deadlines on and change nothing else, so they act within one interval plus the
+       timer lateness bound of the return (section Create, destroy and class modes).
+     - ``top_rp_timer_return_mode``, ``_rp_en``, ``_mode_long``, ``_mode_slow_away``
+   * - 40
+     - A static QP's head is shown to the arbiter while its class is unlimited and paused,
+       and latched as presented. After the class returns to static mode and is released,
+       the QP is granted 13 to 28 us before its departure. The same latch kept old lengths
+       in heads shown while another class was granted.
+     - high
+     - A head is held only while the arbiter shows its grant at the port (``offer_i``), and
+       a head is held back while a report of its QP with another length has waited five
+       cycles or more in the report path.
+     - ``top_tx_paced_mode_pause``, ``_proof``, ``_random``, ``top_tx_head_lengths_random``,
+       ``_2``, the length check of every TX test
+   * - 41
+     - The notification point loaded its head request into the presented register while the
+       arbiter could not show it. That register was not counted in the queue depth (65
+       requests waited), its class was latched at the load, and a destroy did not drop it.
+     - medium
+     - The presented register counts toward ``np_queue_depth``, and its class and a destroy
+       follow its first cycle at the port (``cnp_shown_i``).
+     - ``top_tx_np_depth_builder``, ``_pause``, ``_cap``, ``top_tx_np_destroy_queued``,
+       ``top_tx_np_class_change``, ``np_proof_port``
