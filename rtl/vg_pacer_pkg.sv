@@ -104,6 +104,7 @@ package vg_pacer_pkg;
     logic activate;
     logic adjust;
     logic signed [ADJ_W-1:0] adj;
+    vg_ivl_t ivl;
   } vg_pc_rep_t;
 
   // Prefetch, ring and head entries

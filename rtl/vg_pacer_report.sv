@@ -23,6 +23,11 @@ module vg_pacer_report
     input  logic [QI-1:0] sweep_qpn_i,
     output logic          table_wr_o,
 
+    // Per-byte intervals of the QPs
+    input logic             ivl_wr_en_i,
+    input logic    [QI-1:0] ivl_wr_qpn_i,
+    input vg_ivl_t          ivl_wr_data_i,
+
     // Reports
     input  logic     bl_valid_i,
     output logic     bl_ready_o,
@@ -96,7 +101,23 @@ module vg_pacer_report
     logic [LEN_W-1:0] len;
     logic signed [ADJ_W-1:0] adj;
     logic [AGE_W-1:0] age;
+    vg_ivl_t ivl;
   } op_t;
+
+  // A report's interval is read in the cycle it is accepted and arrives when the report is
+  // two cycles old, wherever it is by then
+  localparam logic [AGE_W-1:0] IVL_AGE = AGE_W'(2);
+
+  vg_ivl_t rd_ivl;
+
+  function automatic op_t with_ivl(input op_t op, input vg_ivl_t ivl);
+    op_t result;
+    result = op;
+    if (!op.ctl && op.age == IVL_AGE) begin
+      result.ivl = ivl;
+    end
+    return result;
+  endfunction
 
   localparam int unsigned REP_DEPTH = 8;
   localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1);
@@ -199,6 +220,7 @@ module vg_pacer_report
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < IN_DEPTH; entry++) begin
       in_mem[entry].age <= older(in_mem[entry].age);
+      in_mem[entry].ivl <= with_ivl(in_mem[entry], rd_ivl).ivl;
     end
     if (push_ctl) begin
       in_mem[in_wr] <= ctl_op;
@@ -242,6 +264,24 @@ module vg_pacer_report
       .wr_data_i(hlen_wr_data_o)
   );
 
+  // Interval of each report's QP, carried with its correction
+  // The table is read at acceptance and not at issue, because a correction must be charged
+  // at an interval the QP had before its report came in, as the reference departure charges
+  // it. A rate rise written while the report waits in the queue would shorten the charge.
+  vg_ram_1r1w #(
+      .DEPTH    (CFG.num_qp),
+      .WIDTH    ($bits(vg_ivl_t)),
+      .RAM_MACRO(CFG.ram_macro != 0)
+  ) u_ivl (
+      .clk_i    (clk_i),
+      .rd_en_i  (take_report),
+      .rd_addr_i(bl_i.qpn[QI-1:0]),
+      .rd_data_o(rd_ivl),
+      .wr_en_i  (ivl_wr_en_i),
+      .wr_addr_i(ivl_wr_qpn_i),
+      .wr_data_i(ivl_wr_data_i)
+  );
+
   // Created flags. They are kept apart from the head lengths so that the reset sweep only
   // meets creates and destroys on this write port, never a report.
   logic rd_created;
@@ -271,9 +311,9 @@ module vg_pacer_report
       w1_valid <= 1'b0;
       w2_valid <= 1'b0;
     end else begin
-      op_s1 <= op_s0;
+      op_s1 <= with_ivl(op_s0, rd_ivl);
       op_s1.age <= older(op_s0.age);
-      op_s2 <= op_s1;
+      op_s2 <= with_ivl(op_s1, rd_ivl);
       op_s2.age <= older(op_s1.age);
       w1_valid <= wr_en;
       w2_valid <= w1_valid;
@@ -334,6 +374,7 @@ module vg_pacer_report
     rep_data.activate = (cur.len == '0) && (op_s2.len != '0);
     rep_data.adjust = (op_s2.adj != '0) && !fold_hit_i;
     rep_data.adj = op_s2.adj;
+    rep_data.ivl = with_ivl(op_s2, rd_ivl).ivl;
   end
 
   assign rep_push = good_report && (rep_data.activate || rep_data.adjust);
@@ -526,6 +567,57 @@ module vg_pacer_report
   endproperty
   assert property (p_bl_stable)
   else $error("vg_pacer_report: report changed before it was accepted");
+
+  property p_ivl_arrived;
+    @(posedge clk_i) disable iff (!rst_ni) op_s2.valid && !op_s2.ctl |-> op_s2.age >= IVL_AGE;
+  endproperty
+  assert property (p_ivl_arrived)
+  else $error("vg_pacer_report: report left before its interval was read");
+
+`ifndef FORMAL
+  // Interval each report must carry, from a copy of the table taken at its acceptance
+  vg_ivl_t ivl_copy[CFG.num_qp];
+  logic ivl_known[CFG.num_qp];
+  logic expect_known_in[$];
+  logic expect_known_out[$];
+  vg_ivl_t expect_in[$];
+  vg_ivl_t expect_out[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_in.delete();
+      expect_out.delete();
+      expect_known_in.delete();
+      expect_known_out.delete();
+      for (int qpn = 0; qpn < CFG.num_qp; qpn++) ivl_known[qpn] <= 1'b0;
+    end else begin
+      if (take_report) begin
+        expect_in.push_back(ivl_copy[bl_i.qpn[QI-1:0]]);
+        expect_known_in.push_back(ivl_known[bl_i.qpn[QI-1:0]]);
+      end
+      if (issue_report && expect_in.size() != 0) begin
+        if (op_s0.valid) begin
+          expect_out.push_back(expect_in[0]);
+          expect_known_out.push_back(expect_known_in[0]);
+        end
+        void'(expect_in.pop_front());
+        void'(expect_known_in.pop_front());
+      end
+      if (op_s2.valid && !op_s2.ctl && expect_out.size() != 0) begin
+        if (expect_known_out[0] && rep_push && rep_data.adjust) begin
+          assert (rep_data.ivl == expect_out[0])
+          else $error("vg_pacer_report: QP %0d corrected at a later interval", op_s2.qpn);
+        end
+        void'(expect_out.pop_front());
+        void'(expect_known_out.pop_front());
+      end
+      if (ivl_wr_en_i) begin
+        ivl_copy[ivl_wr_qpn_i]  <= ivl_wr_data_i;
+        ivl_known[ivl_wr_qpn_i] <= 1'b1;
+      end
+    end
+  end
+`endif
 `endif
 
 endmodule

@@ -25,12 +25,9 @@ module vg_pacer_sched
     output logic          table_wr_o,
 
     // Table copies written by other owners
-    input logic                 ivl_wr_en_i,
-    input logic    [    QI-1:0] ivl_wr_qpn_i,
-    input vg_ivl_t              ivl_wr_data_i,
-    input logic                 hlen_wr_en_i,
-    input logic    [    QI-1:0] hlen_wr_qpn_i,
-    input logic    [HLEN_W-1:0] hlen_wr_data_i,
+    input logic              hlen_wr_en_i,
+    input logic [    QI-1:0] hlen_wr_qpn_i,
+    input logic [HLEN_W-1:0] hlen_wr_data_i,
 
     // Create and destroy, always accepted
     input logic             ctl_valid_i,
@@ -108,6 +105,7 @@ module vg_pacer_sched
     logic activate;
     logic adjust;
     logic signed [ADJ_W-1:0] adj;
+    vg_ivl_t ivl;
   } op_t;
 
   typedef struct packed {
@@ -189,6 +187,7 @@ module vg_pacer_sched
         op_s0.activate = rep_i.activate;
         op_s0.adjust = rep_i.adjust;
         op_s0.adj = rep_i.adj;
+        op_s0.ivl = rep_i.ivl;
       end else if (ret_valid_i) begin
         ret_ready_o = 1'b1;
         op_s0.valid = 1'b1;
@@ -218,7 +217,6 @@ module vg_pacer_sched
 
   // Tables
   sched_t rd_sched;
-  vg_ivl_t rd_ivl;
   hlen_t rd_hlen;
   logic wr_en;
   logic [QI-1:0] wr_qpn;
@@ -263,20 +261,6 @@ module vg_pacer_sched
 
   vg_ram_1r1w #(
       .DEPTH    (CFG.num_qp),
-      .WIDTH    ($bits(vg_ivl_t)),
-      .RAM_MACRO(CFG.ram_macro != 0)
-  ) u_ivl (
-      .clk_i    (clk_i),
-      .rd_en_i  (op_s0.valid),
-      .rd_addr_i(op_s0.qpn[QI-1:0]),
-      .rd_data_o(rd_ivl),
-      .wr_en_i  (ivl_wr_en_i),
-      .wr_addr_i(ivl_wr_qpn_i),
-      .wr_data_i(ivl_wr_data_i)
-  );
-
-  vg_ram_1r1w #(
-      .DEPTH    (CFG.num_qp),
       .WIDTH    (HLEN_W),
       .RAM_MACRO(CFG.ram_macro != 0)
   ) u_hlen (
@@ -317,9 +301,9 @@ module vg_pacer_sched
     wb_data <= {wb_data[2:1], wr_data};
   end
 
-  // Correction amount, with the class taken from the freshest copy of the entry. The sign is
-  // split off a stage ahead and applied in the adds of stage 3, because the multiply stage
-  // has no time left for a negation.
+  // Correction amount, at the interval that came with the report and with the class taken
+  // from the freshest copy of the entry. The sign is split off a stage ahead and applied in
+  // the adds of stage 3, because the multiply stage has no time left for a negation.
   logic [ADJ_W-1:0] s2_magnitude;
   logic s2_negative;
   logic [TC_W-1:0] s2_cls;
@@ -337,7 +321,7 @@ module vg_pacer_sched
         s2_cls = wb_data[age].cls;
       end
     end
-    s2_ivl = mode_ivl(prm_i[s2_cls].mode, rd_ivl, class_ivl_i[s2_cls]);
+    s2_ivl = mode_ivl(prm_i[s2_cls].mode, op_s2.ivl, class_ivl_i[s2_cls]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -486,7 +470,9 @@ module vg_pacer_sched
 
   logic unused_bits;
 
-  assign unused_bits = ^{op_s3.adj[ADJ_W-2:0], op_s3.activate && op_s3.adjust, s3_hlen.created, s3_hlen.cls};
+  assign unused_bits = ^{
+    op_s3.adj[ADJ_W-2:0], op_s3.activate && op_s3.adjust, op_s3.ivl, s3_hlen.created, s3_hlen.cls
+  };
 
   assign idle_o = !op_s1.valid && !op_s2.valid && !op_s3.valid && !ins_valid_o;
 

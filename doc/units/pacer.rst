@@ -25,10 +25,10 @@ Structure
        not reached, ``now - allowance`` per class, static intervals, routing of ``ivl_i``
        (rate, create, destroy, static)
    * - ``vg_pacer_report``
-     - input queue of reports, creates and destroys, head-length read-modify-write, drops,
-       corrections offered to the return path, activations and the remaining corrections
-       toward the schedule pipeline, length updates toward queued entries, the list of
-       positive corrections not yet applied
+     - input queue of reports, creates and destroys, head-length read-modify-write, the
+       interval copy read at acceptance, drops, corrections offered to the return path,
+       activations and the remaining corrections toward the schedule pipeline, length updates
+       toward queued entries, the list of positive corrections not yet applied
    * - ``vg_pacer_sched``
      - schedule pipeline, sole owner of the schedule table
    * - ``vg_pacer_fine``
@@ -212,15 +212,28 @@ Corrections through the schedule pipeline
 
 A correction reaches the schedule pipeline only when it does not meet its QP on the way back:
 the QP is queued or in its head register, its wait has ended and it has left the buffer, or
-the fold would leave the sum's range. There it is multiplied by the interval in force. For an idle QP the amount is added to *d*. For a queued QP it is added to
-a pending total in the schedule entry and to the departure copy read at the pop, and it is
-sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
+the fold would leave the sum's range. There it is multiplied by the interval that the QP had
+when its report was accepted. For an idle QP the amount is added to *d*. For a queued QP it
+is added to a pending total in the schedule entry and to the departure copy read at the pop,
+and it is sent to the pop stages and the head unit, which add it to the QP's *d* wherever the
+QP is.
 Every queued entry carries the total it has seen. When the QP comes back from its head
 register, the schedule pipeline adds the part it has not seen (pending total less seen), so
 each correction lands exactly once even when it crosses the QP on its way back. The head
 register handles a correction for its QP as described under Corrections in the head. A QP
 that leaves with a correction not yet charged carries it unseen, so the return applies it,
 and such a QP does not go to the ring.
+
+The report path reads the interval from its own copy of the interval table in the cycle it
+accepts the report, and the interval travels with the correction through the input queue and
+the activation FIFO. We do not read it in the schedule pipeline, because a correction can
+wait there for many cycles and a rate rise that arrives meanwhile would shorten it, while the
+reference departure *D* charges ``adj`` at the largest interval since the previous grant.
+For example, in one run of ``pacer_proof_random`` QP 2 of class 0 reported empty with
++4,032 bytes one cycle before a rate rise. Charged at the new, shorter interval the
+correction was worth 137 ns instead of about 1,045 ns, and the QP was granted 710.8 ns
+before its departure. A simulation check in ``vg_pacer_report`` compares the interval that each correction carries
+with a copy of the table taken at acceptance.
 
 A correction can wait behind other activations and corrections for the time the interface
 specification gives under Backlog reports, and a QP that sends short packets can be due again
