@@ -419,6 +419,15 @@ module vg_pacer
       .unlink_done_o     (elig_unlinked)
   );
 
+  // Appends to each class's eligible lists
+  logic [NUM_TC-1:0] list_append;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      list_append[cls] = due_take && !due_drop && (due_cls == TC_W'(cls));
+    end
+  end
+
   // Head registers
   logic flush;
   logic [RET_AHEAD_W-1:0] ret_ahead;
@@ -437,6 +446,7 @@ module vg_pacer
       .pf_entry_i    (pf_entry),
       .pf_free_o     (pf_free),
       .list_count_i  (list_count),
+      .list_append_i (list_append),
       .walk_lagging_i(walk_lagging),
       .head_valid_o  (head_valid_o),
       .head_o        (head_o),

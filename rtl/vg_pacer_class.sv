@@ -30,6 +30,7 @@ module vg_pacer_class
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic                        list_append_i,
     input  logic                        walk_lagging_i,
 
     // Arbiter
@@ -301,6 +302,7 @@ module vg_pacer_class
   logic release_head;
   logic keep;
   logic to_ring;
+  logic crowded;
   logic must_leave;
   logic empty_now;
   logic head_killed;
@@ -373,7 +375,8 @@ module vg_pacer_class
     end else if (take_i) begin
       if (stay_ok && keep_fits && (!candidate || (!other && gap_small))) begin
         keep = 1'b1;
-      end else if (charge_ok && gap_ok && gap_small && ring_room && !must_leave && !adj_hit &&
+      end else if (charge_ok && gap_ok && gap_small && ring_room && !crowded && !must_leave &&
+                   !adj_hit &&
                    !adj_held &&
                    !head_far && (near_schedule || !walk_lagging_i)) begin
         to_ring = 1'b1;
@@ -538,6 +541,37 @@ module vg_pacer_class
     end
   end
 
+  // QPs on their way back
+  // A QP that leaves with backlog is counted until a QP of the class is appended to its
+  // eligible lists. Activations take the count down as well, and QPs that never come back
+  // (emptied or destroyed on the way) leave it high. Neither can hold a QP back for long,
+  // because a ring entry whose slot has passed counts as waiting for the keep decision
+  // whatever it counts ahead.
+  logic [QI:0] returning;
+  logic leaves_backlogged;
+
+  assign leaves_backlogged = release_head && !empty_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returning <= '0;
+    end else if (leaves_backlogged && !list_append_i && returning != '1) begin
+      returning <= returning + (QI + 1)'(1);
+    end else if (list_append_i && !leaves_backlogged && returning != '0) begin
+      returning <= returning - (QI + 1)'(1);
+    end
+  end
+
+  // Long way back for a crowded class
+  // With this many QPs of the class waiting, a QP's turn comes only after the schedule
+  // pipeline would have brought it back, so it goes that way. In the ring it would overtake
+  // the QPs on their way back whenever the prefetch queue ran dry. A count left high only
+  // sends a QP the long way when the ring would have been quicker.
+  localparam int unsigned CROWDED_AHEAD = 20;
+
+  assign crowded = (32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o)) >=
+                   CROWDED_AHEAD;
+
   // Granted QP going to the ring
   assign ring_push = to_ring;
   assign ring_gap_valid = !len_pending || (len_next == head.len) || (mode_q == MODE_UNLIMITED);
@@ -566,6 +600,7 @@ module vg_pacer_class
       .pf_entry_i       (pf_entry_i),
       .pf_free_o        (pf_free_o),
       .list_count_i     (list_count_i),
+      .returning_i      (returning),
       .pf_valid_o       (pf_front_valid),
       .pf_dep_o         (pf_front_dep),
       .ring_valid_o     (ring_front_valid),

@@ -28,6 +28,7 @@ module vg_pacer_queue
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic         [        QI:0] returning_i,
 
     // Queue fronts
     output logic             pf_valid_o,
@@ -209,10 +210,11 @@ module vg_pacer_queue
   assign pf_pop = (load_i && !load_ring_i) || (pf_front_dead && !(load_i && !load_ring_i));
   assign ring_pop = (load_i && load_ring_i) || (ring_front_dead && !(load_i && load_ring_i));
 
-  // A ring entry waits for every QP queued ahead of it in the class
+  // A ring entry waits for every QP queued ahead of it in the class, and for the QPs of the
+  // class still on their way back through the schedule pipeline and the calendar
   logic [AHEAD_W-1:0] waiting_ahead;
 
-  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) +
+  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) + AHEAD_W'(returning_i) +
                          AHEAD_W'(pf_push_i) - AHEAD_W'(load_i && !load_ring_i);
 
   always_comb begin

@@ -567,9 +567,9 @@ of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
-ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
-the next QP is loaded in the same cycle. Two refinements keep the head from falling idle for
-a cycle:
+ring, if its gap is below 32 ns, the ring has room and fewer than 20 QPs of the class wait, or
+back to the schedule pipeline, and the next QP is loaded in the same cycle. Two refinements
+keep the head from falling idle for a cycle:
 
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
@@ -663,16 +663,30 @@ its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
 The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
-many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
-preferred over the prefetch queue only after that many prefetch loads, so it takes its turn
-and does not jump the queue. For the keep decision a ring entry whose slot has passed counts
-as waiting whatever its count says, since it is an eligible QP of the class.
+many QPs of its class were waiting ahead of it and is preferred over the prefetch queue only
+after that many prefetch loads, so it takes its turn and does not jump the queue. The count
+covers the eligible list, the prefetch queue and the QPs of the class on their way back
+(``returning``). A QP that leaves its head register with backlog adds one to ``returning``,
+and every append to the class's eligible lists takes one off. Activations take it down too,
+and a QP that empties or is destroyed on its way back leaves it one too high, so the count
+is not exact. Neither error can stop a QP for long. A ring entry is still loaded whenever the
+prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
+as waiting whatever its count says.
+
+A QP goes to the ring only while fewer than 20 QPs of its class wait by the same count. With
+more, its turn comes after the schedule pipeline would have brought it back anyway, and in
+the ring it would be loaded ahead of the QPs on their way back each time the prefetch queue
+ran dry. This is what lets 64 static QPs take turns.
 
 Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
 is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
 ring holds the others, and meanwhile the QPs in the ring get the turns. The ring therefore
-holds up to 15 QPs besides the one in the head, and 5, 8 or 16 QPs get equal shares to within
-one grant in 3,000 cycles.
+holds up to 15 QPs besides the one in the head. With 8 entries, 16 QPs get 150 to 225 grants
+each in 3,000 cycles, and with 4 entries even 5 QPs get 150 to 713. With 16 entries, 5, 8 and
+16 QPs of an unlimited or static class and 64 static QPs at 400 Gb/s get equal shares to
+within one grant in 3,000 cycles. 32 unlimited QPs still get 90 to 97 grants each, and 1,440
+of 2,969 runs of 32 grants miss a QP. These figures are the same with a threshold of 16, 20
+or 24 and without one, so the order is lost outside the ring.
 
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
