@@ -256,8 +256,8 @@ TESTS = [
     Test("top_tx_turns_unlimited_32",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=32", "+no_drain"], seed=185,
          known_issue="QPs of one class must take turns: 32 QPs of an unlimited class, always "
-         "eligible, get 90 to 97 grants each in 3,000 cycles, and 1,440 of 2,969 runs of 32 "
-         "grants miss a QP", **TB),
+         "eligible, get 84 to 158 grants each in 3,000 cycles, and every run of 32 grants "
+         "misses a QP", **TB),
     Test("top_tx_turns_static_64",
          plusargs=["+test=tx_turns", "+mode=static", "+qps=64", "+no_drain"], seed=186,
          known_issue="QPs of one class must take turns: 64 QPs of a static class at 400 Gb/s, "

@@ -563,14 +563,16 @@ module vg_pacer_class
   end
 
   // Long way back for a crowded class
-  // With this many QPs of the class waiting, a QP's turn comes only after the schedule
-  // pipeline would have brought it back, so it goes that way. In the ring it would overtake
-  // the QPs on their way back whenever the prefetch queue ran dry. A count left high only
-  // sends a QP the long way when the ring would have been quicker.
+  // With this many QPs of the class waiting, ring entries included, a QP's turn comes only
+  // after the schedule pipeline would have brought it back, so it goes that way. In the ring
+  // it would overtake the QPs on their way back whenever the prefetch queue ran dry. A count
+  // left high only sends a QP the long way when the ring would have been quicker.
   localparam int unsigned CROWDED_AHEAD = 20;
 
-  assign crowded = (32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o)) >=
-                   CROWDED_AHEAD;
+  logic [$clog2(RING_DEPTH + 1)-1:0] ring_count;
+
+  assign crowded = (32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o) +
+                    32'(ring_count)) >= CROWDED_AHEAD;
 
   // Granted QP going to the ring
   assign ring_push = to_ring;
@@ -608,6 +610,7 @@ module vg_pacer_class
       .ring_passed_o    (ring_front_passed),
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
+      .ring_count_o     (ring_count),
       .load_i           (load),
       .load_ring_i      (load_ring),
       .load_entry_o     (load_entry),

@@ -10,6 +10,7 @@ module vg_pacer_queue
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter int unsigned RING_DEPTH = 4,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
+    localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
 ) (
     input logic clk_i,
@@ -31,13 +32,14 @@ module vg_pacer_queue
     input  logic         [        QI:0] returning_i,
 
     // Queue fronts
-    output logic             pf_valid_o,
-    output logic [DEP_W-1:0] pf_dep_o,
-    output logic             ring_valid_o,
-    output logic             ring_due_o,
-    output logic             ring_passed_o,
-    output logic [DEP_W-1:0] ring_dep_o,
-    output logic             ring_room_o,
+    output logic                  pf_valid_o,
+    output logic [     DEP_W-1:0] pf_dep_o,
+    output logic                  ring_valid_o,
+    output logic                  ring_due_o,
+    output logic                  ring_passed_o,
+    output logic [     DEP_W-1:0] ring_dep_o,
+    output logic                  ring_room_o,
+    output logic [RING_CNT_W-1:0] ring_count_o,
 
     // Load into the head
     input  logic                     load_i,
@@ -72,7 +74,6 @@ module vg_pacer_queue
   localparam int unsigned PF_DEPTH = CFG.prefetch_depth;
   localparam int unsigned PF_PTR_W = (PF_DEPTH > 1) ? $clog2(PF_DEPTH) : 1;
   localparam int unsigned RING_PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
-  localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1);
   localparam int unsigned AHEAD_W = QI + 2;
 
   // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
@@ -185,6 +186,7 @@ module vg_pacer_queue
   assign ring_valid_o = (ring_count != '0) && ring_live[ring_rd];
   assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
   assign ring_room_o = (ring_count != RING_CNT_W'(RING_DEPTH));
+  assign ring_count_o = ring_count;
   assign ring_dep_o = ring_item[ring_rd].entry.dep;
 
   // Ring front due

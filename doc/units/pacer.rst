@@ -567,7 +567,8 @@ of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
-ring, if its gap is below 32 ns, the ring has room and fewer than 20 QPs of the class wait, or
+ring, if its gap is below 32 ns, the ring has room and fewer than 20 other QPs of the class
+wait, or
 back to the schedule pipeline, and the next QP is loaded in the same cycle. Two refinements
 keep the head from falling idle for a cycle:
 
@@ -673,20 +674,20 @@ is not exact. Neither error can stop a QP for long. A ring entry is still loaded
 prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
 as waiting whatever its count says.
 
-A QP goes to the ring only while fewer than 20 QPs of its class wait by the same count. With
-more, its turn comes after the schedule pipeline would have brought it back anyway, and in
-the ring it would be loaded ahead of the QPs on their way back each time the prefetch queue
-ran dry. This is what lets 64 static QPs take turns.
+A QP goes to the ring only while fewer than 20 other QPs of its class wait, counting the ring
+entries as well. With more, its turn comes after the schedule pipeline would have brought it
+back anyway, and in the ring it would be loaded ahead of the QPs on their way back each time
+the prefetch queue ran dry. Without this rule 32 unlimited QPs split into the 16 in the ring
+and the 16 on the long way, and 1,440 of 2,969 runs of 32 grants missed a QP.
 
 Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
 is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
 ring holds the others, and meanwhile the QPs in the ring get the turns. The ring therefore
-holds up to 15 QPs besides the one in the head. With 8 entries, 16 QPs get 150 to 225 grants
-each in 3,000 cycles, and with 4 entries even 5 QPs get 150 to 713. With 16 entries, 5, 8 and
-16 QPs of an unlimited or static class and 64 static QPs at 400 Gb/s get equal shares to
-within one grant in 3,000 cycles. 32 unlimited QPs still get 90 to 97 grants each, and 1,440
-of 2,969 runs of 32 grants miss a QP. These figures are the same with a threshold of 16, 20
-or 24 and without one, so the order is lost outside the ring.
+holds up to 15 QPs besides the one in the head. With 16 entries, 5, 8, 16 and 32 unlimited
+QPs, 5, 8, 16 and 64 static QPs at 400 Gb/s and 8 DCQCN QPs get equal shares to within one
+grant in 3,000 cycles, and every run of as many grants as there are QPs holds each QP once.
+A smaller ring is not enough below 20 QPs. With 8 entries, 16 unlimited QPs get 150 to 225
+grants each, and with 4 entries even 5 QPs get 150 to 713.
 
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
