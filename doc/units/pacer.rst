@@ -686,8 +686,12 @@ ring holds the others, and meanwhile the QPs in the ring get the turns. The ring
 holds up to 15 QPs besides the one in the head. With 16 entries, 5, 8, 16 and 32 unlimited
 QPs, 5, 8, 16 and 64 static QPs at 400 Gb/s and 8 DCQCN QPs get equal shares to within one
 grant in 3,000 cycles, and every run of as many grants as there are QPs holds each QP once.
-A smaller ring is not enough below 20 QPs. With 8 entries, 16 unlimited QPs get 150 to 225
-grants each, and with 4 entries even 5 QPs get 150 to 713.
+A smaller ring is not enough. With 8 entries and the threshold at 8, 2,843 of 2,985 runs of
+16 grants miss a QP, and with 4 entries even 5 QPs get 150 to 713 grants each.
+
+Near the threshold turns are still lost. 18 unlimited QPs get 150 to 169 grants each, and
+447 of 2,983 runs of 18 grants miss a QP. 24 get 122 to 134, and 2,383 of 2,977 runs of 24
+miss one, while 20 QPs take turns.
 
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
