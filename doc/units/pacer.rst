@@ -25,10 +25,10 @@ Structure
        not reached, ``now - allowance`` per class, static intervals, routing of ``ivl_i``
        (rate, create, destroy, static)
    * - ``vg_pacer_report``
-     - input queue of reports, creates and destroys, head-length read-modify-write, drops,
-       corrections offered to the return path, activations and the remaining corrections
-       toward the schedule pipeline, length updates toward queued entries, the list of
-       positive corrections not yet applied
+     - input queue of reports, creates and destroys, head-length read-modify-write, the
+       interval copy read at acceptance, drops, corrections offered to the return path,
+       activations and the remaining corrections toward the schedule pipeline, length updates
+       toward queued entries, the list of positive corrections not yet applied
    * - ``vg_pacer_sched``
      - schedule pipeline, sole owner of the schedule table
    * - ``vg_pacer_fine``
@@ -212,15 +212,28 @@ Corrections through the schedule pipeline
 
 A correction reaches the schedule pipeline only when it does not meet its QP on the way back:
 the QP is queued or in its head register, its wait has ended and it has left the buffer, or
-the fold would leave the sum's range. There it is multiplied by the interval in force. For an idle QP the amount is added to *d*. For a queued QP it is added to
-a pending total in the schedule entry and to the departure copy read at the pop, and it is
-sent to the pop stages and the head unit, which add it to the QP's *d* wherever the QP is.
+the fold would leave the sum's range. There it is multiplied by the interval that the QP had
+when its report was accepted. For an idle QP the amount is added to *d*. For a queued QP it
+is added to a pending total in the schedule entry and to the departure copy read at the pop,
+and it is sent to the pop stages and the head unit, which add it to the QP's *d* wherever the
+QP is.
 Every queued entry carries the total it has seen. When the QP comes back from its head
 register, the schedule pipeline adds the part it has not seen (pending total less seen), so
 each correction lands exactly once even when it crosses the QP on its way back. The head
 register handles a correction for its QP as described under Corrections in the head. A QP
 that leaves with a correction not yet charged carries it unseen, so the return applies it,
 and such a QP does not go to the ring.
+
+The report path reads the interval from its own copy of the interval table in the cycle it
+accepts the report, and the interval travels with the correction through the input queue and
+the activation FIFO. We do not read it in the schedule pipeline, because a correction can
+wait there for many cycles and a rate rise that arrives meanwhile would shorten it, while the
+reference departure *D* charges ``adj`` at the largest interval since the previous grant.
+For example, in one run of ``pacer_proof_random`` QP 2 of class 0 reported empty with
++4,032 bytes one cycle before a rate rise. Charged at the new, shorter interval the
+correction was worth 137 ns instead of about 1,045 ns, and the QP was granted 710.8 ns
+before its departure. A simulation check in ``vg_pacer_report`` compares the interval that each correction carries
+with a copy of the table taken at acceptance.
 
 A correction can wait behind other activations and corrections for the time the interface
 specification gives under Backlog reports, and a QP that sends short packets can be due again
@@ -554,9 +567,10 @@ of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
-ring, if its gap is below 32 ns and the ring has room, or back to the schedule pipeline, and
-the next QP is loaded in the same cycle. Two refinements keep the head from falling idle for
-a cycle:
+ring, if its gap is below 32 ns, the ring has room and fewer than 20 other QPs of the class
+wait, or
+back to the schedule pipeline, and the next QP is loaded in the same cycle. Two refinements
+keep the head from falling idle for a cycle:
 
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
@@ -650,16 +664,34 @@ its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
 The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
-many QPs of its class were waiting ahead of it (eligible list plus prefetch queue) and is
-preferred over the prefetch queue only after that many prefetch loads, so it takes its turn
-and does not jump the queue. For the keep decision a ring entry whose slot has passed counts
-as waiting whatever its count says, since it is an eligible QP of the class.
+many QPs of its class were waiting ahead of it and is preferred over the prefetch queue only
+after that many prefetch loads, so it takes its turn and does not jump the queue. The count
+covers the eligible list, the prefetch queue and the QPs of the class on their way back
+(``returning``). A QP that leaves its head register with backlog adds one to ``returning``,
+and every append to the class's eligible lists takes one off. Activations take it down too,
+and a QP that empties or is destroyed on its way back leaves it one too high, so the count
+is not exact. Neither error can stop a QP for long. A ring entry is still loaded whenever the
+prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
+as waiting whatever its count says.
+
+A QP goes to the ring only while fewer than 20 other QPs of its class wait, counting the ring
+entries as well. With more, its turn comes after the schedule pipeline would have brought it
+back anyway, and in the ring it would be loaded ahead of the QPs on their way back each time
+the prefetch queue ran dry. Without this rule 32 unlimited QPs split into the 16 in the ring
+and the 16 on the long way, and 1,440 of 2,969 runs of 32 grants missed a QP.
 
 Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
 is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
 ring holds the others, and meanwhile the QPs in the ring get the turns. The ring therefore
-holds up to 15 QPs besides the one in the head, and 5, 8 or 16 QPs get equal shares to within
-one grant in 3,000 cycles.
+holds up to 15 QPs besides the one in the head. With 16 entries, 5, 8, 16 and 32 unlimited
+QPs, 5, 8, 16 and 64 static QPs at 400 Gb/s and 8 DCQCN QPs get equal shares to within one
+grant in 3,000 cycles, and every run of as many grants as there are QPs holds each QP once.
+A smaller ring is not enough. With 8 entries and the threshold at 8, 2,843 of 2,985 runs of
+16 grants miss a QP, and with 4 entries even 5 QPs get 150 to 713 grants each.
+
+Near the threshold turns are still lost. 18 unlimited QPs get 150 to 169 grants each, and
+447 of 2,983 runs of 18 grants miss a QP. 24 get 122 to 134, and 2,383 of 2,977 runs of 24
+miss one, while 20 QPs take turns.
 
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
