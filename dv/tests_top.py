@@ -242,14 +242,20 @@ TESTS = [
          **TB),
     Test("top_tx_turns_unlimited_32",
          plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=32", "+no_drain"], seed=185,
-         known_issue="QPs of one class must take turns: 32 QPs of an unlimited class, always "
-         "eligible, get 84 to 158 grants each in 3,000 cycles, and every run of 32 grants "
-         "misses a QP", **TB),
+         **TB),
     Test("top_tx_turns_static_64",
          plusargs=["+test=tx_turns", "+mode=static", "+qps=64", "+no_drain"], seed=186,
-         known_issue="QPs of one class must take turns: 64 QPs of a static class at 400 Gb/s, "
-         "always eligible, get 45 to 64 grants each in 3,000 cycles, and every run of 64 "
-         "grants misses a QP", **TB),
+         **TB),
+    Test("top_tx_turns_unlimited_18",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=18", "+no_drain"], seed=189,
+         known_issue="QPs of one class must take turns: 18 QPs of an unlimited class, always "
+         "eligible, get 150 to 169 grants each in 3,000 cycles and 447 of 2,983 runs of 18 grants "
+         "miss a QP, near the class head's threshold of 20 waiting QPs", **TB),
+    Test("top_tx_turns_unlimited_24",
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=24", "+no_drain"], seed=190,
+         known_issue="QPs of one class must take turns: 24 QPs of an unlimited class, always "
+         "eligible, get 122 to 134 grants each in 3,000 cycles and 2,383 of 2,977 runs of 24 "
+         "grants miss a QP, near the class head's threshold of 20 waiting QPs", **TB),
     Test("top_tx_turns_dcqcn_8",
          plusargs=["+test=tx_turns", "+mode=dcqcn", "+qps=8", "+no_drain"], seed=182,
          **TB),
