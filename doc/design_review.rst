@@ -13,7 +13,7 @@ open. The change that lets a grant overtake a small correction added row 25, and
 that change and of the destroy rework added rows 26 to 29. A reading of the pacer's closure
 plan (a fill-in grant in the arbiter, a report contract with a wait for every owed report,
 heads presented from registers and a destroy that stops no mover) added rows 30 to 34. Rows 35
-to 41 are faults found at the ports of the built design, with the repairs that followed; those
+to 42 are faults found at the ports of the built design, with the repairs that followed; those
 repairs were not read as a plan before they were built. Each row below is a fault that the
 plan had, with the case that shows it, how bad it is, what the design does about it, and the
 test or run that covers it. The tests named in the last column are in ``make test``.
@@ -407,11 +407,12 @@ test or run that covers it. The tests named in the last column are in ``make tes
        the others at every turn, because QPs on their way back through the schedule pipeline
        were not counted ahead of a ring entry (607 against 142 grants).
      - high
-     - Partly built. The ring holds 16 entries per class, and a ring entry whose slot has
-       passed counts as waiting in the keep decision. With more than 16 eligible QPs the
-       shares still spread.
-     - ``top_tx_turns_*``. Known issues: ``top_tx_turns_unlimited_32``,
-       ``top_tx_turns_static_64``
+     - Partly built. A ring entry counts the QPs of its class on their way back, a QP goes
+       back through the ring only while fewer than 20 others wait, the ring holds 16 entries
+       per class, and a ring entry whose slot has passed counts as waiting in the keep
+       decision. Near the threshold of 20 the shares still spread.
+     - ``top_tx_turns_*`` (5 to 64 QPs). Known issues: ``top_tx_turns_unlimited_18``,
+       ``_24``
    * - 38
      - A 300 Gb/s QP shares a DCQCN class with 81 QPs at 1 Gb/s backlogged one every 5
        cycles. When the fast QP came back while its own report was in the head's length
@@ -449,3 +450,12 @@ test or run that covers it. The tests named in the last column are in ``make tes
        follow its first cycle at the port (``cnp_shown_i``).
      - ``top_tx_np_depth_builder``, ``_pause``, ``_cap``, ``top_tx_np_destroy_queued``,
        ``top_tx_np_class_change``, ``np_proof_port``
+   * - 42
+     - A +4,032-byte correction is reported one cycle before a rate rise of its QP. The
+       schedule pipeline read the QP's interval several cycles after the report's acceptance
+       and charged the correction at the new interval (137 ns instead of about 1,045 ns), so
+       the QP was granted 711 ns before the reference departure of section Grants.
+     - medium
+     - The interval table sits in the report path and is read in the cycle the report is
+       accepted, and the interval travels with the correction to the multiply.
+     - ``pacer_proof_random``, the ``departures`` check of the TX tests

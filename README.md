@@ -14,7 +14,7 @@ This is not release 1.0. The features of the requirements are all in the RTL, bu
 still missing: the pacer and the timing wheel have not been laid out under the budgets
 between units, the pacer's layout has never closed and the reaction datapath's misses hold
 at BC by 11.4 ps, the pacer misses 3.0 ns in synthesis, one grant per cycle is not sustained
-from a cold start with packet lengths mixed in every QP, QPs of a class with more than 16
+from a cold start with packet lengths mixed in every QP, QPs of a class with about 18 to 24
 eligible QPs do not take turns, and the window rate misses 0.5% for a lone QP with
 alternating lengths and late reports, for a class whose reports queue behind another
 class's activations, and for slow QPs with 4 KB packets beside busy classes. Each is in the
@@ -148,8 +148,8 @@ target named. The targets are the requirements' figures.
 | window rate error after a class is paused for 1 ms and released | worst 0.24% | 0.5% | `make test`: `top_tx_pause_release` |
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
 | window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots | 0.019% (was 56.6% low) | 0.5% | `make test`: `top_tx_fast_slow_spread` |
-| grants per QP in 3,000 cycles, 5, 8 and 16 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
-| the same with 32 and 64 QPs | 71 to 117 and 43 to 58 grants per QP (fail, known issues) | QPs take turns | `make test`: `top_tx_turns_unlimited_32`, `top_tx_turns_static_64` |
+| grants per QP in 3,000 cycles, 5, 8, 16, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
+| the same with 18 and 24 QPs | 150 to 169 and 122 to 134 grants per QP, 447 of 2,983 and 2,383 of 2,977 runs missing a QP (fail, known issues) | QPs take turns | `make test`: `top_tx_turns_unlimited_18`, `_24` |
 | held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
 | grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
 | grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
@@ -243,8 +243,8 @@ between units). The full top at the layout size is synthesized and timed whole, 
 Every test in `make test` passes in the team's simulator, except those marked as known issues
 in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn`,
 `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`,
-`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_turns_unlimited_32`,
-`top_tx_turns_static_64` and `top_tx_destroy_corr_storm_busy`, which passed before this
+`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_turns_unlimited_18`,
+`top_tx_turns_unlimited_24` and `top_tx_destroy_corr_storm_busy`, which passed before this
 release. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
@@ -256,7 +256,7 @@ weaknesses we know of.
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
 | alternating lengths, lone QP | a QP that its class head keeps after a take is not held by a register of the head while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.88% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`, known issues). A hold of a kept QP whose length changed until the report of its take, up to the wait's deadline, gave 0.115%, 0.665%, 0.331% and 1.79% on these four loads (the best figures so far) but is not in this release: at 50 Gb/s the deadline ends a few cycles before the report, at 400 Gb/s most grants are taken while reports are owed, and with it no grant of `top_tx_adj_mix` needs a correction, so that test's check that its corrections were exercised fails |
 | window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed; the worst figures measured are those of the alternating-lengths tests above (2.72%) |
-| turns in a large class | QPs of one class take turns while the class has at most 16 eligible QPs, which the 16-entry ring of each class head holds. With 32 and 64 QPs always eligible the shares spread to 71 to 117 and 43 to 58 grants per QP in 3,000 cycles, because a ring entry is loaded whenever the prefetch queue runs empty and QPs on their way back through the schedule pipeline are not counted ahead of it (`top_tx_turns_unlimited_32`, `top_tx_turns_static_64`, known issues). A count of those QPs made the pacer's random unit test take a QP 711 ns before its departure after a correction and a rate change in consecutive cycles, a cause not yet traced, so it was taken out. The 16-entry ring (about 24,000 flops more than the 4 entries before) has not been through synthesis |
+| turns near the ring's threshold | a class head counts the QPs of its class on their way back through the schedule pipeline ahead of a ring entry, and a QP goes back through the ring only while fewer than 20 others of its class wait. With 5, 8, 16, 32 and 64 eligible QPs every QP takes its turn, but near the threshold they do not: 18 QPs get 150 to 169 grants in 3,000 cycles and 24 QPs 122 to 134 (`top_tx_turns_unlimited_18`, `_24`, known issues); the cause is not found. The 16-entry ring (about 24,000 flops more than the 4 entries before) and the count have not been through synthesis, and a smaller ring lost turns at 5 or 16 QPs |
 | slow QPs beside busy classes | a class head now stays valid while the arbiter shows it, so a class keeps its turn for about 20 grants where it lost it after about 10. With two 80 Gb/s QPs and two 1 Gb/s QPs with 4,194-byte packets in each of eight classes, a second slow QP due with the first in its class waits one to two rounds of the port, past the 256 ns allowance, and 2 of the 16 slow QPs have windows 0.63% and 1.12% off (`top_tx_destroy_corr_storm_busy`, known issue; it passed before this release) |
 | reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000 |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit. With a lone 1 Gb/s QP in the heaviest class and pauses, 71 of 399,603 cycles had no grant while an unpaused class was backlogged, 31 of them within 8 cycles of a pause of the last granted class, longest run 23 cycles (`top_tx_arb_lone_slow`, known issue). The arbiter's `take_tc_o` now depends on `head_valid_i`, as `take_o` did |
