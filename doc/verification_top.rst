@@ -1121,29 +1121,31 @@ bring almost no byte events.
      - 5, 8 or 16 QPs of one unlimited class (QPNs 13, 80, 147 and on by 67), each always
        backlogged with 162-byte packets, the next head reported in the cycle after each
        grant, ``gnt_ready_i`` high, 3,000 cycles measured after 1,000
-     - known issues: four QPs get 712, 607 or 385 grants and the others 150, 142 or 121,
-       and 2,247 of 2,996, all 2,993 and all 2,985 runs of N grants miss a QP
+     - pass: 600, 375 and 187 or 188 grants per QP, and no run of N grants misses a QP
+       (before the count of QPs on their way back, four QPs got 712, 607 or 385 grants)
    * - ``top_tx_turns_static_5``, ``_8``, ``_16``, ``top_tx_turns_dcqcn_8``
      - the same in a static class at 400 Gb/s, and 8 QPs in a DCQCN class with RP off and
        every Rc at 400 Gb/s
-     - known issues: the same figures as unlimited
+     - pass: the same figures as unlimited
    * - ``top_tx_turns_unlimited_32``, ``top_tx_turns_static_64``
      - 32 QPs of the unlimited class and 64 of the static class
-     - known issues: 84 to 158 and 45 to 64 grants per QP, and every run of N grants misses
-       a QP
+     - pass: 93 or 94 and 46 or 47 grants per QP, and no run of N grants misses a QP
+   * - ``top_tx_turns_unlimited_18``, ``_24``
+     - 18 and 24 QPs of the unlimited class
+     - known issues: 150 to 169 and 122 to 134 grants per QP, and 447 of 2,983 and 2,383 of
+       2,977 runs of N grants miss a QP
    * - ``top_tx_fast_slow_spread``
      - one DCQCN class with K = T = 4,095 us and B = 2^26 - 1, one QP at 300 Gb/s and 81 at
        1 Gb/s, 162-byte packets, the fast QP backlogged first and then one slow QP every
        5 cycles, every 100 us window over 140,000 cycles
-     - known issue: the fast QP gets 130.2 to 130.7 Gb/s, 56.6% low, and the slow QPs are
+     - passes: the fast QP's worst window is 0.019% off 300 Gb/s and the slow QPs are
        within 0.006%
    * - ``top_tx_head_lengths_random``, ``_2``
      - proof configuration, QPs 0 to 3 each alone in classes 0 to 3 (0 and 2 static at
        40 Gb/s, 1 and 3 unlimited), random lengths of 162 to 1,598 bytes, true reports 0 to
        20 cycles after each grant, ``gnt_ready_i`` high three cycles in four, 60,000 cycles,
        with the new-length rule on every grant
-     - known issues: 7,242 of 45,015 and 7,187 of 45,017 grants carry an older report's
-       length, 51 to 64 in each static QP and 3,515 to 3,600 in each unlimited one
+     - pass: no grant of about 45,000 carries an older report's length
    * - ``top_rp_timer_return_mode``, ``top_rp_timer_return_rp_en``,
        ``top_rp_timer_return_mode_long``
      - K = T = 4 us, one QP at 12,800,000 with alpha 0.5 cut by a CNP to 9,600,000, then its
@@ -1616,41 +1618,26 @@ that saw it done, which is a few cycles late and so lenient.
    * - test
      - result on the current RTL
    * - ``top_tx_grant_withdraw``
-     - known issue: all 36 withdrawals (24 pauses, 12 destroys, 8 of them beside a backlogged
-       QP of the same class) show the other class's grant with ``gnt_valid_o`` high in the
-       cycle where the held grant should fall
+     - passes: 36 withdrawals (24 pauses, 12 destroys, 7 of them beside a backlogged QP of
+       the same class), none replaced
    * - ``top_tx_grant_withdraw_random``
-     - known issue: 170 held grants replaced with ``gnt_valid_o`` high at a pause or a
-       destroy, and 21 withdrawals that fall as they should (175 and 24 in Verilator)
+     - passes: 175 withdrawals by pause and 19 by destroy, none replaced
    * - ``top_tx_np_destroy_queued``
-     - known issue: a request of QP 0 that was never presented before the destroy is
-       presented about 25 cycles after ``CMD_BUSY`` fell and sent when it was at the head of
-       the queue (first and third rounds). Behind QP 1's request it is dropped, and a
-       request presented before the destroy is sent.
+     - passes: a request never presented before its QP's destroy is dropped, at the head of
+       the queue or behind another, and a request presented before the destroy is sent
    * - ``top_tx_np_class_change``
-     - known issue: in both rounds the first request keeps the old class, waits out the old
-       class's pause with the second request behind it (none taken in 300 cycles) and is
-       sent in the old class 3 cycles after the pause is lifted. The second goes out in the
-       new class.
+     - passes: both requests go out in the new class in both rounds
    * - ``top_tx_np_depth_builder``, ``_pause``
-     - known issue: 65 requests sent after the release and 7 dropped, so one more request
-       waits than the queue holds
+     - pass: 64 sent after the release and 8 dropped and counted
    * - ``top_tx_np_depth_cap``
      - passes: 64 sent after the release and 8 dropped and counted
    * - ``top_tx_create_under_traffic``
-     - known issue: the create of QP 8190 leaves its trace record 12 cycles after the
-       ``CMD`` write, is still busy when the traffic stops 19,995 cycles after it, and is
-       done 7,849 cycles later. The creates of QPs 4097 and 1000 under the restarted traffic
-       and of QP 8189 on the idle block are seen done 24 to 29 cycles after their write
+     - passes: every create is seen done 24 to 29 cycles after its write, under the traffic
+       and on the idle block
    * - ``top_tx_paced_mode_pause``
-     - known issue: in every round both QPs are granted in the cycle after the release, 1.45
-       to 13.15 us after their first grant and 18.6 to 30.3 us before their departure. The
-       first grants of rounds 2 to 4 keep to the bound
+     - passes: every second grant 31.75 us after the first against a packet time of 32 us,
+       inside the bound's slack
    * - ``top_tx_paced_mode_pause_random``
-     - known issue: grants shown just after their class is released come before their
-       departure, 1 of 478 (7.7 us early) in the team's simulator and 7 of 593 (2.2 to
-       7.2 us) in Verilator, whose random sequence differs
+     - passes: 575 grants held to their departure bound, least margin 29.0 ns
    * - ``top_tx_paced_mode_pause_proof``
-     - known issue: granted just after the release 7.9 to 24.4 us before the departure in the
-       rounds with 50, 200 and 600 cycles unlimited. After 2,000 cycles unlimited the grant
-       comes 65.76 us after the first, past its departure
+     - passes: every second grant 31.80 us or more after the first
