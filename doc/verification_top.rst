@@ -1635,8 +1635,8 @@ that saw it done, which is a few cycles late and so lenient.
      - passes: every create is seen done 24 to 29 cycles after its write, under the traffic
        and on the idle block
    * - ``top_tx_paced_mode_pause``
-     - passes: every second grant 31.75 us after the first against a packet time of 32 us,
-       inside the bound's slack
+     - passes: every second grant 31.75 us or more after the first, against a packet time
+       of 32 us less the 256 ns allowance
    * - ``top_tx_paced_mode_pause_random``
      - passes: 575 grants held to their departure bound, least margin 29.0 ns
    * - ``top_tx_paced_mode_pause_proof``
