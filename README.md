@@ -207,9 +207,10 @@ target named. The targets are the requirements' figures.
 | CI wall time on 8 cores | 53 min 30 s from a clean clone with an empty HOME on the RTL of this release; `make test` printed 169 passed, 0 failed, with 11 failing tests listed as known issues. The aim of half an hour is not met: the coverage run of the whole suite and the proofs set the pace | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
-table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL before
-this release's arbiter fill-in, report wait, heads from registers and destroy rework. The
-full top on the current RTL is in the known issues (setup timing).
+table and the failing paths are in `doc/synthesis.rst`. The first three rows are of RTL two
+releases old, before the arbiter's fill-in, the report wait, the heads from registers and the
+destroy rework. The full top was not synthesized on the RTL of this release; the latest
+figures are in the known issues (setup timing).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
