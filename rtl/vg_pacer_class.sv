@@ -509,11 +509,7 @@ module vg_pacer_class
   logic late_stay;
   logic late_load;
 
-  assign late_stay = len_switch ? late_differs(
-      head.qpn, len_next, late_valid_i, late_i
-  ) : late_differs(
-      head.qpn, head.len, late_valid_i, late_i
-  );
+  assign late_stay = late_differs(head.qpn, len_switch ? len_next : head.len, late_valid_i, late_i);
   assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
