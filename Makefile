@@ -119,26 +119,18 @@ pnr-synth:
 
 pnr-layout: $(PNR_ROUTED)
 
-# The register-file abstract with its supply stripes held back from the pins (see the layout
-# notes, Macro placement)
-PNR_MACRO_LEF = $(PNR_DIR)/macro/fakeregfile_128x64.lef
-
-$(PNR_MACRO_LEF): $(SYNTH_PLATFORM)/lef/fakeregfile_128x64.lef pnr/macro_abstract.py
-	@mkdir -p $(@D)
-	@$(PYTHON) pnr/macro_abstract.py $< $@
-
 # The netlist goes in as the flow's synthesis result. The -o options keep the flow from
 # rebuilding it from the sources. The flow's own make runs its stages one at a time (-j1),
 # because its stage rules are not written for parallel make.
 $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl \
-  pnr/hold_repair.tcl pnr/macro_columns.tcl pnr/reroute.tcl $(PNR_MACRO_LEF)
+  pnr/hold_repair.tcl pnr/macro_columns.tcl pnr/reroute.tcl
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp -p $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "layout $(PNR_TOP), log in $(PNR_WORK)/flow.log"
 	@cd $(PNR_WORK) && $(PNR_FLOW) -j1 DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) \
-	  DESIGN_NAME=$(PNR_TOP) PNR_MACRO_LEF=$(abspath $(PNR_MACRO_LEF)) \
+	  DESIGN_NAME=$(PNR_TOP) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH)/netlist.v) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 	  > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }

@@ -209,10 +209,6 @@ defaults are these:
        ``vg_pacer``
      - ``pnr/macro_columns.tcl``
      - see Macro placement below
-   * - ``ADDITIONAL_LEFS`` for ``vg_pacer``
-     - the macro's abstract with its M4 supply stripes 72 nm from the pins, written by
-       ``pnr/macro_abstract.py``
-     - see Supply stripes of the macro below
    * - ``CORE_UTILIZATION`` for ``vg_ctx``
      - 25%
      - room for a wide channel beside each of its 12 macros, as it has few cells
@@ -350,13 +346,13 @@ designs below were at places on that edge where the router counted more nets tha
 The pins' distance to the stripes is fixed by the abstract, so no macro place, halo or change
 to the power grid removes it.
 
-For the pacer, the Makefile writes a copy of the abstract whose stripes start 72 nm from the
-pins (``pnr/macro_abstract.py``, into ``<PNR_DIR>/macro/``), and ``pnr/config.mk`` gives it
-to the flow as ``ADDITIONAL_LEFS``. Of the 88 stripes, the 80 that pass a pin lose 48 nm at
-their pin end, and nothing else changes: the pins, the outline, the obstructions and the
-timing model are the platform's. The macro has no layout of its own (its GDS may be empty), so
-the abstract is all that the router sees of it, and a real macro would have to keep the same
-spacing. The other units still use the platform's abstract.
+Every unit, the pacer included, is laid out on the platform's libraries and macro abstracts
+exactly as shipped. A miss at the macro pins must therefore be closed in the RTL, the
+floorplan or the flow settings. For a while the pacer's flow took a copy of the abstract
+whose stripes start 72 nm from the pins, in which the 80 stripes that pass a pin lose 48 nm at
+their pin end. The script that writes it, ``pnr/macro_abstract.py``, stays in the tree but
+is no longer used, and no make target depends on it. The last commit at which the build used
+it is 171706a.
 
 We tried this on two test designs of our own, outside the repository, that put registers on
 every pin of the macros: six macros with little logic at the pacer's utilization and
@@ -1145,8 +1141,7 @@ Open items for these two units:
 - the pacer's timing after routing: 3.2 ps short of hold at BC with the 10 ps margin on the
   older RTL (the best run), and -23.8 ps setup and -97.2 ps hold on the sixth run, from the
   timebase input through a class head to ``head_valid_o``
-- whether the other units should take the abstract with the stripes held back too. They
-  route clean with the platform's, in the columns.
+- the pacer's route on the platform's abstract, which no run has closed (see Results)
 - the latency of the ports' clock against the pacer's tree of about 600 ps, which is a
   question for the constraints. If the ports' clock is given the unit's own tree latency, the
   path from ``now_frac_i`` into ``floor_dep`` loses those 500 ps of setup and must be
@@ -1158,7 +1153,7 @@ Running it
 
 ``make pnr`` redoes only the steps whose inputs changed: synthesis when the sources, build
 list, constraints or synthesis scripts change, and a unit's layout when its netlist, the
-constraints, ``pnr/config.mk``, a hook in ``pnr/`` or ``pnr/macro_abstract.py`` change. The
+constraints, ``pnr/config.mk`` or a hook in ``pnr/`` change. The
 checks and the table always run. Each step can also be run alone, for one unit with ``PNR_TOP=<unit>``:
 
 .. list-table::

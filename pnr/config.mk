@@ -80,18 +80,9 @@ ifneq ($(filter $(DESIGN_NAME),vg_pacer vg_twheel),)
 export HOLD_SLACK_MARGIN = 15
 endif
 
-# In the platform's abstract, 78 of the macro's 210 signal pins end 24 nm from one of its
-# 96 nm supply stripes on M4, where the technology asks 72 nm next to a wide shape. The
-# router flags a wire that comes along M4 into such a pin, and no run of the pacer with that
-# abstract got its route to close. The pacer therefore takes a copy of the abstract whose
-# stripes start 72 nm from the pins (made by pnr/macro_abstract.py), and calls the router
-# once more from its wires as a safeguard.
-# The macro columns do not suit the pacer. With 16 columns of 7 macros its global route
-# failed, with 7,606 nets to cross a 45 um strip of the columns on 6,077 tracks. It keeps
-# the placer's own places with a 5 um halo, with which an earlier global route left 277
-# tracks of overflow.
+# The pacer keeps the placer's own macro places with a 5 um halo. With the macro columns its
+# global route failed, with 7,606 nets to cross a 45 um strip of the columns on 6,077 tracks.
 ifeq ($(DESIGN_NAME),vg_pacer)
-  export ADDITIONAL_LEFS = $(PNR_MACRO_LEF)
   export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
   export MACRO_PLACE_HALO = 5 5
 endif
