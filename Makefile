@@ -123,7 +123,7 @@ pnr-layout: $(PNR_ROUTED)
 # rebuilding it from the sources. The flow's own make runs its stages one at a time (-j1),
 # because its stage rules are not written for parallel make.
 $(PNR_ROUTED): $(PNR_SYNTH)/netlist.v $(SYNTH_SDC) pnr/config.mk pnr/final_report.tcl \
-  pnr/hold_repair.tcl pnr/macro_columns.tcl pnr/reroute.tcl
+  pnr/hold_repair.tcl pnr/macro_columns.tcl pnr/macro_snap.tcl pnr/reroute.tcl
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v

@@ -209,6 +209,14 @@ defaults are these:
        ``vg_pacer``
      - ``pnr/macro_columns.tcl``
      - see Macro placement below
+   * - ``POST_MACRO_PLACE_TCL`` for ``vg_pacer``
+     - ``pnr/macro_snap.tcl``
+     - moves each macro by less than a track, so that its pins sit on M4 tracks and halfway
+       between two M5 tracks, as the columns place them (see Supply stripes of the macro)
+   * - ``DETAILED_ROUTE_END_ITERATION`` for ``vg_pacer``
+     - 24
+     - caps each call of the router, so that a run that does not converge still ends with its
+       reports
    * - ``CORE_UTILIZATION`` for ``vg_ctx``
      - 25%
      - room for a wide channel beside each of its 12 macros, as it has few cells
