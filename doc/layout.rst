@@ -519,8 +519,10 @@ the unit's reset timed for recovery and removal, by ``make PNR_DIR=build/pnr PNR
 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.py``. Every
 row but ``vg_txarb`` is of the RTL of commit f3e733d, which holds the arbiter with the fill-in
 class and the latest notification point and event pipeline. The ``vg_txarb`` row is of commit
-7b6e24f, whose arbiter gates the fill-in offer itself while a grant waits. Slacks are in ps. Recovery and removal are
-timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
+7b6e24f, whose arbiter gates the fill-in offer itself while a grant waits. The ``vg_twheel``
+row is of commit 171706a, laid out by ``make PNR_DIR=build/pnr_vg_twheel PNR_CORES=2
+SYNTH_THREADS=2 pnr-unit-vg_twheel``. Slacks are in ps. Recovery and removal are timed from
+``rst_ni`` to the asynchronous pins of the unit's registers.
 
 .. list-table::
    :header-rows: 1
@@ -629,6 +631,19 @@ timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
      - 139,796
      - 0
      - proved
+   * - ``vg_twheel``
+     - 134,738 and 4 macros
+     - -62.2
+     - +24.9
+     - +303.2
+     - +8.4
+     - +1,054.8
+     - +258.8
+     - +1,553.9
+     - +107.2
+     - 266,725
+     - 0
+     - proved
    * - ``vg_txacct``
      - 31,004 and 2 macros
      - +129.8
@@ -656,7 +671,7 @@ timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
      - 0
      - proved
 
-Every unit in the table but ``vg_rpalu`` closes. Setup, hold, recovery and removal are met
+Every unit in the table but ``vg_rpalu`` and ``vg_twheel`` closes. Setup, hold, recovery and removal are met
 at both corners, every signal net is routed, the router leaves no DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (exit 0). Recovery has at
 least 900 ps to spare, because ``rst_ni`` arrives at 800 ps and the reset's buffer
@@ -713,9 +728,23 @@ cannot add delay there without breaking it. A register at ``alu_o`` in the event
 at ``in_i`` of ``vg_rpalu``, would remove the loop from the budgets at the cost of a cycle in
 the reaction path.
 
-``vg_twheel`` and ``vg_pacer`` were not laid out under these constraints. Their figures under
-Unit by unit below are of the old ones, with 900 ps on every port and the reset untimed.
-Synthesis of both at the layout size with the budgets gives these figures before layout:
+The wheel misses setup at WC by 62.2 ps (989.0 ps in all) on its timer outputs, worst from
+``rotate_q[0]`` to ``timer_o[1]`` through the read select of its event FIFO, which must reach
+the port by 850 ps. The same paths had +107.7 ps after placement on the ideal clock and
+-74.9 ps after the clock tree, whose 25,847 sinks see the clock 196 to 326 ps after
+``clk_i`` (130 ps of skew), while the ports' clock takes 50 ps at WC. The repairs after the
+clock tree and the global route could not win the tree's latency back on these paths, whose
+logic takes about 520 ps. Every other figure of the wheel is met. Its four macros sit in one
+row of the columns with channels of 47.9 um, hold takes 29,595 buffers from the flow's repair
+and 92,291 from the second one (40% utilization at the floorplan, 62% after the global
+route), and the router's violations fell from 19,597 after the first pass to 0 after the
+eighth. The stages took about 8 minutes on 2 threads. Serving ``timer_o`` from a register, as
+the other outputs are, would take the tree's latency off the budget, but that is a change of
+the RTL.
+
+The pacer's figures under Unit by unit below are of the old constraints, with 900 ps on every
+port and the reset untimed. Synthesis of both units at the layout size with the budgets gave
+these figures before layout:
 
 .. list-table::
    :header-rows: 1
@@ -756,8 +785,7 @@ netlist (CNP request accepted 7 cycles after the mark), and the netlist leaves r
 unknown state with every control output known over 3,055 cycles, ready 10 cycles into the
 run.
 
-The pacer does not close, and the wheel was not laid out again, so ``make pnr`` fails on
-their rows.
+The pacer and the wheel do not close, so ``make pnr`` fails on their rows.
 
 Open items:
 
@@ -765,7 +793,8 @@ Open items:
   pipeline
 - ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget before layout, and its layout is of
   the old constraints
-- ``vg_twheel``: not laid out under the budgets or with its reset timed
+- ``vg_twheel``: WC setup -62.2 ps from its event FIFO's read select to ``timer_o``, behind
+  a clock tree of 196 to 326 ps
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
