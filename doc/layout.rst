@@ -366,8 +366,8 @@ their pin end. The script that writes it, ``pnr/macro_abstract.py``, stays in th
 is no longer used, and no make target depends on it. The last commit at which the build used
 it is 171706a.
 
-We tried this on two test designs of our own, outside the repository, that put registers on
-every pin of the macros: six macros with little logic at the pacer's utilization and
+The held-back stripes were tried first on two test designs of our own, outside the
+repository, that put registers on every pin of the macros: six macros with little logic at the pacer's utilization and
 density, and twelve macros with three stages of logic between them. Every run went to the end
 of detailed routing. The counts are the violations after each call of the router.
 
@@ -430,6 +430,67 @@ left 89 violations on the shifted columns, and the spots that remained did not f
 straps. The router's setting that moves tracks to crowded pins closed the small design but
 not the one with logic between the macros. With the stripes held back, the router closed both
 designs in its first call, with the columns or with the macro placer's own places.
+
+Macros on the tracks
+--------------------
+
+The macro placer leaves each macro at any position, so its pins sit at a different place
+against the M4 and M5 tracks in every macro. ``pnr/macro_snap.tcl`` moves each one by less
+than a track after the placer, so that the pins sit on M4 tracks and halfway between two M5
+tracks, as they do in the columns. We tried it on the platform's abstract with two more test
+designs, outside the repository and built the same way: six macros whose inputs are each
+driven by a register from another macro's outputs, and twelve macros with an XOR, a NAND and
+an inverter in front of each of those registers. Every run used the placer's places with a
+5 um halo unless the table says otherwise, 40% utilization and the settings of
+``pnr/config.mk``, and went to the end of detailed routing. The counts are the violations
+after each call of the router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - macro places
+     - router
+     - violations
+   * - six macros
+     - the macro placer's
+     - plain, or with vias held inside the M4 pins, or up to M9
+     - 1,577 (766 at best), the same with the vias held inside, 1,540 (776 at best) up to M9
+   * - six macros
+     - snapped
+     - plain
+     - 0, after 8 passes
+   * - twelve macros
+     - the macro placer's
+     - plain
+     - 1,719 (1,066 at best)
+   * - twelve macros
+     - snapped
+     - plain
+     - 147
+   * - twelve macros
+     - snapped, 2 um of cell rows kept clear on each pin side
+     - plain
+     - 177
+   * - twelve macros
+     - snapped, 10 um halo
+     - plain
+     - 244
+   * - twelve macros
+     - snapped
+     - two calls
+     - 147, 47 (16 at best)
+   * - twelve macros
+     - snapped
+     - up to M9, two calls
+     - 80, 0
+
+Snapping is what matters. It took the twelve macros from over a thousand violations to 147
+in the first call. Those left sat at the pin edges of the macros in the middle of the core,
+most of them M4 end-of-line and spacing faults between a pin's wire and the stripe beside
+it. With M8 and M9 open to the router the first call left 80 and the second call none. Holding
+vias inside the M4 pins changed no count, and a wider halo or a clear strip beside the pins
+left more violations than the snap alone.
 
 Gate-level runs
 ===============
