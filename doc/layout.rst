@@ -807,6 +807,48 @@ eighth. The stages took about 8 minutes on 2 threads. Serving ``timer_o`` from a
 the other outputs are, would take the tree's latency off the budget, but that is a change of
 the RTL.
 
+The pacer on the platform's abstract
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both runs of the pacer below are of the RTL of commit 171706a, from one synthesis (552,919
+cells, 99,843 registers and 99 macros, -155.4 ps of setup at 1,770 ends before layout, from
+``u_sched.u_ins_fifo.rd_ptr[2]`` to ``u_coarse.slot_sub[34]``, and -241.1 ps by the estimate
+of the layout from ``now_dep[20]`` to ``head_valid_o[5]``). Each was started with ``make
+PNR_DIR=<folder> PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_pacer`` in a copy of the tree at its
+settings commit, the two at once. Both take the platform's abstract, the placer's macro
+places with a 5 um halo, the snap onto the tracks, the second call of the router and at most
+24 passes in each call. The second run also routes up to M9.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_pacer``, RTL of commit 171706a
+     - ``build/pnr_pacer_a``, settings of commit 0bb7c78
+   * - macros
+     - 96 of 99 moved by the snap
+   * - utilization
+     - 40% at the floorplan, 48% after the clock tree, 62% after the global route
+   * - setup at WC after placement (ideal clock)
+     - -441.8
+   * - clock tree (100,041 sinks)
+     - 437.8 to 648.8 ps, 210.9 ps of skew
+   * - after the clock tree
+     - setup -831.5. The flow's hold repair stopped at its limit of 133,164 buffers, and the
+       second repair added 443,411.
+   * - global route
+     - 41,977 tracks of overflow at first, 23 at the end. 26,205 more hold buffers. Setup
+       -794.6 (total -51,153.5) from ``now_dep[21]`` to ``head_valid_o[5]``, and -2.3 between
+       registers (``take_tc_i[1]`` to ``head[117]`` of class head 4). Hold at BC +15.0.
+   * - detailed route, violations after each pass
+     - 75,601, 17,422, 8,724, 10,262, 7,515. Of the last 7,515, 6,133 were spacing to fixed
+       M4 shapes at the pin edges of the macros.
+   * - where it ended
+     - stopped by us in its sixth pass (6 min of detailed routing), because its memory
+       (11 GB) and that of the second run would not both fit the machine
+   * - wall time
+     - floorplan and macros 2 min, placement 8 min, clock tree and repairs 16 min, global
+       route 12 min
+
 The pacer's figures under Unit by unit below are of the old constraints, with 900 ps on every
 port and the reset untimed. Synthesis of both units at the layout size with the budgets gave
 these figures before layout:
