@@ -213,10 +213,10 @@ defaults are these:
      - ``pnr/macro_snap.tcl``
      - moves each macro by less than a track, so that its pins sit on M4 tracks and halfway
        between two M5 tracks, as the columns place them (see Supply stripes of the macro)
-   * - ``MAX_ROUTING_LAYER`` for ``vg_pacer``
+   * - ``MAX_ROUTING_LAYER`` for ``vg_pacer`` and ``vg_twheel``
      - M9, in place of the platform's M7
      - the power grid uses M1, M2, M5 and M6 only, so M8 and M9 add free tracks above the
-       macros and the cells
+       macros and the cells, and the clock tree gets shorter on them
    * - ``DETAILED_ROUTE_END_ITERATION`` for ``vg_pacer``
      - 24
      - caps each call of the router, so that a run that does not converge still ends with its

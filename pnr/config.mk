@@ -80,15 +80,21 @@ ifneq ($(filter $(DESIGN_NAME),vg_pacer vg_twheel),)
 export HOLD_SLACK_MARGIN = 15
 endif
 
+# M8 and M9, which the power grid leaves free, give the router more room to lead the pacer's
+# macro pins out, and they shorten the clock trees of the two large units. The wheel's tree
+# reached its registers up to 326 ps after the clock input when routed up to M7, and its timer
+# outputs missed setup by 62 ps for it.
+ifneq ($(filter $(DESIGN_NAME),vg_pacer vg_twheel),)
+  export MAX_ROUTING_LAYER = M9
+endif
+
 # The pacer keeps the placer's own macro places with a 5 um halo. With the macro columns its
 # global route failed, with 7,606 nets to cross a 45 um strip of the columns on 6,077 tracks.
 # The placer leaves the macros off the tracks, so we snap each one to put its pins on M4 tracks
-# and between M5 tracks, as in the columns. M8 and M9, which the power grid leaves free, give
-# the router more room to lead the pins out. The router's passes are capped to end the run in
+# and between M5 tracks, as in the columns. The router's passes are capped to end the run in
 # time.
 ifeq ($(DESIGN_NAME),vg_pacer)
   export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/pnr/macro_snap.tcl
-  export MAX_ROUTING_LAYER = M9
   export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
   export MACRO_PLACE_HALO = 5 5
   export DETAILED_ROUTE_END_ITERATION = 24
