@@ -585,8 +585,9 @@ SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.
 row but ``vg_txarb`` is of the RTL of commit f3e733d, which holds the arbiter with the fill-in
 class and the latest notification point and event pipeline. The ``vg_txarb`` row is of commit
 7b6e24f, whose arbiter gates the fill-in offer itself while a grant waits. The ``vg_twheel``
-row is of commit 171706a, laid out by ``make PNR_DIR=build/pnr_vg_twheel PNR_CORES=2
-SYNTH_THREADS=2 pnr-unit-vg_twheel``. Slacks are in ps. Recovery and removal are timed from
+row is of the RTL of commit 171706a with the settings of commit 5652944, laid out by ``make
+PNR_DIR=build/pnr_vg_twheel_b PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_twheel`` in a copy of
+the tree at that commit. Slacks are in ps. Recovery and removal are timed from
 ``rst_ni`` to the asynchronous pins of the unit's registers.
 
 .. list-table::
@@ -698,15 +699,15 @@ SYNTH_THREADS=2 pnr-unit-vg_twheel``. Slacks are in ps. Recovery and removal are
      - proved
    * - ``vg_twheel``
      - 134,738 and 4 macros
-     - -62.2
-     - +24.9
-     - +303.2
-     - +8.4
-     - +1,054.8
-     - +258.8
-     - +1,553.9
-     - +107.2
-     - 266,725
+     - -44.2
+     - +0.4
+     - +309.8
+     - +7.6
+     - +1,248.3
+     - +94.0
+     - +1,669.2
+     - +26.9
+     - 264,465
      - 0
      - proved
    * - ``vg_txacct``
@@ -793,19 +794,51 @@ cannot add delay there without breaking it. A register at ``alu_o`` in the event
 at ``in_i`` of ``vg_rpalu``, would remove the loop from the budgets at the cost of a cycle in
 the reaction path.
 
-The wheel misses setup at WC by 62.2 ps (989.0 ps in all) on its timer outputs, worst from
-``rotate_q[0]`` to ``timer_o[1]`` through the read select of its event FIFO, which must reach
-the port by 850 ps. The same paths had +107.7 ps after placement on the ideal clock and
--74.9 ps after the clock tree, whose 25,847 sinks see the clock 196 to 326 ps after
-``clk_i`` (130 ps of skew), while the ports' clock takes 50 ps at WC. The repairs after the
-clock tree and the global route could not win the tree's latency back on these paths, whose
-logic takes about 520 ps. Every other figure of the wheel is met. Its four macros sit in one
-row of the columns with channels of 47.9 um, hold takes 29,595 buffers from the flow's repair
-and 92,291 from the second one (40% utilization at the floorplan, 62% after the global
-route), and the router's violations fell from 19,597 after the first pass to 0 after the
-eighth. The stages took about 8 minutes on 2 threads. Serving ``timer_o`` from a register, as
-the other outputs are, would take the tree's latency off the budget, but that is a change of
-the RTL.
+The wheel misses setup at WC in both of its runs, on its timer outputs to the event pipeline
+through the read select of its event FIFO, which must reach the port by 850 ps. The first run
+(``build/pnr_vg_twheel``, settings of commit 171706a, routed up to M7) missed by 62.2 ps
+(989.0 ps in all) from ``rotate_q[0]`` to ``timer_o[1]``. Its paths had +107.7 ps after
+placement on the ideal clock and -74.9 ps after the clock tree, whose 25,847 sinks saw the
+clock 196 to 326 ps after ``clk_i`` (130 ps of skew), while the ports' clock takes 50 ps at
+WC. Routed up to M9, the second run (the table) built a tree of 114 to 237 ps (123 ps of
+skew) and kept +11.5 ps after it, but lost 39 ps in the global route and 17 ps more on the
+extracted wires, to end at -44.2 ps (589.6 ps in all) from
+``g_bank[2].u_bank.u_event_fifo.count[0]`` to ``timer_o[1]``, where the launching register
+sees the clock at 281 ps. Every other figure of the wheel is met in both runs, and both routed netlists are proved
+equal to the RTL with ``golden_x: free``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vg_twheel``, RTL of commit 171706a
+     - first run, up to M7
+     - second run, up to M9
+   * - setup at WC after placement, the clock tree and the global route
+     - +107.7, -74.9, -108.4
+     - +113.5, +11.5, -27.6
+   * - hold buffers from the flow's repair and the second one
+     - 29,595 (its limit) and 92,291
+     - 29,676 and 90,862
+   * - utilization at the floorplan and after the global route
+     - 40%, 62%
+     - 40%, 61%
+   * - global route overflow, first and last pass
+     - 7,783 and 23 tracks
+     - 2,498 and 15 tracks
+   * - router violations after each pass
+     - 19,597, 4,065, 954, 759, 547, 15, 1, 0
+     - 18,832, 3,798, 822, 714, 487, 406, 5, 3, 0
+   * - final figures
+     - WC setup -62.2, WC hold +24.9, BC setup +303.2, BC hold +8.4, recovery and removal
+       +1,054.8 and +258.8 at WC, +1,553.9 and +107.2 at BC, 266,725 nets routed, proved
+     - the table above
+   * - wall time of the stages
+     - about 8 min
+     - about 21 min, beside two runs of the pacer
+
+The macros sit in one row of the columns with channels of 47.9 um in both runs. Serving
+``timer_o`` from a register, as the other outputs are, would take the tree's latency off the
+budget, but that is a change of the RTL.
 
 The pacer on the platform's abstract
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -817,37 +850,62 @@ of the layout from ``now_dep[20]`` to ``head_valid_o[5]``). Each was started wit
 PNR_DIR=<folder> PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_pacer`` in a copy of the tree at its
 settings commit, the two at once. Both take the platform's abstract, the placer's macro
 places with a 5 um halo, the snap onto the tracks, the second call of the router and at most
-24 passes in each call. The second run also routes up to M9.
+24 passes in each call. The second run also routes up to M9. Neither got through detailed
+routing, so the pacer has no routed figures under the budgets and misses.
 
 .. list-table::
    :header-rows: 1
 
    * - ``vg_pacer``, RTL of commit 171706a
      - ``build/pnr_pacer_a``, settings of commit 0bb7c78
+     - ``build/pnr_pacer_b``, settings of commit 8153dff
    * - macros
      - 96 of 99 moved by the snap
+     - 97 of 99 moved by the snap
    * - utilization
      - 40% at the floorplan, 48% after the clock tree, 62% after the global route
+     - 40% at the floorplan, 47% after the clock tree
    * - setup at WC after placement (ideal clock)
      - -441.8
+     - -384.2
    * - clock tree (100,041 sinks)
      - 437.8 to 648.8 ps, 210.9 ps of skew
+     - 176.1 to 371.8 ps, 195.7 ps of skew
    * - after the clock tree
      - setup -831.5. The flow's hold repair stopped at its limit of 133,164 buffers, and the
        second repair added 443,411.
+     - setup -633.7. The flow's hold repair stopped at its limit of 131,668 buffers, and the
+       second repair added 351,470.
    * - global route
      - 41,977 tracks of overflow at first, 23 at the end. 26,205 more hold buffers. Setup
        -794.6 (total -51,153.5) from ``now_dep[21]`` to ``head_valid_o[5]``, and -2.3 between
        registers (``take_tc_i[1]`` to ``head[117]`` of class head 4). Hold at BC +15.0.
+     - 9,276 tracks of overflow at first, 1 at the end. The hold repair after it added 59,209
+       buffers, and its setup repair had the worst end at -96.2 on ``head_valid_o[7]`` when
+       the stage was killed.
    * - detailed route, violations after each pass
      - 75,601, 17,422, 8,724, 10,262, 7,515. Of the last 7,515, 6,133 were spacing to fixed
        M4 shapes at the pin edges of the macros.
+     - not reached
    * - where it ended
      - stopped by us in its sixth pass (6 min of detailed routing), because its memory
        (11 GB) and that of the second run would not both fit the machine
+     - the global route was killed by a signal from outside the run (signal 9) after 22 min,
+       with the machine out of memory (9.4 GB at its peak). Restarted from the clock tree's
+       result with the same settings, it was killed the same way twice more, after 16 and
+       5 min, the last time at 03:10, too late for another start.
    * - wall time
      - floorplan and macros 2 min, placement 8 min, clock tree and repairs 16 min, global
        route 12 min
+     - floorplan and macros 1 min, placement 8 min, clock tree and repairs 9 min
+
+Both runs show the pacer far from setup closure before the route. Its worst ends are the
+heads, formed after the registers (``now_dep`` to ``head_valid_o``), and M9 shortens the tree
+by about 270 ps without closing them. On the platform's abstract the snap did not bring the
+pacer's route near closure as it did the test designs: the first run still had 7,515
+violations after five passes, most at the macro pin edges. Whether M9 helps the pacer's route
+as it helped the twelve macros is untried, since the second run never reached detailed
+routing.
 
 The pacer's figures under Unit by unit below are of the old constraints, with 900 ps on every
 port and the reset untimed. Synthesis of both units at the layout size with the budgets gave
@@ -898,10 +956,10 @@ Open items:
 
 - ``vg_rpalu``: BC hold -11.4 ps on its outputs, from the reaction loop through the event
   pipeline
-- ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget before layout, and its layout is of
-  the old constraints
-- ``vg_twheel``: WC setup -62.2 ps from its event FIFO's read select to ``timer_o``, behind
-  a clock tree of 196 to 326 ps
+- ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget by about 600 ps after the clock
+  tree, and no layout on the platform's abstract has got through detailed routing
+- ``vg_twheel``: WC setup -44.2 ps from its event FIFO's read select to ``timer_o``, behind
+  a clock tree of 114 to 237 ps
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
