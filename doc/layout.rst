@@ -956,8 +956,8 @@ Open items:
 
 - ``vg_rpalu``: BC hold -11.4 ps on its outputs, from the reaction loop through the event
   pipeline
-- ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget by about 600 ps after the clock
-  tree, and no layout on the platform's abstract has got through detailed routing
+- ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget (by 794.6 ps after the global route
+  in the first run), and no layout on the platform's abstract has got through detailed routing
 - ``vg_twheel``: WC setup -44.2 ps from its event FIFO's read select to ``timer_o``, behind
   a clock tree of 114 to 237 ps
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
