@@ -260,9 +260,53 @@ TESTS = [
          plusargs=["+test=tx_turns", "+mode=dcqcn", "+qps=8", "+no_drain"], seed=182,
          **TB),
 
-    # One fast QP among slow QPs backlogged one every 5 cycles
+    # Turns over every count of 2 to 40 QPs and 100, 300 and 1,000 QPs of one unlimited class,
+    # reported in the cycle after each grant, or held 0 to 20 cycles more with gnt_ready_i high
+    # three cycles in four (_late_). Then 20 and 30 QPs of a static or DCQCN class at 400 Gb/s,
+    # and two unlimited classes of 20 QPs each.
+    Test("top_tx_turns_sweep_2_16",
+         plusargs=["+test=tx_turn_sweep", "+counts=2-16", "+no_drain"], seed=201, **TB),
+    Test("top_tx_turns_sweep_17_40",
+         plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+no_drain"], seed=202,
+         known_issue="QPs of one class must take turns: of 17 to 40 always eligible QPs of an "
+         "unlimited class, 17, 18, 19, 21 and 22 miss, for example 17 QPs get 100 to 119 grants "
+         "each in 2,000 cycles, 297 of 1,983 runs of 17 grants miss a QP and one QP waits 19 "
+         "grants of the class", **TB),
+    Test("top_tx_turns_sweep_large",
+         plusargs=["+test=tx_turn_sweep", "+counts=100,300,1000", "+no_drain"], seed=203, **TB),
+    Test("top_tx_turns_late_2_16",
+         plusargs=["+test=tx_turn_sweep", "+counts=2-16", "+late", "+no_drain"], seed=204,
+         **TB),
+    Test("top_tx_turns_late_17_40",
+         plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+late", "+no_drain"], seed=205,
+         known_issue="QPs of one class must take turns: with reports 10 to 21 cycles late, 21 "
+         "and 22 QPs of an unlimited class get 71 to 72 and 68 to 69 grants each but 282 of "
+         "1,479 and 247 of 1,478 runs of N grants miss a QP, neighbours trading places", **TB),
+    Test("top_tx_turns_late_large",
+         plusargs=["+test=tx_turn_sweep", "+counts=100,300,1000", "+late", "+no_drain"],
+         seed=206, **TB),
+    Test("top_tx_turns_static_20_30",
+         plusargs=["+test=tx_turn_sweep", "+mode=static", "+counts=20,30", "+no_drain"],
+         seed=207, **TB),
+    Test("top_tx_turns_dcqcn_20_30",
+         plusargs=["+test=tx_turn_sweep", "+mode=dcqcn", "+counts=20,30", "+no_drain"],
+         seed=208, **TB),
+    Test("top_tx_turns_static_late_20_30",
+         plusargs=["+test=tx_turn_sweep", "+mode=static", "+counts=20,30", "+late",
+                   "+no_drain"], seed=212, **TB),
+    Test("top_tx_turns_two_classes_20",
+         plusargs=["+test=tx_turn_sweep", "+classes=2", "+counts=20", "+no_drain"], seed=209,
+         **TB),
+
+    # One fast QP among slow QPs backlogged one every 5 cycles, and every 3 or 11 cycles
     Test("top_tx_fast_slow_spread", plusargs=["+test=tx_fast_slow_spread"], post=[TX_CHECK],
          seed=177, **TB),
+    Test("top_tx_fast_slow_spread_3",
+         plusargs=["+test=tx_fast_slow_spread_every", "+spread=3"], post=[TX_CHECK], seed=210,
+         **TB),
+    Test("top_tx_fast_slow_spread_11",
+         plusargs=["+test=tx_fast_slow_spread_every", "+spread=11"], post=[TX_CHECK], seed=211,
+         **TB),
 
     # Timers after a class leaves DCQCN mode or RP for 6 us, or static mode for 30 us with
     # 4 us or 20 us timers, and returns

@@ -75,6 +75,7 @@ module tb_top;
   vg_top_tests tests;
   vg_tx_contract_tests tx_tests;
   vg_tx_turn_tests turn_tests;
+  vg_tx_turn_sweep_tests sweep_tests;
   vg_rp_overload_tests rp_tests;
   vg_rp_return_tests return_tests;
   vg_cov_tests cov_tests;
@@ -170,6 +171,10 @@ module tb_top;
     if (!handled) begin
       turn_tests = new(env);
       turn_tests.run_turns(name, handled);
+    end
+    if (!handled) begin
+      sweep_tests = new(env);
+      sweep_tests.run_sweep(name, handled);
     end
     tx_tests = new(env);
     if (!handled) tx_tests.run(name, handled);
