@@ -1177,6 +1177,95 @@ bring almost no byte events.
        16 to 20 in 118, first at the new spacing 16 to 23 cycles after it in 101 trials and
        24 to 31 in 199
 
+Turns over QP counts and report latencies
+-----------------------------------------
+
+These tests live in ``dv/tb/vg_tx_turn_sweep_tests.svh`` (``+test=tx_turn_sweep``). One
+simulation walks a list of QP counts (``+counts=2-16`` or ``+counts=100,300,1000``). For each
+count N it creates N fresh QPs per class, with QPNs 13 and on by 67 so that they spread over the
+QPN space, keeps them backlogged with 162-byte packets, measures for 30 cycles per QP (2,000 at
+least), and lets them run dry before the next count. Each QP therefore gets 29 turns or more,
+and one line per count gives the grants per QP, the runs of N grants of the class that miss a
+QP, and the grants taken ahead of an eligible QP, so a designer can see at once which counts
+fail.
+
+The activation reports go in while ``gnt_ready_i`` is held low. The transport sends one report
+per cycle in order, so activations still queued when grants come in every cycle would stay
+ahead of every later report. In a first run without the hold, the reports of 100 QPs came 75
+cycles after their grants. Each line also gives the report latency, so this can be seen.
+
+Two checks follow the turn rule of section Throughput. The first is the one of the older turn
+tests: every run of N consecutive grants of a class must hold each of its QPs, and the grants
+per QP may differ by one at most. It applies wherever every QP is eligible in every cycle. That
+holds with reports in the cycle after each grant, and in an unlimited class also with late
+reports, because an unlimited QP is due again from each of its grants and never waits for its
+reports. The second check takes a QP as eligible once the report that follows its last grant
+has been accepted with a non-zero length, plus the two cycles the report needs to reach the
+pacer's check. A QP must not be granted twice, its first grant at or after that point, while
+such a QP of its class waits. This one applies in every test, and it is the only turn check
+for a paced class with late reports, whose QPs may wait in the return path for their reports.
+Every test also needs a grant in every cycle with ``gnt_ready_i`` high, to within 8, and 20
+grants per QP at least.
+
+The fast-slow tests run the load of ``top_tx_fast_slow_spread`` with the slow QPs backlogged one
+every ``+spread`` cycles, and check the rate of every QP in every 100 us window through
+``check_tx.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``top_tx_turns_sweep_2_16``
+     - every count of 2 to 16 QPs of one unlimited class, the next head reported in the
+       cycle after each grant, ``gnt_ready_i`` high
+     - passes: 1,999 grants in 2,000 cycles at every count, the grants per QP within one
+       (999 to 1,000 down to 124 to 125), no run of N grants misses a QP
+   * - ``top_tx_turns_sweep_17_40``
+     - the same for 17 to 40 QPs
+     - known issue: 17, 18, 19, 21 and 22 QPs fail. At 17 to 19 one QP comes in once per
+       about 20 grants while the others keep a ring of 16 (100 to 119, 100 to 113 and 99 to
+       107 grants per QP, 297 or 298 runs of N miss a QP, 100 grants ahead of an eligible
+       QP). At 21 and 22 there are 240 and 844 runs that miss a QP, with 95 to 96 and 75 to
+       93 grants per QP. The other counts pass, 24 among them
+   * - ``top_tx_turns_sweep_large``
+     - 100, 300 and 1,000 QPs
+     - passes: 29 to 30 grants per QP at every count, one grant per cycle, no run misses a QP
+   * - ``top_tx_turns_late_2_16``
+     - as ``top_tx_turns_sweep_2_16``, each report held 0 to 20 cycles more (10 to 21 cycles
+       after its grant as measured), ``gnt_ready_i`` high three cycles in four
+     - passes: 1,499 or 1,500 grants in 2,000 cycles, one per ready cycle, the grants per QP
+       within one, no run misses a QP
+   * - ``top_tx_turns_late_17_40``
+     - the same for 17 to 40 QPs
+     - known issue: 21 and 22 QPs get 71 to 72 and 68 to 69 grants each, but 282 of 1,479 and
+       247 of 1,478 runs of N grants miss a QP, as neighbours trade places in the ring. No
+       grant is ahead of a QP that has reported since its last grant
+   * - ``top_tx_turns_late_large``
+     - the same for 100, 300 and 1,000 QPs
+     - passes: 29 to 30 grants per QP, one per ready cycle, no run misses a QP
+   * - ``top_tx_turns_static_20_30``, ``top_tx_turns_dcqcn_20_30``
+     - 20 and then 30 QPs of a static class at 400 Gb/s, or of a DCQCN class with RP off and
+       every Rc at 400 Gb/s, reports in the cycle after each grant
+     - pass: 99 to 100 and 66 to 67 grants per QP, no run misses a QP
+   * - ``top_tx_turns_static_late_20_30``
+     - the static class with late reports and ``gnt_ready_i`` high three cycles in four
+     - passes: 74 to 75 and 49 to 50 grants per QP, no grant ahead of an eligible QP
+   * - ``top_tx_turns_two_classes_20``
+     - two unlimited classes of 20 QPs each at the reset weights, turns checked per class
+     - passes: 1,012 and 987 grants to the classes in 2,000 cycles, 50 to 51 and 49 to 50
+       per QP, no run of 20 grants of a class misses a QP
+   * - ``top_tx_fast_slow_spread_3``, ``_11``
+     - the load of ``top_tx_fast_slow_spread`` with one slow QP backlogged every 3 or every
+       11 cycles
+     - pass: the fast QP's worst window is 0.0116% and 0.0120% off 300 Gb/s, and the slow
+       QPs are within 0.0059% and 0.0119%
+
+The checks were seen to fire. Apart from the failing counts above, a pause of the class for
+300 cycles in the window failed the grant-per-cycle check (1,999 grants in 2,300 cycles), and a
+window of 10 cycles per QP failed the check of 20 grants per QP (9 grants).
+
 Soak test
 ---------
 

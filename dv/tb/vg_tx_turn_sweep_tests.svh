@@ -259,7 +259,7 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
               last
           ))
         fails = 1'b1;
-      check_port(first_index, ready_cycles - ready_first, first, last);
+      if (!check_port(first_index, ready_cycles - ready_first, first, last)) fails = 1'b1;
       $display("MEASURED: turns, %0d QPs: reports %0d to %0d cycles after their grants", count,
                report_latency_min, report_latency_max);
       if (fails) failing = $sformatf("%s %0d", failing, count);
@@ -373,18 +373,19 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
   endfunction
 
   // A grant in every cycle that gnt_ready_i is high
-  function void check_port(longint unsigned first_index, longint unsigned ready,
-                           longint unsigned first, longint unsigned last);
+  function bit check_port(longint unsigned first_index, longint unsigned ready,
+                          longint unsigned first, longint unsigned last);
     longint unsigned grants = 0;
     for (int g = first_index; g < env.tp.grant_log.size(); g++)
     if (env.tp.grant_log[g].cycle >= first && env.tp.grant_log[g].cycle < last) grants++;
     $display("MEASURED: turns, port: %0d grants in %0d cycles, %0d of them with gnt_ready_i high",
              grants, last - first, ready);
-    if (grants + 8 < ready)
-      st.error(
-          $sformatf(
-          "%0d grants in %0d cycles with gnt_ready_i high (%0d cycles)", grants, ready, last - first
-          ));
+    if (grants + 8 >= ready) return 1'b1;
+    st.error(
+        $sformatf(
+        "%0d grants in %0d cycles, %0d of them with gnt_ready_i high", grants, last - first, ready
+        ));
+    return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
