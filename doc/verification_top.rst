@@ -1189,7 +1189,7 @@ and one line per count gives the grants per QP, the runs of N grants of the clas
 QP, and the grants taken ahead of an eligible QP, so a designer can see at once which counts
 fail.
 
-The activation reports go in while ``gnt_ready_i`` is held low. The transport sends one report
+Unless ``+live`` is given, the activation reports go in while ``gnt_ready_i`` is held low. The transport sends one report
 per cycle in order, so activations still queued when grants come in every cycle would stay
 ahead of every later report. In a first run without the hold, the reports of 100 QPs came 75
 cycles after their grants. Each line also gives the report latency, so this can be seen.
@@ -1229,6 +1229,13 @@ every ``+spread`` cycles, and check the rate of every QP in every 100 us window 
        107 grants per QP, 297 or 298 runs of N miss a QP, 100 grants ahead of an eligible
        QP). At 21 and 22 there are 240 and 844 runs that miss a QP, with 95 to 96 and 75 to
        93 grants per QP. The other counts pass, 24 among them
+   * - ``top_tx_turns_sweep_live_2_40``
+     - every count of 2 to 40 QPs, the activations sent while grants flow (``+live``), as in
+       the older turn tests. The reports then come 1 cycle after their grants up to 16 QPs
+       and N - 15 cycles after them above
+     - known issue: 17 to 19 and 21 to 24 QPs fail, 23 and 24 with 81 to 93 and 82 to 89
+       grants per QP and 1,230 of 1,977 and 1,712 of 1,976 runs of N grants missing a QP.
+       The other counts pass
    * - ``top_tx_turns_sweep_large``
      - 100, 300 and 1,000 QPs
      - passes: 29 to 30 grants per QP at every count, one grant per cycle, no run misses a QP

@@ -272,6 +272,12 @@ TESTS = [
          "unlimited class, 17, 18, 19, 21 and 22 miss, for example 17 QPs get 100 to 119 grants "
          "each in 2,000 cycles, 297 of 1,983 runs of 17 grants miss a QP and one QP waits 19 "
          "grants of the class", **TB),
+    Test("top_tx_turns_sweep_live_2_40",
+         plusargs=["+test=tx_turn_sweep", "+counts=2-40", "+live", "+no_drain"], seed=213,
+         known_issue="QPs of one class must take turns: activated while grants flow, 17 to 19 "
+         "and 21 to 24 always eligible QPs of an unlimited class miss, for example 24 QPs get "
+         "82 to 89 grants each in 2,000 cycles and 1,712 of 1,976 runs of 24 grants miss a QP",
+         **TB),
     Test("top_tx_turns_sweep_large",
          plusargs=["+test=tx_turn_sweep", "+counts=100,300,1000", "+no_drain"], seed=203, **TB),
     Test("top_tx_turns_late_2_16",

@@ -175,6 +175,7 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
     string count_text = "8";
     int unsigned classes = 1;
     bit late = $test$plusargs("late");
+    bit live = $test$plusargs("live");
     int unsigned counts[$];
     string failing = "";
 
@@ -223,7 +224,8 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
       // The activations go in with grants held off. Reports leave the transport one per cycle
       // in order, so activations still queued once grants come every cycle would stay ahead of
       // every later report and delay it by as many cycles.
-      env.tp.hold = 1'b1;
+      // With +live they go in while grants flow, as in the older turn tests
+      env.tp.hold = !live;
       foreach (all[i]) keep_backlogged(all[i], '{WIRE_64});
       limit = vif.cycle + 4 * all.size() + 1_000;
       while (env.tp.reports.size() != 0 && vif.cycle < limit) @(posedge vif.clk);
