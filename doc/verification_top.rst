@@ -1240,15 +1240,17 @@ every ``+spread`` cycles, and check the rate of every QP in every 100 us window 
      - 100, 300 and 1,000 QPs
      - passes: 29 to 30 grants per QP at every count, one grant per cycle, no run misses a QP
    * - ``top_tx_turns_late_2_16``
-     - as ``top_tx_turns_sweep_2_16``, each report held 0 to 20 cycles more (10 to 21 cycles
-       after its grant as measured), ``gnt_ready_i`` high three cycles in four
+     - as ``top_tx_turns_sweep_2_16``, each report held 0 to 20 cycles more (1 to 21 cycles
+       after its grant as measured) and free to pass the reports of other QPs, ``gnt_ready_i``
+       high three cycles in four
      - passes: 1,499 or 1,500 grants in 2,000 cycles, one per ready cycle, the grants per QP
        within one, no run misses a QP
    * - ``top_tx_turns_late_17_40``
      - the same for 17 to 40 QPs
-     - known issue: 21 and 22 QPs get 71 to 72 and 68 to 69 grants each, but 282 of 1,479 and
-       247 of 1,478 runs of N grants miss a QP, as neighbours trade places in the ring. No
-       grant is ahead of a QP that has reported since its last grant
+     - known issue: 21 and 22 QPs get 71 to 72 and 68 to 69 grants each, but 272 of 1,479 and
+       248 of 1,478 runs of N grants miss a QP, as neighbours trade places in the ring. At 21
+       QPs, 2 grants go to a QP a second time while a QP that reported 2 cycles before the
+       first of them waits
    * - ``top_tx_turns_late_large``
      - the same for 100, 300 and 1,000 QPs
      - passes: 29 to 30 grants per QP, one per ready cycle, no run misses a QP

@@ -285,9 +285,10 @@ TESTS = [
          **TB),
     Test("top_tx_turns_late_17_40",
          plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+late", "+no_drain"], seed=205,
-         known_issue="QPs of one class must take turns: with reports 10 to 21 cycles late, 21 "
-         "and 22 QPs of an unlimited class get 71 to 72 and 68 to 69 grants each but 282 of "
-         "1,479 and 247 of 1,478 runs of N grants miss a QP, neighbours trading places", **TB),
+         known_issue="QPs of one class must take turns: with reports 1 to 21 cycles late, 21 "
+         "and 22 QPs of an unlimited class get 71 to 72 and 68 to 69 grants each but 272 of "
+         "1,479 and 248 of 1,478 runs of N grants miss a QP, neighbours trading places, and 2 "
+         "grants pass a QP that had reported", **TB),
     Test("top_tx_turns_late_large",
          plusargs=["+test=tx_turn_sweep", "+counts=100,300,1000", "+late", "+no_drain"],
          seed=206, **TB),

@@ -192,8 +192,12 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
       end else if (mode_name == "dcqcn") class_ctrl(c, vg_pkg::MODE_DCQCN, 1'b0);
       else class_ctrl(c, vg_pkg::MODE_UNLIMITED);
     env.commit_expect(vg_pkg::ST_OK);
+    // Due reports that follow grants may pass one another, so each keeps its own delay
+    // rather than the longest ahead of it
     if (late) begin
       env.tp.report_delay_spread = 20;
+      env.tp.track_owed = 1'b1;
+      env.tp.owed_first = 1'b1;
       env.tp.ready_pattern = '{1'b1, 1'b1, 1'b1, 1'b0};
     end
     fork
