@@ -1183,16 +1183,16 @@ Turns over QP counts and report latencies
 These tests live in ``dv/tb/vg_tx_turn_sweep_tests.svh`` (``+test=tx_turn_sweep``). One
 simulation walks a list of QP counts (``+counts=2-16`` or ``+counts=100,300,1000``). For each
 count N it creates N fresh QPs per class, with QPNs 13 and on by 67 so that they spread over the
-QPN space, keeps them backlogged with 162-byte packets, measures for 30 cycles per QP (2,000 at
-least), and lets them run dry before the next count. Each QP therefore gets 29 turns or more,
-and one line per count gives the grants per QP, the runs of N grants of the class that miss a
-QP, and the grants taken ahead of an eligible QP, so a designer can see at once which counts
-fail.
+QPN space, keeps them backlogged with 162-byte packets, measures for 30 cycles per QP (40 with
+late reports, 2,000 at least), and lets them run dry before the next count. Each QP therefore
+gets 29 turns or more, and one line per count gives the grants per QP, the runs of N grants of
+the class that miss a QP, and the grants taken ahead of an eligible QP, so a designer can see at
+once which counts fail. A last line lists the failing counts.
 
-Unless ``+live`` is given, the activation reports go in while ``gnt_ready_i`` is held low. The transport sends one report
-per cycle in order, so activations still queued when grants come in every cycle would stay
-ahead of every later report. In a first run without the hold, the reports of 100 QPs came 75
-cycles after their grants. Each line also gives the report latency, so this can be seen.
+Unless ``+live`` is given, the activation reports go in while ``gnt_ready_i`` is held low. The
+transport sends one report per cycle, so activations still queued when grants come in every
+cycle stay ahead of every later report. With 100 QPs activated while grants flow, the reports
+come 75 cycles after their grants. Each count's report latency is printed, so this can be seen.
 
 Two checks follow the turn rule of section Throughput. The first is the one of the older turn
 tests: every run of N consecutive grants of a class must hold each of its QPs, and the grants
