@@ -1271,6 +1271,10 @@ every ``+spread`` cycles, and check the rate of every QP in every 100 us window 
      - pass: the fast QP's worst window is 0.0116% and 0.0120% off 300 Gb/s, and the slow
        QPs are within 0.0059% and 0.0119%
 
+The coverage simulator gives the same failing counts and figures within one grant or one run,
+except that at 21 QPs with late reports it draws other delays and sees no grant ahead of a QP
+that had reported.
+
 The checks were seen to fire. Apart from the failing counts above, a pause of the class for
 300 cycles in the window failed the grant-per-cycle check (1,999 grants in 2,300 cycles), and a
 window of 10 cycles per QP failed the check of 20 grants per QP (9 grants).

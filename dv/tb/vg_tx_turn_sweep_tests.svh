@@ -178,11 +178,16 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
     bit live = $test$plusargs("live");
     int unsigned counts[$];
     string failing = "";
+    string late_text = "";
 
     void'($value$plusargs("mode=%s", mode_name));
     void'($value$plusargs("counts=%s", count_text));
     void'($value$plusargs("classes=%d", classes));
     parse_counts(count_text, counts);
+
+    // Strings set by assignment, since a conditional operator on two literals pads the shorter
+    // one with spaces in the coverage simulator
+    if (late) late_text = ", late reports";
 
     bring_up();
     for (int c = 0; c < classes; c++)
@@ -255,7 +260,7 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
       for (int c = 0; c < classes; c++)
       if (!check_sweep(
               $sformatf(
-                  "%s%s, class %0d, %0d QPs", mode_name, late ? ", late reports" : "", c, count
+                  "%s%s, class %0d, %0d QPs", mode_name, late_text, c, count
               ),
               qpns[c],
               c,
@@ -285,8 +290,9 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
       st.progress();
     end
 
-    $display("MEASURED: turns, %s%s, %0d class(es): counts failing:%s", mode_name,
-             late ? ", late reports" : "", classes, failing == "" ? " none" : failing);
+    if (failing == "") failing = " none";
+    $display("MEASURED: turns, %s%s, %0d class(es): counts failing:%s", mode_name, late_text,
+             classes, failing);
   endtask
 
   // Grants per QP, runs of N grants of the class, and grants taken ahead of an eligible QP
