@@ -164,8 +164,8 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
   // Turns over a list of QP counts (+counts=2-16 or +counts=100,300,1000). For each count, N
   // fresh QPs in each of +classes=1 or 2 classes, all in +mode (unlimited, static at 400 Gb/s,
   // or DCQCN with RP off and every Rc at 400 Gb/s), always backlogged with 162-byte packets.
-  // With +late each report comes 0 to 20 cycles after its grant and gnt_ready_i is high three
-  // cycles in four. Without late reports every QP is eligible in every cycle, and so is every
+  // With +late each report is held 0 to 20 cycles more and gnt_ready_i is high three cycles
+  // in four. Without late reports every QP is eligible in every cycle, and so is every
   // QP of an unlimited class with them, because such a QP is due again from each grant and
   // never waits for its reports. Every run of N grants of a class must then hold each of its
   // QPs. A paced QP with late reports can wait for them, so there only the QPs that have
@@ -197,6 +197,7 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
       end else if (mode_name == "dcqcn") class_ctrl(c, vg_pkg::MODE_DCQCN, 1'b0);
       else class_ctrl(c, vg_pkg::MODE_UNLIMITED);
     env.commit_expect(vg_pkg::ST_OK);
+
     // Due reports that follow grants may pass one another, so each keeps its own delay
     // rather than the longest ahead of it
     if (late) begin
@@ -230,16 +231,17 @@ class vg_tx_turn_sweep_tests extends vg_tx_turn_tests;
       end
       env.wait_cycles(200);
 
-      // The activations go in with grants held off. Reports leave the transport one per cycle
-      // in order, so activations still queued once grants come every cycle would stay ahead of
+      // The activations go in with grants held off, unless +live. Reports leave the transport
+      // one per cycle, so activations still queued once grants come every cycle stay ahead of
       // every later report and delay it by as many cycles.
-      // With +live they go in while grants flow, as in the older turn tests
       env.tp.hold = !live;
       foreach (all[i]) keep_backlogged(all[i], '{WIRE_64});
-      limit = vif.cycle + 4 * all.size() + 1_000;
-      while (env.tp.reports.size() != 0 && vif.cycle < limit) @(posedge vif.clk);
-      env.wait_cycles(10);
-      env.tp.hold = 1'b0;
+      if (!live) begin
+        limit = vif.cycle + 4 * all.size() + 1_000;
+        while (env.tp.reports.size() != 0 && vif.cycle < limit) @(posedge vif.clk);
+        env.wait_cycles(10);
+        env.tp.hold = 1'b0;
+      end
 
       // Every QP granted once, then settled
       limit = vif.cycle + 40 * all.size() + 5_000;
