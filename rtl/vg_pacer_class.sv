@@ -13,7 +13,7 @@ module vg_pacer_class
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter type head_t = vg_head_t,
-    parameter int unsigned RING_DEPTH = 16,
+    parameter int unsigned RING_DEPTH = 19,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
 ) (
@@ -559,11 +559,10 @@ module vg_pacer_class
   end
 
   // Long way back for a crowded class
-  // With this many QPs of the class waiting, ring entries included, a QP's turn comes only
-  // after the schedule pipeline would have brought it back, so it goes that way. In the ring
-  // it would overtake the QPs on their way back whenever the prefetch queue ran dry. A count
-  // left high only sends a QP the long way when the ring would have been quicker.
-  localparam int unsigned CROWDED_AHEAD = 20;
+  // The way back through the schedule pipeline takes 20 cycles from take to take. A QP goes
+  // that way only once as many QPs of its class wait as the ring has entries, ring entries
+  // included, so its turn comes no sooner, and a QP that is not crowded finds room in the ring.
+  localparam int unsigned CROWDED_AHEAD = RING_DEPTH;
 
   logic [$clog2(RING_DEPTH + 1)-1:0] ring_count;
 
@@ -584,7 +583,8 @@ module vg_pacer_class
 
   vg_pacer_queue #(
       .CFG       (CFG),
-      .RING_DEPTH(RING_DEPTH)
+      .RING_DEPTH(RING_DEPTH),
+      .RING_GAP_W($clog2(RING_GAP))
   ) u_queue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -333,6 +333,8 @@ module vg_pacer_elig
   end
 
   // Entries per class, which the head unit uses to keep QPs in turn
+  // A popped entry is counted until it leaves the pop pipeline, in the cycle of its push into
+  // the prefetch queue, so the head's count of QPs waiting misses none in between.
   logic [NUM_TC-1:0][QI:0] list_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,7 +344,7 @@ module vg_pacer_elig
       for (int cls = 0; cls < NUM_TC; cls++) begin
         list_count[cls] <= list_count[cls] +
             (QI + 1)'(app_fire && app_cls_i == TC_W'(cls)) -
-            (QI + 1)'(pop_issue && pop_cls == TC_W'(cls)) -
+            (QI + 1)'(pop_stage[POP_STAGES].valid && pop_stage[POP_STAGES].cls == TC_W'(cls)) -
             (QI + 1)'(ul_fix && ul_where.cls == TC_W'(cls));
       end
     end

@@ -9,6 +9,7 @@ module vg_pacer_queue
 #(
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter int unsigned RING_DEPTH = 4,
+    parameter int unsigned RING_GAP_W = DEP_W,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
     localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
@@ -75,6 +76,8 @@ module vg_pacer_queue
   localparam int unsigned PF_PTR_W = (PF_DEPTH > 1) ? $clog2(PF_DEPTH) : 1;
   localparam int unsigned RING_PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
   localparam int unsigned AHEAD_W = QI + 2;
+  localparam int unsigned RING_AHEAD_LOG = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
+  localparam int unsigned RING_AHEAD_W = (RING_AHEAD_LOG < AHEAD_W) ? RING_AHEAD_LOG : AHEAD_W;
 
   // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
   // granted again in the next cycle
@@ -84,6 +87,33 @@ module vg_pacer_queue
     logic [DEP_W-1:0] gap;
     logic [AHEAD_W-1:0] ahead;
   } queued_t;
+
+  // Ring entries are stored narrow. The class pushes only gaps below 2^RING_GAP_W, and only
+  // while fewer QPs wait ahead than the ring has entries.
+  typedef struct packed {
+    vg_pc_entry_t entry;
+    logic gap_valid;
+    logic [RING_GAP_W-1:0] gap;
+    logic [RING_AHEAD_W-1:0] ahead;
+  } ring_t;
+
+  function automatic queued_t widen_ring(input ring_t item);
+    queued_t result;
+    result.entry = item.entry;
+    result.gap_valid = item.gap_valid;
+    result.gap = DEP_W'(item.gap);
+    result.ahead = AHEAD_W'(item.ahead);
+    return result;
+  endfunction
+
+  function automatic ring_t narrow_ring(input queued_t item);
+    ring_t result;
+    result.entry = item.entry;
+    result.gap_valid = item.gap_valid;
+    result.gap = item.gap[RING_GAP_W-1:0];
+    result.ahead = item.ahead[RING_AHEAD_W-1:0];
+    return result;
+  endfunction
 
   function automatic queued_t patch(input queued_t item, input logic len_hit,
                                     input logic [QPN_W-1:0] len_qpn, input logic [LEN_W-1:0] len,
@@ -174,7 +204,7 @@ module vg_pacer_queue
   end
 
   // Ring of granted QPs waiting for their turn
-  queued_t [RING_DEPTH-1:0] ring_item;
+  ring_t [RING_DEPTH-1:0] ring_item;
   logic [RING_DEPTH-1:0] ring_live;
   logic [RING_PTR_W-1:0] ring_rd;
   logic [RING_PTR_W-1:0] ring_wr;
@@ -216,8 +246,8 @@ module vg_pacer_queue
   // class still on their way back through the schedule pipeline and the calendar
   logic [AHEAD_W-1:0] waiting_ahead;
 
-  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) + AHEAD_W'(returning_i) +
-                         AHEAD_W'(pf_push_i) - AHEAD_W'(load_i && !load_ring_i);
+  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) + AHEAD_W'(returning_i) -
+                         AHEAD_W'(load_i && !load_ring_i);
 
   always_comb begin
     ring_new = '0;
@@ -245,7 +275,9 @@ module vg_pacer_queue
     end
     for (int index = 0; index < RING_DEPTH; index++) begin
       ring_patched[index] = patch(
-        ring_item[index],
+        widen_ring(
+          ring_item[index]
+        ),
         len_snoop_i,
         len_upd_i.qpn,
         len_upd_i.len,
@@ -360,13 +392,13 @@ module vg_pacer_queue
       end
     end
     for (int index = 0; index < RING_DEPTH; index++) begin
-      ring_item[index] <= ring_patched[index];
+      ring_item[index] <= narrow_ring(ring_patched[index]);
       if (ring_late_match[index]) begin
         ring_item[index].entry.dep  <= late_dep_sum;
         ring_item[index].entry.seen <= late_seen_sum;
       end
       if (load_i && !load_ring_i && ring_item[index].ahead != '0) begin
-        ring_item[index].ahead <= ring_item[index].ahead - AHEAD_W'(1);
+        ring_item[index].ahead <= ring_item[index].ahead - RING_AHEAD_W'(1);
       end
     end
 
@@ -384,15 +416,16 @@ module vg_pacer_queue
       );
     end
     if (ring_push_i) begin
-      ring_item[ring_wr] <= patch(
-          ring_new,
-          len_snoop_i,
-          len_upd_i.qpn,
-          len_upd_i.len,
-          ivl_snoop_i,
-          ivl_qpn_i,
-          ivl_upd_i,
-          unlimited_i
+      ring_item[ring_wr] <= narrow_ring(
+          patch(
+              ring_new,
+              len_snoop_i,
+              len_upd_i.qpn,
+              len_upd_i.len,
+              ivl_snoop_i,
+              ivl_qpn_i,
+              ivl_upd_i,
+              unlimited_i)
       );
     end
     if (setting_change_i) begin
@@ -423,6 +456,14 @@ module vg_pacer_queue
   endproperty
   assert property (p_ring_room)
   else $error("vg_pacer_queue: ring overflow");
+
+  property p_ring_narrow;
+    @(posedge clk_i) disable iff (!rst_ni)
+      ring_push_i |-> (32'(waiting_ahead) < RING_DEPTH) &&
+        (ring_gap_i >> RING_GAP_W) == '0;
+  endproperty
+  assert property (p_ring_narrow)
+  else $error("vg_pacer_queue: ring entry does not fit its narrow fields");
 `endif
 
 endmodule

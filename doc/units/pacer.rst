@@ -567,7 +567,7 @@ of the class stale.
 
 At a take, the head keeps its QP only while nothing else of the class waits (prefetch queue,
 a ring entry whose slot has passed, or a non-empty eligible list). Otherwise the QP goes to the
-ring, if its gap is below 32 ns, the ring has room and fewer than 20 other QPs of the class
+ring, if its gap is below 32 ns, the ring has room and fewer than 19 other QPs of the class
 wait, or
 back to the schedule pipeline, and the next QP is loaded in the same cycle. Two refinements
 keep the head from falling idle for a cycle:
@@ -663,35 +663,37 @@ later. When the head held its QP for every length report and every positive corr
 its way, the QP was presented in 28,181 of 154,983 cycles it sat in its head and got
 86.1 Gb/s. Now it is presented whenever its slot has passed.
 
-The ring (16 entries per class) gives a fast QP a short way back. A ring entry records how
+The ring (19 entries per class) gives a fast QP a short way back. A ring entry records how
 many QPs of its class were waiting ahead of it and is preferred over the prefetch queue only
 after that many prefetch loads, so it takes its turn and does not jump the queue. The count
 covers the eligible list, the prefetch queue and the QPs of the class on their way back
-(``returning``). A QP that leaves its head register with backlog adds one to ``returning``,
-and every append to the class's eligible lists takes one off. Activations take it down too,
-and a QP that empties or is destroyed on its way back leaves it one too high, so the count
-is not exact. Neither error can stop a QP for long. A ring entry is still loaded whenever the
-prefetch queue is empty, and for the keep decision a ring entry whose slot has passed counts
-as waiting whatever its count says.
+(``returning``). The eligible list counts a popped QP until it leaves the pop stages, in the
+cycle the prefetch queue takes it, so no QP drops out of the count between the two. A QP that
+leaves its head register with backlog adds one to ``returning``, and every append to the
+class's eligible lists takes one off. Activations take it down too, and a QP that empties or
+is destroyed on its way back leaves it one too high, so the count is not exact. Neither error
+can stop a QP for long. A ring entry is still loaded whenever the prefetch queue is empty, and
+for the keep decision a ring entry whose slot has passed counts as waiting whatever its count
+says.
 
-A QP goes to the ring only while fewer than 20 other QPs of its class wait, counting the ring
-entries as well. With more, its turn comes after the schedule pipeline would have brought it
-back anyway, and in the ring it would be loaded ahead of the QPs on their way back each time
-the prefetch queue ran dry. Without this rule 32 unlimited QPs split into the 16 in the ring
-and the 16 on the long way, and 1,440 of 2,969 runs of 32 grants missed a QP.
+An unlimited QP that takes the long way through the schedule pipeline is granted again 20
+cycles after its take at the earliest. When N QPs of a class take turns, each is granted once
+in N cycles. Below 20 QPs, every QP except the one in the head must therefore wait in the
+ring, and from 20 QPs on every QP can take the long way. A QP goes to the ring only while
+fewer than 19 other QPs of its class wait, counting the ring entries (``CROWDED_AHEAD``, equal
+to the ring's depth). A QP that is not crowded then always finds room in the ring, and a QP
+that is crowded comes back before its next turn. A ring entry never counts more than 18 QPs
+ahead of it, and its gap is below 32 ns, so the ring stores both narrow (5 and 21 bits, checked
+by ``p_ring_narrow``). Each entry holds 196 bits.
 
-Take eight backlogged QPs in one unlimited class. The way back through the schedule pipeline
-is about 20 cycles, so a QP that goes that way leaves the head with nothing to load unless the
-ring holds the others, and meanwhile the QPs in the ring get the turns. The ring therefore
-holds up to 15 QPs besides the one in the head. With 16 entries, 5, 8, 16 and 32 unlimited
-QPs, 5, 8, 16 and 64 static QPs at 400 Gb/s and 8 DCQCN QPs get equal shares to within one
-grant in 3,000 cycles, and every run of as many grants as there are QPs holds each QP once.
-A smaller ring is not enough. With 8 entries and the threshold at 8, 2,843 of 2,985 runs of
-16 grants miss a QP, and with 4 entries even 5 QPs get 150 to 713 grants each.
-
-Near the threshold turns are still lost. 18 unlimited QPs get 150 to 169 grants each, and
-447 of 2,983 runs of 18 grants miss a QP. 24 get 122 to 134, and 2,383 of 2,977 runs of 24
-miss one, while 20 QPs take turns.
+Both the depth and the exact count are needed. With 16 entries, 18 unlimited QPs split into 16
+that go round the ring every 18 grants and 2 that come back only after 20, and 447 of 2,983
+runs of 18 grants missed a QP. With 19 entries but without the popped QPs in the count, a QP
+that saw one or two QPs fewer than were waiting went to the ring, and its entry was loaded
+ahead of them: 24 QPs got 124 to 126 grants each and 2,701 of 2,977 runs of 24 grants missed
+one. Now 2 to 40, 48 and 64 unlimited QPs, 2 to 36, 48 and 64 static QPs at 400 Gb/s and 8
+DCQCN QPs take turns in 3,000 cycles, and no run of as many grants as there are QPs misses a
+QP.
 
 While the walk lags more than two slots behind ``now``, QPs ahead of a ring entry may still
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
