@@ -332,9 +332,28 @@ class Checker:
                 self.fail(f"{label}: QP {qpn} due at cycle {due}, granted at cycle {cycle}, "
                           f"{cycle - end} cycles after the latest cycle {end}")
 
-    def rate(self, label, qpn, rate, first, last, pattern=None):
+    def sent_lengths(self, qpn):
+        """Bytes the transport sent for each grant of the QP, from the sent log."""
+        sent_rows = self.load_sent()[0]
+        if sent_rows is None:
+            self.fail("sent.txt is missing")
+            return None
+        sent = {(cycle, q): length for cycle, q, _, length in sent_rows}
+        lengths = []
+        for cycle, _ in self.load_grants()[qpn]:
+            if (cycle, qpn) not in sent:
+                self.fail(f"QP {qpn}: grant at cycle {cycle} has no row in sent.txt")
+                return None
+            lengths.append(sent[(cycle, qpn)])
+        return lengths
+
+    def rate(self, label, qpn, rate, first, last, pattern=None, sent=False):
         grants = self.load_grants()[qpn]
-        if pattern:
+        if sent:
+            lengths = self.sent_lengths(qpn)
+            if lengths is None:
+                return
+        elif pattern:
             lengths = [pattern[k % len(pattern)] for k in range(len(grants))]
         else:
             lengths = [length for _, length in grants]
@@ -611,6 +630,12 @@ def main():
             pattern = [int(w) for w in words[6].split(",")] if len(words) > 6 else None
             checker.rate(words[1], int(words[2]), int(words[3]), int(words[4]), int(words[5]),
                          pattern)
+        elif kind == "rate_sent":
+            # As rate, with the bytes of each grant taken from the sent log
+            rate_lines.append((words[1], int(words[2]), int(words[3]), int(words[4]),
+                               int(words[5])))
+            checker.rate(words[1], int(words[2]), int(words[3]), int(words[4]), int(words[5]),
+                         sent=True)
         elif kind == "departures":
             checker.departures(words[1], int(words[2]), int(words[3]), int(words[4]))
             checker.held[int(words[2])] = "own"

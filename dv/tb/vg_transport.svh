@@ -23,6 +23,8 @@ class vg_transport;
   int unsigned report_delay_spread;
   bit report_presented;
   int unsigned presented_at;
+  // Seed of the transport's own random numbers, taken at its next clock edge when non-zero
+  int unsigned reseed;
 
   // Report contract, off unless a test sets it. With track_owed every report is tagged with
   // the grant it follows (0 for none) and the bl_ready_o low count at that grant, so that its
@@ -283,6 +285,10 @@ class vg_transport;
   task run();
     forever begin
       @(posedge vif.clk);
+      if (reseed != 0) begin
+        process::self().srandom(reseed);
+        reseed = 0;
+      end
 
       if (vif.rst_n && !vif.bl_ready) ready_low_cycles++;
 
