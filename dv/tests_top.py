@@ -317,4 +317,70 @@ TESTS = [
     Test("top_tx_paced_mode_pause_proof", plusargs=["+test=tx_paced_mode_pause",
                                                     "+ns_per_cycle=30"],
          defines=["VG_TB_PROOF"], seed=179, **TB),
+
+    # Window rate of section Window rate under late reports: a lone QP alternating 162- and
+    # 4,194-byte packets with reports 0 to 60 cycles late (0 to 40 at 400 Gb/s), on one seed
+    # and on 16 seeds in one run, a gap shorter than the report latency, a shared class,
+    # slow QPs beside busy classes, and odd lengths at 200 Gb/s
+    Test("top_tx_rate_alt_random_12g5", plusargs=["+test=tx_rate_alt_random", "+mbps=12500"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=201,
+         known_issue="every 100 us window within 0.5% of 12.5 Gb/s: windows 12.17 to 12.84 "
+         "Gb/s, worst 2.73%, the long packet charged 162 bytes until its +4,032 lands with its "
+         "report", **TB),
+    Test("top_tx_rate_alt_random_12g5_seeds", plusargs=["+test=tx_rate_alt_seeds"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=202,
+         known_issue="every 100 us window within 0.5% of 12.5 Gb/s on 16 seeds: worst windows "
+         "2.72% to 2.90%, and 5.31% on seed 10, where three grants in the first three cycles "
+         "after the activation send 4,518 bytes charged 486", **TB),
+    Test("top_tx_rate_alt_random_50g", plusargs=["+test=tx_rate_alt_random", "+mbps=50000"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=203,
+         known_issue="every 100 us window within 0.5% of 50 Gb/s: windows 48.38 to 51.01 Gb/s, "
+         "worst 3.25%", **TB),
+    Test("top_tx_rate_alt_random_100g", plusargs=["+test=tx_rate_alt_random", "+mbps=100000"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=204,
+         known_issue="every 100 us window within 0.5% of 100 Gb/s: windows 97.09 to 102.36 "
+         "Gb/s, worst 2.91%", **TB),
+    Test("top_tx_rate_alt_random_400g", plusargs=["+test=tx_rate_alt_random", "+mbps=400000",
+                                                  "+delay_max=40"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=205,
+         known_issue="every 100 us window within 0.5% of 400 Gb/s: windows 393.25 to 407.49 "
+         "Gb/s, worst 1.87%", **TB),
+    Test("top_tx_rate_alt_gap_below_latency_100g",
+         plusargs=["+test=tx_rate_alt_random", "+mbps=100000", "+delay_min=39",
+                   "+delay_max=63"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=206,
+         known_issue="every 100 us window within 0.5% of 100 Gb/s, reports 40 to 64 cycles "
+         "after a 58-cycle mean gap: windows 96.42 to 102.37 Gb/s, worst 3.58%", **TB),
+    Test("top_tx_rate_alt_shared_class", plusargs=["+test=tx_rate_alt_shared"],
+         post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=207,
+         known_issue="every 100 us window within 0.5%: the 12.5 Gb/s QP with late corrections "
+         "at 12.15 to 12.84 Gb/s, worst 2.80%, the three QPs beside it within 0.25%", **TB),
+    Test("top_tx_rate_slow_busy_8x1", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
+                                                "+slow=1"], post=[TX_CHECK], seed=208,
+         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: one of 8 at 1.19% "
+         "(0.9881 Gb/s), the others within 0.29%", **TB),
+    Test("top_tx_rate_slow_busy_8x2", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
+                                                "+slow=2"], post=[TX_CHECK], seed=209,
+         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: two of 16 at 0.58% "
+         "and 0.62%, the others within 0.23%", **TB),
+    Test("top_tx_rate_slow_busy_8x3", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
+                                                "+slow=3"], post=[TX_CHECK], seed=210,
+         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: two of 24 at 0.55% "
+         "and 0.56%, the others within 0.28%", **TB),
+    Test("top_tx_rate_slow_busy_4x1", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
+                                                "+slow=1"], post=[TX_CHECK], seed=211, **TB),
+    Test("top_tx_rate_slow_busy_4x2", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
+                                                "+slow=2"], post=[TX_CHECK], seed=212, **TB),
+    Test("top_tx_rate_slow_busy_4x3", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
+                                                "+slow=3"], post=[TX_CHECK], seed=213, **TB),
+    Test("top_tx_report_ready_busy", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
+                                               "+slow=2", "+check_ready"],
+         post=[TX_CHECK], seed=215,
+         known_issue="bl_ready_o low only while reports wait behind activations: low in 64 "
+         "cycles of the run with a report presented, while no QP emptied and no command ran",
+         **TB),
+    Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
+         defines=["VG_TB_PROOF"], seed=214,
+         known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "
+         "within 0.24%, the two QPs sharing class 1 at 1.33% and 3.68%", **TB),
 ]

@@ -79,6 +79,7 @@ module tb_top;
   vg_rp_return_tests return_tests;
   vg_cov_tests cov_tests;
   vg_tx_port_rule_tests port_tests;
+  vg_tx_rate_tests rate_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -188,6 +189,10 @@ module tb_top;
     if (!handled) begin
       port_tests = new(env);
       port_tests.run_port(name, handled);
+    end
+    if (!handled) begin
+      rate_tests = new(env);
+      rate_tests.run_rate(name, handled);
     end
     if (!handled) tests.run(name);
     finish();

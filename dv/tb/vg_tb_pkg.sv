@@ -26,4 +26,5 @@ package vg_tb_pkg;
   `include "vg_soak_tests.svh"
   `include "vg_cov_tests.svh"
   `include "vg_tx_port_rule_tests.svh"
+  `include "vg_tx_rate_tests.svh"
 endpackage
