@@ -461,7 +461,8 @@ and what none of them measures yet.
        ``top_tx_adj_mix``, ``top_tx_adj_negative``, ``top_tx_adj_negative_late``,
        ``top_tx_adj_positive``, ``top_tx_adj_slow_class``, ``top_tx_adj_slow_class_late``,
        ``top_tx_alt_alone``, ``top_tx_alt_alone_late``, ``top_tx_alt_class_late``,
-       ``top_tx_static_lone_pause``, ``top_tx_fast_slow_spread``
+       ``top_tx_static_lone_pause``, ``top_tx_fast_slow_spread``, and the ``top_tx_rate_``
+       tests under late reports
      - windows beyond the few hundred microseconds that each test measures, a QP in a class
        loaded to one grant per cycle (``top_tx_fast_slow`` reaches about 0.9), and head
        lengths charged above 4,194 bytes (``adj`` down to -16,383)
@@ -1086,6 +1087,93 @@ issues), so those tests count it as a figure and run every other check, and the 
        heaviest class, and a count of cycles without a grant while an unpaused class is
        backlogged
      - known issue: service and byte share bounds met, 71 idle cycles, longest run 23
+
+Window rate under late reports
+------------------------------
+
+These tests live in ``dv/tb/vg_tx_rate_tests.svh``. They hold every 100 us window of each
+measured QP to 0.5% of its rate, as section Window rate of the interface specification
+asks, and give no allowance for corrections that are charged after a window's end. The
+bytes of each grant are those the transport sent for it (a ``rate_sent`` line, which reads
+``sent.txt``), so a grant charged a stale length counts for the packet that really went out.
+The classes are in DCQCN mode with RP on, K = T = 4,095 us, B = 2^26 - 1 and no CNP, so no
+rate event moves Rc, and each lone-QP test reads Rc back at the end.
+
+The transport holds each report ``report_delay`` plus a random 0 to ``report_delay_spread``
+cycles after its grant and keeps the report contract, so a delay of N cycles means the
+report is accepted N + 1 cycles after the grant. A test can seed the transport's own random
+numbers (``reseed``), which lets ``top_tx_rate_alt_random_12g5_seeds`` run 16 seeds one
+after another in one simulation. Each seed backlogs the QP afresh, runs 120,000 cycles, lets
+the QP drain and rests 2,000 cycles, and its windows are checked on their own.
+
+In the busy-class tests the 80 Gb/s QPs ask for about 1.3 grants per cycle (4 classes) or
+2.6 (8 classes), so the port cannot give them their rate and only the 1 Gb/s QPs are held to
+the window rule. The grant-gap rule is applied with the port watch of
+``top_tx_destroy_loaded``. Note that every class gets a report that changes a length nearly
+every cycle, so the rule counts no cycle under this load. Grants are held for 2,000 cycles
+after the QPs are backlogged, until the activations have left the report queue. From then
+on no QP empties and no command runs, yet the block refuses reports in 8 to 74 cycles of a
+run. At one grant per cycle a refused report is never made up, so with two or three slow
+QPs in each of 8 classes the reports run up to 109 cycles behind their grants. The busy tests
+print this, and ``top_tx_report_ready_busy`` fails on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``top_tx_rate_alt_random_12g5``
+     - proof configuration, one QP alone in a DCQCN class at 12.5 Gb/s, 162 and 4,194-byte
+       packets alternating, each report 0 to 60 cycles after its grant at random, 200,000
+       cycles from the activation
+     - known issue: windows 12.17 to 12.84 Gb/s, worst 2.73%, 131 grants corrected, no
+       early departure
+   * - ``top_tx_rate_alt_random_12g5_seeds``
+     - the same on seeds 1 to 16 in one simulation, 120,000 cycles each
+     - known issue: worst window per seed 2.72% or 2.73% on eleven seeds, 2.89% to 2.90% on
+       seeds 5, 9, 13 and 14, and 5.31% low on seed 10
+   * - ``top_tx_rate_alt_random_50g``, ``_100g``
+     - the same at 50 and 100 Gb/s
+     - known issues: worst windows 3.25% and 2.91%
+   * - ``top_tx_rate_alt_random_400g``
+     - the same at 400 Gb/s with reports 0 to 40 cycles after their grants
+     - known issue: windows 393.25 to 407.49 Gb/s, worst 1.87%
+   * - ``top_tx_rate_alt_gap_below_latency_100g``
+     - the same at 100 Gb/s, where the mean gap is 58 cycles, with reports 40 to 64 cycles
+       after their grants
+     - known issue: windows 96.42 to 102.37 Gb/s, worst 3.58%
+   * - ``top_tx_rate_alt_shared_class``
+     - proof configuration, the 12.5 Gb/s QP of ``top_tx_rate_alt_random_12g5`` in one class
+       with QPs at 25 and 50 Gb/s (1,122 bytes) and 100 Gb/s (4,194 bytes), every report 0
+       to 60 cycles late
+     - known issue: the alternating QP 2.80% off, the other three within 0.25%
+   * - ``top_tx_rate_slow_busy_8x1``, ``_8x2``, ``_8x3``
+     - two QPs at 80 Gb/s with eleven lengths from 162 to 202 bytes and one, two or three
+       QPs at 1 Gb/s with 4,194-byte packets in each of 8 classes, reports 40 cycles late,
+       150,000 cycles
+     - known issues: 1.19% in one of 8 slow QPs, 0.58% and 0.62% in two of 16, 0.55% and
+       0.56% in two of 24, the other slow QPs within 0.29%
+   * - ``top_tx_rate_slow_busy_4x1``, ``_4x2``, ``_4x3``
+     - the same in 4 classes
+     - pass: slow QPs within 0.39%, 0.33% and 0.23%
+   * - ``top_tx_report_ready_busy``
+     - the load of ``top_tx_rate_slow_busy_8x2``, failing on any cycle in which a report is
+       refused while no QP has emptied and no command runs
+     - known issue: 64 such cycles from cycle 27,050 to 161,176
+   * - ``top_tx_rate_corr_odd_200g``
+     - proof configuration, 200 Gb/s, QP 0 alone in class 0 and QPs 1 and 2 in class 1,
+       1,122-byte packets with one in eight at random of 162 to 4,194 bytes, reports 60
+       cycles late, so grants are taken while reports are owed. At least 20 positive and
+       20 negative corrections of each QP, the balance of charges and the departures with
+       the corrections.
+     - known issue: QP 0 within 0.24%, QPs 1 and 2 at 1.33% and 3.68%. 6,874 grants
+       corrected, every correction balanced and followed by a grant, no early departure
+
+On seed 10 the QP is granted in three consecutive cycles just after its activation, each
+grant charged 162 bytes (the allowance of 256 ns lets three through), while the transport
+sends 162, 4,194 and 162 bytes. The corrections of +4,032 follow, and the next grants are spaced for
+all of it, so the window that starts at the fifth grant holds 11.84 Gb/s.
 
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------

@@ -330,8 +330,8 @@ TESTS = [
     Test("top_tx_rate_alt_random_12g5_seeds", plusargs=["+test=tx_rate_alt_seeds"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=202,
          known_issue="every 100 us window within 0.5% of 12.5 Gb/s on 16 seeds: worst windows "
-         "2.72% to 2.90%, and 5.31% on seed 10, where three grants in the first three cycles "
-         "after the activation send 4,518 bytes charged 486", **TB),
+         "2.72% to 2.90%, and 5.31% on seed 10, where three grants in consecutive cycles after "
+         "the activation send 4,518 bytes charged 486", **TB),
     Test("top_tx_rate_alt_random_50g", plusargs=["+test=tx_rate_alt_random", "+mbps=50000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=203,
          known_issue="every 100 us window within 0.5% of 50 Gb/s: windows 48.38 to 51.01 Gb/s, "
