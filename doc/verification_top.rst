@@ -1109,8 +1109,8 @@ the QP drain and rests 2,000 cycles, and its windows are checked on their own.
 In the busy-class tests the 80 Gb/s QPs ask for about 1.3 grants per cycle (4 classes) or
 2.6 (8 classes), so the port cannot give them their rate and only the 1 Gb/s QPs are held to
 the window rule. The grant-gap rule is applied with the port watch of
-``top_tx_destroy_loaded``. Note that every class gets a report that changes a length nearly
-every cycle, so the rule counts no cycle under this load. Grants are held for 2,000 cycles
+``top_tx_destroy_loaded``. Note that every class gets a report that changes a length far
+more often than every 64 cycles, so the rule counts no cycle under this load. Grants are held for 2,000 cycles
 after the QPs are backlogged, until the activations have left the report queue. From then
 on no QP empties and no command runs, yet the block refuses reports in 8 to 74 cycles of a
 run. At one grant per cycle a refused report is never made up, so with two or three slow
