@@ -1097,7 +1097,8 @@ asks, and give no allowance for corrections that are charged after a window's en
 bytes of each grant are those the transport sent for it (a ``rate_sent`` line, which reads
 ``sent.txt``), so a grant charged a stale length counts for the packet that really went out.
 The classes are in DCQCN mode with RP on, K = T = 4,095 us, B = 2^26 - 1 and no CNP, so no
-rate event moves Rc, and each lone-QP test reads Rc back at the end.
+rate event moves Rc, and each lone-QP test reads Rc back at the end. A lone QP is also
+held to the grant-gap rule through a ``latest`` line.
 
 The transport holds each report ``report_delay`` plus a random 0 to ``report_delay_spread``
 cycles after its grant and keeps the report contract, so a delay of N cycles means the
@@ -1127,22 +1128,22 @@ print this, and ``top_tx_report_ready_busy`` fails on it.
      - proof configuration, one QP alone in a DCQCN class at 12.5 Gb/s, 162 and 4,194-byte
        packets alternating, each report 0 to 60 cycles after its grant at random, 200,000
        cycles from the activation
-     - known issue: windows 12.17 to 12.84 Gb/s, worst 2.73%, 131 grants corrected, no
-       early departure
+     - known issue: windows 12.17 to 12.84 Gb/s, worst 2.73%, 121 grants corrected, no
+       early departure, every grant at least 126 cycles inside the grant-gap rule
    * - ``top_tx_rate_alt_random_12g5_seeds``
      - the same on seeds 1 to 16 in one simulation, 120,000 cycles each
-     - known issue: worst window per seed 2.72% or 2.73% on eleven seeds, 2.89% to 2.90% on
-       seeds 5, 9, 13 and 14, and 5.31% low on seed 10
+     - known issue: worst window per seed 2.72% or 2.73% on ten seeds, 2.89% to 2.91% on
+       seeds 1, 4, 7, 9 and 12, and 5.31% low on seed 2
    * - ``top_tx_rate_alt_random_50g``, ``_100g``
      - the same at 50 and 100 Gb/s
-     - known issues: worst windows 3.25% and 2.91%
+     - known issues: worst windows 2.68% and 2.93%
    * - ``top_tx_rate_alt_random_400g``
      - the same at 400 Gb/s with reports 0 to 40 cycles after their grants
-     - known issue: windows 393.25 to 407.49 Gb/s, worst 1.87%
+     - known issue: windows 393.51 to 407.18 Gb/s, worst 1.80%
    * - ``top_tx_rate_alt_gap_below_latency_100g``
      - the same at 100 Gb/s, where the mean gap is 58 cycles, with reports 40 to 64 cycles
        after their grants
-     - known issue: windows 96.42 to 102.37 Gb/s, worst 3.58%
+     - known issue: windows 97.40 to 102.36 Gb/s, worst 2.60%
    * - ``top_tx_rate_alt_shared_class``
      - proof configuration, the 12.5 Gb/s QP of ``top_tx_rate_alt_random_12g5`` in one class
        with QPs at 25 and 50 Gb/s (1,122 bytes) and 100 Gb/s (4,194 bytes), every report 0
@@ -1170,10 +1171,12 @@ print this, and ``top_tx_report_ready_busy`` fails on it.
      - known issue: QP 0 within 0.24%, QPs 1 and 2 at 1.33% and 3.68%. 6,874 grants
        corrected, every correction balanced and followed by a grant, no early departure
 
-On seed 10 the QP is granted in three consecutive cycles just after its activation, each
+On seed 2 the QP is granted in three consecutive cycles just after its activation, each
 grant charged 162 bytes (the allowance of 256 ns lets three through), while the transport
 sends 162, 4,194 and 162 bytes. The corrections of +4,032 follow, and the next grants are spaced for
-all of it, so the window that starts at the fifth grant holds 11.84 Gb/s.
+all of it, so the window that starts at the fifth grant holds 11.84 Gb/s. Which seed meets
+this depends on where its run falls against the timebase, so it moves when the test's own
+timing changes.
 
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------

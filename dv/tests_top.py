@@ -330,27 +330,27 @@ TESTS = [
     Test("top_tx_rate_alt_random_12g5_seeds", plusargs=["+test=tx_rate_alt_seeds"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=202,
          known_issue="every 100 us window within 0.5% of 12.5 Gb/s on 16 seeds: worst windows "
-         "2.72% to 2.90%, and 5.31% on seed 10, where three grants in consecutive cycles after "
+         "2.72% to 2.91%, and 5.31% on seed 2, where three grants in consecutive cycles after "
          "the activation send 4,518 bytes charged 486", **TB),
     Test("top_tx_rate_alt_random_50g", plusargs=["+test=tx_rate_alt_random", "+mbps=50000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=203,
-         known_issue="every 100 us window within 0.5% of 50 Gb/s: windows 48.38 to 51.01 Gb/s, "
-         "worst 3.25%", **TB),
+         known_issue="every 100 us window within 0.5% of 50 Gb/s: windows 48.70 to 51.34 Gb/s, "
+         "worst 2.68%", **TB),
     Test("top_tx_rate_alt_random_100g", plusargs=["+test=tx_rate_alt_random", "+mbps=100000"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=204,
-         known_issue="every 100 us window within 0.5% of 100 Gb/s: windows 97.09 to 102.36 "
-         "Gb/s, worst 2.91%", **TB),
+         known_issue="every 100 us window within 0.5% of 100 Gb/s: windows 97.07 to 102.35 "
+         "Gb/s, worst 2.93%", **TB),
     Test("top_tx_rate_alt_random_400g", plusargs=["+test=tx_rate_alt_random", "+mbps=400000",
                                                   "+delay_max=40"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=205,
-         known_issue="every 100 us window within 0.5% of 400 Gb/s: windows 393.25 to 407.49 "
-         "Gb/s, worst 1.87%", **TB),
+         known_issue="every 100 us window within 0.5% of 400 Gb/s: windows 393.51 to 407.18 "
+         "Gb/s, worst 1.80%", **TB),
     Test("top_tx_rate_alt_gap_below_latency_100g",
          plusargs=["+test=tx_rate_alt_random", "+mbps=100000", "+delay_min=39",
                    "+delay_max=63"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=206,
          known_issue="every 100 us window within 0.5% of 100 Gb/s, reports 40 to 64 cycles "
-         "after a 58-cycle mean gap: windows 96.42 to 102.37 Gb/s, worst 3.58%", **TB),
+         "after a 58-cycle mean gap: windows 97.40 to 102.36 Gb/s, worst 2.60%", **TB),
     Test("top_tx_rate_alt_shared_class", plusargs=["+test=tx_rate_alt_shared"],
          post=[TX_CHECK], defines=["VG_TB_PROOF"], seed=207,
          known_issue="every 100 us window within 0.5%: the 12.5 Gb/s QP with late corrections "

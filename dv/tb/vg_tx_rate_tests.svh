@@ -52,6 +52,20 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
     $fdisplay(expect_fd, "rate_sent %s %0d %0d %0d %0d", label, q, rate, first, last);
   endfunction
 
+  // Timebase sample for the post-step's grant-gap check of a lone QP
+  logic [31:0] stamp_ns;
+  longint unsigned stamp_cycle;
+
+  task automatic stamp_timebase();
+    axi.read(regs.TIME_LO, stamp_ns);
+    stamp_cycle = axi.ar_cycle + 2;
+  endtask
+
+  function void expect_latest(string label, int unsigned q, int unsigned rate);
+    $fdisplay(expect_fd, "latest %s %0d %0d %0d %0d %0d %0d", label, q, rate, regs.class_params(
+              st.qp_tc[q]).allowance_ns, stamp_cycle, stamp_ns, vif.cycle);
+  endfunction
+
   // The window rule holds only while the rate stays put, so Rc is read back at the end
   task automatic check_rc(int unsigned q, int unsigned rate);
     vg_pkg::vg_rp_ctx_t ctx;
@@ -114,7 +128,8 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
   // 4,194-byte packets. The report after each grant is held a random +delay_min=N to
   // +delay_max=N cycles (0 to 60), so a long packet is often granted at 162 bytes and
   // corrected by +4,032, and the short one after it at 4,194 bytes and corrected by -4,032.
-  // Every 100 us window from the activation on is measured in bytes sent.
+  // Every 100 us window from the activation on is measured in bytes sent, and every grant is
+  // held to the grant-gap rule for a lone QP.
   task automatic test_rate_alt_random();
     localparam int unsigned TC = 2;
     localparam int unsigned QPN = 1;
@@ -135,6 +150,7 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
     create_range(QPN, 1, TC, qpns);
     set_rate(QPN, rate);
     env.wait_cycles(200);
+    stamp_timebase();
 
     first = vif.cycle;
     env.tp.adjusted = 0;
@@ -148,6 +164,7 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
     if (env.tp.adjusted == 0) st.error("every head was reported in time, so adj was never used");
 
     expect_rate_sent(label, QPN, rate, first, last);
+    expect_latest(label, QPN, rate);
     expect_contract(label);
     stop_backlog(QPN);
     wait_drained(QPN);
@@ -177,6 +194,7 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
     create_range(QPN, 1, TC, qpns);
     set_rate(QPN, rate);
     env.wait_cycles(200);
+    stamp_timebase();
 
     for (int unsigned seed = 1; seed <= runs; seed++) begin
       env.tp.reseed = seed;
@@ -196,6 +214,7 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
       wait_drained(QPN);
       idle_wait(REST);
     end
+    expect_latest($sformatf("%0d_seeds", runs), QPN, rate);
     expect_contract($sformatf("%0d_seeds", runs));
     check_rc(QPN, rate);
   endtask
