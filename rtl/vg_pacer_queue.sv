@@ -213,11 +213,22 @@ module vg_pacer_queue
   logic ring_pop;
   queued_t ring_new;
 
-  assign ring_valid_o = (ring_count != '0) && ring_live[ring_rd];
-  assign ring_front_dead = (ring_count != '0) && !ring_live[ring_rd];
+  // One-hot copy of the read pointer
+  // The front entry and its flags are picked by AND-OR from this copy, so the binary pointer's
+  // fan-out into every bit of every entry stays off the load path.
+  logic [RING_DEPTH-1:0] ring_front;
+  logic ring_front_live;
+  logic ring_front_passed;
+  logic ring_front_ready;
+  logic ring_front_late;
+  logic [DEP_W-1:0] ring_front_dep;
+  queued_t ring_front_patched;
+
+  assign ring_valid_o = (ring_count != '0) && ring_front_live;
+  assign ring_front_dead = (ring_count != '0) && !ring_front_live;
   assign ring_room_o = (ring_count != RING_CNT_W'(RING_DEPTH));
   assign ring_count_o = ring_count;
-  assign ring_dep_o = ring_item[ring_rd].entry.dep;
+  assign ring_dep_o = ring_front_dep;
 
   // Ring front due
   // Each entry is compared with now on its own, and the read pointer picks one result, so the
@@ -234,8 +245,8 @@ module vg_pacer_queue
     end
   end
 
-  assign ring_passed_o = ring_valid_o && ring_passed[ring_rd];
-  assign ring_due_o = ring_valid_o && ring_ready[ring_rd];
+  assign ring_passed_o = ring_valid_o && ring_front_passed;
+  assign ring_due_o = ring_valid_o && ring_front_ready;
 
   // Pops
   // A dead front is dropped in any cycle that does not load from its queue.
@@ -289,11 +300,30 @@ module vg_pacer_queue
     end
   end
 
-  assign load_patched = load_ring_i ? ring_patched[ring_rd] : pf_patched[pf_rd];
+  always_comb begin
+    ring_front_live = 1'b0;
+    ring_front_passed = 1'b0;
+    ring_front_ready = 1'b0;
+    ring_front_late = 1'b0;
+    ring_front_dep = '0;
+    ring_front_patched = '0;
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      if (ring_front[index]) begin
+        ring_front_live = ring_front_live | ring_live[index];
+        ring_front_passed = ring_front_passed | ring_passed[index];
+        ring_front_ready = ring_front_ready | ring_ready[index];
+        ring_front_late = ring_front_late | ring_late_match[index];
+        ring_front_dep = ring_front_dep | ring_item[index].entry.dep;
+        ring_front_patched = queued_t'(ring_front_patched | ring_patched[index]);
+      end
+    end
+  end
+
+  assign load_patched = load_ring_i ? ring_front_patched : pf_patched[pf_rd];
   assign load_entry_o = load_patched.entry;
   assign load_gap_valid_o = load_patched.gap_valid;
   assign load_gap_o = load_patched.gap;
-  assign load_late_hit_o = load_ring_i ? ring_late_match[ring_rd] : pf_late_match[pf_rd];
+  assign load_late_hit_o = load_ring_i ? ring_front_late : pf_late_match[pf_rd];
 
   // Pointers, counts and live bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,6 +336,7 @@ module vg_pacer_queue
       pf_count <= '0;
       ring_live <= '0;
       ring_rd <= '0;
+      ring_front <= RING_DEPTH'(1);
       ring_wr <= '0;
       ring_count <= '0;
     end else begin
@@ -325,6 +356,7 @@ module vg_pacer_queue
       end
       if (ring_pop) begin
         ring_rd <= (32'(ring_rd) == RING_DEPTH - 1) ? '0 : ring_rd + RING_PTR_W'(1);
+        ring_front <= (ring_front << 1) | (ring_front >> (RING_DEPTH - 1));
       end
       ring_count <= ring_count + RING_CNT_W'(ring_push_i) - RING_CNT_W'(ring_pop);
       if (flush_i) begin
@@ -456,6 +488,12 @@ module vg_pacer_queue
   endproperty
   assert property (p_ring_room)
   else $error("vg_pacer_queue: ring overflow");
+
+  property p_ring_front;
+    @(posedge clk_i) disable iff (!rst_ni) ring_front == (RING_DEPTH'(1) << ring_rd);
+  endproperty
+  assert property (p_ring_front)
+  else $error("vg_pacer_queue: one-hot ring front differs from the read pointer");
 
   property p_ring_narrow;
     @(posedge clk_i) disable iff (!rst_ni)

@@ -1649,13 +1649,47 @@ create and destroy hold queue through the report being issued into the new hold 
 and it was not kept. One run moves by 100 ps and more, as noted above, so the figures of this
 table are single samples.
 
-Ring of 16 entries
+Ring of 19 entries
 ------------------
 
-The ring of every class grew from 4 to 16 entries, which adds 12 entries of 249 bits to each
-of the eight classes (about 24,000 flops), each with its own length, interval and correction
-compares and its own 44-bit compare with ``now``. The read pointer now picks from 16 entries,
-two more multiplexer levels on the paths from ``ring_rd`` into ``head_near`` and into the
-charge unit's gap, which already failed in the runs above. This RTL has not been through
-synthesis. If those paths fail, the front entry can be read into a register of its own a
-cycle ahead, since the read pointer only moves at a load or a dropped dead entry.
+Each class has a ring of 19 entries of 196 bits, each with its own length, interval and
+correction compares and its own compare with ``now``. The ring keeps its read pointer twice,
+in binary for the occupancy masks of the correction match and one-hot for the front. The
+front entry, its live bit, its due flags and its late correction are picked by AND-OR from the
+one-hot copy (``p_ring_front`` checks that the two agree), so the binary pointer no longer
+drives every bit of every entry on the load path.
+
+We synthesized the pacer alone three times at the ASAP7 slow corner. The first run is the RTL
+with 16 entries of 249 bits, the second has 19 narrow entries read through the binary pointer,
+and the third adds the one-hot front.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - registers
+     - worst setup slack
+     - worst path of a class head
+   * - 16 entries
+     - 687,061
+     - 98,387
+     - -160.9 ps, 233 failing endpoints
+     - -160.9 ps, ``ring_rd`` into ``head_near``
+   * - 19 narrow entries
+     - 685,971
+     - 96,637
+     - -248.6 ps, 233 failing endpoints
+     - -163.4 ps, ``ring_rd`` into ``head_near``
+   * - 19 narrow entries, one-hot front
+     - 687,897
+     - 96,779
+     - -239.3 ps, 4,099 failing endpoints
+     - -152.0 ps, ``pf_rd`` into ``head_near``
+
+With the one-hot front no failing endpoint starts at the ring's read pointer. The worst paths of
+the second and third runs lie outside the class heads. In the second it is the wait buffer's
+arrival register behind the release rotation (-54.0 ps in the first run, -218.9 ps in the
+third). In the third it is the coarse level's slot register behind the insert FIFO of the
+schedule pipeline, with 3,759 of the failing endpoints, which met timing in the first two.
+Neither path changed in this RTL, and we have not found why they moved.
