@@ -1,8 +1,8 @@
 // Charge of a class head register: the gap L x ivl of the head's length, and the charge that
 // the next take adds, which is a gap plus the positive correction waiting for the QP. Both
 // are registers, worked out a cycle ahead for every outcome of the cycle from registers only,
-// so the take only picks among them. A second multiply follows a new length from report
-// stage 1 on, so the take that switches the head to that length also has its gap.
+// so the take only picks among them. A second multiply follows a new length from its issue
+// into the report path on, so the head has its gap by the time it switches to that length.
 module vg_pacer_charge
   import vg_pkg::*;
   import vg_pacer_pkg::*;
@@ -15,8 +15,8 @@ module vg_pacer_charge
     // Head
     input logic    [LEN_W-1:0] head_len_i,
     input vg_ivl_t             head_ivl_i,
-    input logic                flight_i,
-    input logic    [LEN_W-1:0] flight_len_i,
+    input logic                issue_i,
+    input logic    [LEN_W-1:0] issue_len_i,
 
     // Load of a new head
     input logic                     load_i,
@@ -32,6 +32,7 @@ module vg_pacer_charge
     input logic apply_pend_i,
     input logic apply_neg_i,
     input logic len_switch_i,
+    input logic snoop_switch_i,
 
     // Correction snooped for the head's QP
     input logic                     adj_hit_i,
@@ -81,16 +82,20 @@ module vg_pacer_charge
   assign gap_ok  = (gap_len == head_len_i) && (gap_ivl == head_ivl_i);
 
   // Gap of a new length
-  // The length of the newest report for the head's QP in report stage 1 is taken into a
-  // register, multiplied in the next cycle and scaled into gap_new in the one after, which is
-  // the cycle its length update has become pending in the head. Each stage is a register, so
-  // the QPN compare and the scale stay out of the multiply and the charge.
+  // The length of the newest report for the head's QP at its issue (report stage 0) is taken
+  // into a register, multiplied in the next cycle and scaled into gap_snoop in the one after,
+  // which is the cycle of its length update. gap_new holds the same gap a cycle later, when the
+  // update has become pending in the head. Each stage is a register, so the QPN compare and
+  // the scale stay out of the multiply and the charge.
   logic [LEN_W-1:0] new_len;
   logic [LEN_W+MANT_HIGH_W-1:0] product_new_high;
   logic [LEN_W+MANT_LOW_W-1:0] product_new_low;
   logic [LEN_W-1:0] product_new_len;
   vg_ivl_t product_new_ivl;
   logic [31:0] product_new;
+  logic [DEP_W-1:0] gap_snoop;
+  logic [LEN_W-1:0] gap_snoop_len;
+  vg_ivl_t gap_snoop_ivl;
   logic [DEP_W-1:0] gap_new;
   logic [LEN_W-1:0] gap_new_len;
   vg_ivl_t gap_new_ivl;
@@ -105,12 +110,15 @@ module vg_pacer_charge
       product_new_low <= '0;
       product_new_len <= '0;
       product_new_ivl <= '0;
+      gap_snoop <= '0;
+      gap_snoop_len <= '0;
+      gap_snoop_ivl <= '0;
       gap_new <= '0;
       gap_new_len <= '0;
       gap_new_ivl <= '0;
     end else begin
-      if (flight_i) begin
-        new_len <= flight_len_i;
+      if (issue_i) begin
+        new_len <= issue_len_i;
       end
       product_new_high <= (LEN_W + MANT_HIGH_W)'(new_len) *
           (LEN_W + MANT_HIGH_W)'(head_ivl_i.mant[IVL_MANT_W-1:MANT_LOW_W]);
@@ -118,9 +126,12 @@ module vg_pacer_charge
           (LEN_W + MANT_LOW_W)'(head_ivl_i.mant[MANT_LOW_W-1:0]);
       product_new_len <= new_len;
       product_new_ivl <= head_ivl_i;
-      gap_new <= scale_product(product_new, product_new_ivl.exp);
-      gap_new_len <= product_new_len;
-      gap_new_ivl <= product_new_ivl;
+      gap_snoop <= scale_product(product_new, product_new_ivl.exp);
+      gap_snoop_len <= product_new_len;
+      gap_snoop_ivl <= product_new_ivl;
+      gap_new <= gap_snoop;
+      gap_new_len <= gap_snoop_len;
+      gap_new_ivl <= gap_snoop_ivl;
     end
   end
 
@@ -131,6 +142,10 @@ module vg_pacer_charge
       gap <= load_gap_i;
       gap_len <= load_len_i;
       gap_ivl <= load_ivl_i;
+    end else if (snoop_switch_i) begin
+      gap <= gap_snoop;
+      gap_len <= gap_snoop_len;
+      gap_ivl <= gap_snoop_ivl;
     end else if (len_switch_i) begin
       gap <= gap_new;
       gap_len <= gap_new_len;
@@ -204,6 +219,7 @@ module vg_pacer_charge
   charge_t charge_keep;
   charge_t charge_rest_new;
   charge_t charge_keep_new;
+  charge_t charge_keep_snoop;
   charge_t charge_plain;
   charge_t charge_load;
   charge_t charge_next;
@@ -239,6 +255,17 @@ module vg_pacer_charge
   );
   assign charge_keep_new = charge_of(
       gap_new, gap_new_len, gap_new_ivl, pend, fast_sum(gap_new, widen(pend)), pend_live, pend_half
+  );
+  assign charge_keep_snoop = charge_of(
+      gap_snoop,
+      gap_snoop_len,
+      gap_snoop_ivl,
+      pend,
+      fast_sum(
+          gap_snoop, widen(pend)
+      ),
+      pend_live,
+      pend_half
   );
   assign charge_plain = charge_of(gap, gap_len, gap_ivl, '0, gap, 1'b0, 1'b1);
   assign charge_load = load_gap_valid_i ? charge_of(
@@ -286,6 +313,10 @@ module vg_pacer_charge
       charge_next = charge_plain;
       pend_next = hit_positive ? adj_amount_i : '0;
       pend_live_next = hit_live;
+    end else if (snoop_switch_i) begin
+      charge_next = charge_keep_snoop;
+      pend_next = hit_positive ? pend_keep_hit : pend;
+      pend_live_next = pend_live || hit_live;
     end else begin
       charge_next = len_switch_i ? charge_keep_new : charge_keep;
       pend_next = hit_positive ? pend_keep_hit : pend;

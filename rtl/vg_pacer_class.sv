@@ -171,6 +171,7 @@ module vg_pacer_class
   logic charge_ok;
   logic gap_small;
   logic len_switch;
+  logic snoop_switch;
   logic [DEP_W-1:0] charge;
   logic signed [PEND_W-1:0] charge_used;
   logic charge_fits;
@@ -204,13 +205,15 @@ module vg_pacer_class
     return (magnitude & mask) != '0;
   endfunction
 
-  // A new length that has reached the head is applied at the next take, or in any cycle that
-  // the arbiter does not show the head. A small change holds nothing back at first: the head
-  // may still present the old length in the first cycle after the snoop, and holds a new
-  // presentation only once the length has waited longer (len_late) or its report was late
-  // (late_stay). The grants it overtakes are corrected through adj. A large change holds a new
-  // presentation while it is in the report path, because its correction would come too late
-  // for a QP that is not kept in its head.
+  // A new length reaches the head in the cycle of its update (snoop). A head that the arbiter
+  // does not show then takes it at once (snoop_switch), so that a late report does not make a
+  // waiting head drop out of its class's turn. Otherwise the length is pending and applied at
+  // the next take, or in any cycle that the arbiter does not show the head. A small change
+  // holds nothing back at first: the head may still present the old length in the first cycle
+  // after the snoop, and holds a new presentation only once the length has waited longer
+  // (len_late) or its report was late (late_stay). The grants it overtakes are corrected
+  // through adj. A large change holds a new presentation while it is in the report path,
+  // because its correction would come too late for a QP that is not kept in its head.
   logic len_late;
   logic len_differs;
   logic len_big;
@@ -457,6 +460,7 @@ module vg_pacer_class
   logic [LEN_W-1:0] stay_mask;
   logic [LEN_W-1:0] pending_len;
   logic stay_hold;
+  logic snoop_hold;
   logic load_hold;
 
   always_comb begin
@@ -479,7 +483,10 @@ module vg_pacer_class
   assign switch_hold = report_ahead(
       head.qpn, len_next, stay_mask, ahead_valid, ahead, ahead_later_valid, ahead_later
   );
-  assign stay_hold = len_switch ? switch_hold : keep_hold;
+  assign snoop_hold = report_ahead(
+      head.qpn, len_upd_i.len, stay_mask, ahead_valid, ahead, ahead_later_valid, ahead_later
+  );
+  assign stay_hold = snoop_switch ? snoop_hold : (len_switch ? switch_hold : keep_hold);
   assign load_hold = report_ahead(
       load_entry.qpn,
       load_entry.len,
@@ -509,7 +516,12 @@ module vg_pacer_class
   logic late_stay;
   logic late_load;
 
-  assign late_stay = late_differs(head.qpn, len_switch ? len_next : head.len, late_valid_i, late_i);
+  assign late_stay = late_differs(
+      head.qpn,
+      snoop_switch ? len_upd_i.len : (len_switch ? len_next : head.len),
+      late_valid_i,
+      late_i
+  );
   assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -683,8 +695,8 @@ module vg_pacer_class
       .rst_ni          (rst_ni),
       .head_len_i      (head.len),
       .head_ivl_i      (head_ivl),
-      .flight_i        (flight_valid_i[0] && flight_i[0].qpn == head.qpn),
-      .flight_len_i    (flight_i[0].len),
+      .issue_i         (issue_valid_i && issue_i.qpn == head.qpn),
+      .issue_len_i     (issue_i.len),
       .load_i          (load),
       .load_gap_valid_i(load_gap_valid),
       .load_gap_i      (load_gap),
@@ -696,6 +708,7 @@ module vg_pacer_class
       .apply_pend_i    (apply_adj && !adj_early),
       .apply_neg_i     (apply_adj && adj_early),
       .len_switch_i    (len_switch && len_differs),
+      .snoop_switch_i  (snoop_switch && (len_upd_i.len != head.len)),
       .adj_hit_i       (adj_hit),
       .adj_amount_i    (adj_amount_i),
       .gap_o           (gap),
@@ -756,7 +769,7 @@ module vg_pacer_class
           len_pending <= 1'b0;
         end
       end
-      if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && stays) begin
+      if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && stays && !snoop_switch) begin
         len_pending <= 1'b1;
       end
     end
@@ -796,6 +809,8 @@ module vg_pacer_class
         head.len <= len_next;
       end else if (apply_len) begin
         head.len <= len_next;
+      end else if (snoop_switch) begin
+        head.len <= len_upd_i.len;
       end
       if (apply_adj) begin
         head.seen <= fast_pend(head.seen, adj_held_amount);
@@ -810,6 +825,8 @@ module vg_pacer_class
 
   // A new length switches the gap with it
   assign len_switch = (keep_take && len_pending && keep_charge) || apply_len;
+  assign snoop_switch = len_snoop_i && head_full && (head.qpn == len_upd_i.qpn) && stays &&
+                        !offer_i && !len_pending && !add_pending && !apply_adj;
 
   // The head unit has already filtered updates by class
   logic unused_bits;

@@ -551,13 +551,14 @@ products of the length with the halves of the mantissa, and the second adds them
 scales. ``gap_len`` and ``gap_ivl`` record what the gap was computed from, and the gap is
 used only while they match the head (``gap_ok``). A gap loaded with its QP stays until the
 pipeline has caught up with the new head. A second multiply of the same shape follows the
-newest report for the head's QP from report stage 1, in three register stages (length,
-partial products, scaled gap), so its gap is ready in the cycle the length becomes pending in
-the head. The take that switches the head to that length then also switches the gap, and the
-next take can charge it. A switch to the length the head already holds keeps the gap it has.
-The second multiply takes the interval of whichever QP holds the head, so for a QP loaded
-while its report is in those stages it pairs the QP's length with the previous QP's
-interval. A switch to that product would leave the head without a valid gap, and the next
+newest report for the head's QP from its issue into the report path (stage 0), in three
+register stages (length, partial products, scaled gap), so its gap is ready in the cycle of
+the report's length update (``gap_snoop``) and is kept a cycle longer for the cycle the length
+becomes pending in the head (``gap_new``). The switch to that length then also switches the
+gap, and the next take can charge it. A switch to the length the head already holds keeps
+the gap it has. The second multiply takes the interval of whichever QP holds the head, so
+for a QP loaded while its report is in those stages it pairs the QP's length with the
+previous QP's interval. A switch to that product would leave the head without a valid gap, and the next
 take would send the QP back through the schedule pipeline. ``p_switch_keeps_gap`` checks
 the rule. The charge keeps the length and interval of the gap it was built on
 and is used only while they match the head. The class mode and static interval are taken one
@@ -585,12 +586,17 @@ slow QPs fall due together once per 1.3 us and the fast one must catch up within
 allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate lost for
 good.
 
-A length update for the head's QP is taken as pending in the cycle after the report's length
-update (report stage 3) and applied at the next take, or in any cycle in which the arbiter
-does not show the head at the port, so a head that waits behind other classes switches its
-length without falling idle. The head may still present the old length in the first cycle it
-holds the pending length, and from the second it presents nothing new until the length is
-applied.
+A length update for the head's QP (report stage 3) is applied at once when the arbiter does
+not show the head in that cycle (``snoop_switch``). Otherwise it is taken as pending and
+applied at the next take, or in the next cycle in which the arbiter does not show the head.
+The head may still present the old length in the first cycle it holds the pending length, and
+from the second it presents nothing new until the length is applied. A head that waits behind
+other classes therefore switches its length without falling idle. Taking the pending path
+there would hold it for a cycle at every late report of its QP, and the reports of a class's
+last turn arrive one every cycle or two, so the head would show nothing in every other cycle
+and the arbiter would skip the class whenever its turn fell in such a cycle. A QP waiting
+behind the kept QP would then lose a whole round of the port. A pending length, a deferred
+charge or a correction being added in the same cycle leaves the update to the pending path.
 A report that passes straight through the input queue is pending in the head four cycles
 after its acceptance, so a new length applies to every grant presented from six cycles after
 it. A report that waits in the input queue (behind a create or destroy, or while the
