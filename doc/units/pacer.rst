@@ -551,13 +551,14 @@ products of the length with the halves of the mantissa, and the second adds them
 scales. ``gap_len`` and ``gap_ivl`` record what the gap was computed from, and the gap is
 used only while they match the head (``gap_ok``). A gap loaded with its QP stays until the
 pipeline has caught up with the new head. A second multiply of the same shape follows the
-newest report for the head's QP from report stage 1, in three register stages (length,
-partial products, scaled gap), so its gap is ready in the cycle the length becomes pending in
-the head. The take that switches the head to that length then also switches the gap, and the
-next take can charge it. A switch to the length the head already holds keeps the gap it has.
-The second multiply takes the interval of whichever QP holds the head, so for a QP loaded
-while its report is in those stages it pairs the QP's length with the previous QP's
-interval. A switch to that product would leave the head without a valid gap, and the next
+newest report for the head's QP from its issue into the report path (stage 0), in three
+register stages (length, partial products, scaled gap), so its gap is ready in the cycle of
+the report's length update (``gap_snoop``) and is kept a cycle longer for the cycle the length
+becomes pending in the head (``gap_new``). The switch to that length then also switches the
+gap, and the next take can charge it. A switch to the length the head already holds keeps
+the gap it has. The second multiply takes the interval of whichever QP holds the head, so
+for a QP loaded while its report is in those stages it pairs the QP's length with the
+previous QP's interval. A switch to that product would leave the head without a valid gap, and the next
 take would send the QP back through the schedule pipeline. ``p_switch_keeps_gap`` checks
 the rule. The charge keeps the length and interval of the gap it was built on
 and is used only while they match the head. The class mode and static interval are taken one
@@ -585,12 +586,17 @@ slow QPs fall due together once per 1.3 us and the fast one must catch up within
 allowance. Each idle cycle adds to its lag, and lag beyond the allowance is rate lost for
 good.
 
-A length update for the head's QP is taken as pending in the cycle after the report's length
-update (report stage 3) and applied at the next take, or in any cycle in which the arbiter
-does not show the head at the port, so a head that waits behind other classes switches its
-length without falling idle. The head may still present the old length in the first cycle it
-holds the pending length, and from the second it presents nothing new until the length is
-applied.
+A length update for the head's QP (report stage 3) is applied at once when the arbiter does
+not show the head in that cycle (``snoop_switch``). Otherwise it is taken as pending and
+applied at the next take, or in the next cycle in which the arbiter does not show the head.
+The head may still present the old length in the first cycle it holds the pending length, and
+from the second it presents nothing new until the length is applied. A head that waits behind
+other classes therefore switches its length without falling idle. Taking the pending path
+there would hold it for a cycle at every late report of its QP, and the reports of a class's
+last turn arrive one every cycle or two, so the head would show nothing in every other cycle
+and the arbiter would skip the class whenever its turn fell in such a cycle. A QP waiting
+behind the kept QP would then lose a whole round of the port. A pending length, a deferred
+charge or a correction being added in the same cycle leaves the update to the pending path.
 A report that passes straight through the input queue is pending in the head four cycles
 after its acceptance, so a new length applies to every grant presented from six cycles after
 it. A report that waits in the input queue (behind a create or destroy, or while the
@@ -1649,13 +1655,47 @@ create and destroy hold queue through the report being issued into the new hold 
 and it was not kept. One run moves by 100 ps and more, as noted above, so the figures of this
 table are single samples.
 
-Ring of 16 entries
+Ring of 19 entries
 ------------------
 
-The ring of every class grew from 4 to 16 entries, which adds 12 entries of 249 bits to each
-of the eight classes (about 24,000 flops), each with its own length, interval and correction
-compares and its own 44-bit compare with ``now``. The read pointer now picks from 16 entries,
-two more multiplexer levels on the paths from ``ring_rd`` into ``head_near`` and into the
-charge unit's gap, which already failed in the runs above. This RTL has not been through
-synthesis. If those paths fail, the front entry can be read into a register of its own a
-cycle ahead, since the read pointer only moves at a load or a dropped dead entry.
+Each class has a ring of 19 entries of 196 bits, each with its own length, interval and
+correction compares and its own compare with ``now``. The ring keeps its read pointer twice,
+in binary for the occupancy masks of the correction match and one-hot for the front. The
+front entry, its live bit, its due flags and its late correction are picked by AND-OR from the
+one-hot copy (``p_ring_front`` checks that the two agree), so the binary pointer no longer
+drives every bit of every entry on the load path.
+
+We synthesized the pacer alone three times at the ASAP7 slow corner. The first run is the RTL
+with 16 entries of 249 bits, the second has 19 narrow entries read through the binary pointer,
+and the third adds the one-hot front.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - registers
+     - worst setup slack
+     - worst path of a class head
+   * - 16 entries
+     - 687,061
+     - 98,387
+     - -160.9 ps, 233 failing endpoints
+     - -160.9 ps, ``ring_rd`` into ``head_near``
+   * - 19 narrow entries
+     - 685,971
+     - 96,637
+     - -248.6 ps, 233 failing endpoints
+     - -163.4 ps, ``ring_rd`` into ``head_near``
+   * - 19 narrow entries, one-hot front
+     - 687,897
+     - 96,779
+     - -239.3 ps, 4,099 failing endpoints
+     - -152.0 ps, ``pf_rd`` into ``head_near``
+
+With the one-hot front no failing endpoint starts at the ring's read pointer. The worst paths of
+the second and third runs lie outside the class heads. In the second it is the wait buffer's
+arrival register behind the release rotation (-54.0 ps in the first run, -218.9 ps in the
+third). In the third it is the coarse level's slot register behind the insert FIFO of the
+schedule pipeline, with 3,759 of the failing endpoints, which met timing in the first two.
+Neither path changed in this RTL, and we have not found why they moved.
