@@ -1,7 +1,8 @@
 // Timebase and banked two-level timing wheel with one node per QP.
 // Arms are routed to a bank by the low QPN bits. Each bank has its own tables, lists and walk,
 // so surfacings in one bank never wait on arms of another. The banks' timer events are merged
-// round robin, and a presented event is held until the event pipeline takes it.
+// round robin into an output register, which holds its event until the event pipeline takes
+// it and reloads in the same cycle, so one event per cycle still leaves while ready stays high.
 module vg_twheel
   import vg_pkg::*;
 #(
@@ -86,13 +87,13 @@ module vg_twheel
     );
   end
 
-  // Merge, round robin, locked while the presented event waits
+  // Merge, round robin, into the output register
   logic [SEL_W-1:0] rotate_q;
-  logic [SEL_W-1:0] held_q;
-  logic hold_q;
   logic [SEL_W-1:0] pick;
   logic pick_any;
-  logic [SEL_W-1:0] sel;
+  logic load;
+  logic out_valid_q;
+  timer_ev_t out_q;
 
   always_comb begin
     pick_any = 1'b0;
@@ -107,28 +108,40 @@ module vg_twheel
     end
   end
 
-  assign sel = hold_q ? held_q : pick;
-  assign timer_valid_o = hold_q || pick_any;
-  assign timer_o = bank_timer[sel];
+  assign load = pick_any && (!out_valid_q || timer_ready_i);
 
   always_comb begin
     bank_timer_ready = '0;
-    bank_timer_ready[sel] = timer_valid_o && timer_ready_i;
+    bank_timer_ready[pick] = load;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rotate_q <= '0;
-      held_q   <= '0;
-      hold_q   <= 1'b0;
+    end else if (load) begin
+      rotate_q <= (32'(pick) == NUM_BANKS - 1) ? '0 : pick + SEL_W'(1);
+    end
+  end
+
+  // Output register
+  // The timer ports come straight from flops. Through the bank select and the FIFO's read
+  // select they missed the output budget once the clock tree's latency was added.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
     end else begin
-      hold_q <= timer_valid_o && !timer_ready_i;
-      held_q <= sel;
-      if (timer_valid_o && timer_ready_i) begin
-        rotate_q <= (32'(sel) == NUM_BANKS - 1) ? '0 : sel + SEL_W'(1);
+      if (load) begin
+        out_valid_q <= 1'b1;
+        out_q <= bank_timer[pick];
+      end else if (timer_ready_i) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
+
+  assign timer_valid_o = out_valid_q;
+  assign timer_o = out_q;
 
   // Checks
 `ifndef SYNTHESIS
@@ -141,11 +154,12 @@ module vg_twheel
   assert property (p_timer_hold)
   else $error("vg_twheel: timer event changed before it was taken");
 
-  property p_held_bank_valid;
-    @(posedge clk_i) disable iff (!rst_ni) hold_q |-> bank_timer_valid[held_q];
+  property p_timer_no_bubble;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (!timer_valid_o || timer_ready_i) && (|bank_timer_valid) |=> timer_valid_o;
   endproperty
-  assert property (p_held_bank_valid)
-  else $error("vg_twheel: held bank has no event");
+  assert property (p_timer_no_bubble)
+  else $error("vg_twheel: output register left empty while a bank had an event");
 
   property p_arm_hold;
     @(posedge clk_i) disable iff (!rst_ni) arm_valid_i && !arm_ready_o |=> arm_valid_i && $stable(
