@@ -250,6 +250,11 @@ generation and come no earlier than its deadline (``(now_us - deadline) mod 8,19
 more than 4 us after its deadline. ``arm_ready_o`` must never be low for more than 8 cycles
 in a row after the reset sweep.
 
+The cover task runs four steps deeper than the others. Two events taken in one microsecond
+(``cover_same_microsecond``) need a microsecond more there, because the wheel's output
+register presents every event one cycle after its bank's FIFO and the first such pair no
+longer fits inside one microsecond.
+
 Calendar
 --------
 
@@ -529,9 +534,9 @@ met.
    * - ``twheel_cover``
      - cover
      - smtbmc, yices
-     - 22
-     - every cover by step 21
-     - 13 s
+     - 26
+     - every cover by step 25
+     - 7 s
    * - ``calendar_rules``
      - bounded
      - ABC bmc3

@@ -14,7 +14,7 @@ bmc: depth 22
 timely: mode bmc
 timely: depth 22
 cover: mode cover
-cover: depth 22
+cover: depth 26
 
 [engines]
 prove: abc pdr
