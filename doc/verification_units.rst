@@ -262,7 +262,7 @@ There a cascade can exceed a bank's microsecond, so it checks only that nothing 
      - ``twheel_load``
    * - the same, ``timer_ready_i`` high 9 cycles in 10
      - none
-     - worst 0.78 us, mean 0.42 us
+     - worst 0.78 us, mean 0.43 us
      - ``twheel_load``
    * - timer lateness with arms into one bank at one per cycle
      - 127 us (walk share)
@@ -282,7 +282,7 @@ There a cascade can exceed a bank's microsecond, so it checks only that nothing 
      - ``twheel_random``
    * - worst lateness at 50 ns a cycle after output stalls
      - none
-     - 43.5 us
+     - 43.3 us
      - ``twheel_random``
 
 Gaps

@@ -17,7 +17,8 @@ Structure
    * - module
      - job
    * - ``vg_twheel``
-     - arm routing by QPN, the merge of the banks' events, ``arm_ready_o``
+     - arm routing by QPN, the merge of the banks' events, the output register,
+       ``arm_ready_o``
    * - ``vg_twheel_timebase``
      - nanosecond and microsecond time, the load and its division by 1,000
    * - ``vg_twheel_bank``
@@ -300,7 +301,7 @@ presented at ``timer_o`` at most 4 us after ``now_us`` reaches its deadline.
      - ``twheel_load``
    * - high in nine cycles of ten, 200 us
      - 0.78 us
-     - 0.42 us
+     - 0.43 us
      - ``twheel_load``
 
 Beyond that load the walk falls behind and events come late, but never early and never twice:
@@ -333,7 +334,7 @@ at most two events per node ahead of it at the output, which takes the banks in 
 flood test of this unit sends arms into bank 0 at one per cycle for 200 us while eight QPs of
 the bank fall due every 3 us and 512 others are moved later before they fall due, so their
 nodes surface and are linked again. It measures a worst lateness of 3.44 us, from a burst of
-512 surfacings in two microseconds, with 0.947 arms taken per cycle (``twheel_flood``).
+512 surfacings in two microseconds, with 0.857 arms taken per cycle (``twheel_flood``).
 
 
 Arm and output flow control
@@ -349,9 +350,18 @@ a row after the sweep, which is asserted. The flood test, with half of its arms 
 deadline earlier, measures at most 5.
 
 The walk pops only while its event FIFO has room for every pop in flight, so it pauses when the
-output is full and an event is never dropped. Arms do not depend on the output at all. The top
-merges the banks round robin and holds the chosen bank while ``timer_valid_o`` waits for
-``timer_ready_i``.
+output is full and an event is never dropped. Arms do not depend on the output at all.
+
+The top merges the banks round robin into one output register, which drives ``timer_valid_o``
+and ``timer_o``. A bank's event is popped when it is loaded into the register, and the register
+loads whenever it is empty or its event is taken in that cycle, so one event still leaves per
+cycle while ``timer_ready_i`` stays high. The round robin starts after the bank it last loaded.
+Every event reaches the port one cycle after it leaves its bank's FIFO. That cycle is well
+inside the 4 us of the lateness bounds above.
+
+We keep the register because of the layout. The round-robin pick, the bank select and the
+FIFO's read select are about 520 ps of logic, and behind up to 326 ps of clock tree they do
+not reach the port within the budget of ``timer_o`` at the slow corner.
 
 Trailing walk
 -------------
