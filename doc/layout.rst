@@ -213,10 +213,11 @@ defaults are these:
      - ``pnr/macro_snap.tcl``
      - moves each macro by less than a track, so that its pins sit on M4 tracks and halfway
        between two M5 tracks, as the columns place them (see Supply stripes of the macro)
-   * - ``MAX_ROUTING_LAYER`` for ``vg_pacer`` and ``vg_twheel``
+   * - ``MAX_ROUTING_LAYER`` for ``vg_pacer``
      - M9, in place of the platform's M7
      - the power grid uses M1, M2, M5 and M6 only, so M8 and M9 add free tracks above the
-       macros and the cells, and the clock tree gets shorter on them
+       macros and the cells, and the clock tree gets shorter on them. The wheel stays at M7,
+       where it closes
    * - ``DETAILED_ROUTE_END_ITERATION`` for ``vg_pacer``
      - 24
      - caps each call of the router, so that a run that does not converge still ends with its
@@ -582,13 +583,13 @@ Units
 Each unit below was laid out alone with the settings above, the budgets between units and
 the unit's reset timed for recovery and removal, by ``make PNR_DIR=build/pnr PNR_CORES=2
 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.py``. Every
-row but ``vg_txarb`` is of the RTL of commit f3e733d, which holds the arbiter with the fill-in
-class and the latest notification point and event pipeline. The ``vg_txarb`` row is of commit
-7b6e24f, whose arbiter gates the fill-in offer itself while a grant waits. The ``vg_twheel``
-row is of the RTL of commit 171706a with the settings of commit 5652944, laid out by ``make
-PNR_DIR=build/pnr_vg_twheel_b PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_twheel`` in a copy of
-the tree at that commit. Slacks are in ps. Recovery and removal are timed from
-``rst_ni`` to the asynchronous pins of the unit's registers.
+row but ``vg_txarb`` and ``vg_twheel`` is of the RTL of commit f3e733d, which holds the
+arbiter with the fill-in class and the latest notification point and event pipeline. The
+``vg_txarb`` row is of commit 7b6e24f, whose arbiter gates the fill-in offer itself while a
+grant waits. The ``vg_twheel`` row is of commit 5a3e955, whose timer outputs come from a
+register (``make PNR_DIR=build/pnr_wheel PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_twheel``).
+Slacks are in ps. Recovery and removal are
+timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
 
 .. list-table::
    :header-rows: 1
@@ -698,16 +699,16 @@ the tree at that commit. Slacks are in ps. Recovery and removal are timed from
      - 0
      - proved
    * - ``vg_twheel``
-     - 134,738 and 4 macros
-     - -44.2
-     - +0.4
-     - +309.8
-     - +7.6
-     - +1,248.3
-     - +94.0
-     - +1,669.2
-     - +26.9
-     - 264,465
+     - 135,324 and 4 macros
+     - +11.7
+     - +23.2
+     - +308.5
+     - +3.4
+     - +1,163.2
+     - +315.8
+     - +1,622.4
+     - +132.7
+     - 267,592
      - 0
      - proved
    * - ``vg_txacct``
@@ -752,6 +753,13 @@ from the read pointer of its rate FIFO to ``rate_o`` (+4.6 ps), in ``vg_np`` fro
 ``cnp_ready_i`` into the CNP queue (+34.5 ps), and in ``vg_rpalu`` to ``out_o``, a registered
 output that must reach the port by 380 ps (+8.7 ps).
 
+In ``vg_twheel`` the worst path runs from the reset sweep pointer of bank 0
+(``g_bank[0].u_bank.u_tables.sweep_ptr_q``) to ``arm_ready_o`` (+11.7 ps). That port is the
+AND of the four banks' arm FIFO room and sweep ends, formed after their registers, so it
+crosses the whole unit. The timer outputs come from the merge's output register and must
+reach the port by 850 ps. They keep +315.6 ps at WC and +102.0 ps of hold at BC. The clock
+tree has 25,856 sinks, 213 to 325 ps of latency and 111 ps of skew.
+
 Three units needed a second attempt, each with its first figure below. The budgets of the
 nets concerned were then split again, which leaves the sum at the period:
 
@@ -794,51 +802,17 @@ cannot add delay there without breaking it. A register at ``alu_o`` in the event
 at ``in_i`` of ``vg_rpalu``, would remove the loop from the budgets at the cost of a cycle in
 the reaction path.
 
-The wheel misses setup at WC in both of its runs, on its timer outputs to the event pipeline
-through the read select of its event FIFO, which must reach the port by 850 ps. The first run
-(``build/pnr_vg_twheel``, settings of commit 171706a, routed up to M7) missed by 62.2 ps
-(989.0 ps in all) from ``rotate_q[0]`` to ``timer_o[1]``. Its paths had +107.7 ps after
-placement on the ideal clock and -74.9 ps after the clock tree, whose 25,847 sinks saw the
-clock 196 to 326 ps after ``clk_i`` (130 ps of skew), while the ports' clock takes 50 ps at
-WC. Routed up to M9, the second run (the table) built a tree of 114 to 237 ps (123 ps of
-skew) and kept +11.5 ps after it, but lost 39 ps in the global route and 17 ps more on the
-extracted wires, to end at -44.2 ps (589.6 ps in all) from
-``g_bank[2].u_bank.u_event_fifo.count[0]`` to ``timer_o[1]``, where the launching register
-sees the clock at 281 ps. Every other figure of the wheel is met in both runs, and both routed netlists are proved
-equal to the RTL with ``golden_x: free``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``vg_twheel``, RTL of commit 171706a
-     - first run, up to M7
-     - second run, up to M9
-   * - setup at WC after placement, the clock tree and the global route
-     - +107.7, -74.9, -108.4
-     - +113.5, +11.5, -27.6
-   * - hold buffers from the flow's repair and the second one
-     - 29,595 (its limit) and 92,291
-     - 29,676 and 90,862
-   * - utilization at the floorplan and after the global route
-     - 40%, 62%
-     - 40%, 61%
-   * - global route overflow, first and last pass
-     - 7,783 and 23 tracks
-     - 2,498 and 15 tracks
-   * - router violations after each pass
-     - 19,597, 4,065, 954, 759, 547, 15, 1, 0
-     - 18,832, 3,798, 822, 714, 487, 406, 5, 3, 0
-   * - final figures
-     - WC setup -62.2, WC hold +24.9, BC setup +303.2, BC hold +8.4, recovery and removal
-       +1,054.8 and +258.8 at WC, +1,553.9 and +107.2 at BC, 266,725 nets routed, proved
-     - the table above
-   * - wall time of the stages
-     - about 8 min
-     - about 21 min, beside two runs of the pacer
-
-The macros sit in one row of the columns with channels of 47.9 um in both runs. Serving
-``timer_o`` from a register, as the other outputs are, would take the tree's latency off the
-budget, but that is a change of the RTL.
+The wheel serves ``timer_valid_o`` and ``timer_o`` from an output register, so no path
+runs from its bank select and event FIFO read select to the port. Laid out on that RTL and
+routed up to M7 it closes, with ``timer_o`` at +315.6 ps and the least WC setup slack
+(+11.7 ps) from a bank's sweep pointer to ``arm_ready_o``, which is the AND of the four
+banks' readies formed after their registers. On the RTL before the output register
+(commit 171706a) the wheel missed WC setup at ``timer_o`` by 62.2 ps routed up to M7 and by
+44.2 ps routed up to M9, behind clock trees of 196 to 326 ps and 114 to 237 ps. The
+register run routed up to M9 missed by 68.0 ps at 17 ends, from ``glob_i`` into the
+timebase and at ``arm_ready_o``, because the shorter tree moves the inputs' capture
+earlier, so the wheel stays at M7. Every routed netlist of the wheel is proved equal to its
+RTL with ``golden_x: free``.
 
 The pacer on the platform's abstract
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -907,9 +881,9 @@ violations after five passes, most at the macro pin edges. Whether M9 helps the 
 as it helped the twelve macros is untried, since the second run never reached detailed
 routing.
 
-The pacer's figures under Unit by unit below are of the old constraints, with 900 ps on every
-port and the reset untimed. Synthesis of both units at the layout size with the budgets gave
-these figures before layout:
+``vg_pacer`` has no routed figures under these constraints. Its figures under Unit by
+unit below are of the old ones, with 900 ps on every port and the reset untimed.
+Synthesis of it at the layout size with the budgets gives these figures before layout:
 
 .. list-table::
    :header-rows: 1
@@ -918,11 +892,6 @@ these figures before layout:
      - cells
      - setup before layout
      - worst path
-   * - ``vg_twheel``
-     - 135,508 and 4 macros
-     - +14.5, and +42.8 by the estimate of the layout
-     - ``glob_i`` to ``u_timebase.ns_q[45]``, and by the estimate ``rotate_q[0]`` to
-       ``timer_o[8]``
    * - ``vg_pacer``
      - 419,933 and 99 macros
      - -37.0 (2 ends), and -148.1 by the estimate of the layout
@@ -950,7 +919,7 @@ netlist (CNP request accepted 7 cycles after the mark), and the netlist leaves r
 unknown state with every control output known over 3,055 cycles, ready 10 cycles into the
 run.
 
-The pacer and the wheel do not close, so ``make pnr`` fails on their rows.
+The pacer does not close, so ``make pnr`` fails on its row.
 
 Open items:
 
@@ -958,8 +927,6 @@ Open items:
   pipeline
 - ``vg_pacer``: ``head_valid_o`` misses its 820 ps budget (by 794.6 ps after the global route
   in the first run), and no layout on the platform's abstract has got through detailed routing
-- ``vg_twheel``: WC setup -44.2 ps from its event FIFO's read select to ``timer_o``, behind
-  a clock tree of 114 to 237 ps
 - ``vg_pacer`` keeps an allowance in ``pnr/equiv_allow.txt``
 - the BC hold slacks are a few ps, so small changes in the RTL or the wires can turn them
   negative
@@ -1088,7 +1055,8 @@ in a module of their own and a hold margin of 15 ps, closed at 133,042 cells wit
 WC setup (``glob_i`` to ``ns_q[47]``), +23.2 WC hold, +1,027.2 BC setup and +3.2 BC hold,
 263,665 nets routed with no DRC violation, and a proof with ``golden_x: free``
 (``make PNR_DIR=build/pnr PNR_CORES=3 SYNTH_THREADS=3 pnr-unit-vg_twheel``). The pacer's runs
-on later RTL follow its earlier runs below.
+on later RTL follow its earlier runs below. The wheel's layout under the budgets between units
+is in the table under Units.
 
 The wheel closes. Its second run, with the settings above, has every figure met, and the
 equivalence checker proves its routed netlist equal to the RTL (exit 0, registers free, golden

@@ -81,8 +81,9 @@ export HOLD_SLACK_MARGIN = 15
 endif
 
 # M8 and M9, which the power grid leaves free, give the router more room to lead the pacer's
-# macro pins out, and they shorten the clock trees of the two large units by 90 to 270 ps.
-ifneq ($(filter $(DESIGN_NAME),vg_pacer vg_twheel),)
+# macro pins out, and shorten its clock tree by about 270 ps. The wheel stays at M7, where it
+# closes. Routed up to M9 its shorter tree cost the timebase inputs 68 ps of setup.
+ifeq ($(DESIGN_NAME),vg_pacer)
   export MAX_ROUTING_LAYER = M9
 endif
 
