@@ -164,10 +164,11 @@ The transport must keep to this contract:
 
 The transport must hold a report until it is accepted. Reports, creates and destroys wait in
 one queue in arrival order, and ``bl_ready_o`` is low while three or more entries wait, which
-happens only while reports wait behind earlier activations. The pacer then takes a report from
-the queue in at least one of every three cycles, not counting cycles in which it takes a create
-or destroy or its calendar cannot take a placement. A report reaches the pacer's
-check F = 2 cycles after its acceptance when nothing waits ahead of it.
+happens only while reports wait behind earlier reports that activate an empty QP or carry a
+non-zero ``adj``. The pacer then takes a report from the queue in at least one of every three
+cycles, not counting cycles in which it takes a create or destroy or its calendar cannot take a
+placement. A report reaches the pacer's check F = 2 cycles after its acceptance when nothing
+waits ahead of it.
 
 A new head length applies to every grant presented from six cycles after the report is
 accepted, and a grant already presented is charged the length it shows. A change of ``n``
