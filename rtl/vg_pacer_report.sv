@@ -168,7 +168,7 @@ module vg_pacer_report
   logic push_bl;
   logic [IN_CNT_W-1:0] push_count;
 
-  assign rep_room = (rep_count <= REP_CNT_W'(REP_DEPTH - 3));
+  assign rep_room = (32'(rep_count) + 32'(op_s1.valid && !op_s1.ctl) + 32'(op_s2.valid && !op_s2.ctl) < REP_DEPTH);
   assign bl_ready_o = (in_count <= IN_CNT_W'(2));
   assign take_report = bl_valid_i && bl_ready_o;
 
@@ -553,6 +553,13 @@ module vg_pacer_report
   endproperty
   assert property (p_in_room)
   else $error("vg_pacer_report: input queue overflow");
+
+  // A stalled queue moves again in the cycle after the schedule pipeline takes from the FIFO
+  property p_in_moves;
+    @(posedge clk_i) disable iff (!rst_ni) (in_count != '0) && !issue && rep_valid_o && rep_ready_i |=> issue;
+  endproperty
+  assert property (p_in_moves)
+  else $error("vg_pacer_report: input queue held after the activation FIFO gave room");
 
   property p_one_drop;
     @(posedge clk_i) disable iff (!rst_ni) unswept_drop[2] |-> !op_s2.valid;

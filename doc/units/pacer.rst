@@ -1186,12 +1186,14 @@ Hazards
        create or destroy goes first when both arrive in one cycle, and the report waits in the
        queue, so ``bl_ready_o`` does not fall for it. ``bl_ready_o`` is low while three or
        more entries wait, which happens only while reports wait for room in the activation
-       FIFO. That FIFO also holds every correction that missed its QP, and corrections can
-       come faster than the issue share drains them while returns wait. In
-       ``top_tx_report_ready_busy`` the fast QPs, granted again before their reports arrive,
-       send 0.74 corrections per cycle, a run of corrections gets five slots in eight, and
-       the port is refused in 64 cycles of the run, each time the slow QPs return together
-       (every 33.5 us). A create is complete one cycle after it leaves the queue.
+       FIFO. A report leaves the queue when the FIFO has room for it and for the reports in
+       the two check stages ahead of it, so a stalled queue moves again in the cycle after
+       the schedule pipeline takes from the FIFO. The FIFO also holds every correction that
+       missed its QP, and corrections can come faster than the issue share drains them while
+       returns wait. In ``top_tx_report_ready_busy`` the fast QPs, granted again before their
+       reports arrive, send 0.74 corrections per cycle, a run of corrections gets five slots
+       in eight, and the port is refused in 20 cycles of the run, when the slow QPs return
+       together (every 33.5 us). A create is complete one cycle after it leaves the queue.
 
 Open issues
 ===========
