@@ -144,11 +144,9 @@ TESTS = [
     Test("top_tx_destroy_corr_storm_busy", plusargs=["+test=tx_destroy_corr_storm",
                                                      "+per_class=2", "+fast_gbps=80", "+step=4"],
          post=[TX_CHECK_LEN_FIGURE], seed=154,
-         known_issue="1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of eight "
-         "classes: worst windows 0.63% and 1.12% off in 2 of 16 QPs. Class heads that stay "
-         "valid while shown make a class's turn about 20 grants, so a second slow QP due with "
-         "the first in its class waits one to two rounds of the port, past the 256 ns "
-         "allowance", **TB),
+         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: one of 16 at 1.03%. A slow QP "
+         "granted more than about 200 ns late behind a round of the other classes loses "
+         "its window, and which QP does depends on the phase of the rounds", **TB),
     Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
          **TB),
 
@@ -247,15 +245,9 @@ TESTS = [
          plusargs=["+test=tx_turns", "+mode=static", "+qps=64", "+no_drain"], seed=186,
          **TB),
     Test("top_tx_turns_unlimited_18",
-         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=18", "+no_drain"], seed=189,
-         known_issue="QPs of one class must take turns: 18 QPs of an unlimited class, always "
-         "eligible, get 150 to 169 grants each in 3,000 cycles and 447 of 2,983 runs of 18 grants "
-         "miss a QP, near the class head's threshold of 20 waiting QPs", **TB),
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=18", "+no_drain"], seed=189, **TB),
     Test("top_tx_turns_unlimited_24",
-         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=24", "+no_drain"], seed=190,
-         known_issue="QPs of one class must take turns: 24 QPs of an unlimited class, always "
-         "eligible, get 122 to 134 grants each in 3,000 cycles and 2,383 of 2,977 runs of 24 "
-         "grants miss a QP, near the class head's threshold of 20 waiting QPs", **TB),
+         plusargs=["+test=tx_turns", "+mode=unlimited", "+qps=24", "+no_drain"], seed=190, **TB),
     Test("top_tx_turns_dcqcn_8",
          plusargs=["+test=tx_turns", "+mode=dcqcn", "+qps=8", "+no_drain"], seed=182,
          **TB),
@@ -267,16 +259,9 @@ TESTS = [
     Test("top_tx_turns_sweep_2_16",
          plusargs=["+test=tx_turn_sweep", "+counts=2-16", "+no_drain"], seed=201, **TB),
     Test("top_tx_turns_sweep_17_40",
-         plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+no_drain"], seed=202,
-         known_issue="QPs of one class must take turns: of 17 to 40 always eligible QPs of an "
-         "unlimited class, 17, 18, 19, 21 and 22 miss, for example 17 QPs get 100 to 119 grants "
-         "each in 2,000 cycles, 297 of 1,983 runs of 17 grants miss a QP and one QP waits 19 "
-         "grants of the class", **TB),
+         plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+no_drain"], seed=202, **TB),
     Test("top_tx_turns_sweep_live_2_40",
          plusargs=["+test=tx_turn_sweep", "+counts=2-40", "+live", "+no_drain"], seed=213,
-         known_issue="QPs of one class must take turns: activated while grants flow, 17 to 19 "
-         "and 21 to 24 always eligible QPs of an unlimited class miss, for example 24 QPs get "
-         "82 to 89 grants each in 2,000 cycles and 1,712 of 1,976 runs of 24 grants miss a QP",
          **TB),
     Test("top_tx_turns_sweep_large",
          plusargs=["+test=tx_turn_sweep", "+counts=100,300,1000", "+no_drain"], seed=203, **TB),
@@ -284,11 +269,7 @@ TESTS = [
          plusargs=["+test=tx_turn_sweep", "+counts=2-16", "+late", "+no_drain"], seed=204,
          **TB),
     Test("top_tx_turns_late_17_40",
-         plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+late", "+no_drain"], seed=205,
-         known_issue="QPs of one class must take turns: with reports 1 to 21 cycles late, 21 "
-         "and 22 QPs of an unlimited class get 71 to 72 and 68 to 69 grants each but 272 of "
-         "1,479 and 248 of 1,478 runs of N grants miss a QP, neighbours trading places, and 2 "
-         "grants pass a QP that had reported", **TB),
+         plusargs=["+test=tx_turn_sweep", "+counts=17-40", "+late", "+no_drain"], seed=205, **TB),
     Test("top_tx_turns_late_large",
          plusargs=["+test=tx_turn_sweep", "+counts=100,300,1000", "+late", "+no_drain"],
          seed=206, **TB),
@@ -407,17 +388,14 @@ TESTS = [
          known_issue="every 100 us window within 0.5%: the 12.5 Gb/s QP with late corrections "
          "at 12.15 to 12.84 Gb/s, worst 2.80%, the three QPs beside it within 0.25%", **TB),
     Test("top_tx_rate_slow_busy_8x1", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
-                                                "+slow=1"], post=[TX_CHECK], seed=208,
-         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: one of 8 at 1.19% "
-         "(0.9881 Gb/s), the others within 0.29%", **TB),
+                                                "+slow=1"], post=[TX_CHECK], seed=208, **TB),
     Test("top_tx_rate_slow_busy_8x2", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
                                                 "+slow=2"], post=[TX_CHECK], seed=209,
-         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: two of 16 at 0.58% "
-         "and 0.62%, the others within 0.23%", **TB),
+         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: two of 16 at 0.58% and 1.13%. "
+         "As in top_tx_destroy_corr_storm_busy the QP that misses depends on the phase of "
+         "the rounds", **TB),
     Test("top_tx_rate_slow_busy_8x3", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
-                                                "+slow=3"], post=[TX_CHECK], seed=210,
-         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: two of 24 at 0.55% "
-         "and 0.56%, the others within 0.28%", **TB),
+                                                "+slow=3"], post=[TX_CHECK], seed=210, **TB),
     Test("top_tx_rate_slow_busy_4x1", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
                                                 "+slow=1"], post=[TX_CHECK], seed=211, **TB),
     Test("top_tx_rate_slow_busy_4x2", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
@@ -427,9 +405,10 @@ TESTS = [
     Test("top_tx_report_ready_busy", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
                                                "+slow=2", "+check_ready"],
          post=[TX_CHECK], seed=215,
-         known_issue="bl_ready_o low only while reports wait behind activations: low in 64 "
-         "cycles of the run with a report presented, while no QP emptied and no command ran",
-         **TB),
+         known_issue="the test holds bl_ready_o to the earlier rule, low only behind activations: it "
+         "is low in 307 cycles with no activation waiting. Section Backlog reports now "
+         "also lets it fall behind reports with non-zero adj, which the fast QPs here "
+         "send, and the check has not been rewritten to that rule", **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
          known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "
