@@ -407,12 +407,13 @@ test or run that covers it. The tests named in the last column are in ``make tes
        the others at every turn, because QPs on their way back through the schedule pipeline
        were not counted ahead of a ring entry (607 against 142 grants).
      - high
-     - Partly built. A ring entry counts the QPs of its class on their way back, a QP goes
-       back through the ring only while fewer than 20 others wait, the ring holds 16 entries
-       per class, and a ring entry whose slot has passed counts as waiting in the keep
-       decision. Near the threshold of 20 the shares still spread.
-     - ``top_tx_turns_*`` (5 to 64 QPs). Known issues: ``top_tx_turns_unlimited_18``,
-       ``_24``
+     - Built. A ring entry counts the QPs of its class on their way back and those in the two
+       pop stages between the eligible list and the prefetch queue, a QP goes back through the
+       ring only while fewer than 19 others wait, the ring holds 19 entries per class, and a
+       ring entry whose slot has passed counts as waiting in the keep decision. The rule rests
+       on the way back through the schedule pipeline taking 20 cycles.
+     - ``top_tx_turns_*`` (2 to 40, 48, 64, 100, 300 and 1,000 QPs, late reports, two
+       classes)
    * - 38
      - A 300 Gb/s QP shares a DCQCN class with 81 QPs at 1 Gb/s backlogged one every 5
        cycles. When the fast QP came back while its own report was in the head's length

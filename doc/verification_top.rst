@@ -929,9 +929,9 @@ list.
        14,880 of 14,888 fast grants corrected, window rates within 0.20% (40 Gb/s) and
        0.16% (1 Gb/s)
    * - ``top_tx_destroy_corr_storm_busy``
-     - fails (known issue): ``CMD_BUSY`` still high 36,758 cycles after the trace record
-       against a bound of 162, and one fast QP of each class and all 16 calendar QPs are not
-       granted after the testbench gives up
+     - fails (known issue): one of the 16 calendar QPs at 1.03% in a 100 us window, the
+       others within 0.32%. Which slow QP misses depends on the phase of the rounds of the
+       other classes
    * - ``top_tx_destroy_slow_class``
      - fails (known issue): 10 of the 120 QPs off, worst windows 16.3% low at 2 Gb/s (2 of
        32 QPs), 12.7% at 5 Gb/s (6 of 16) and 3.2% at 10 Gb/s (2 of 8), the 1 Gb/s QPs within
@@ -1113,8 +1113,7 @@ the window rule. The grant-gap rule is applied with the port watch of
 ``top_tx_destroy_loaded``. Note that every class gets a report that changes a length far
 more often than every 64 cycles, so the rule counts no cycle under this load. Grants are held for 2,000 cycles
 after the QPs are backlogged, until the activations have left the report queue. From then
-on no QP empties and no command runs, yet the block refuses reports in 8 to 74 cycles of a
-run. At one grant per cycle a refused report is never made up, so with two or three slow
+on no QP empties and no command runs, yet the block refuses reports behind corrections. At one grant per cycle a refused report is never made up, so with two or three slow
 QPs in each of 8 classes the reports run up to 109 cycles behind their grants. The busy tests
 print this, and ``top_tx_report_ready_busy`` fails on it.
 
@@ -1136,39 +1135,42 @@ print this, and ``top_tx_report_ready_busy`` fails on it.
        seeds 1, 4, 7, 9 and 12, and 5.31% low on seed 2
    * - ``top_tx_rate_alt_random_50g``, ``_100g``
      - the same at 50 and 100 Gb/s
-     - known issues: worst windows 2.68% and 2.93%
+     - known issues: worst windows 3.26% and 2.91%
    * - ``top_tx_rate_alt_random_400g``
      - the same at 400 Gb/s with reports 0 to 40 cycles after their grants
-     - known issue: windows 393.51 to 407.18 Gb/s, worst 1.80%
+     - known issue: worst window 1.94%
    * - ``top_tx_rate_alt_gap_below_latency_100g``
      - the same at 100 Gb/s, where the mean gap is 58 cycles, with reports 40 to 64 cycles
        after their grants
-     - known issue: windows 97.40 to 102.36 Gb/s, worst 2.60%
+     - known issue: worst window 3.25%
    * - ``top_tx_rate_alt_shared_class``
      - proof configuration, the 12.5 Gb/s QP of ``top_tx_rate_alt_random_12g5`` in one class
        with QPs at 25 and 50 Gb/s (1,122 bytes) and 100 Gb/s (4,194 bytes), every report 0
        to 60 cycles late
-     - known issue: the alternating QP 2.80% off, the other three within 0.25%
+     - known issue: the alternating QP 2.77% off, the other three within 0.25%
    * - ``top_tx_rate_slow_busy_8x1``, ``_8x2``, ``_8x3``
      - two QPs at 80 Gb/s with eleven lengths from 162 to 202 bytes and one, two or three
        QPs at 1 Gb/s with 4,194-byte packets in each of 8 classes, reports 40 cycles late,
        150,000 cycles
-     - known issues: 1.19% in one of 8 slow QPs, 0.58% and 0.62% in two of 16, 0.55% and
-       0.56% in two of 24, the other slow QPs within 0.29%
+     - ``_8x1`` and ``_8x3`` pass (slow QPs within 0.25% and 0.22%). ``_8x2`` fails (known
+       issue): two of 16 slow QPs at 0.58% and 1.13%. Which QP misses depends on the phase of
+       the rounds
    * - ``top_tx_rate_slow_busy_4x1``, ``_4x2``, ``_4x3``
      - the same in 4 classes
      - pass: slow QPs within 0.39%, 0.33% and 0.23%
    * - ``top_tx_report_ready_busy``
      - the load of ``top_tx_rate_slow_busy_8x2``, failing on any cycle in which a report is
        refused while no QP has emptied and no command runs
-     - known issue: 64 such cycles from cycle 27,050 to 161,176
+     - known issue: 307 such cycles. Section Backlog reports now lets ``bl_ready_o`` fall
+       behind reports with non-zero ``adj`` too, which the fast QPs send, and the check has not
+       been rewritten to that rule
    * - ``top_tx_rate_corr_odd_200g``
      - proof configuration, 200 Gb/s, QP 0 alone in class 0 and QPs 1 and 2 in class 1,
        1,122-byte packets with one in eight at random of 162 to 4,194 bytes, reports 60
        cycles late, so grants are taken while reports are owed. At least 20 positive and
        20 negative corrections of each QP, the balance of charges and the departures with
        the corrections.
-     - known issue: QP 0 within 0.24%, QPs 1 and 2 at 1.33% and 3.68%. 6,874 grants
+     - known issue: QP 0 within 0.25%, QPs 1 and 2 at 1.37% and 2.77%. 6,874 grants
        corrected, every correction balanced and followed by a grant, no early departure
 
 On seed 2 the QP is granted in three consecutive cycles just after its activation, each
@@ -1223,8 +1225,9 @@ bring almost no byte events.
      - pass: 93 or 94 and 46 or 47 grants per QP, and no run of N grants misses a QP
    * - ``top_tx_turns_unlimited_18``, ``_24``
      - 18 and 24 QPs of the unlimited class
-     - known issues: 150 to 169 and 122 to 134 grants per QP, and 447 of 2,983 and 2,383 of
-       2,977 runs of N grants miss a QP
+     - pass: 166 or 167 and 125 grants per QP, and no run of N grants misses a QP (150 to
+       169 and 122 to 134 grants per QP before the ring held 19 entries and counted the pop
+       stages)
    * - ``top_tx_fast_slow_spread``
      - one DCQCN class with K = T = 4,095 us and B = 2^26 - 1, one QP at 300 Gb/s and 81 at
        1 Gb/s, 162-byte packets, the fast QP backlogged first and then one slow QP every
@@ -1315,18 +1318,13 @@ every ``+spread`` cycles, and check the rate of every QP in every 100 us window 
        (999 to 1,000 down to 124 to 125), no run of N grants misses a QP
    * - ``top_tx_turns_sweep_17_40``
      - the same for 17 to 40 QPs
-     - known issue: 17, 18, 19, 21 and 22 QPs fail. At 17 to 19 one QP comes in once per
-       about 20 grants while the others keep a ring of 16 (100 to 119, 100 to 113 and 99 to
-       107 grants per QP, 297 or 298 runs of N miss a QP, 100 grants ahead of an eligible
-       QP). At 21 and 22 there are 240 and 844 runs that miss a QP, with 95 to 96 and 75 to
-       93 grants per QP. The other counts pass, 24 among them
+     - passes: no count fails, 49 or 50 grants per QP at 40 QPs (17, 18, 19, 21 and 22 QPs
+       failed with a ring of 16 entries)
    * - ``top_tx_turns_sweep_live_2_40``
      - every count of 2 to 40 QPs, the activations sent while grants flow (``+live``), as in
        the older turn tests. The reports then come 1 cycle after their grants up to 16 QPs
        and N - 15 cycles after them above
-     - known issue: 17 to 19 and 21 to 24 QPs fail, 23 and 24 with 81 to 93 and 82 to 89
-       grants per QP and 1,230 of 1,977 and 1,712 of 1,976 runs of N grants missing a QP.
-       The other counts pass
+     - passes: no count fails (17 to 19 and 21 to 24 QPs failed with a ring of 16 entries)
    * - ``top_tx_turns_sweep_large``
      - 100, 300 and 1,000 QPs
      - passes: 29 to 30 grants per QP at every count, one grant per cycle, no run misses a QP
@@ -1338,10 +1336,7 @@ every ``+spread`` cycles, and check the rate of every QP in every 100 us window 
        within one, no run misses a QP
    * - ``top_tx_turns_late_17_40``
      - the same for 17 to 40 QPs
-     - known issue: 21 and 22 QPs get 71 to 72 and 68 to 69 grants each, but 272 of 1,479 and
-       248 of 1,478 runs of N grants miss a QP, as neighbours trade places in the ring. At 21
-       QPs, 2 grants go to a QP a second time while a QP that reported 2 cycles before the
-       first of them waits
+     - passes: no count fails (21 and 22 QPs missed turns with a ring of 16 entries)
    * - ``top_tx_turns_late_large``
      - the same for 100, 300 and 1,000 QPs
      - passes: 29 to 30 grants per QP, one per ready cycle, no run misses a QP

@@ -11,14 +11,13 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the pacer and the timing wheel have not been laid out under the budgets
-between units, the pacer's layout has never closed and the reaction datapath's misses hold
-at BC by 11.4 ps, the pacer misses 3.0 ns in synthesis, one grant per cycle is not sustained
-from a cold start with packet lengths mixed in every QP, QPs of a class with about 18 to 24
-eligible QPs do not take turns, and the window rate misses 0.5% for a lone QP with
-alternating lengths and late reports, for a class whose reports queue behind another
-class's activations, and for slow QPs with 4 KB packets beside busy classes. Each is in the
-known-issues list below with its figure.
+still missing: the pacer's layout has never closed (on the platform's macro abstract it did
+not get through detailed routing), the reaction datapath misses hold at BC by 11.4 ps, the
+pacer misses 3.0 ns in synthesis, one grant per cycle is not sustained from a cold start with
+packet lengths mixed in every QP, and the window rate misses 0.5% for a QP granted again
+before its reports with alternating lengths arrive, for a class whose reports queue behind
+another class's activations, and for some slow QPs with 4 KB packets beside busy classes.
+Each is in the known-issues list below with its figure.
 
 ## Block diagram
 
@@ -147,9 +146,9 @@ target named. The targets are the requirements' figures.
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
 | window rate error after a class is paused for 1 ms and released | worst 0.24% | 0.5% | `make test`: `top_tx_pause_release` |
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
-| window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots | 0.019% (was 56.6% low) | 0.5% | `make test`: `top_tx_fast_slow_spread` |
-| grants per QP in 3,000 cycles, 5, 8, 16, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
-| the same with 18 and 24 QPs | 150 to 169 and 122 to 134 grants per QP, 447 of 2,983 and 2,383 of 2,977 runs missing a QP (fail, known issues) | QPs take turns | `make test`: `top_tx_turns_unlimited_18`, `_24` |
+| window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots, and one every 3 and every 11 cycles | 0.019% (was 56.6% low), 0.012% and 0.013% | 0.5% | `make test`: `top_tx_fast_slow_spread`, `_3`, `_11` |
+| grants per QP in 3,000 cycles, 5, 8, 16, 18, 24, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before, 18 QPs 150 to 169) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
+| turns over every count of 2 to 40 QPs and 100, 300 and 1,000 QPs of one unlimited class, activated before or while grants flow, reports in the next cycle or 1 to 21 cycles late with `gnt_ready_i` high three cycles in four; 20 and 30 QPs of a static or DCQCN class; two classes of 20 | every count takes turns: every run of N grants holds each QP and no QP is granted twice while another eligible one waits (17 to 24 QPs missed before) | QPs take turns | `make test`: `top_tx_turns_sweep_*`, `top_tx_turns_late_*`, `_static_20_30`, `_dcqcn_20_30`, `_static_late_20_30`, `_two_classes_20` |
 | held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
 | grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
 | grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
@@ -170,7 +169,9 @@ target named. The targets are the requirements' figures.
 | grants per cycle through 24 destroys with 8,192 QPs backlogged | 0.93 to 1.00 from each CMD write to 64 cycles after it completes, longest run without a grant while a QP was due 15 cycles (was 584) | no stop of the port | `make test`: `top_tx_destroy_loaded` |
 | a destroy on an eligible list of a paused class, the QPN created again in another class at once | 58 of 58 QPs of the paused class granted after its release, the re-created QP granted at its rate | no list corrupted, no QP lost | `make test`: `top_tx_destroy_paused`, `top_tx_destroy_paused_recreate` |
 | window rate error, 120 QPs of one class at 1 to 10 Gb/s with true head lengths and reports 40 cycles late | worst 0.039% | 0.5% | `make test`: `top_tx_slow_class_true_late` |
-| window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.88% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
+| window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.81% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
+| window rate error, the same loads with each report 0 to 60 cycles late at random (0 to 40 at 400 Gb/s), one seed and 16 seeds at 12.5 Gb/s; 100 Gb/s with reports 40 to 64 cycles late; the 12.5 Gb/s QP sharing its class with three others; QPs sharing a class at 200 Gb/s with odd lengths and reports 60 cycles late | 2.73%, 2.73% to 5.31% over the seeds, 3.26% at 50, 2.91% at 100 and 1.94% at 400 Gb/s; 3.25%; 2.77%; 2.77% (fail, known issues) | 0.5% | `make test`: `top_tx_rate_alt_random_*`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`, `top_tx_rate_corr_odd_200g` |
+| window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | within 0.25% with 1 and 3 a class in 8 classes and in every 4-class load; two of 16 at 0.58% and 1.13% with 2 a class (fail, known issue) | 0.5% | `make test`: `top_tx_rate_slow_busy_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
@@ -231,11 +232,13 @@ between units). The full top at the layout size is synthesized and timed whole, 
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| units laid out and closed on the RTL of this release under the budgets between units: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, routed netlist proved equal to the RTL | 8 of the 11 units (`vg_csr`, `vg_ctx`, `vg_evpipe`, `vg_np`, `vg_recip`, `vg_stats`, `vg_txacct`, `vg_txarb`); `vg_rpalu` misses BC hold by 11.4 ps after two attempts; `vg_twheel` and `vg_pacer` were not laid out under these constraints | every unit | `make pnr-unit-<unit>` |
-| least slack over those 8 units | WC setup +4.6 ps (`vg_evpipe`), WC hold +37.7 ps (`vg_ctx`), BC hold +1.1 ps (`vg_evpipe`), removal +22.5 ps (`vg_recip`, BC), recovery +900.1 ps (`vg_stats`, WC) | 0 ps | `make pnr-unit-<unit>` |
+| units laid out and closed on the RTL of this release under the budgets between units: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, routed netlist proved equal to the RTL | 9 of the 11 units (`vg_csr`, `vg_ctx`, `vg_evpipe`, `vg_np`, `vg_recip`, `vg_stats`, `vg_twheel`, `vg_txacct`, `vg_txarb`); `vg_rpalu` misses BC hold by 11.4 ps after two attempts; `vg_pacer` did not get through detailed routing in two attempts on the platform's abstract | every unit | `make pnr-unit-<unit>` |
+| least slack over those 9 units | WC setup +4.6 ps (`vg_evpipe`), WC hold +23.2 ps (`vg_twheel`), BC hold +1.1 ps (`vg_evpipe`), removal +22.5 ps (`vg_recip`, BC), recovery +900.1 ps (`vg_stats`, WC) | 0 ps | `make pnr-unit-<unit>` |
+| `vg_twheel` layout, timer outputs from a register (commit 5a3e955), routed up to M7 | closed: WC setup +11.7 ps (a bank's sweep pointer to `arm_ready_o`), `timer_o` +315.6 ps, WC hold +23.2 ps, BC hold +3.4 ps, 267,592 nets routed, no DRC violation, routed netlist proved equal. Before the register it missed WC setup at `timer_o` by 62.2 ps | closed | `make pnr-unit-vg_twheel` |
 | `vg_txarb` layout, the arbiter with the fill-in class and the empty withdrawal cycle | closed: WC setup +29.7 ps, WC hold +60.1 ps, BC hold +5.5 ps, 8,415 nets routed, no DRC violation, routed netlist proved equal | closed | `make pnr-unit-vg_txarb` |
 | full top at the layout size, synthesized under the budgets (RTL before this release's pacer changes, commit f3e733d) | 716,517 cells, setup -44.2 ps before layout, on paths from `u_csr` into the wheel's timebase and from `u_txarb` through the grant into the pacer | 0 ps | `make pnr-top` |
-| `vg_pacer` layout | not closed. Best run: every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance (RTL before the wait buffer and the narrow head loop, `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`). Latest run, on the RTL with the destroy rework and before the charge register: 674,244 nets routed, no DRC violation, WC setup -23.8 ps, WC hold -83.8 ps, BC hold -97.2 ps, worst from `now_ns_i` through a class head to `head_valid_o`, routed netlist proved equal under the allowance | closed | `make pnr-unit-vg_pacer` |
+| `vg_pacer` layout under the budgets, on the platform's abstract as shipped (RTL of commit 171706a) | not closed after two attempts: with the macros snapped onto the tracks, the first run reached detailed routing with WC setup -794.6 ps from `now_dep` to `head_valid_o` after the global route and BC hold +15.0 ps, and was stopped in its sixth router pass at 7,515 violations (6,133 of them spacing to M4 shapes at macro pin edges); the second, routed up to M9, was killed three times in its global route when the machine ran out of memory | closed | `make pnr-unit-vg_pacer` |
+| `vg_pacer` layout on a copy of the abstract with its stripes held back (no longer used by the build; commit 171706a is the last that used it) | not closed. Best run: every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance (RTL before the wait buffer and the narrow head loop, `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`). Latest run, on the RTL with the destroy rework and before the charge register: 674,244 nets routed, no DRC violation, WC setup -23.8 ps, WC hold -83.8 ps, BC hold -97.2 ps, worst from `now_ns_i` through a class head to `head_valid_o`, routed netlist proved equal under the allowance | closed | `make pnr-unit-vg_pacer` |
 | `top_cnp_port` on the synthesized top (commit f3e733d) | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
 | synthesized top from unknown state through reset (commit f3e733d) | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
 
@@ -244,22 +247,22 @@ between units). The full top at the layout size is synthesized and timed whole, 
 Every test in `make test` passes in the team's simulator, except those marked as known issues
 in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn`,
 `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`,
-`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_turns_unlimited_18`,
-`top_tx_turns_unlimited_24` and `top_tx_destroy_corr_storm_busy`, which passed before this
-release. The list below holds the targets not yet met, the checks not yet run and the
+`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_destroy_corr_storm_busy`,
+`top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`, `_400g`,
+`top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
+`top_tx_rate_corr_odd_200g`, `top_tx_rate_slow_busy_8x2` and `top_tx_report_ready_busy`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
 | setup timing | synthesis of the full top at the slow corner on the RTL of this release puts the pacer at -115.3 ps at 50 endpoints, from the class heads' release turn into the wait buffer's arrival allowance (`u_head.rel_turn` to `u_wait.arrival_allowance`), with every other unit positive (np +91.5 ps least, arbiter +425.6 ps) and an estimate after layout of +35.8 ps (`make synth SYNTH_TOPS=vg_top`: 828,771 cells, 130,878 registers, 1,002 macros). It was -120.2 ps before this release's changes. The pacer alone gives -140.9 ps at 10 endpoints, from a head's negative-correction flag into the head register (`make synth SYNTH_TOPS=vg_pacer`), and the heads from registers before the merge with the other pacer changes gave -47.8 ps. Runs of one RTL spread by about 100 ps. These paths have not been restructured. The full top was not synthesized again on the final RTL of this release. On the RTL with the arbiter's and notification point's changes and before the pacer's, it gave -250.2 ps at 724 endpoints, almost all in the pacer and the wheel on paths those changes do not touch. Under the budgets between units the pacer alone gives -37.0 ps at `head_valid_o` (-148.1 ps estimated after layout) and the wheel +14.5 ps, and the top at the layout size -44.2 ps (`make pnr-top`) |
-| layout | the pacer's unit layout does not close. With a copy of the register-file abstract whose M4 supply stripes are held back 72 nm from the signal pins, it routes with no DRC violation. Its best run missed hold at BC by 3.2 ps (RTL before the wait buffer); the latest, with a 15 ps hold margin on the RTL with the destroy rework, missed WC setup by 23.8 ps and hold by 83.8 ps (WC) and 97.2 ps (BC) on paths from the timebase input through a class head's due test to `head_valid_o`, where the hold repair found no setup slack to spend (`doc/layout.rst`). Registering that test would take the path off the ports; not done. Neither the pacer nor the wheel was laid out under the budgets between units and the timed unit reset. Of the other nine units eight close under them, and `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The pacer uses a copy of the register-file abstract, not the platform's abstract as shipped |
+| layout | the pacer's unit layout does not close. Its flow now takes the platform's register-file abstract as shipped, with each macro snapped onto the M4 and M5 tracks after macro placement (`pnr/macro_snap.tcl`) and the router's passes capped. On the RTL of commit 171706a under the budgets, the first run was stopped in detailed routing at 7,515 violations after five passes, most of them M4 spacing at the macro pin edges, and had WC setup -794.6 ps from `now_dep` to `head_valid_o` after the global route. The second, routed up to M9, was killed three times in its global route by the machine running out of memory beside the other work, so whether M9 helps the pacer's route is untried. Earlier runs on a copy of the abstract with its stripes held back routed clean and missed hold by 3.2 ps at best (`doc/layout.rst`). The heads' `head_valid_o` is formed from `head_near` and `now_dep` after the registers, and registering the due test would take it off the ports; not done. `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The wheel closes since its timer outputs come from a register, with +11.7 ps of WC setup at `arm_ready_o`, the AND of its banks' readies after their registers. Routed up to M9 it missed 68.0 ps at its timebase inputs, so it stays at M7. The pacer's runs were on RTL before this release's changes to its ring, its class heads' length update and its report queue |
 | heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers, and one from the heads through the arbiter's grant valid (`offer_i`) back into each head's held flag and length update, beside the take. The budgets between units give the grant loop 920 ps to the arbiter and 1,720 ps back |
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
-| alternating lengths, lone QP | a QP that its class head keeps after a take is not held by a register of the head while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.88% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`, known issues). A hold of a kept QP whose length changed until the report of its take, up to the wait's deadline, gave 0.115%, 0.665%, 0.331% and 1.79% on these four loads (the best figures so far) but is not in this release: at 50 Gb/s the deadline ends a few cycles before the report, at 400 Gb/s most grants are taken while reports are owed, and with it no grant of `top_tx_adj_mix` needs a correction, so that test's check that its corrections were exercised fails |
-| window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed; the worst figures measured are those of the alternating-lengths tests above (2.72%) |
-| turns near the ring's threshold | a class head counts the QPs of its class on their way back through the schedule pipeline ahead of a ring entry, and a QP goes back through the ring only while fewer than 20 others of its class wait. With 5, 8, 16, 32 and 64 eligible QPs every QP takes its turn, but near the threshold they do not: 18 QPs get 150 to 169 grants in 3,000 cycles and 24 QPs 122 to 134 (`top_tx_turns_unlimited_18`, `_24`, known issues); the cause is not found. The 16-entry ring (about 24,000 flops more than the 4 entries before) and the count have not been through synthesis, and a smaller ring lost turns at 5 or 16 QPs |
-| slow QPs beside busy classes | a class head now stays valid while the arbiter shows it, so a class keeps its turn for about 20 grants where it lost it after about 10. With two 80 Gb/s QPs and two 1 Gb/s QPs with 4,194-byte packets in each of eight classes, a second slow QP due with the first in its class waits one to two rounds of the port, past the 256 ns allowance, and 2 of the 16 slow QPs have windows 0.63% and 1.12% off (`top_tx_destroy_corr_storm_busy`, known issue; it passed before this release) |
-| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000 |
+| alternating lengths, lone QP | a QP that its class head keeps after a take is not held while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.81% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_*`, `top_tx_alt_lone_400g_late`). With reports 0 to 60 cycles late at random it is 2.73% to 5.31% over 16 seeds at 12.5 Gb/s, 3.26% at 50 and 2.91% at 100 Gb/s (`top_tx_rate_alt_random_*`, all known issues). Two attempts at a hold of a kept QP until the report of its take are not in this release. The second, ending at the last owed report, 96 cycles after the take or when the departure comes within 4 slots of the floor, gave 0.115%, 0.188% and 0.213% on the 60-cycle loads at 12.5, 50 and 100 Gb/s and 1.91% at 400 Gb/s, but 2.66%, 4.65% and 4.33% on the random-delay loads (a QP activated at the floor is granted several times at its activating length), and merged with the other pacer changes it took `top_tx_destroy_corr_storm` to 0.549%. A QP at 400 Gb/s with reports 40 cycles late needs about three grants per report latency, more than a hold for one report allows |
+| window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed. The worst figures measured are 5.31% (a lone 12.5 Gb/s QP, reports 0 to 60 cycles late, one of 16 seeds), 3.25% (100 Gb/s, reports 40 to 64 cycles late), 2.77% (a QP sharing its class with three others, and QPs sharing a class at 200 Gb/s with odd lengths) |
+| slow QPs beside busy classes | with two 80 Gb/s QPs and one to three 1 Gb/s QPs with 4,194-byte packets in each of eight classes, a 1 Gb/s window holds two grants, so a grant more than about 200 ns late behind a round of the other classes (up to about 170 cycles) can take a window past 0.5% even within the 256 ns allowance. A class head now switches a new length in the cycle of its update while the arbiter does not show it, so it no longer drops out of its class's turn for a cycle at each late report. Which QP misses depends on the phase of the rounds: one of 16 at 1.03% in `top_tx_destroy_corr_storm_busy` and two of 16 at 0.58% and 1.13% in `top_tx_rate_slow_busy_8x2` (known issues), while the loads with one and three slow QPs a class and every four-class load pass. Without this release's change to the report queue the first two pass and the load with one a class fails. A head loaded from the ring whose gap was made stale by a length update can be taken before its gap is ready, and then drops for a cycle and ends its class's turn |
+| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit. With a lone 1 Gb/s QP in the heaviest class and pauses, 71 of 399,603 cycles had no grant while an unpaused class was backlogged, 31 of them within 8 cycles of a pause of the last granted class, longest run 23 cycles (`top_tx_arb_lone_slow`, known issue). The arbiter's `take_tc_o` now depends on `head_valid_i`, as `take_o` did |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
