@@ -208,16 +208,14 @@ target named. The targets are the requirements' figures.
 | CI wall time on 8 cores | 53 min 30 s from a clean clone with an empty HOME on the RTL of this release; `make test` printed 169 passed, 0 failed, with 11 failing tests listed as known issues. The aim of half an hour is not met: the coverage run of the whole suite and the proofs set the pace | half an hour (aim) | `.ci/run` from a clean clone |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
-table and the failing paths are in `doc/synthesis.rst`. The first three rows are of RTL two
-releases old, before the arbiter's fill-in, the report wait, the heads from registers and the
-destroy rework. The full top was not synthesized on the RTL of this release; the latest
-figures are in the known issues (setup timing).
+table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL of
+this release (commit 7ac9074); the fourth is older.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| full-size top (8,192 QPs): cells, registers, register-file macros | 795,348 cells, 138,150 registers, 1,098 macros | reported | `make synth` |
-| full-size top: worst setup slack in the top, by unit | pacer -120.2 ps at 95 endpoints, from a class queue's ring read into the charge unit's gap register (best run -29.2 ps, on the RTL before the destroy rework and the charge register); rpalu +66.6, arbiter +69.0, recip +100.0, wheel +158.2, np +202.2, txacct +241.5, stats +590.7, evpipe +980.5, csr +1,275.1, ctx +1,668.1 ps | 0 ps | `make synth` |
-| full-size top: estimate after layout | +110.1 ps | 0 ps | `make synth` |
+| full-size top (8,192 QPs): cells, registers, register-file macros | 976,859 cells, 154,495 registers, 1,006 macros | reported | `make synth` |
+| full-size top: worst setup slack in the top, by unit | pacer -138.1 ps at 141 endpoints, from a class queue's ring count into the class head's report hold (`ring_count` to `report_hold`); wheel +1.2, np +215.2, txarb +103.0, recip +120.7, rpalu +168.7, txacct +320.2, stats +569.0, evpipe +902.3, csr +1,039.3, ctx +1,830.5 ps | 0 ps | `make synth` |
+| full-size top: estimate after layout | +46.3 ps | 0 ps | `make synth` |
 | flop arrays over 4,096 bits | one, the pacer's 24,576-bit location table (up to five writes per cycle) | none without a reason | `make synth` (on the RTL before the calendar's second insert family; the table grew from 2 to 3 bits per QP with it) |
 
 Layout (`make pnr`, `doc/layout.rst`) lays every unit out alone at 512 QPs (`VG_CFG_LAYOUT`),
@@ -255,7 +253,7 @@ weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner on the RTL of this release puts the pacer at -115.3 ps at 50 endpoints, from the class heads' release turn into the wait buffer's arrival allowance (`u_head.rel_turn` to `u_wait.arrival_allowance`), with every other unit positive (np +91.5 ps least, arbiter +425.6 ps) and an estimate after layout of +35.8 ps (`make synth SYNTH_TOPS=vg_top`: 828,771 cells, 130,878 registers, 1,002 macros). It was -120.2 ps before this release's changes. The pacer alone gives -140.9 ps at 10 endpoints, from a head's negative-correction flag into the head register (`make synth SYNTH_TOPS=vg_pacer`), and the heads from registers before the merge with the other pacer changes gave -47.8 ps. Runs of one RTL spread by about 100 ps. These paths have not been restructured. The full top was not synthesized again on the final RTL of this release. On the RTL with the arbiter's and notification point's changes and before the pacer's, it gave -250.2 ps at 724 endpoints, almost all in the pacer and the wheel on paths those changes do not touch. Under the budgets between units the pacer alone gives -37.0 ps at `head_valid_o` (-148.1 ps estimated after layout) and the wheel +14.5 ps, and the top at the layout size -44.2 ps (`make pnr-top`) |
+| setup timing | synthesis of the full top at the slow corner on the RTL of this release (commit 7ac9074) puts the pacer at -138.1 ps at 141 endpoints, from a class queue's ring count into the class head's report hold, with every other unit positive (the wheel +1.2 ps least, then the arbiter +103.0 ps) and an estimate after layout of +46.3 ps (`make synth SYNTH_TOPS=vg_top`: 976,859 cells, 154,495 registers, 1,006 macros). On commit 171706a, before this release's pacer changes, it gave -119.5 ps at 91 endpoints from the ring's read into a head's `head_near` (975,800 cells, 155,858 registers). Runs of one RTL spread by about 100 ps: the pacer alone gave -160.9 ps on 171706a and -239.3 ps at 4,099 endpoints on the ring change alone, with the worst path then from the schedule pipeline's insert FIFO into the coarse level, which that change does not touch. These paths have not been restructured. Under the budgets between units the pacer alone gave -37.0 ps at `head_valid_o` (-148.1 ps estimated after layout) on older RTL, and the top at the layout size -44.2 ps (`make pnr-top`, commit f3e733d) |
 | layout | the pacer's unit layout does not close. Its flow now takes the platform's register-file abstract as shipped, with each macro snapped onto the M4 and M5 tracks after macro placement (`pnr/macro_snap.tcl`) and the router's passes capped. On the RTL of commit 171706a under the budgets, the first run was stopped in detailed routing at 7,515 violations after five passes, most of them M4 spacing at the macro pin edges, and had WC setup -794.6 ps from `now_dep` to `head_valid_o` after the global route. The second, routed up to M9, was killed three times in its global route by the machine running out of memory beside the other work, so whether M9 helps the pacer's route is untried. Earlier runs on a copy of the abstract with its stripes held back routed clean and missed hold by 3.2 ps at best (`doc/layout.rst`). The heads' `head_valid_o` is formed from `head_near` and `now_dep` after the registers, and registering the due test would take it off the ports; not done. `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The wheel closes since its timer outputs come from a register, with +11.7 ps of WC setup at `arm_ready_o`, the AND of its banks' readies after their registers. Routed up to M9 it missed 68.0 ps at its timebase inputs, so it stays at M7. The pacer's runs were on RTL before this release's changes to its ring, its class heads' length update and its report queue |
 | heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers, and one from the heads through the arbiter's grant valid (`offer_i`) back into each head's held flag and length update, beside the take. The budgets between units give the grant loop 920 ps to the arbiter and 1,720 ps back |
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
