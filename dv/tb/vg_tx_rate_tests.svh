@@ -279,8 +279,8 @@ class vg_tx_rate_tests extends vg_tx_contract_tests;
     longint unsigned first, last;
     int unsigned longest;
     string text;
-    void'($value$plusargs("classes=%d", classes));
     bit check_ready = $test$plusargs("check_ready");
+    void'($value$plusargs("classes=%d", classes));
     void'($value$plusargs("slow=%d", slow_per_class));
 
     late_reports(40, 40);
