@@ -470,8 +470,8 @@ module vg_pacer_class
     end
   end
 
-  // A length switch comes late in the cycle, so both lengths the head may hold next are
-  // compared and the switch picks a result.
+  // A length switch comes late in the cycle, so each length the head may hold next (its own,
+  // the pending one and the one being snooped) is compared and the switch picks a result.
   logic keep_hold;
   logic switch_hold;
 
