@@ -199,7 +199,10 @@ compared in that choice, because the specification does not fix it. On top of th
    * - ``top_rp_same_qp``
      - One QP with 1 us timers and B = 64 gets a completion in about one cycle of four and
        a pair of CNPs 16 cycles apart every 2 us and 3 cycles, so the CNPs sweep the
-       microsecond in which its timers fire.
+       microsecond in which its timers fire. After every other timer event of the QP one
+       more CNP is aimed 2 to 16 cycles ahead of the next, one cycle earlier each time,
+       because the 3-cycle steps of the sweep can miss the few cycles in which a CNP lands
+       right behind a timer event.
      - events of one QP at least three cycles apart, and CNP, timer and byte records
        following each other at exactly three cycles in every order that can leave a record
    * - ``top_rp_min_rate``
@@ -279,7 +282,8 @@ Results
      - worst Rc error 0.232 of the bound over 100,251 events, none outside
    * - ``top_rp_same_qp``
      - pass
-     - 14,327 same-QP events three cycles apart, none closer
+     - 13,917 same-QP events three cycles apart, none closer, 21 of them a CNP right
+       behind a timer event
    * - ``top_rp_min_rate``
      - pass
      - 42 CNPs at the minimum, Rc never below it

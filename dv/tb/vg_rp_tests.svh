@@ -527,8 +527,12 @@ class vg_rp_tests;
   // ---------------------------------------------------------------------------------------------
   // CNP, timer and byte events of one QP in consecutive cycles
   task automatic test_same_qp();
+    localparam int unsigned SWEEP = 2 * US + 3;
     int unsigned qpns[$];
     vg_pkg::vg_class_param_t p = params(1, 1, 64);
+    int unsigned seen, aims = 0;
+    longint unsigned aim_at = 0;
+    bit aim_next = 1'b0;
     p.g_shift   = 4;
     p.f_rounds  = 2;
     p.tgt_clamp = 1'b0;
@@ -541,12 +545,34 @@ class vg_rp_tests;
     // keep the byte input ahead of the timer input for this QP all the time. Pairs of CNPs at
     // the 16-cycle spacing come every 2 us and 3 cycles, so over the run they sweep every
     // phase of the microsecond in which the 1 us timers fire.
+    //
+    // A CNP is applied right behind a timer event of its QP only if it reaches rx_i within a
+    // few cycles of one point, and the 3-cycle steps of the sweep can miss that point for a
+    // whole run. So after every other timer event of QP 100 we aim one more CNP at the next
+    // microsecond, 2 to 16 cycles ahead of the expected timer record, one cycle earlier each
+    // time.
+    seen = env.trace.records.size();
     for (int i = 0; i < 80_000; i++) begin
       @(posedge vif.clk);
-      if (i % (2 * US + 3) == 0 || i % (2 * US + 3) == 16) send_cnp(100);
+      if (i % SWEEP == 0 || i % SWEEP == 16) send_cnp(100);
       if (i % 97 == 40) send_cnp(101);
       if (env.tp.cpl_q.size() < 2)
         send_completion($urandom_range(3, 0) == 0 ? 100 : 101, $urandom_range(200, 64));
+
+      // Aimed CNPs, kept 16 cycles clear of the sweep's
+      for (; seen < env.trace.records.size(); seen++)
+      if (env.trace.records[seen].qpn == 100 && !env.trace.records[seen].cfg &&
+          !env.trace.records[seen].op.cnp && !env.trace.records[seen].op.inc_byte) begin
+        if (aim_next && aim_at == 0) aim_at = env.trace.cycles[seen] + US - 2 - (2 + aims % 15);
+        aim_next = !aim_next;
+      end
+      if (aim_at != 0 && vif.cycle >= aim_at) begin
+        if (i % SWEEP > 32 && i % SWEEP < SWEEP - 16) begin
+          send_cnp(100);
+          aims++;
+        end
+        aim_at = 0;
+      end
     end
     wait_rx_drained();
     idle(10 * US);
