@@ -520,7 +520,9 @@ with those found by moving a window start in quarter cycles over random grants.
      - 64 QPs at 4 Gb/s with 162-byte packets in class 0, one QP at 400 Gb/s with
        1,122-byte packets alone in class 1, both classes with allowance 0 and timers and B
        out of reach, completions off. 200 CNPs, three in four to a random QP of class 0,
-       each at a random phase, with Rc restored by a context write after each.
+       with Rc restored by a context write after each. One trial in four aims its CNP at 32
+       to 39 cycles ahead of the QP's next grant, predicted from its last two. The others
+       come at a random phase.
      - With allowance 0 the next departure is at least ``now + L x ivl``, so a grant's
        spacing to the next shows the interval it was computed with. Every grant from 32
        cycles after the CNP at ``rx_i`` must be followed no sooner than its length times the
@@ -622,8 +624,8 @@ figures except where noted, since its random numbers differ.
        worst 0.226% (371.8 Gb/s), 0.340 grants per cycle, in a run before that change
      - 41 s
    * - ``top_tx_cnp_effect_loaded``
-     - passes: the latest grant at the old spacing came 19 cycles after the CNP (18 in the
-       coverage simulator), 200 spacings checked from the limit on, 18 (16) within 8 cycles
+     - passes: the latest grant at the old spacing came 19 cycles after the CNP (19 in the
+       coverage simulator), 200 spacings checked from the limit on, 43 (40) within 8 cycles
        of it
      - 13 s
    * - ``top_tx_throughput_dcqcn_settled``

@@ -90,13 +90,16 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
   // its class at 400 Gb/s with 1,122-byte packets. Allowance 0 makes every grant's spacing to
   // the next at least the granted length times the interval it was computed with, so the
   // spacing after a grant 32 or more cycles past the CNP shows that the new rate was used.
+  // A loaded QP is granted once in 108 cycles or more, so a CNP at a random time leaves a
+  // grant within 8 cycles past the limit in about one trial of fifteen. Every fourth trial
+  // therefore aims its CNP at 32 to 39 cycles ahead of the QP's next grant.
   task automatic test_cnp_effect_loaded();
     localparam int unsigned LOADED_QPS = 64;
     localparam int unsigned TRIALS = 200;
     int unsigned loaded[$], lone[$];
     int unsigned base_rate[int];
     int unsigned checked = 0, tight = 0, old_latest = 0;
-    int unsigned trials_loaded = 0, trials_lone = 0;
+    int unsigned trials_loaded = 0, trials_lone = 0, trials_aimed = 0;
 
     bring_up();
     for (int c = 0; c < 2; c++) begin
@@ -126,6 +129,27 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
       real new_ivl;
 
       env.wait_cycles($urandom_range(200, 60));
+
+      // Aimed trial: the next grant is predicted from the spacing of the QP's last two
+      if (trial % 4 == 1) begin
+        int unsigned lead = CNP_LIMIT_CYCLES + trials_aimed % 8;
+        int unsigned seen = env.tp.grant_log.size();
+        longint unsigned latest = 0, predicted = 0;
+        limit = vif.cycle + 2000;
+        while (predicted == 0 && vif.cycle < limit) begin
+          @(posedge vif.clk);
+          for (int g = seen; g < env.tp.grant_log.size(); g++)
+          if (env.tp.grant_log[g].qpn == q) begin
+            if (latest != 0) predicted = 2 * env.tp.grant_log[g].cycle - latest;
+            latest = env.tp.grant_log[g].cycle;
+          end
+          seen = env.tp.grant_log.size();
+        end
+        if (predicted == 0) st.error($sformatf("QP %0d: not granted twice in 2,000 cycles", q));
+        while (vif.cycle + 2 < predicted - lead) @(posedge vif.clk);
+        trials_aimed++;
+      end
+
       from = env.tp.grant_log.size();
       records = env.trace.records.size();
       sent_at = vif.cycle;
@@ -207,8 +231,9 @@ class vg_tx_pacing_tests extends vg_tx_defect_tests;
       st.progress();
     end
     $display(
-        "MEASURED: CNP at rx_i to the pacer, %0d trials in a class of %0d QPs at 4 Gb/s and %0d on a lone QP at 400 Gb/s: latest grant spaced at the old rate %0d cycles after the CNP (limit %0d), %0d spacings checked from the limit on, %0d of them from grants within 8 cycles of it",
-        trials_loaded, LOADED_QPS, trials_lone, old_latest, CNP_LIMIT_CYCLES, checked, tight);
+        "MEASURED: CNP at rx_i to the pacer, %0d trials in a class of %0d QPs at 4 Gb/s (%0d aimed) and %0d on a lone QP at 400 Gb/s: latest grant spaced at the old rate %0d cycles after the CNP (limit %0d), %0d spacings checked from the limit on, %0d of them from grants within 8 cycles of it",
+        trials_loaded, LOADED_QPS, trials_aimed, trials_lone, old_latest, CNP_LIMIT_CYCLES, checked,
+        tight);
     if (tight < 10) st.error("too few grants just past the 32-cycle limit to measure it");
   endtask
 
