@@ -70,11 +70,7 @@ TESTS = [
     Test("top_rp_directed", plusargs=["+test=rp_directed"], post=[RP_CHECK], seed=71, **TB),
     Test("top_rp_random", plusargs=["+test=rp_random"], post=[RP_CHECK], seed=72, **TB),
     Test("top_rp_accuracy", plusargs=["+test=rp_accuracy"], post=[RP_CHECK], seed=73, **TB),
-    Test("top_rp_same_qp", plusargs=["+test=rp_same_qp"], post=[RP_CHECK], seed=74,
-         known_issue="in the coverage simulator the run holds no timer event followed back to "
-         "back by a CNP of the same QP, one of the five pairs the check asks for, on the RTL "
-         "whose wheel sends timer events from a register a cycle later; the pairs that occur "
-         "keep their spacing, and the cause is not traced", known_in=("verilator",), **TB),
+    Test("top_rp_same_qp", plusargs=["+test=rp_same_qp"], post=[RP_CHECK], seed=74, **TB),
     Test("top_rp_min_rate", plusargs=["+test=rp_min_rate"], post=[RP_CHECK], seed=75, **TB),
     Test("top_rp_param_change", plusargs=["+test=rp_param_change"], post=[RP_CHECK], seed=76,
          **TB),
@@ -115,10 +111,7 @@ TESTS = [
          "report passes the check 43 cycles after the take, so waiting for it leaves about "
          "6.8 Gb/s; the 1 to 5 Gb/s QPs are within 0.11%", **TB),
     Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded", "+no_drain"],
-         seed=113,
-         known_issue="in the coverage simulator a trial near cycle 123,085 has too few grants "
-         "just past the 32-cycle limit to measure the latency (latest measured 19 cycles, "
-         "limit 32); cause not traced", known_in=("verilator",), **TB),
+         seed=113, **TB),
     Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK_LEN_FIGURE],
          seed=116, **TB),
     Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK_LEN_FIGURE],

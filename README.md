@@ -248,10 +248,7 @@ in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_thr
 `top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_destroy_corr_storm_busy`,
 `top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`, `_400g`,
 `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
-`top_tx_rate_corr_odd_200g`, `top_tx_rate_slow_busy_8x2` and `top_tx_report_ready_busy`, and, in the
-coverage simulator only, `top_rp_same_qp` (the run holds no timer event followed back to back
-by a CNP of the same QP, one of the five pairs its check asks for) and `top_tx_cnp_effect_loaded`
-(a trial has too few grants past the 32-cycle limit to measure it), causes not traced. The list below holds the targets not yet met, the checks not yet run and the
+`top_tx_rate_corr_odd_200g`, `top_tx_rate_slow_busy_8x2` and `top_tx_report_ready_busy`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
 | issue | reason or status |
@@ -269,7 +266,7 @@ weaknesses we know of.
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
-| CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last passing full run took 53 min 30 s against the aim of half an hour, on the RTL before this release. The full run on this release's RTL failed its coverage step on a testbench declaration, fixed after, and was not repeated; the coverage run alone on the fix ran 123 tests before the session ended and found `top_rp_same_qp` and `top_tx_cnp_effect_loaded` failing in the coverage simulator only (now known issues there); its figures were not read (see the coverage rows). The coverage simulation of the top-level tests and the calendar proofs set the pace |
+| CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last passing full run took 53 min 30 s against the aim of half an hour, on the RTL before this release. The full run on this release's RTL failed its coverage step on a testbench declaration, fixed after, and was not repeated; the coverage run alone on the fix ran 123 tests before the session ended and found `top_rp_same_qp` and `top_tx_cnp_effect_loaded` failing in the coverage simulator only (both pass there since their stimulus was aimed); its figures were not read (see the coverage rows). The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
