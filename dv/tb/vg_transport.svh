@@ -32,6 +32,8 @@ class vg_transport;
   // that follows a grant goes ahead of activations of other QPs.
   bit track_owed;
   bit owed_first;
+  // With activations_first a due report that activates an empty QP goes ahead of both
+  bit activations_first;
   int unsigned owed_limit = 64;
   longint unsigned report_grant[$];
   longint unsigned report_low[$];
@@ -276,6 +278,17 @@ class vg_transport;
     return -1;
   endfunction
 
+  // The oldest due report that activates an empty QP, unless an earlier report of its QP waits
+  function int activation_pick();
+    for (int i = 0; i < reports.size() && i < report_grant.size(); i++) begin
+      bit blocked = 1'b0;
+      if (report_grant[i] != 0 || reports[i].len == 0 || report_due[i] > vif.cycle) continue;
+      for (int j = 0; j < i; j++) if (reports[j].qpn == reports[i].qpn) blocked = 1'b1;
+      if (!blocked) return i;
+    end
+    return -1;
+  endfunction
+
   function automatic int adj_value(logic [vg_pkg::ADJ_W-1:0] bits);
     int unsigned raw = 0;
     for (int b = 0; b < vg_pkg::ADJ_W; b++) raw[b] = bits[b];
@@ -368,7 +381,8 @@ class vg_transport;
       // Drive the next cycle
       if (!report_presented) begin
         int pick = -1;
-        if (owed_first && track_owed) pick = owed_pick();
+        if (activations_first && track_owed) pick = activation_pick();
+        if (pick < 0 && owed_first && track_owed) pick = owed_pick();
         if (pick < 0 && reports.size() != 0 && report_due[0] <= vif.cycle) pick = 0;
         if (pick >= 0) begin
           presented_at = pick;
