@@ -8,6 +8,9 @@ TX_CHECK = "{PY} {ROOT}/dv/tb/check_tx.py {WD}"
 # Grants shown with a stale head length are counted but not failed; the _lengths tests below
 # run the same loads with the length rule checked
 TX_CHECK_LEN_FIGURE = "{PY} {ROOT}/dv/tb/check_tx.py {WD} lengths=figure"
+PHASE = "+test=tx_rate_slow_busy_phase"
+DRIFT = "+slow_mbps=1000,1010,1020"
+WEIGHTS = "+weights=1,2,3,4,5,6,7,8"
 
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
@@ -416,6 +419,35 @@ TESTS = [
          "is low in 307 cycles with no activation waiting. Section Backlog reports now "
          "also lets it fall behind reports with non-zero adj, which the fast QPs here "
          "send, and the check has not been rewritten to that rule", **TB),
+    # The slow-busy load with the slow QPs started at shifted phases of the busy classes'
+    # rounds, drifting through them at 1.00, 1.01 and 1.02 Gb/s, and under unequal weights
+    Test("top_tx_rate_slow_busy_phase_offset_0", plusargs=[PHASE, "+slow=2", "+offset=0"],
+         post=[TX_CHECK], seed=221, **TB),
+    Test("top_tx_rate_slow_busy_phase_offset_59", plusargs=[PHASE, "+slow=2", "+offset=59"],
+         post=[TX_CHECK], seed=222, **TB),
+    Test("top_tx_rate_slow_busy_phase_offset_131", plusargs=[PHASE, "+slow=2", "+offset=131"],
+         post=[TX_CHECK], seed=223, **TB),
+    Test("top_tx_rate_slow_busy_phase_stagger_37", plusargs=[PHASE, "+slow=2", "+stagger=37"],
+         post=[TX_CHECK], seed=224, **TB),
+    Test("top_tx_rate_slow_busy_phase_stagger_29_8x3",
+         plusargs=[PHASE, "+slow=3", "+offset=5591", "+stagger=29"], post=[TX_CHECK], seed=225,
+         **TB),
+    Test("top_tx_rate_slow_busy_phase_drift_8x1", plusargs=[PHASE, "+slow=1", DRIFT],
+         post=[TX_CHECK], seed=226, **TB),
+    Test("top_tx_rate_slow_busy_phase_drift_8x2", plusargs=[PHASE, "+slow=2", DRIFT],
+         post=[TX_CHECK], seed=227, **TB),
+    Test("top_tx_rate_slow_busy_phase_drift_8x3", plusargs=[PHASE, "+slow=3", DRIFT],
+         post=[TX_CHECK], seed=228, **TB),
+    Test("top_tx_rate_slow_busy_phase_weights_8x2", plusargs=[PHASE, "+slow=2", WEIGHTS],
+         post=[TX_CHECK], seed=229, **TB),
+    Test("top_tx_rate_slow_busy_phase_weights_drift_8x3",
+         plusargs=[PHASE, "+slow=3", DRIFT, WEIGHTS], post=[TX_CHECK], seed=230, **TB),
+    # Fast QPs at 25 Gb/s ask for 0.82 grants per cycle, so their windows are held too
+    Test("top_tx_rate_slow_busy_phase_fit_drift_8x2",
+         plusargs=[PHASE, "+slow=2", DRIFT, "+fast_gbps=25"], post=[TX_CHECK], seed=231, **TB),
+    Test("top_tx_rate_slow_busy_phase_lateness",
+         plusargs=[PHASE, "+slow=2", DRIFT, "+offset=3001", "+lateness"], post=[TX_CHECK],
+         seed=232, **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
          known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "

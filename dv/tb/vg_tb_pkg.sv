@@ -28,4 +28,5 @@ package vg_tb_pkg;
   `include "vg_cov_tests.svh"
   `include "vg_tx_port_rule_tests.svh"
   `include "vg_tx_rate_tests.svh"
+  `include "vg_tx_phase_tests.svh"
 endpackage
