@@ -49,16 +49,20 @@ class vg_tx_phase_tests extends vg_tx_rate_tests;
     env.write_shadow(regs.class_addr(c, regs.CTRL), ctrl);
   endtask
 
-  // Per-byte interval in ns that the reciprocal gives for a rate
+  // Per-byte interval in ns that the reciprocal gives for a rate. The powers of two are built
+  // by loops because the coverage simulator fails on a real power with a variable exponent.
   function real reciprocal_ns(int unsigned rate);
     int unsigned r = rate == 0 ? 1 : rate, lz = 0, p;
     longint unsigned m;
-    real mant;
+    real scale = 1.0, value;
     while (lz < 23 && r[23-lz] == 1'b0) lz++;
     m = longint'(r) << lz;
     p = m > 16_384_000 ? 22 : 21;
-    mant = $floor(256_000.0 * (2.0 ** p) / real'(m) + 0.5);
-    return mant * 2.0 ** (int'(lz) - int'(p));
+    for (int i = 0; i < int'(p); i++) scale *= 2.0;
+    value = $floor(256_000.0 * scale / real'(m) + 0.5);
+    for (int i = 0; i < int'(lz); i++) value *= 2.0;
+    for (int i = 0; i < int'(p); i++) value /= 2.0;
+    return value;
   endfunction
 
   // Lateness of every grant of the slow QPs from first to last: the grant cycle less the first
