@@ -1180,6 +1180,83 @@ all of it, so the window that starts at the fifth grant holds 11.84 Gb/s. Which 
 this depends on where its run falls against the timebase, so it moves when the test's own
 timing changes.
 
+Slow QPs at every phase of the rounds
+-------------------------------------
+
+A 1 Gb/s QP with 4,194-byte packets is due every 11,170 cycles or so, and a 100 us window
+holds only three of its grants. The window rule therefore leaves it about 335 ns of grant
+jitter over the two gaps in a window. Beside eight busy classes a round of the other classes
+takes about 180 cycles (540 ns), so whether a slow QP makes its window depends on where its
+due times fall in the rounds, and a test at one fixed phase passes or fails by chance. The
+``top_tx_rate_slow_busy_phase_*`` tests (``dv/tb/vg_tx_phase_tests.svh``) move the slow QPs
+through the phases on purpose.
+
+Each test runs the load of ``top_tx_rate_slow_busy_8x2``: two QPs per class at 80 Gb/s cycling
+through eleven lengths from 162 to 202 bytes, one to three slow QPs per class, reports 40
+cycles after their grants, all eight classes in DCQCN mode with fixed rates. The fast QPs are
+made backlogged and released first. The slow QPs are activated ``+offset`` cycles after that
+release, each ``+stagger`` cycles after the one before it. With ``+slow_mbps`` slow QP *i* runs
+at entry *i* mod *n* of the list, and the tests use 1.00, 1.01 and 1.02 Gb/s. A 1% difference
+moves two slow QPs about 110 cycles against each other per gap, so over the 600,000 measured
+cycles every pair passes through each other's rounds many times. We use rates above 1 Gb/s
+only, since the rule starts there. ``+weights`` sets the DRR weights of the classes.
+
+At one grant per cycle the reports owed for grants never run out, and the transport sends
+them ahead of activations, so an activation queued after the release would wait for ever. The
+tests set the transport's ``activations_first``, which sends a due activation ahead of them.
+
+Every 100 us window of every slow QP is held to 0.5% by the TX check (``rate_sent`` lines), as
+are the grant-gap rule and the departure bound. At 80 Gb/s the fast QPs ask for 2.64 grants
+per cycle, so no design can give them their rate and their windows are only printed. In
+``_fit_drift_8x2`` they run at 25 Gb/s (0.82 grants per cycle) and are held to 0.5% as well.
+Rc of every QP is read back at the end.
+
+With ``+lateness`` the test times every slow grant of the run against two departures worked
+out from the grant log: the reference departure *D* of section Grants of the interface
+specification, and the pacer's *d* of section Pacer with the class allowance and the
+reciprocal's interval. The lateness is the grant cycle less the first cycle whose timebase has
+passed the end of the slot that holds the departure. *D* restarts at every late grant, so most
+grants come before it and its figure says little about the window. Lateness against *d* is
+what costs a window its rate once it passes the 256 ns allowance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``_offset_0``, ``_offset_59``, ``_offset_131``
+     - two slow QPs per class, all activated 0, 59 or 131 cycles after the release
+     - fail: 2, 4 and 6 of 16 slow QPs outside 0.5%, worst 0.685%, 1.142% and 0.879%
+   * - ``_stagger_37``
+     - two slow QPs per class, activated 37 cycles apart
+     - fails: all 16 slow QPs outside 0.5%, worst 1.239%
+   * - ``_stagger_29_8x3``
+     - three slow QPs per class, from 5,591 cycles after the release, 29 cycles apart
+     - fails: all 24 outside 0.5%, worst 1.517%
+   * - ``_drift_8x1``, ``_drift_8x2``, ``_drift_8x3``
+     - one, two or three slow QPs per class at 1.00, 1.01 and 1.02 Gb/s
+     - fail: 4 of 8, 6 of 16 and 2 of 24 outside 0.5%, worst 1.037%, 1.195% and 1.186%
+   * - ``_weights_8x2``, ``_weights_drift_8x3``
+     - weights 1 to 8 for classes 0 to 7, with two slow QPs per class, or three drifting
+     - fail: every slow QP outside 0.5%, worst 2.684% and 2.730%
+   * - ``_fit_drift_8x2``
+     - as ``_drift_8x2`` with the fast QPs at 25 Gb/s
+     - passes: slow QPs within 0.13%, fast QPs within 0.27%
+   * - ``_lateness``
+     - as ``_drift_8x2`` with the slow QPs activated 3,001 cycles after the release, and
+       ``+lateness``
+     - fails: 3 of 16 outside 0.5%, worst 0.620% (high). Against *d* 4.1% of 869 slow
+       grants are more than 256 ns late, worst 387 ns, mean 125 ns
+
+The SystemVerilog checks pass in every run, so each failure above is a window and nothing
+else. A window can miss high as well as low: a grant up to 256 ns late keeps *d* where it was,
+so the window that starts at it is short. With weights 1 to 8 the classes of weight 1 wait
+longest, and a probe of ``_weights_8x2`` with ``+lateness`` found 35% of slow grants more than
+256 ns after *d*, worst 1,111 ns. Note that the service bound of section Arbitration allows
+far more than 335 ns here: a weight-1 class with a 4,194-byte head needs two visits, so beside
+seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us).
+
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
 
