@@ -1242,7 +1242,7 @@ what costs a window its rate once it passes the 256 ns allowance.
      - fail: every slow QP outside 0.5%, worst 2.684% and 2.730%
    * - ``_fit_drift_8x2``
      - as ``_drift_8x2`` with the fast QPs at 25 Gb/s
-     - passes: slow QPs within 0.13%, fast QPs within 0.27%
+     - passes: slow QPs within 0.14%, fast QPs within 0.28%
    * - ``_lateness``
      - as ``_drift_8x2`` with the slow QPs activated 3,001 cycles after the release, and
        ``+lateness``
