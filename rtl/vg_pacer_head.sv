@@ -85,6 +85,8 @@ module vg_pacer_head
   vg_pc_rel_t [NUM_TC-1:0] rel_new;
   vg_pc_rel_t [NUM_TC-1:0] rel_reg;
   logic [NUM_TC-1:0] rel_pick;
+  logic [NUM_TC-1:0] back_full;
+  vg_pc_rel_t [NUM_TC-1:0] rel_back;
 
   // Positive corrections ahead, sorted by class
   logic [NUM_TC-1:0][LATER_SLOTS-1:0] later_class;
@@ -142,7 +144,7 @@ module vg_pacer_head
         .flush_i(flush_i),
         .flush_qpn_i(flush_qpn_i),
         .rel_valid_o(rel_valid[cls]),
-        .rel_ready_i(!rel_full[cls] || rel_pick[cls]),
+        .rel_ready_i(!back_full[cls] || rel_pick[cls]),
         .rel_qpn_o(rel_new[cls].qpn),
         .rel_base_o(rel_new[cls].base),
         .rel_len_o(rel_new[cls].len),
@@ -155,12 +157,17 @@ module vg_pacer_head
   end
 
   // Release registers, drained in rotation
+  // Each class has a second entry behind its release register, so a class taken on
+  // consecutive cycles can hand over its QP while the rotation serves other classes.
   logic [RET_CNT_W-1:0] ret_count;
   logic wait_room;
   logic [TC_W-1:0] rel_turn;
   logic pick_valid;
   logic [TC_W-1:0] pick;
   logic [NUM_TC-1:0] rel_killed;
+  logic [NUM_TC-1:0] back_killed;
+  logic [NUM_TC-1:0] front_stays;
+  logic [NUM_TC-1:0] back_stays;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -180,12 +187,17 @@ module vg_pacer_head
     rel_pick[pick] = pick_valid;
   end
 
+  assign front_stays = rel_full & ~rel_pick & ~rel_killed;
+  assign back_stays  = back_full & ~back_killed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_full <= '0;
-      rel_turn <= '0;
+      rel_full  <= '0;
+      back_full <= '0;
+      rel_turn  <= '0;
     end else begin
-      rel_full <= (rel_full & ~rel_pick & ~rel_killed) | rel_valid;
+      rel_full  <= front_stays | back_stays | rel_valid;
+      back_full <= (front_stays & (back_stays | rel_valid)) | (back_stays & rel_valid);
       if (pick_valid) begin
         rel_turn <= pick + TC_W'(1);
       end
@@ -207,8 +219,10 @@ module vg_pacer_head
   logic [NUM_TC-1:0][OWED_W-1:0] owed_left;
   vg_pc_rel_t [NUM_TC-1:0] rel_owed;
   logic [NUM_TC-1:0] rel_hit;
+  logic [NUM_TC-1:0] back_hit;
   logic [NUM_TC-1:0] rel_new_hit;
   vg_pc_rel_t [NUM_TC-1:0] rel_now;
+  vg_pc_rel_t [NUM_TC-1:0] back_now;
   logic wait_hit;
 
   function automatic logic [OWED_W-1:0] owed_plus(input logic [OWED_W-1:0] count, input logic take);
@@ -245,8 +259,8 @@ module vg_pacer_head
     end
   end
 
-  // A report for a QP still in its release register, or entering it, is folded there. A
-  // destroyed QP is dropped there at the flush.
+  // A report for a QP still in its release register or the entry behind it, or entering
+  // them, is folded there. A destroyed QP is dropped there at the flush.
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
       rel_killed[cls] = flush_i && rel_full[cls] && (rel_reg[cls].qpn == flush_qpn_i);
@@ -254,10 +268,16 @@ module vg_pacer_head
           adj_fits(rel_reg[cls].adj, fold_adj_i);
       rel_now[cls] = rel_hit[cls] ? fold_into(rel_reg[cls], fold_adj_i, fold_empty_i) :
           rel_reg[cls];
+
+      back_killed[cls] = flush_i && back_full[cls] && (rel_back[cls].qpn == flush_qpn_i);
+      back_hit[cls] = fold_valid_i && back_full[cls] && (rel_back[cls].qpn == fold_qpn_i) &&
+          adj_fits(rel_back[cls].adj, fold_adj_i);
+      back_now[cls] = back_hit[cls] ? fold_into(rel_back[cls], fold_adj_i, fold_empty_i) :
+          rel_back[cls];
     end
   end
 
-  assign fold_hit_o = wait_hit || (rel_hit != '0) || (rel_new_hit != '0);
+  assign fold_hit_o = wait_hit || (rel_hit != '0) || (back_hit != '0) || (rel_new_hit != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,10 +299,15 @@ module vg_pacer_head
         taken_qpn[cls]   <= head_o[cls].qpn;
         taken_stamp[cls] <= wait_stamp;
       end
-      if (rel_valid[cls]) begin
-        rel_reg[cls] <= rel_owed[cls];
+      if (front_stays[cls]) begin
+        rel_reg[cls]  <= rel_now[cls];
+        rel_back[cls] <= back_stays[cls] ? back_now[cls] : rel_owed[cls];
+      end else if (back_stays[cls]) begin
+        rel_reg[cls]  <= back_now[cls];
+        rel_back[cls] <= rel_owed[cls];
       end else begin
-        rel_reg[cls] <= rel_now[cls];
+        rel_reg[cls]  <= rel_owed[cls];
+        rel_back[cls] <= rel_owed[cls];
       end
     end
   end
@@ -425,10 +450,16 @@ module vg_pacer_head
   // Checks
 `ifndef SYNTHESIS
   property p_rel_room;
-    @(posedge clk_i) disable iff (!rst_ni) (rel_valid & rel_full & ~rel_pick) == '0;
+    @(posedge clk_i) disable iff (!rst_ni) (rel_valid & front_stays & back_stays) == '0;
   endproperty
   assert property (p_rel_room)
   else $error("vg_pacer_head: release register overwritten");
+
+  property p_back_behind;
+    @(posedge clk_i) disable iff (!rst_ni) (back_full & ~rel_full) == '0;
+  endproperty
+  assert property (p_back_behind)
+  else $error("vg_pacer_head: entry behind an empty release register");
 
   property p_ret_room;
     @(posedge clk_i) disable iff (!rst_ni) stage_valid[STAGES] |-> ret_push_ready;
@@ -438,7 +469,7 @@ module vg_pacer_head
 
   property p_one_fold;
     @(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {rel_hit, rel_new_hit, wait_hit}
+        {rel_hit, back_hit, rel_new_hit, wait_hit}
     );
   endproperty
   assert property (p_one_fold)
