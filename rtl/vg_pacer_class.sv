@@ -64,6 +64,8 @@ module vg_pacer_class
     // QPs leaving the class, with the bytes still to be charged
     output logic                     rel_valid_o,
     input  logic                     rel_ready_i,
+    input  logic                     leaving_shown_i,
+    output logic                     leaving_o,
     output logic        [ QPN_W-1:0] rel_qpn_o,
     output logic        [ DEP_W-1:0] rel_base_o,
     output logic        [ LEN_W-1:0] rel_len_o,
@@ -176,6 +178,8 @@ module vg_pacer_class
   logic signed [PEND_W-1:0] charge_used;
   logic charge_fits;
   logic due;
+  logic leaving;
+  logic leaving_seen;
 
   assign head_ivl  = mode_ivl(mode_q, head.ivl, class_ivl_q);
   assign gap_small = (gap < RING_GAP);
@@ -228,8 +232,8 @@ module vg_pacer_class
   logic head_slot_passed;
   logic head_passed;
 
-  assign due = head_full && !add_pending && !adj_big && (head.len != '0) && !len_change &&
-               !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+  assign due = head_full && (!leaving || leaving_shown_i || leaving_seen) && !add_pending && !adj_big && (head.len != '0) &&
+               !len_change && !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
   // Only a grant the arbiter has put on the port is held. A head that was due but not shown
   // (another class granted, or its class paused) is judged afresh every cycle, so a later
   // presentation carries the current length and departure.
@@ -358,11 +362,19 @@ module vg_pacer_class
   // A taken QP stays when nothing could be loaded in its place this cycle, because leaving
   // would only cost an empty cycle. A slow QP makes way for a waiting ring entry, which is
   // loaded at once instead of after the head falls idle. Only a near QP whose gap is below
-  // 2^16 ns stays for good. One that must leave while the release register is busy stays
-  // with its charge deferred.
+  // 2^16 ns stays for good.
+  //
+  // A QP sent back while the release register is busy is marked leaving. It is not due, and
+  // it leaves at the first cycle the register has room while the next QP is loaded, because
+  // presenting it again would grant it ahead of the QPs waiting in its class. The head unit
+  // lets it be presented as before (leaving_shown_i) only when other classes may run out of
+  // heads, so that the port does not fall idle while the return path is backed up. Once shown
+  // it stays valid until its next take (leaving_seen), since an arbiter that picked it would
+  // otherwise lose the cycle.
   logic stay_ok;
   logic keep_fits;
   logic keep_charge;
+  logic send_back;
 
   assign stay_ok = !must_leave && (gap_ok || !len_pending);
   assign keep_fits = !head_far && (!charge_ok || charge_fits) && !adj_stuck;
@@ -371,6 +383,7 @@ module vg_pacer_class
   always_comb begin
     keep = 1'b0;
     to_ring = 1'b0;
+    send_back = 1'b0;
     release_head = 1'b0;
     load = 1'b0;
     if (head_killed) begin
@@ -384,20 +397,44 @@ module vg_pacer_class
                    !head_far && (near_schedule || !walk_lagging_i)) begin
         to_ring = 1'b1;
         load = candidate;
-      end else if (rel_ready_i) begin
-        release_head = 1'b1;
-        load = candidate;
       end else begin
-        keep = 1'b1;
+        send_back = 1'b1;
       end
     end else if (!head_valid_o) begin
       if (!head_full) begin
         load = candidate;
-      end else if ((stuck || (!add_pending && (empty_now || (!due && candidate)))) &&
-                   rel_ready_i) begin
-        release_head = 1'b1;
-        load = candidate;
+      end else if (leaving || stuck || (!add_pending && (empty_now || (!due && candidate)))) begin
+        send_back = 1'b1;
       end
+    end
+
+    // Busy release register
+    // At a take the QP is kept for now so that its grant is charged as usual.
+    if (send_back && rel_ready_i) begin
+      release_head = 1'b1;
+      load = candidate;
+    end else if (send_back && take_i) begin
+      keep = 1'b1;
+    end
+  end
+
+  assign leaving_o = leaving;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaving <= 1'b0;
+      leaving_seen <= 1'b0;
+    end else if (head_killed || release_head) begin
+      leaving <= 1'b0;
+      leaving_seen <= 1'b0;
+    end else if (take_i) begin
+      leaving <= send_back;
+      leaving_seen <= 1'b0;
+    end else begin
+      if (send_back) begin
+        leaving <= 1'b1;
+      end
+      leaving_seen <= leaving && head_valid_o;
     end
   end
 
@@ -899,6 +936,35 @@ module vg_pacer_class
   endproperty
   assert property (p_never_early)
   else $error("vg_pacer_class: head presented before its departure slot has passed");
+
+  // Turns after a busy release register
+  // A take that finds another QP of the class waiting, with one ready to load, must hand the
+  // head over. If the QP is still in the head after it, it is not shown again until it leaves,
+  // unless the head unit lets it be shown to keep the port busy.
+  logic turn_owed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_owed <= 1'b0;
+    end else if (head_killed || load || to_ring || release_head) begin
+      turn_owed <= 1'b0;
+    end else if (take_i && candidate && other) begin
+      turn_owed <= 1'b1;
+    end
+  end
+
+  property p_turn_owed;
+    @(posedge clk_i) disable iff (!rst_ni) turn_owed && !leaving_shown_i && !leaving_seen && !presented |-> !head_valid_o;
+  endproperty
+  assert property (p_turn_owed)
+  else
+    $error("vg_pacer_class: QP kept at a take shown again ahead of the QPs waiting in its class");
+
+  property p_leave_at_room;
+    @(posedge clk_i) disable iff (!rst_ni) leaving && !head_valid_o && rel_ready_i && !head_killed |-> release_head;
+  endproperty
+  assert property (p_leave_at_room)
+  else $error("vg_pacer_class: leaving QP not released although its release register had room");
 
 `ifndef FORMAL
   // Full-width model of the head's departure

@@ -87,6 +87,8 @@ module vg_pacer_head
   logic [NUM_TC-1:0] rel_pick;
   logic [NUM_TC-1:0] back_full;
   vg_pc_rel_t [NUM_TC-1:0] rel_back;
+  logic [NUM_TC-1:0] class_leaving;
+  logic leaving_shown;
 
   // Positive corrections ahead, sorted by class
   logic [NUM_TC-1:0][LATER_SLOTS-1:0] later_class;
@@ -145,6 +147,8 @@ module vg_pacer_head
         .flush_qpn_i(flush_qpn_i),
         .rel_valid_o(rel_valid[cls]),
         .rel_ready_i(!back_full[cls] || rel_pick[cls]),
+        .leaving_shown_i(leaving_shown),
+        .leaving_o(class_leaving[cls]),
         .rel_qpn_o(rel_new[cls].qpn),
         .rel_base_o(rel_new[cls].base),
         .rel_len_o(rel_new[cls].len),
@@ -189,6 +193,24 @@ module vg_pacer_head
 
   assign front_stays = rel_full & ~rel_pick & ~rel_killed;
   assign back_stays  = back_full & ~back_killed;
+
+  // Heads waiting to leave
+  // A class whose QP waits in its head for the release register shows it again only when at
+  // most one other class showed a head in the previous cycle, since hiding it then could
+  // leave the port idle. A take removes at most one head a cycle, so two other heads in one
+  // cycle leave at least one for the next. Judging a cycle late keeps one class's valid off
+  // the others' decisions.
+  logic [NUM_TC-1:0] class_shown;
+
+  assign class_shown = head_valid_o & ~class_leaving;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaving_shown <= 1'b0;
+    end else begin
+      leaving_shown <= (class_shown & (class_shown - NUM_TC'(1))) == '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
