@@ -367,10 +367,10 @@ module vg_pacer_class
   // A QP sent back while the release register is busy is marked leaving. It is not due, and
   // it leaves at the first cycle the register has room while the next QP is loaded, because
   // presenting it again would grant it ahead of the QPs waiting in its class. The head unit
-  // lets it be presented as before (leaving_shown_i) only when other classes may run out of
-  // heads, so that the port does not fall idle while the return path is backed up. Once shown
-  // it stays valid until its next take (leaving_seen), since an arbiter that picked it would
-  // otherwise lose the cycle.
+  // lets it be presented as before (leaving_shown_i) only when the port may otherwise fall
+  // idle, which happens while the return path is backed up. Once shown it stays valid until
+  // its next take (leaving_seen), since an arbiter that picked it would otherwise lose the
+  // cycle.
   logic stay_ok;
   logic keep_fits;
   logic keep_charge;

@@ -196,10 +196,11 @@ module vg_pacer_head
 
   // Heads waiting to leave
   // A class whose QP waits in its head for the release register shows it again only when at
-  // most one other class showed a head in the previous cycle, since hiding it then could
-  // leave the port idle. A take removes at most one head a cycle, so two other heads in one
-  // cycle leave at least one for the next. Judging a cycle late keeps one class's valid off
-  // the others' decisions.
+  // most one other class showed a head in the previous cycle, or no class was taken then,
+  // since hiding it could leave the port idle. A take removes at most one head a cycle, so
+  // two other heads in one cycle leave at least one for the next. The second case covers
+  // heads that the arbiter cannot grant (a paused class), which the head unit does not see.
+  // Judging a cycle late keeps one class's valid off the others' decisions.
   logic [NUM_TC-1:0] class_shown;
 
   assign class_shown = head_valid_o & ~class_leaving;
@@ -208,7 +209,7 @@ module vg_pacer_head
     if (!rst_ni) begin
       leaving_shown <= 1'b0;
     end else begin
-      leaving_shown <= (class_shown & (class_shown - NUM_TC'(1))) == '0;
+      leaving_shown <= !take_i || ((class_shown & (class_shown - NUM_TC'(1))) == '0);
     end
   end
 
