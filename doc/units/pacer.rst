@@ -143,7 +143,8 @@ which is exact in the books.
 
 We fold a report wherever it meets its QP between the class head and the buffer's read stage:
 
-* in the release register, or in the cycle the QP enters it from the head register;
+* in the release register or the entry behind it, or in the cycle the QP enters them from
+  the head register;
 * in the arrival register of the buffer, which then stores the QP even when it would have
   passed straight on;
 * in any entry of the buffer, waiting or not, except the entry being read in that cycle.
@@ -527,10 +528,9 @@ departure is therefore a choice among the floor's upper bits and their increment
 beside the loop. For example, with the floor's low bits at 0x7_FFFF_FFF0 and its upper bits
 at 0, a ``d'`` whose sum carried out with low bits 0x10 gets upper bits 1.
 
-A take that cannot keep its QP while the release register is busy keeps it with the charge
-deferred, as a take with a stale gap does: ``head_near`` holds ``max(d, floor)`` and
-``add_pending`` is set. The charge is added once it is valid and below 2^16 ns. Otherwise the
-QP leaves with the granted length and the return path charges it. A deferred base is not
+A take with a stale gap defers its charge. ``head_near`` holds ``max(d, floor)`` and
+``add_pending`` is set, and the charge is added once it is valid and below 2^16 ns. Otherwise
+the QP leaves with the granted length and the return path charges it. A deferred base is not
 raised to the floor, because the charge must be added to the base of its own take.
 
 A far QP keeps the departure it was loaded with in the head register. It is never due
@@ -579,6 +579,37 @@ keep the head from falling idle for a cycle:
 * A QP with a gap of 32 ns or more does not stay for a ring entry whose slot has not passed.
   It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
   QP would not be due in the next cycle anyway.
+
+A QP that goes back to the schedule pipeline enters its class's release register. The eight
+release registers are drained into the wait buffer one a cycle in rotation, and each has a
+second entry behind it, so a class taken on two cycles in a row can hand over both QPs while
+the rotation serves other classes. If both entries are still full at a take, the QP stays in
+the head for that cycle and its grant is charged as for a kept QP. It is then marked leaving
+(``leaving``), which makes it not due, and it leaves in the first cycle its release register
+has room, with the next QP loaded in the same cycle. Presenting it again instead would grant
+it ahead of the QPs waiting in its class. A head that would leave without a take (a stuck QP,
+an empty one, or one not due while a candidate waits) is marked in the same way when the
+register is busy.
+
+For example, class 3 is taken in cycles 100, 101 and 102 while the rotation serves four
+other classes. QP A enters the release register in 100 and QP B the entry behind it in 101.
+In 102 both are still full, so QP C stays in the head, is not shown in 103, and leaves in the
+cycle the rotation picks class 3, when the next QP of the class is loaded.
+
+The return path takes at most one QP a cycle and falls behind at full backlog. With 4 KB
+packets on eight classes (``pacer_throughput_spread``) the return FIFO waited on the schedule
+pipeline in about 8% of the run's cycles (a temporary probe, on the RTL before the leaving
+state), most classes then hold a leaving QP, and hiding all of them leaves the port idle. The
+head unit therefore lets leaving QPs be presented when at most one other class showed a head
+in the previous cycle, or when no class was taken in it (``leaving_shown``). A take removes
+at most one head a cycle, so two heads shown in one cycle leave at least one for the next.
+The second case covers heads that the arbiter cannot grant, such as those of a paused class,
+which the head unit does not see. A leaving QP once shown stays valid until its next take
+(``leaving_seen``), since the arbiter may have picked it. Such a QP can be granted again ahead of the QPs waiting in its class, as described under
+Open issues. Both flags are registers, so ``head_valid_o`` still comes from registers.
+``p_turn_owed`` checks that a QP kept at a take while another QP of its class waited to be
+loaded is not shown again otherwise, and ``p_leave_at_room`` that a hidden leaving QP leaves
+when its release register has room.
 
 The registered selection of the arbiter turns every idle cycle of a head into a lost cycle of
 the class. In the case of one 300 Gb/s QP among 81 QPs at 1 Gb/s with 162-byte packets, the
@@ -742,9 +773,12 @@ grant:
      - 1
      - head register
    * - the head holds a QP that is not yet due (kept at a take when nothing could be loaded),
-       a due QP has since reached the prefetch queue, and the class's release register is
-       still full
+       a due QP has since reached the prefetch queue, and both release entries of the class
+       are still full
      - until the return path picks the release register (up to 5 seen)
+     - head register and return path
+   * - the head holds a leaving QP (taken while both release entries of the class were full)
+     - until the return path picks the release register, and one more for the load
      - head register and return path
    * - a report changes the head's length
      - about 4 from the cycle after the report leaves the input queue, more with reports back
@@ -1031,8 +1065,9 @@ Pipelines
      - 0 pick class and sub-list, read next, departure, interval and length, 2 patch
        updates and push into the prefetch queue
    * - report
-     - 2 also: compare with the release registers, the QPs entering them, the buffer's
-       arrival register and its entries, and add ``adj`` to the QP's sum on a hit
+     - 2 also: compare with the release registers and the entries behind them, the QPs
+       entering them, the buffer's arrival register and its entries, and add ``adj`` to the
+       QP's sum on a hit
    * - return
      - 0 pick a release register, 1 arrival in the wait buffer, wait check, store or pass
        on, 2 leave toward the charge stages with ``L + adj`` as a sign and the bits below
@@ -1120,18 +1155,19 @@ Hazards
    * - a flushed QP loaded into a head register in the flush cycle
      - the load still pops the entry but leaves the head empty
    * - returns of a destroyed QP still in the return path
-     - the flush drops the QP from its release register and from the wait buffer, and from the
-       buffer's arrival register in the flush cycle and the next (it may have been picked in
-       the flush cycle). Returns already past the buffer (the entry being read, the leave
-       register, the charge stages and the return FIFO, at most 12) reach the schedule
-       pipeline in order, after the destroy, which goes first there, and are dropped as not
-       created. The sequencer counts them at the flush and pulses ``qp_done_o`` once that
-       many returns have issued, so a re-created QP never meets them. Other QPs keep waiting
-       in the buffer throughout.
+     - the flush drops the QP from its release register or the entry behind it and from the
+       wait buffer, and from the buffer's arrival register in the flush cycle and the next (it
+       may have been picked in the flush cycle). Returns already past the buffer (the entry
+       being read, the leave register, the charge stages and the return FIFO, at most 12)
+       reach the schedule pipeline in order, after the destroy, which goes first there, and
+       are dropped as not created. The sequencer counts them at the flush and pulses
+       ``qp_done_o`` once that many returns have issued, so a re-created QP never meets them.
+       Other QPs keep waiting in the buffer throughout.
    * - a report for a QP between its head register and the wait buffer
-     - folded into the release register, also in the cycle the QP enters it, or into the
-       arrival register. A QP folded in the arrival register is stored without waiting rather
-       than passed straight on, so the fold does not reach the leave stage's adder.
+     - folded into the release register or the entry behind it, also in the cycle the QP
+       enters it, or into the arrival register. A QP folded in the arrival register is stored
+       without waiting rather than passed straight on, so the fold does not reach the leave
+       stage's adder.
    * - a QP kept after a take that leaves later without a take, its reports still on the way
      - the head unit counts the takes of each class's last QP taken until their reports pass
        the check, and such a QP waits for all of them
@@ -1272,6 +1308,16 @@ When that QP arrives, the head has to hand the kept one back first, and if the c
 release register is still full, the class shows nothing until the return path picks it (up
 to five cycles in the soak). Keeping the QP only while its gap is below two slots, and
 otherwise releasing it at the take when the release register is free, would avoid this.
+
+A leaving QP that the head unit lets be shown can be granted again ahead of the QPs waiting in
+its class. That happens when the return path falls behind and no more than one other class
+shows a head, or after a cycle without a take. The turn rule and a grant in every cycle cannot
+both hold then, because every take of a class with waiting QPs needs a return, and the return
+path takes at most one QP a cycle and waits on the schedule pipeline. We counted takes of a QP that had been kept at an
+earlier take while another QP of its class waited to be loaded, with temporary probes in the
+simulation (not kept). In ``pacer_throughput_spread`` there were 8,360 of 93,052 takes (8,750
+of 93,429 on the RTL before the leaving state), and in ``pacer_share`` 4,230 of 23,379 (5,595
+of 24,991 before). Both tests run under ``make test``.
 
 Configuration limits
 ====================
