@@ -293,6 +293,21 @@ TESTS = [
          plusargs=["+test=tx_turn_sweep", "+classes=2", "+counts=20", "+no_drain"], seed=209,
          **TB),
 
+    # Turns with every class loaded: 160 QPs at their class maximum with random lengths of 162
+    # to 4,194 bytes, 8 DCQCN classes with reports 0 to 20 cycles after their grants, then 4
+    # classes with reports in the next cycle, mixed DCQCN, static and unlimited classes with
+    # reports 40 to 60 cycles late, and gnt_ready_i low one cycle in four
+    Test("top_tx_turns_release_busy",
+         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341, **TB),
+    Test("top_tx_turns_release_busy_4",
+         plusargs=["+test=tx_turns_release_busy", "+classes=4", "+report_min=0",
+                   "+report_max=0", "+no_drain"], seed=342, **TB),
+    Test("top_tx_turns_release_busy_mixed_late",
+         plusargs=["+test=tx_turns_release_busy", "+modes=mixed", "+report_min=40",
+                   "+report_max=60", "+no_drain"], seed=343, **TB),
+    Test("top_tx_turns_release_busy_ready",
+         plusargs=["+test=tx_turns_release_busy", "+ready_gaps", "+no_drain"], seed=344, **TB),
+
     # One fast QP among slow QPs backlogged one every 5 cycles, and every 3 or 11 cycles
     Test("top_tx_fast_slow_spread", plusargs=["+test=tx_fast_slow_spread"], post=[TX_CHECK],
          seed=177, **TB),

@@ -76,6 +76,7 @@ module tb_top;
   vg_tx_contract_tests tx_tests;
   vg_tx_turn_tests turn_tests;
   vg_tx_turn_sweep_tests sweep_tests;
+  vg_tx_turn_release_tests release_tests;
   vg_rp_overload_tests rp_tests;
   vg_rp_return_tests return_tests;
   vg_cov_tests cov_tests;
@@ -176,6 +177,10 @@ module tb_top;
     if (!handled) begin
       sweep_tests = new(env);
       sweep_tests.run_sweep(name, handled);
+    end
+    if (!handled) begin
+      release_tests = new(env);
+      release_tests.run_release(name, handled);
     end
     tx_tests = new(env);
     if (!handled) tx_tests.run(name, handled);

@@ -21,6 +21,7 @@ package vg_tb_pkg;
   `include "vg_tx_contract_tests.svh"
   `include "vg_tx_turn_tests.svh"
   `include "vg_tx_turn_sweep_tests.svh"
+  `include "vg_tx_turn_release_tests.svh"
   `include "vg_rp_defect_tests.svh"
   `include "vg_rp_overload_tests.svh"
   `include "vg_rp_return_tests.svh"
