@@ -46,6 +46,7 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
   // Results per class
   longint unsigned load_grants[8];
   longint unsigned load_ahead[8];
+  longint unsigned load_waits[8];
   longint load_longest[8];
   longint unsigned load_longest_at[8];
   longint unsigned load_ready;
@@ -183,6 +184,7 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
       end
       if (found && load_checking) begin
         longint wait_cycles = longint'(previous - oldest);
+        load_waits[c]++;
         if (wait_cycles > load_longest[c]) begin
           load_longest[c] = wait_cycles;
           load_longest_at[c] = vif.cycle;
@@ -219,7 +221,7 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
   // unlimited (+modes=mixed). 160 QPs (QPN 1 + 21 i in class i mod classes) go backlogged in
   // one burst, each with packets of random length from 162 to 4,194 bytes, and each report
   // follows its grant by +report_min to +report_max cycles. +ready_gaps holds gnt_ready_i
-  // low one cycle in four.
+  // low one cycle in four, and +ready_pct=N high in N% of cycles at random.
   task automatic test_turns_release_busy();
     localparam int unsigned QPS = 160;
     int unsigned classes = 8;
@@ -227,6 +229,7 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
     int unsigned report_min = 0;
     int unsigned report_max = 20;
     int unsigned run = 100_000;
+    int unsigned ready_pct = 100;
     bit ready_gaps;
     int unsigned all[$];
     longint unsigned first, last, limit;
@@ -281,6 +284,7 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
     env.wait_cycles(200);
 
     if (ready_gaps) env.tp.ready_pattern = '{1'b1, 1'b1, 1'b1, 1'b0};
+    if ($value$plusargs("ready_pct=%d", ready_pct)) env.tp.ready_pct = ready_pct;
     load_latency_min = '1;
     load_latency_max = 0;
     fork
@@ -322,8 +326,9 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
     for (int c = 0; c < classes; c++) begin
       grants += load_grants[c];
       $display(
-          "MEASURED: turns under load, class %0d: %0d grants, %0d taken ahead of a QP eligible for %0d cycles or more, longest such wait %0d cycles (grant at cycle %0d)",
-          c, load_grants[c], load_ahead[c], MARGIN_CYCLES, load_longest[c], load_longest_at[c]);
+          "MEASURED: turns under load, class %0d: %0d grants, %0d of them again for a QP while another was eligible, the longest such wait %0d cycles (grant at cycle %0d), %0d with a wait of %0d cycles or more",
+          c, load_grants[c], load_waits[c], load_longest[c], load_longest_at[c], load_ahead[c],
+          MARGIN_CYCLES);
       if (load_ahead[c] != 0) begin
         failing = $sformatf("%s %0d", failing, c);
         st.error($sformatf(
