@@ -1365,6 +1365,58 @@ The checks were seen to fire. Apart from the failing counts above, a pause of th
 300 cycles in the window failed the grant-per-cycle check (1,999 grants in 2,300 cycles), and a
 window of 10 cycles per QP failed the check of 20 grants per QP (9 grants).
 
+Turns with every class loaded
+-----------------------------
+
+These tests live in ``dv/tb/vg_tx_turn_release_tests.svh`` (``+test=tx_turns_release_busy``).
+They load every class at once, so that classes are taken several times in a row while others
+release QPs, and check on every grant the turn rule of the interface specification's section
+Throughput. Class *c* has a
+maximum rate of 50 x (*c* + 1) Gb/s and the reset weight, and DCQCN classes have K = T =
+4,095 us. We create 160 QPs (QPN 1 + 21 *i* in class *i* mod the class count), so each starts at
+its class maximum, and make them backlogged in one burst with every packet of random length
+from 162 to 4,194 bytes. The activations go in while ``gnt_ready_i`` is held low, because with
+a grant in every cycle the reports that follow grants would keep them out. After the burst we
+check 100,000 cycles.
+
+The check follows each QP from the ports. A QP counts as eligible once its last grant is
+taken, every report owed for its grants has reached the pacer's check (2 cycles after its
+acceptance, 6 for a changed length, 52 for a positive correction), and in a paced class the
+timebase has passed the end of the 16 ns slot that holds its reference departure *D*. When a
+QP is granted again, no other QP of its class may have been eligible since 64 cycles or more
+before the QP's previous grant without being granted in between. The 64 cycles are those that
+section Grants gives for the calendar walk and the return through the schedule pipeline. We
+leave out the 4k added there, because with 160 backlogged QPs it allows about 700 cycles,
+more than a class needs to give every QP a turn. Each class prints how many of its grants
+went to a QP again while another was eligible and the longest such wait, and each failure
+names both QPs, the two grants and the cycle from which the waiting QP was eligible.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result on the current RTL
+   * - ``top_tx_turns_release_busy``
+     - 8 DCQCN classes, each report 0 to 20 cycles after its grant, ``gnt_ready_i`` high
+     - fails in every class, 1,672 grants ahead of a waiting QP. In class 4, QP 1933 is
+       granted at cycles 16,301, 16,302 and 16,313 while QP 2101, eligible from 16,171, waits
+   * - ``top_tx_turns_release_busy_4``
+     - 4 DCQCN classes (40 QPs each), each report in the cycle after its grant
+     - fails in every class, 3,227 grants ahead of a waiting QP
+   * - ``top_tx_turns_release_busy_mixed_late``
+     - 8 classes, 1 and 5 static at their maximum, 3 and 7 unlimited, the others DCQCN, each
+       report 40 to 60 cycles after its grant
+     - fails in every class, 1,330 grants ahead of a waiting QP
+   * - ``top_tx_turns_release_busy_ready``
+     - as the first, with ``gnt_ready_i`` low one cycle in four
+     - passes: every class keeps its order, so no grant finds a QP of its class waiting
+
+The coverage simulator draws other lengths and delays and gives the same outcome, with 1,636,
+3,024 and 1,382 grants ahead of a waiting QP in the three failing tests. A grant back-pressure
+of 75% at random (``+ready_pct=75``) was also run once on the current RTL and passed the same
+way as the fixed pattern.
+
 Soak test
 ---------
 
