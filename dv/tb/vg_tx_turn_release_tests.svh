@@ -190,17 +190,19 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
           load_longest_at[c] = vif.cycle;
         end
         if (wait_cycles >= MARGIN_CYCLES) begin
+          string due_text = "";
+          if (load_paced[c]) due_text = $sformatf("due %0d, ", due_cycle(waiting));
           load_ahead[c]++;
           if (load_ahead[c] <= 3)
             st.error($sformatf(
-                     "class %0d: QP %0d granted at cycle %0d and again at %0d while QP %0d, eligible from cycle %0d (due %0d, reports in %0d), waited",
+                     "class %0d: QP %0d granted at cycle %0d and again at %0d while QP %0d, eligible from cycle %0d (%sreports in %0d), waited",
                      c,
                      q,
                      previous,
                      vif.cycle,
                      waiting,
                      oldest,
-                     load_paced[c] ? due_cycle(waiting) : 0,
+                     due_text,
                      load_settled[waiting]
                      ));
         end
