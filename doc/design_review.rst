@@ -14,9 +14,10 @@ that change and of the destroy rework added rows 26 to 29. A reading of the pace
 plan (a fill-in grant in the arbiter, a report contract with a wait for every owed report,
 heads presented from registers and a destroy that stops no mover) added rows 30 to 34. Rows 35
 to 42 are faults found at the ports of the built design, with the repairs that followed; those
-repairs were not read as a plan before they were built. Each row below is a fault that the
-plan had, with the case that shows it, how bad it is, what the design does about it, and the
-test or run that covers it. The tests named in the last column are in ``make test``.
+repairs were not read as a plan before they were built. Row 43 is a fault of that kind that is
+still open. Each row below is a fault that the plan had, with the case that shows it, how bad
+it is, what the design does about it, and the test or run that covers it. The tests named in
+the last column are in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -460,3 +461,21 @@ test or run that covers it. The tests named in the last column are in ``make tes
      - The interval table sits in the report path and is read in the cycle the report is
        accepted, and the interval travels with the correction to the multiply.
      - ``pacer_proof_random``, the ``departures`` check of the TX tests
+   * - 43
+     - Eight classes of weight 1, each with two 80 Gb/s QPs of 162 to 202-byte packets and one
+       or two 1 Gb/s QPs of 4,194-byte packets. A 1 Gb/s QP that falls due after its class's
+       visit waits for the next visit, a round of the other classes later. The second of two
+       such QPs that fall due together always waits, because one of their packets spends the
+       class's visit. A round here can run up to the service bound of 189 cycles. A 100 us
+       window of the QP holds only two grants at some placements, so two grants whose
+       lateness differs by 56 cycles already cost 0.5%, and lateness above the allowance is
+       lost as well.
+     - high
+     - Open. A grant of the QP ahead of its class's next visit breaks the byte share bound by
+       up to one packet over an interval of one round, and moving the whole visit forward
+       gives one class two visits and another none between two decisions for a third class.
+       A fix needs a change to both bounds, a flag from the pacer for a QP that waited for
+       its departure, and class queues that let such a QP pass the overdue QPs of its class
+       in the prefetch queue, the ring and the head.
+     - ``top_tx_rate_slow_busy_8x2`` (1.13%), ``top_tx_destroy_corr_storm_busy`` (1.03%),
+       both known issues
