@@ -372,6 +372,7 @@ module vg_pacer
   logic [NUM_TC-1:0] pf_push;
   vg_pc_entry_t pf_entry;
   logic [NUM_TC-1:0][QI:0] list_count;
+  logic [NUM_TC-1:0][QI:0] list_kept;
   logic due_take;
   logic due_drop;
   logic pop;
@@ -408,6 +409,7 @@ module vg_pacer
       .pf_push_o         (pf_push),
       .pf_entry_o        (pf_entry),
       .count_o           (list_count),
+      .count_kept_o      (list_kept),
       .app_take_o        (due_take),
       .pop_en_o          (pop),
       .pop_qpn_o         (pop_qpn),
@@ -446,6 +448,7 @@ module vg_pacer
       .pf_entry_i    (pf_entry),
       .pf_free_o     (pf_free),
       .list_count_i  (list_count),
+      .count_kept_i  (list_kept),
       .list_append_i (list_append),
       .walk_lagging_i(walk_lagging),
       .head_valid_o  (head_valid_o),

@@ -30,6 +30,7 @@ module vg_pacer_class
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic         [        QI:0] list_kept_i,
     input  logic                        list_append_i,
     input  logic                        walk_lagging_i,
 
@@ -557,15 +558,19 @@ module vg_pacer_class
   // whatever it counts ahead.
   logic [QI:0] returning;
   logic leaves_backlogged;
+  logic returning_up;
+  logic returning_down;
 
   assign leaves_backlogged = release_head && !empty_now;
+  assign returning_up = leaves_backlogged && !list_append_i && (returning != '1);
+  assign returning_down = list_append_i && !leaves_backlogged && (returning != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       returning <= '0;
-    end else if (leaves_backlogged && !list_append_i && returning != '1) begin
+    end else if (returning_up) begin
       returning <= returning + (QI + 1)'(1);
-    end else if (list_append_i && !leaves_backlogged && returning != '0) begin
+    end else if (returning_down) begin
       returning <= returning - (QI + 1)'(1);
     end
   end
@@ -574,12 +579,40 @@ module vg_pacer_class
   // The way back through the schedule pipeline takes 20 cycles from take to take. A QP goes
   // that way only once as many QPs of its class wait as the ring has entries, ring entries
   // included, so its turn comes no sooner, and a QP that is not crowded finds room in the ring.
+  // The test is registered from the counts of the next cycle. The sum of the terms known early
+  // is compared with every threshold it may need, and the late terms (the pops, the ring push
+  // and a QP leaving, which the take decides, and the append) pick one result. Those move the
+  // count by at most three either way.
   localparam int unsigned CROWDED_AHEAD = RING_DEPTH;
+  localparam int unsigned WAITING_W = QI + 3;
 
   logic [$clog2(RING_DEPTH + 1)-1:0] ring_count;
+  logic pf_pop;
+  logic ring_pop;
+  logic [WAITING_W-1:0] waiting_early;
+  logic [2:0] waiting_up;
+  logic [2:0] waiting_down;
+  logic [6:0] crowded_at;
 
-  assign crowded = (32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o) +
-                    32'(ring_count)) >= CROWDED_AHEAD;
+  assign waiting_early = WAITING_W'(list_kept_i) + WAITING_W'(returning) +
+                         WAITING_W'(CFG.prefetch_depth) - WAITING_W'(pf_free_o) +
+                         WAITING_W'(pf_push_i) + WAITING_W'(ring_count);
+  assign waiting_up = 3'(list_append_i) + 3'(ring_push) + 3'(returning_up);
+  assign waiting_down = 3'(pf_pop) + 3'(ring_pop) + 3'(returning_down);
+
+  always_comb begin
+    for (int shift = 0; shift < 7; shift++) begin
+      crowded_at[shift] = (32'(waiting_early) + 32'd3 >= CROWDED_AHEAD + 32'(shift));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crowded <= 1'b0;
+    end else begin
+      crowded <= crowded_at[3'd3+waiting_down-waiting_up];
+    end
+  end
 
   // Granted QP going to the ring
   assign ring_push = to_ring;
@@ -619,6 +652,8 @@ module vg_pacer_class
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .ring_count_o     (ring_count),
+      .pf_pop_o         (pf_pop),
+      .ring_pop_o       (ring_pop),
       .load_i           (load),
       .load_ring_i      (load_ring),
       .load_entry_o     (load_entry),
@@ -899,6 +934,15 @@ module vg_pacer_class
   endproperty
   assert property (p_never_early)
   else $error("vg_pacer_class: head presented before its departure slot has passed");
+
+  // Registered crowded test
+  property p_crowded;
+    @(posedge clk_i) disable iff (!rst_ni)
+      crowded == ((32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o) +
+                   32'(ring_count)) >= CROWDED_AHEAD);
+  endproperty
+  assert property (p_crowded)
+  else $error("vg_pacer_class: registered crowded flag differs from the count of waiting QPs");
 
 `ifndef FORMAL
   // Full-width model of the head's departure

@@ -49,6 +49,7 @@ module vg_pacer_elig
     output logic         [NUM_TC-1:0]               pf_push_o,
     output vg_pc_entry_t                            pf_entry_o,
     output logic         [NUM_TC-1:0][        QI:0] count_o,
+    output logic         [NUM_TC-1:0][        QI:0] count_kept_o,
 
     // Moves seen by the destroy sequencer
     output logic          app_take_o,
@@ -335,22 +336,31 @@ module vg_pacer_elig
   // Entries per class, which the head unit uses to keep QPs in turn
   // A popped entry is counted until it leaves the pop pipeline, in the cycle of its push into
   // the prefetch queue, so the head's count of QPs waiting misses none in between.
+  // The count that stays into the next cycle, before this cycle's append, goes out as well, so
+  // a head can register a test on the next count. The append arrives late in the cycle.
   logic [NUM_TC-1:0][QI:0] list_count;
+  logic [NUM_TC-1:0][QI:0] list_kept;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      list_kept[cls] = list_count[cls] -
+          (QI + 1)'(pop_stage[POP_STAGES].valid && pop_stage[POP_STAGES].cls == TC_W'(cls)) -
+          (QI + 1)'(ul_fix && ul_where.cls == TC_W'(cls));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_count <= '0;
     end else begin
       for (int cls = 0; cls < NUM_TC; cls++) begin
-        list_count[cls] <= list_count[cls] +
-            (QI + 1)'(app_fire && app_cls_i == TC_W'(cls)) -
-            (QI + 1)'(pop_stage[POP_STAGES].valid && pop_stage[POP_STAGES].cls == TC_W'(cls)) -
-            (QI + 1)'(ul_fix && ul_where.cls == TC_W'(cls));
+        list_count[cls] <= list_kept[cls] + (QI + 1)'(app_fire && app_cls_i == TC_W'(cls));
       end
     end
   end
 
   assign count_o = list_count;
+  assign count_kept_o = list_kept;
 
   // Pop pipeline with update patches
   function automatic pop_t patch(input pop_t entry, input logic len_hit,

@@ -24,6 +24,7 @@ module vg_pacer_head
     input  vg_pc_entry_t                            pf_entry_i,
     output logic         [NUM_TC-1:0][PF_CNT_W-1:0] pf_free_o,
     input  logic         [NUM_TC-1:0][        QI:0] list_count_i,
+    input  logic         [NUM_TC-1:0][        QI:0] count_kept_i,
     input  logic         [NUM_TC-1:0]               list_append_i,
     input  logic                                    walk_lagging_i,
 
@@ -117,6 +118,7 @@ module vg_pacer_head
         .pf_entry_i(pf_entry_i),
         .pf_free_o(pf_free_o[cls]),
         .list_count_i(list_count_i[cls]),
+        .list_kept_i(count_kept_i[cls]),
         .list_append_i(list_append_i[cls]),
         .walk_lagging_i(walk_lagging_i),
         .head_valid_o(head_valid_o[cls]),

@@ -41,6 +41,8 @@ module vg_pacer_queue
     output logic [     DEP_W-1:0] ring_dep_o,
     output logic                  ring_room_o,
     output logic [RING_CNT_W-1:0] ring_count_o,
+    output logic                  pf_pop_o,
+    output logic                  ring_pop_o,
 
     // Load into the head
     input  logic                     load_i,
@@ -252,13 +254,17 @@ module vg_pacer_queue
   // A dead front is dropped in any cycle that does not load from its queue.
   assign pf_pop = (load_i && !load_ring_i) || (pf_front_dead && !(load_i && !load_ring_i));
   assign ring_pop = (load_i && load_ring_i) || (ring_front_dead && !(load_i && load_ring_i));
+  assign pf_pop_o = pf_pop;
+  assign ring_pop_o = ring_pop;
 
   // A ring entry waits for every QP queued ahead of it in the class, and for the QPs of the
-  // class still on their way back through the schedule pipeline and the calendar
+  // class still on their way back through the schedule pipeline and the calendar. The load is
+  // decided late in the cycle, so it picks the decremented sum instead of feeding the adder.
+  logic [AHEAD_W-1:0] waiting_all;
   logic [AHEAD_W-1:0] waiting_ahead;
 
-  assign waiting_ahead = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) + AHEAD_W'(returning_i) -
-                         AHEAD_W'(load_i && !load_ring_i);
+  assign waiting_all   = AHEAD_W'(list_count_i) + AHEAD_W'(pf_count) + AHEAD_W'(returning_i);
+  assign waiting_ahead = (load_i && !load_ring_i) ? waiting_all - AHEAD_W'(1) : waiting_all;
 
   always_comb begin
     ring_new = '0;
