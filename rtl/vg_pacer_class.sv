@@ -460,9 +460,7 @@ module vg_pacer_class
   vg_ivl_t stay_ivl;
   logic [LEN_W-1:0] stay_mask;
   logic [LEN_W-1:0] pending_len;
-  logic stay_hold;
   logic snoop_hold;
-  logic load_hold;
 
   always_comb begin
     stay_ivl = head.ivl;
@@ -487,12 +485,36 @@ module vg_pacer_class
   assign snoop_hold = report_ahead(
       head.qpn, len_upd_i.len, stay_mask, ahead_valid, ahead, ahead_later_valid, ahead_later
   );
-  assign stay_hold = snoop_switch ? snoop_hold : (len_switch ? switch_hold : keep_hold);
-  assign load_hold = report_ahead(
-      load_entry.qpn,
-      load_entry.len,
+
+  // The entry to load is picked after the ring front's slot compare, so the fronts of the
+  // prefetch queue and the ring are compared apart and load_ring picks a result. Their
+  // departures and seen totals take no part.
+  vg_pc_entry_t pf_load_entry;
+  vg_pc_entry_t ring_load_entry;
+  logic pf_load_hold;
+  logic ring_load_hold;
+  logic unused_front_bits;
+
+  assign unused_front_bits = ^{
+    pf_load_entry.dep, pf_load_entry.seen, ring_load_entry.dep, ring_load_entry.seen
+  };
+
+  assign pf_load_hold = report_ahead(
+      pf_load_entry.qpn,
+      pf_load_entry.len,
       large_mask_of(
-          mode_ivl(mode_i, load_entry.ivl, class_ivl_i).exp
+          mode_ivl(mode_i, pf_load_entry.ivl, class_ivl_i).exp
+      ),
+      ahead_valid,
+      ahead,
+      ahead_later_valid,
+      ahead_later
+  );
+  assign ring_load_hold = report_ahead(
+      ring_load_entry.qpn,
+      ring_load_entry.len,
+      large_mask_of(
+          mode_ivl(mode_i, ring_load_entry.ivl, class_ivl_i).exp
       ),
       ahead_valid,
       ahead,
@@ -514,22 +536,43 @@ module vg_pacer_class
     return hold;
   endfunction
 
-  logic late_stay;
-  logic late_load;
+  // Each length and entry the head may hold next has its own compare here too, and the take
+  // decision only picks a result, so no compare sits behind the decision.
+  logic late_keep;
+  logic late_switch;
+  logic late_snoop;
+  logic late_pf_load;
+  logic late_ring_load;
+  logic keep_report_hold;
+  logic switch_report_hold;
+  logic snoop_report_hold;
+  logic load_report_hold;
 
-  assign late_stay = late_differs(
-      head.qpn,
-      snoop_switch ? len_upd_i.len : (len_switch ? len_next : head.len),
-      late_valid_i,
-      late_i
+  assign late_keep = late_differs(head.qpn, head.len, late_valid_i, late_i);
+  assign late_switch = late_differs(head.qpn, len_next, late_valid_i, late_i);
+  assign late_snoop = late_differs(head.qpn, len_upd_i.len, late_valid_i, late_i);
+  assign late_pf_load = late_differs(pf_load_entry.qpn, pf_load_entry.len, late_valid_i, late_i);
+  assign late_ring_load = late_differs(
+      ring_load_entry.qpn, ring_load_entry.len, late_valid_i, late_i
   );
-  assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
+
+  assign keep_report_hold = keep_hold || late_keep;
+  assign switch_report_hold = switch_hold || late_switch;
+  assign snoop_report_hold = snoop_hold || late_snoop;
+  assign load_report_hold = load_ring ? (ring_load_hold || late_ring_load) :
+                                        (pf_load_hold || late_pf_load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_hold <= 1'b0;
+    end else if (load) begin
+      report_hold <= load_report_hold;
+    end else if (snoop_switch) begin
+      report_hold <= snoop_report_hold;
+    end else if (len_switch) begin
+      report_hold <= switch_report_hold;
     end else begin
-      report_hold <= load ? (load_hold || late_load) : (stay_hold || late_stay);
+      report_hold <= keep_report_hold;
     end
   end
 
@@ -657,6 +700,8 @@ module vg_pacer_class
       .load_i           (load),
       .load_ring_i      (load_ring),
       .load_entry_o     (load_entry),
+      .pf_load_o        (pf_load_entry),
+      .ring_load_o      (ring_load_entry),
       .load_gap_valid_o (load_gap_valid),
       .load_gap_o       (load_gap),
       .load_late_hit_o  (load_late_hit),

@@ -48,6 +48,8 @@ module vg_pacer_queue
     input  logic                     load_i,
     input  logic                     load_ring_i,
     output vg_pc_entry_t             load_entry_o,
+    output vg_pc_entry_t             pf_load_o,
+    output vg_pc_entry_t             ring_load_o,
     output logic                     load_gap_valid_o,
     output logic         [DEP_W-1:0] load_gap_o,
     output logic                     load_late_hit_o,
@@ -327,6 +329,8 @@ module vg_pacer_queue
 
   assign load_patched = load_ring_i ? ring_front_patched : pf_patched[pf_rd];
   assign load_entry_o = load_patched.entry;
+  assign pf_load_o = pf_patched[pf_rd].entry;
+  assign ring_load_o = ring_front_patched.entry;
   assign load_gap_valid_o = load_patched.gap_valid;
   assign load_gap_o = load_patched.gap;
   assign load_late_hit_o = load_ring_i ? ring_front_late : pf_late_match[pf_rd];
