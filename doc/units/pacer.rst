@@ -603,8 +603,8 @@ it. A report that waits in the input queue (behind a create or destroy, or while
 activation FIFO is nearly full) would arrive later than that. The report path therefore lists
 every report from five cycles after its acceptance until its length is pending in a head
 (the queue entries, report stages 1 and 2 and the length update, ``late_o``), and a head
-whose QP has a listed report of another length presents nothing new (``late_stay``,
-``late_load`` into ``report_hold``). For example, a report that waits three cycles behind a
+whose QP has a listed report of another length presents nothing new (the late compares
+into ``report_hold``). For example, a report that waits three cycles behind a
 destroy reaches the head's pending register in cycle 7 after its acceptance, and the hold
 covers cycles 6 and 7. Apart from that, a small change holds nothing back while it is in the
 report path. The transport reports after every grant, so a QP granted on
@@ -627,7 +627,10 @@ hold starts in the same cycle as when the compare sat in front of the output. Th
 the report port to that register is a port-to-register path. The pending length is compared
 with the head's length the same way (``len_differs``, ``len_big``). For a head that loads a new
 QP, the compare takes the loaded entry instead, and for a take that switches the length, the
-new length.
+new length. Each of these candidates (the head's own length, the pending length, the snooped
+length, the front of the prefetch queue and the front of the ring) has its own compares, and
+the take decision and ``load_ring`` only pick a result, because both are settled late in the
+cycle.
 
 Corrections in the head
 -----------------------
@@ -688,7 +691,9 @@ in N cycles. Below 20 QPs, every QP except the one in the head must therefore wa
 ring, and from 20 QPs on every QP can take the long way. A QP goes to the ring only while
 fewer than 19 other QPs of its class wait, counting the ring entries (``CROWDED_AHEAD``, equal
 to the ring's depth). A QP that is not crowded then always finds room in the ring, and a QP
-that is crowded comes back before its next turn. A ring entry never counts more than 18 QPs
+that is crowded comes back before its next turn. The head registers this test a cycle ahead
+from the counts of the next cycle (``p_crowded`` checks the register against the count), so
+no adder sits in front of the take decision. A ring entry never counts more than 18 QPs
 ahead of it, and its gap is below 32 ns, so the ring stores both narrow (5 and 21 bits, checked
 by ``p_ring_narrow``). Each entry holds 196 bits.
 
