@@ -562,17 +562,36 @@ module vg_pacer_class
   assign load_report_hold = load_ring ? (ring_load_hold || late_ring_load) :
                                         (pf_load_hold || late_pf_load);
 
+  // Which length a staying head holds next is known early for a kept take and for a cycle
+  // without one, so both picks are made ahead and the decision only chooses between them. The
+  // terms repeat those of snoop_switch, len_switch and apply_adj below, and p_report_pick
+  // checks the result against them.
+  logic head_stays;
+  logic head_kept;
+  logic snoop_open;
+  logic adj_ready;
+  logic kept_report_hold;
+  logic idle_report_hold;
+  logic stay_report_hold;
+
+  assign head_stays = !head_killed && !load && !to_ring && !release_head;
+  assign head_kept = head_stays && keep && take_i;
+  assign snoop_open = len_snoop_i && head_full && (head.qpn == len_upd_i.qpn) && !offer_i &&
+                      !len_pending && !add_pending;
+  assign adj_ready = (adj_big || adj_early) && !adj_stuck;
+  assign kept_report_hold = snoop_open ? snoop_report_hold :
+                            ((len_pending && keep_charge) ? switch_report_hold : keep_report_hold);
+  assign idle_report_hold = (snoop_open && !adj_ready) ? snoop_report_hold :
+      ((!adj_ready && len_pending && !offer_i && !add_pending) ? switch_report_hold :
+                                                                 keep_report_hold);
+  assign stay_report_hold = !head_stays ? keep_report_hold :
+                            (head_kept ? kept_report_hold : idle_report_hold);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_hold <= 1'b0;
-    end else if (load) begin
-      report_hold <= load_report_hold;
-    end else if (snoop_switch) begin
-      report_hold <= snoop_report_hold;
-    end else if (len_switch) begin
-      report_hold <= switch_report_hold;
     end else begin
-      report_hold <= keep_report_hold;
+      report_hold <= load ? load_report_hold : stay_report_hold;
     end
   end
 
@@ -979,6 +998,15 @@ module vg_pacer_class
   endproperty
   assert property (p_never_early)
   else $error("vg_pacer_class: head presented before its departure slot has passed");
+
+  // Report hold picked ahead of the take
+  property p_report_pick;
+    @(posedge clk_i) disable iff (!rst_ni)
+      stay_report_hold == (snoop_switch ? snoop_report_hold :
+                           (len_switch ? switch_report_hold : keep_report_hold));
+  endproperty
+  assert property (p_report_pick)
+  else $error("vg_pacer_class: report hold picked ahead differs from the length the head takes");
 
   // Registered crowded test
   property p_crowded;
