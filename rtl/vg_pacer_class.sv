@@ -197,13 +197,20 @@ module vg_pacer_class
     return mask;
   endfunction
 
+  // The mask holds every bit from some position up, so the magnitude test needs no negate. A
+  // difference is small when its masked bits are all zero, or when it is negative with its
+  // masked bits all one and some bit below them set.
   function automatic logic len_large(input logic [LEN_W-1:0] new_len,
                                      input logic [LEN_W-1:0] old_len, input logic [LEN_W-1:0] mask);
-    logic [  LEN_W:0] difference;
-    logic [LEN_W-1:0] magnitude;
+    logic [LEN_W:0] difference;
+    logic [LEN_W-1:0] low;
+    logic small_up;
+    logic small_down;
     difference = {1'b0, new_len} - {1'b0, old_len};
-    magnitude  = difference[LEN_W] ? LEN_W'(-difference) : difference[LEN_W-1:0];
-    return (magnitude & mask) != '0;
+    low = difference[LEN_W-1:0];
+    small_up = !difference[LEN_W] && ((low & mask) == '0);
+    small_down = difference[LEN_W] && ((low | ~mask) == '1) && ((low & ~mask) != '0);
+    return !(small_up || small_down);
   endfunction
 
   // A new length reaches the head in the cycle of its update (snoop). A head that the arbiter
