@@ -181,6 +181,7 @@ module vg_pacer_queue
   queued_t [PF_DEPTH-1:0] pf_item;
   logic [PF_DEPTH-1:0] pf_live;
   logic [PF_PTR_W-1:0] pf_rd;
+  logic [PF_PTR_W-1:0] pf_rd_pick;
   logic [PF_PTR_W-1:0] pf_wr;
   logic [PF_CNT_W-1:0] pf_count;
   logic pf_front_dead;
@@ -190,7 +191,7 @@ module vg_pacer_queue
   assign pf_valid_o = (pf_count != '0) && pf_live[pf_rd];
   assign pf_front_dead = (pf_count != '0) && !pf_live[pf_rd];
   assign pf_free_o = PF_CNT_W'(PF_DEPTH) - pf_count;
-  assign pf_dep_o = pf_item[pf_rd].entry.dep;
+  assign pf_dep_o = pf_item[pf_rd_pick].entry.dep;
 
   // Both gaps of a pushed entry are multiplied side by side and the mode picks one, so the
   // mode select does not sit in front of the multiply.
@@ -219,8 +220,13 @@ module vg_pacer_queue
 
   // One-hot copy of the read pointer
   // The front entry and its flags are picked by AND-OR from this copy, so the binary pointer's
-  // fan-out into every bit of every entry stays off the load path.
+  // fan-out into every bit of every entry stays off the load path. A second copy picks only the
+  // departure and the due flags, which the head compares with the floor and with now, so that
+  // path does not wait for the first copy's fan-out into the whole entry. Each copy steps from
+  // its own value, which keeps synthesis from merging them. The prefetch read pointer has a
+  // copy for the departure in the same way.
   logic [RING_DEPTH-1:0] ring_front;
+  logic [RING_DEPTH-1:0] ring_front_pick;
   logic ring_front_live;
   logic ring_front_passed;
   logic ring_front_ready;
@@ -318,11 +324,13 @@ module vg_pacer_queue
     for (int index = 0; index < RING_DEPTH; index++) begin
       if (ring_front[index]) begin
         ring_front_live = ring_front_live | ring_live[index];
+        ring_front_late = ring_front_late | ring_late_match[index];
+        ring_front_patched = queued_t'(ring_front_patched | ring_patched[index]);
+      end
+      if (ring_front_pick[index]) begin
         ring_front_passed = ring_front_passed | ring_passed[index];
         ring_front_ready = ring_front_ready | ring_ready[index];
-        ring_front_late = ring_front_late | ring_late_match[index];
         ring_front_dep = ring_front_dep | ring_item[index].entry.dep;
-        ring_front_patched = queued_t'(ring_front_patched | ring_patched[index]);
       end
     end
   end
@@ -342,11 +350,13 @@ module vg_pacer_queue
       ring_late_match <= '0;
       pf_live <= '0;
       pf_rd <= '0;
+      pf_rd_pick <= '0;
       pf_wr <= '0;
       pf_count <= '0;
       ring_live <= '0;
       ring_rd <= '0;
       ring_front <= RING_DEPTH'(1);
+      ring_front_pick <= RING_DEPTH'(1);
       ring_wr <= '0;
       ring_count <= '0;
     end else begin
@@ -358,6 +368,7 @@ module vg_pacer_queue
       end
       if (pf_pop) begin
         pf_rd <= (32'(pf_rd) == PF_DEPTH - 1) ? '0 : pf_rd + PF_PTR_W'(1);
+        pf_rd_pick <= (32'(pf_rd_pick) == PF_DEPTH - 1) ? '0 : pf_rd_pick + PF_PTR_W'(1);
       end
       pf_count <= pf_count + PF_CNT_W'(pf_push_i) - PF_CNT_W'(pf_pop);
       if (ring_push_i) begin
@@ -367,6 +378,7 @@ module vg_pacer_queue
       if (ring_pop) begin
         ring_rd <= (32'(ring_rd) == RING_DEPTH - 1) ? '0 : ring_rd + RING_PTR_W'(1);
         ring_front <= (ring_front << 1) | (ring_front >> (RING_DEPTH - 1));
+        ring_front_pick <= (ring_front_pick << 1) | (ring_front_pick >> (RING_DEPTH - 1));
       end
       ring_count <= ring_count + RING_CNT_W'(ring_push_i) - RING_CNT_W'(ring_pop);
       if (flush_i) begin
@@ -504,6 +516,12 @@ module vg_pacer_queue
   endproperty
   assert property (p_ring_front)
   else $error("vg_pacer_queue: one-hot ring front differs from the read pointer");
+
+  property p_front_copies;
+    @(posedge clk_i) disable iff (!rst_ni) ring_front_pick == ring_front && pf_rd_pick == pf_rd;
+  endproperty
+  assert property (p_front_copies)
+  else $error("vg_pacer_queue: a copy of a front pointer differs from the pointer");
 
   property p_ring_narrow;
     @(posedge clk_i) disable iff (!rst_ni)
