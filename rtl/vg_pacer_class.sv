@@ -30,6 +30,7 @@ module vg_pacer_class
     input  vg_pc_entry_t                pf_entry_i,
     output logic         [PF_CNT_W-1:0] pf_free_o,
     input  logic         [        QI:0] list_count_i,
+    input  logic         [        QI:0] list_kept_i,
     input  logic                        list_append_i,
     input  logic                        walk_lagging_i,
 
@@ -200,13 +201,20 @@ module vg_pacer_class
     return mask;
   endfunction
 
+  // The mask holds every bit from some position up, so the magnitude test needs no negate. A
+  // difference is small when its masked bits are all zero, or when it is negative with its
+  // masked bits all one and some bit below them set.
   function automatic logic len_large(input logic [LEN_W-1:0] new_len,
                                      input logic [LEN_W-1:0] old_len, input logic [LEN_W-1:0] mask);
-    logic [  LEN_W:0] difference;
-    logic [LEN_W-1:0] magnitude;
+    logic [LEN_W:0] difference;
+    logic [LEN_W-1:0] low;
+    logic small_up;
+    logic small_down;
     difference = {1'b0, new_len} - {1'b0, old_len};
-    magnitude  = difference[LEN_W] ? LEN_W'(-difference) : difference[LEN_W-1:0];
-    return (magnitude & mask) != '0;
+    low = difference[LEN_W-1:0];
+    small_up = !difference[LEN_W] && ((low & mask) == '0);
+    small_down = difference[LEN_W] && ((low | ~mask) == '1) && ((low & ~mask) != '0);
+    return !(small_up || small_down);
   endfunction
 
   // A new length reaches the head in the cycle of its update (snoop). A head that the arbiter
@@ -496,9 +504,7 @@ module vg_pacer_class
   vg_ivl_t stay_ivl;
   logic [LEN_W-1:0] stay_mask;
   logic [LEN_W-1:0] pending_len;
-  logic stay_hold;
   logic snoop_hold;
-  logic load_hold;
 
   always_comb begin
     stay_ivl = head.ivl;
@@ -523,12 +529,36 @@ module vg_pacer_class
   assign snoop_hold = report_ahead(
       head.qpn, len_upd_i.len, stay_mask, ahead_valid, ahead, ahead_later_valid, ahead_later
   );
-  assign stay_hold = snoop_switch ? snoop_hold : (len_switch ? switch_hold : keep_hold);
-  assign load_hold = report_ahead(
-      load_entry.qpn,
-      load_entry.len,
+
+  // The entry to load is picked after the ring front's slot compare, so the fronts of the
+  // prefetch queue and the ring are compared apart and load_ring picks a result. Their
+  // departures and seen totals take no part.
+  vg_pc_entry_t pf_load_entry;
+  vg_pc_entry_t ring_load_entry;
+  logic pf_load_hold;
+  logic ring_load_hold;
+  logic unused_front_bits;
+
+  assign unused_front_bits = ^{
+    pf_load_entry.dep, pf_load_entry.seen, ring_load_entry.dep, ring_load_entry.seen
+  };
+
+  assign pf_load_hold = report_ahead(
+      pf_load_entry.qpn,
+      pf_load_entry.len,
       large_mask_of(
-          mode_ivl(mode_i, load_entry.ivl, class_ivl_i).exp
+          mode_ivl(mode_i, pf_load_entry.ivl, class_ivl_i).exp
+      ),
+      ahead_valid,
+      ahead,
+      ahead_later_valid,
+      ahead_later
+  );
+  assign ring_load_hold = report_ahead(
+      ring_load_entry.qpn,
+      ring_load_entry.len,
+      large_mask_of(
+          mode_ivl(mode_i, ring_load_entry.ivl, class_ivl_i).exp
       ),
       ahead_valid,
       ahead,
@@ -550,22 +580,62 @@ module vg_pacer_class
     return hold;
   endfunction
 
-  logic late_stay;
-  logic late_load;
+  // Each length and entry the head may hold next has its own compare here too, and the take
+  // decision only picks a result, so no compare sits behind the decision.
+  logic late_keep;
+  logic late_switch;
+  logic late_snoop;
+  logic late_pf_load;
+  logic late_ring_load;
+  logic keep_report_hold;
+  logic switch_report_hold;
+  logic snoop_report_hold;
+  logic load_report_hold;
 
-  assign late_stay = late_differs(
-      head.qpn,
-      snoop_switch ? len_upd_i.len : (len_switch ? len_next : head.len),
-      late_valid_i,
-      late_i
+  assign late_keep = late_differs(head.qpn, head.len, late_valid_i, late_i);
+  assign late_switch = late_differs(head.qpn, len_next, late_valid_i, late_i);
+  assign late_snoop = late_differs(head.qpn, len_upd_i.len, late_valid_i, late_i);
+  assign late_pf_load = late_differs(pf_load_entry.qpn, pf_load_entry.len, late_valid_i, late_i);
+  assign late_ring_load = late_differs(
+      ring_load_entry.qpn, ring_load_entry.len, late_valid_i, late_i
   );
-  assign late_load = late_differs(load_entry.qpn, load_entry.len, late_valid_i, late_i);
+
+  assign keep_report_hold = keep_hold || late_keep;
+  assign switch_report_hold = switch_hold || late_switch;
+  assign snoop_report_hold = snoop_hold || late_snoop;
+  assign load_report_hold = load_ring ? (ring_load_hold || late_ring_load) :
+                                        (pf_load_hold || late_pf_load);
+
+  // Which length a staying head holds next is known early for a kept take and for a cycle
+  // without one, so both picks are made ahead and the decision only chooses between them. The
+  // terms repeat those of snoop_switch, len_switch and apply_adj below, and p_report_pick
+  // checks the result against them.
+  logic head_stays;
+  logic head_kept;
+  logic snoop_open;
+  logic adj_ready;
+  logic kept_report_hold;
+  logic idle_report_hold;
+  logic stay_report_hold;
+
+  assign head_stays = !head_killed && !load && !to_ring && !release_head;
+  assign head_kept = head_stays && keep && take_i;
+  assign snoop_open = len_snoop_i && head_full && (head.qpn == len_upd_i.qpn) && !offer_i &&
+                      !len_pending && !add_pending;
+  assign adj_ready = (adj_big || adj_early) && !adj_stuck;
+  assign kept_report_hold = snoop_open ? snoop_report_hold :
+                            ((len_pending && keep_charge) ? switch_report_hold : keep_report_hold);
+  assign idle_report_hold = (snoop_open && !adj_ready) ? snoop_report_hold :
+      ((!adj_ready && len_pending && !offer_i && !add_pending) ? switch_report_hold :
+                                                                 keep_report_hold);
+  assign stay_report_hold = !head_stays ? keep_report_hold :
+                            (head_kept ? kept_report_hold : idle_report_hold);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_hold <= 1'b0;
     end else begin
-      report_hold <= load ? (load_hold || late_load) : (stay_hold || late_stay);
+      report_hold <= load ? load_report_hold : stay_report_hold;
     end
   end
 
@@ -594,15 +664,19 @@ module vg_pacer_class
   // whatever it counts ahead.
   logic [QI:0] returning;
   logic leaves_backlogged;
+  logic returning_up;
+  logic returning_down;
 
   assign leaves_backlogged = release_head && !empty_now;
+  assign returning_up = leaves_backlogged && !list_append_i && (returning != '1);
+  assign returning_down = list_append_i && !leaves_backlogged && (returning != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       returning <= '0;
-    end else if (leaves_backlogged && !list_append_i && returning != '1) begin
+    end else if (returning_up) begin
       returning <= returning + (QI + 1)'(1);
-    end else if (list_append_i && !leaves_backlogged && returning != '0) begin
+    end else if (returning_down) begin
       returning <= returning - (QI + 1)'(1);
     end
   end
@@ -611,12 +685,40 @@ module vg_pacer_class
   // The way back through the schedule pipeline takes 20 cycles from take to take. A QP goes
   // that way only once as many QPs of its class wait as the ring has entries, ring entries
   // included, so its turn comes no sooner, and a QP that is not crowded finds room in the ring.
+  // The test is registered from the counts of the next cycle. The sum of the terms known early
+  // is compared with every threshold it may need, and the late terms (the pops, the ring push
+  // and a QP leaving, which the take decides, and the append) pick one result. Those move the
+  // count by at most three either way.
   localparam int unsigned CROWDED_AHEAD = RING_DEPTH;
+  localparam int unsigned WAITING_W = QI + 3;
 
   logic [$clog2(RING_DEPTH + 1)-1:0] ring_count;
+  logic pf_pop;
+  logic ring_pop;
+  logic [WAITING_W-1:0] waiting_early;
+  logic [2:0] waiting_up;
+  logic [2:0] waiting_down;
+  logic [6:0] crowded_at;
 
-  assign crowded = (32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o) +
-                    32'(ring_count)) >= CROWDED_AHEAD;
+  assign waiting_early = WAITING_W'(list_kept_i) + WAITING_W'(returning) +
+                         WAITING_W'(CFG.prefetch_depth) - WAITING_W'(pf_free_o) +
+                         WAITING_W'(pf_push_i) + WAITING_W'(ring_count);
+  assign waiting_up = 3'(list_append_i) + 3'(ring_push) + 3'(returning_up);
+  assign waiting_down = 3'(pf_pop) + 3'(ring_pop) + 3'(returning_down);
+
+  always_comb begin
+    for (int shift = 0; shift < 7; shift++) begin
+      crowded_at[shift] = (32'(waiting_early) + 32'd3 >= CROWDED_AHEAD + 32'(shift));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crowded <= 1'b0;
+    end else begin
+      crowded <= crowded_at[3'd3+waiting_down-waiting_up];
+    end
+  end
 
   // Granted QP going to the ring
   assign ring_push = to_ring;
@@ -656,9 +758,13 @@ module vg_pacer_class
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .ring_count_o     (ring_count),
+      .pf_pop_o         (pf_pop),
+      .ring_pop_o       (ring_pop),
       .load_i           (load),
       .load_ring_i      (load_ring),
       .load_entry_o     (load_entry),
+      .pf_load_o        (pf_load_entry),
+      .ring_load_o      (ring_load_entry),
       .load_gap_valid_o (load_gap_valid),
       .load_gap_o       (load_gap),
       .load_late_hit_o  (load_late_hit),
@@ -965,6 +1071,24 @@ module vg_pacer_class
   endproperty
   assert property (p_leave_at_room)
   else $error("vg_pacer_class: leaving QP not released although its release register had room");
+
+  // Report hold picked ahead of the take
+  property p_report_pick;
+    @(posedge clk_i) disable iff (!rst_ni)
+      stay_report_hold == (snoop_switch ? snoop_report_hold :
+                           (len_switch ? switch_report_hold : keep_report_hold));
+  endproperty
+  assert property (p_report_pick)
+  else $error("vg_pacer_class: report hold picked ahead differs from the length the head takes");
+
+  // Registered crowded test
+  property p_crowded;
+    @(posedge clk_i) disable iff (!rst_ni)
+      crowded == ((32'(list_count_i) + 32'(returning) + CFG.prefetch_depth - 32'(pf_free_o) +
+                   32'(ring_count)) >= CROWDED_AHEAD);
+  endproperty
+  assert property (p_crowded)
+  else $error("vg_pacer_class: registered crowded flag differs from the count of waiting QPs");
 
 `ifndef FORMAL
   // Full-width model of the head's departure
