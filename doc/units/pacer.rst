@@ -1316,8 +1316,9 @@ both hold then, because every take of a class with waiting QPs needs a return, a
 path takes at most one QP a cycle and waits on the schedule pipeline. We counted takes of a QP that had been kept at an
 earlier take while another QP of its class waited to be loaded, with temporary probes in the
 simulation (not kept). In ``pacer_throughput_spread`` there were 8,360 of 93,052 takes (8,750
-of 93,429 on the RTL before the leaving state), and in ``pacer_share`` 4,230 of 23,379 (5,595
-of 24,991 before). Both tests run under ``make test``.
+of 93,429 on the RTL before the leaving state), in ``pacer_share`` 4,230 of 23,379 (5,595
+of 24,991 before) and in ``top_soak_1`` 6,231 of 513,471 (15,470 of 506,755 before). The
+tests run under ``make test``.
 
 Configuration limits
 ====================
