@@ -139,9 +139,11 @@ module vg_pacer_class
   logic ring_front_passed;
   logic [DEP_W-1:0] ring_front_dep;
   logic ring_room;
+  logic ring_fits;
   logic ring_push;
   vg_pc_entry_t ring_entry;
   logic ring_gap_valid;
+  logic [DEP_W-1:0] ring_gap;
   vg_pc_entry_t load_entry;
   logic load_gap_valid;
   logic [DEP_W-1:0] load_gap;
@@ -375,10 +377,14 @@ module vg_pacer_class
   logic keep_fits;
   logic keep_charge;
   logic send_back;
+  logic ring_spare;
+  logic owes_turn;
 
   assign stay_ok = !must_leave && (gap_ok || !len_pending);
   assign keep_fits = !head_far && (!charge_ok || charge_fits) && !adj_stuck;
   assign keep_charge = charge_ok && charge_fits && !head_far;
+  assign ring_spare = keep_charge && gap_ok && ring_room && ring_fits && !must_leave && !adj_hit &&
+                      !adj_held && (near_schedule || !walk_lagging_i);
 
   always_comb begin
     keep = 1'b0;
@@ -406,12 +412,20 @@ module vg_pacer_class
       end else if (leaving || stuck || (!add_pending && (empty_now || (!due && candidate)))) begin
         send_back = 1'b1;
       end
+    end else if (owes_turn && candidate && !presented && !offer_i && !add_pending && rel_ready_i) begin
+      send_back = 1'b1;
     end
 
     // Busy release register
-    // At a take the QP is kept for now so that its grant is charged as usual.
+    // A taken QP goes to the ring instead, even in a crowded class or with a gap too large to
+    // store, and waits there for every QP counted ahead of it. Otherwise it is kept for now so
+    // that its grant is charged as usual.
     if (send_back && rel_ready_i) begin
       release_head = 1'b1;
+      load = candidate;
+    end else if (send_back && take_i && ring_spare) begin
+      send_back = 1'b0;
+      to_ring = 1'b1;
       load = candidate;
     end else if (send_back && take_i) begin
       keep = 1'b1;
@@ -419,6 +433,21 @@ module vg_pacer_class
   end
 
   assign leaving_o = leaving;
+
+  // Head ahead of its turn
+  // A QP kept at a take while another QP of its class was still on its way from the eligible
+  // list still shows while it waits for the arbiter. Once that QP is ready to load and the
+  // arbiter has not shown the head, the kept one leaves while the release register has room,
+  // so it is not granted again ahead of it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owes_turn <= 1'b0;
+    end else if (head_killed || load || release_head || to_ring) begin
+      owes_turn <= 1'b0;
+    end else if (take_i) begin
+      owes_turn <= keep && !candidate && other;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -620,7 +649,9 @@ module vg_pacer_class
 
   // Granted QP going to the ring
   assign ring_push = to_ring;
-  assign ring_gap_valid = !len_pending || (len_next == head.len) || (mode_q == MODE_UNLIMITED);
+  assign ring_gap_valid = gap_small &&
+                          (!len_pending || (len_next == head.len) || (mode_q == MODE_UNLIMITED));
+  assign ring_gap = gap_small ? gap : '0;
 
   always_comb begin
     ring_entry = head;
@@ -656,6 +687,7 @@ module vg_pacer_class
       .ring_dep_o       (ring_front_dep),
       .ring_room_o      (ring_room),
       .ring_count_o     (ring_count),
+      .ring_fits_o      (ring_fits),
       .load_i           (load),
       .load_ring_i      (load_ring),
       .load_entry_o     (load_entry),
@@ -665,7 +697,7 @@ module vg_pacer_class
       .ring_push_i      (ring_push),
       .ring_entry_i     (ring_entry),
       .ring_gap_valid_i (ring_gap_valid),
-      .ring_gap_i       (gap),
+      .ring_gap_i       (ring_gap),
       .len_snoop_i      (len_snoop_i),
       .len_upd_i        (len_upd_i),
       .adj_snoop_i      (adj_snoop_i),

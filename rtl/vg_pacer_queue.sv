@@ -41,6 +41,7 @@ module vg_pacer_queue
     output logic [     DEP_W-1:0] ring_dep_o,
     output logic                  ring_room_o,
     output logic [RING_CNT_W-1:0] ring_count_o,
+    output logic                  ring_fits_o,
 
     // Load into the head
     input  logic                     load_i,
@@ -76,8 +77,7 @@ module vg_pacer_queue
   localparam int unsigned PF_PTR_W = (PF_DEPTH > 1) ? $clog2(PF_DEPTH) : 1;
   localparam int unsigned RING_PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
   localparam int unsigned AHEAD_W = QI + 2;
-  localparam int unsigned RING_AHEAD_LOG = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
-  localparam int unsigned RING_AHEAD_W = (RING_AHEAD_LOG < AHEAD_W) ? RING_AHEAD_LOG : AHEAD_W;
+  localparam int unsigned RING_AHEAD_W = AHEAD_W;
 
   // Queued entry with its gap worked out in advance, so a freshly loaded QP can be
   // granted again in the next cycle
@@ -88,8 +88,8 @@ module vg_pacer_queue
     logic [AHEAD_W-1:0] ahead;
   } queued_t;
 
-  // Ring entries are stored narrow. The class pushes only gaps below 2^RING_GAP_W, and only
-  // while fewer QPs wait ahead than the ring has entries.
+  // Ring entries store their gap narrow. The class pushes only gaps below 2^RING_GAP_W and
+  // marks a larger one as not valid.
   typedef struct packed {
     vg_pc_entry_t entry;
     logic gap_valid;
@@ -267,6 +267,12 @@ module vg_pacer_queue
     ring_new.gap = ring_gap_i;
     ring_new.ahead = waiting_ahead;
   end
+
+  // A QP that finds its release register busy may go to the ring however many QPs wait, as
+  // long as its count of them fits the entry
+  localparam int unsigned RING_AHEAD_MAX = (1 << RING_AHEAD_W) - 1;
+
+  assign ring_fits_o = (32'(list_count_i) + 32'(pf_count) + 32'(returning_i)) < RING_AHEAD_MAX;
 
   // Entry loaded into the head
   queued_t load_patched;
@@ -497,7 +503,7 @@ module vg_pacer_queue
 
   property p_ring_narrow;
     @(posedge clk_i) disable iff (!rst_ni)
-      ring_push_i |-> (32'(waiting_ahead) < RING_DEPTH) &&
+      ring_push_i |-> (32'(waiting_ahead) < RING_AHEAD_MAX) &&
         (ring_gap_i >> RING_GAP_W) == '0;
   endproperty
   assert property (p_ring_narrow)
