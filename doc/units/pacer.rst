@@ -575,7 +575,11 @@ keep the head from falling idle for a cycle:
 
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
-  only leave the head empty for a cycle and then load the same QP from the ring.
+  only leave the head empty for a cycle and then load the same QP from the ring. The kept QP
+  owes its turn (``owes_turn``), so once the waiting QP can be loaded, in a cycle in which
+  the arbiter does not show the head and the release register has room, the kept QP leaves
+  and the waiting one is loaded. A kept QP that the arbiter shows before then is still
+  granted again.
 * A QP with a gap of 32 ns or more does not stay for a ring entry whose slot has not passed.
   It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
   QP would not be due in the next cycle anyway.
@@ -583,24 +587,41 @@ keep the head from falling idle for a cycle:
 A QP that goes back to the schedule pipeline enters its class's release register. The eight
 release registers are drained into the wait buffer one a cycle in rotation, and each has a
 second entry behind it, so a class taken on two cycles in a row can hand over both QPs while
-the rotation serves other classes. If both entries are still full at a take, the QP stays in
-the head for that cycle and its grant is charged as for a kept QP. It is then marked leaving
-(``leaving``), which makes it not due, and it leaves in the first cycle its release register
-has room, with the next QP loaded in the same cycle. Presenting it again instead would grant
-it ahead of the QPs waiting in its class. A head that would leave without a take (a stuck QP,
-an empty one, or one not due while a candidate waits) is marked in the same way when the
-register is busy.
+the rotation serves other classes. If both entries are still full at a take, the QP goes to
+the ring instead (``ring_spare``), even when the class is crowded and even when its gap is
+32 ns or more, and the next QP is loaded in the same cycle. The entry counts the QPs ahead of
+it as any ring entry does, so the QP still takes its turn. A gap of 32 ns or more does not
+fit the entry's gap field and is stored as not valid, and the head works it out again after
+the load, as for a stale gap. This needs a ring entry free, a charge that fits the head, no
+correction held and a count of QPs ahead that fits the entry's field, which holds as many
+bits as the class's count of waiting QPs.
+
+Only when the ring cannot take it does the QP stay in the head for that cycle, with its
+grant charged as for a kept QP. It is then marked leaving (``leaving``), which makes it not
+due, and it leaves in the first cycle its release register has room, with the next QP loaded
+in the same cycle. Presenting it again instead would grant it ahead of the QPs waiting in its
+class. A head that would leave without a take (a stuck QP, an empty one, or one not due while
+a candidate waits) is marked in the same way when the register is busy.
 
 For example, class 3 is taken in cycles 100, 101 and 102 while the rotation serves four
 other classes. QP A enters the release register in 100 and QP B the entry behind it in 101.
-In 102 both are still full, so QP C stays in the head, is not shown in 103, and leaves in the
-cycle the rotation picks class 3, when the next QP of the class is loaded.
+In 102 both are still full, so QP C goes to the ring with a count of the QPs waiting ahead of
+it, and the next QP of the class is loaded in the same cycle. Had the ring been full, QP C
+would have stayed in the head, not shown in 103, and left in the cycle the rotation picks
+class 3.
 
-The return path takes at most one QP a cycle and falls behind at full backlog. With 4 KB
-packets on eight classes (``pacer_throughput_spread``) the return FIFO waited on the schedule
-pipeline in about 8% of the run's cycles (a temporary probe, on the RTL before the leaving
-state), most classes then hold a leaving QP, and hiding all of them leaves the port idle. The
-head unit therefore lets leaving QPs be presented when at most one other class showed a head
+At full backlog every take of a crowded class needs a way out of the head. The release
+registers drain one QP a cycle over all classes, and the return path behind them waits on
+the schedule pipeline whenever reports take its slots, so it cannot take a QP in every
+cycle. In ``top_tx_turns_release_busy`` (20 QPs in each of eight classes) the rotation found
+no room in the wait buffer in 1,215 of 100,000 cycles, and with only the release registers,
+63,814 of 99,992 takes found both entries full. With the ring taking those QPs, 1,621 takes
+went to the ring and 4 stayed in the head as leaving QPs (counted with a temporary probe in
+the simulation, not kept).
+
+A leaving QP remains possible when the ring is full or cannot hold the QP. Hiding every
+such QP can leave the port idle while the return path is backed up, so the head unit lets
+leaving QPs be presented when at most one other class showed a head
 in the previous cycle, or when no class was taken in it (``leaving_shown``). A take removes
 at most one head a cycle, so two heads shown in one cycle leave at least one for the next.
 The second case covers heads that the arbiter cannot grant, such as those of a paused class,
@@ -719,9 +740,10 @@ in N cycles. Below 20 QPs, every QP except the one in the head must therefore wa
 ring, and from 20 QPs on every QP can take the long way. A QP goes to the ring only while
 fewer than 19 other QPs of its class wait, counting the ring entries (``CROWDED_AHEAD``, equal
 to the ring's depth). A QP that is not crowded then always finds room in the ring, and a QP
-that is crowded comes back before its next turn. A ring entry never counts more than 18 QPs
-ahead of it, and its gap is below 32 ns, so the ring stores both narrow (5 and 21 bits, checked
-by ``p_ring_narrow``). Each entry holds 196 bits.
+that is crowded comes back before its next turn. A QP that finds its release register busy is
+the exception and may go to the ring with more QPs ahead (see Head loop). The ring stores the
+gap narrow (21 bits) and the count as wide as the class's count of waiting QPs (15 bits at full
+size), and ``p_ring_narrow`` checks that both fit. Each entry holds 206 bits.
 
 Both the depth and the exact count are needed. With 16 entries, 18 unlimited QPs split into 16
 that go round the ring every 18 grants and 2 that come back only after 20, and 447 of 2,983
@@ -777,7 +799,8 @@ grant:
        are still full
      - until the return path picks the release register (up to 5 seen)
      - head register and return path
-   * - the head holds a leaving QP (taken while both release entries of the class were full)
+   * - the head holds a leaving QP (taken while both release entries of the class were full
+       and the ring could not take it)
      - until the return path picks the release register, and one more for the load
      - head register and return path
    * - a report changes the head's length
@@ -1309,16 +1332,49 @@ release register is still full, the class shows nothing until the return path pi
 to five cycles in the soak). Keeping the QP only while its gap is below two slots, and
 otherwise releasing it at the take when the release register is free, would avoid this.
 
-A leaving QP that the head unit lets be shown can be granted again ahead of the QPs waiting in
-its class. That happens when the return path falls behind and no more than one other class
-shows a head, or after a cycle without a take. The turn rule and a grant in every cycle cannot
-both hold then, because every take of a class with waiting QPs needs a return, and the return
-path takes at most one QP a cycle and waits on the schedule pipeline. We counted takes of a QP that had been kept at an
-earlier take while another QP of its class waited to be loaded, with temporary probes in the
-simulation (not kept). In ``pacer_throughput_spread`` there were 8,360 of 93,052 takes (8,750
-of 93,429 on the RTL before the leaving state), in ``pacer_share`` 4,230 of 23,379 (5,595
-of 24,991 before) and in ``top_soak_1`` 6,231 of 513,471 (15,470 of 506,755 before). The
-tests run under ``make test``.
+Under full load a QP can still be granted again ahead of a QP of its class that is eligible.
+We counted the regrants at which the waiting QP had been eligible at the ports for 64 cycles
+or more, with a temporary probe in the simulation (not kept):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - regrants
+     - ring entry loaded early
+     - kept with no candidate
+     - leaving QP shown
+   * - ``top_tx_turns_release_busy``
+     - 27
+     - 20
+     - 7
+     - 0
+   * - ``top_tx_turns_release_busy_4``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``top_tx_turns_release_busy_mixed_late``
+     - 13
+     - 10
+     - 3
+     - 0
+
+In every case the waiting QP was on its class's eligible list, in the pop stages or in the
+prefetch queue, so the pacer held it as eligible. A ring entry loaded early is one loaded
+because the prefetch queue was empty while its count still named QPs ahead of it, and the
+QP in the pop stages is then granted after it. A QP kept with no candidate is the first
+refinement under Head loop, when the arbiter stays on the class and shows the kept QP in
+the next cycle, before the QP in the pop stages reaches the prefetch queue. Both rules keep
+the head from falling idle for the few cycles of the pop. Holding back an early ring entry
+while the eligible list is not empty was tried and not kept. A QP that had been left in its
+head by a busy release register and shown by the head unit was then kept at its next take,
+because the ring entry no longer counted as a candidate, which ``p_turn_owed`` reported in
+``top_soak_1`` and ``top_soak_2``. The three tests still fail.
+
+A leaving QP that the head unit lets be shown can also be granted again ahead of the QPs
+waiting in its class. It now needs the ring to be full or unable to take the QP as well, and
+none of the regrants above came from it.
 
 Configuration limits
 ====================
@@ -1712,7 +1768,7 @@ table are single samples.
 Ring of 19 entries
 ------------------
 
-Each class has a ring of 19 entries of 196 bits, each with its own length, interval and
+Each class has a ring of 19 entries, each with its own length, interval and
 correction compares and its own compare with ``now``. The ring keeps its read pointer twice,
 in binary for the occupancy masks of the correction match and one-hot for the front. The
 front entry, its live bit, its due flags and its late correction are picked by AND-OR from the
