@@ -39,9 +39,9 @@ module vg_pacer_queue
     output logic                  ring_due_o,
     output logic                  ring_passed_o,
     output logic [     DEP_W-1:0] ring_dep_o,
+    output logic                  ring_fits_o,
     output logic                  ring_room_o,
     output logic [RING_CNT_W-1:0] ring_count_o,
-    output logic                  ring_fits_o,
 
     // Load into the head
     input  logic                     load_i,
