@@ -1366,11 +1366,17 @@ because the prefetch queue was empty while its count still named QPs ahead of it
 QP in the pop stages is then granted after it. A QP kept with no candidate is the first
 refinement under Head loop, when the arbiter stays on the class and shows the kept QP in
 the next cycle, before the QP in the pop stages reaches the prefetch queue. Both rules keep
-the head from falling idle for the few cycles of the pop. Holding back an early ring entry
-while the eligible list is not empty was tried and not kept. A QP that had been left in its
-head by a busy release register and shown by the head unit was then kept at its next take,
-because the ring entry no longer counted as a candidate, which ``p_turn_owed`` reported in
-``top_soak_1`` and ``top_soak_2``. The three tests still fail.
+the head from falling idle for the few cycles of the pop. The three tests still fail.
+
+Holding back a ring entry that has not had its turn while the eligible list holds a QP was
+tried in two ways and not kept. Taking such an entry as no candidate at all made the head
+keep a QP at its next take after the head unit had shown it as a leaving QP, which
+``p_turn_owed`` reported in ``top_soak_1`` and ``top_soak_2``. Keeping it a candidate for the
+keep decision but not loading it left the head empty until the QP from the list arrived. That
+brought the regrants above to 8, none and 7, all of the kept kind, but in
+``top_tx_fast_slow_spread_3`` the 300 Gb/s QP that shares its class with slow QPs had a window
+3.2% low (290.3 Gb/s), because every such empty cycle of the head is a cycle of rate lost
+for good (see the case under Head loop).
 
 A leaving QP that the head unit lets be shown can also be granted again ahead of the QPs
 waiting in its class. It now needs the ring to be full or unable to take the QP as well, and
