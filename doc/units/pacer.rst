@@ -743,7 +743,9 @@ to the ring's depth). A QP that is not crowded then always finds room in the rin
 that is crowded comes back before its next turn. A QP that finds its release register busy is
 the exception and may go to the ring with more QPs ahead (see Head loop). The ring stores the
 gap narrow (21 bits) and the count as wide as the class's count of waiting QPs (15 bits at full
-size), and ``p_ring_narrow`` checks that both fit. Each entry holds 206 bits.
+size), and ``p_ring_narrow`` checks that both fit. Each entry holds 206 bits. The wider count
+adds 1,520 flops over the eight rings and a 15-bit zero test in front of each entry's due
+flag, on the way from the ring to the load. This RTL has not been through synthesis.
 
 Both the depth and the exact count are needed. With 16 entries, 18 unlimited QPs split into 16
 that go round the ring every 18 grants and 2 that come back only after 20, and 447 of 2,983
