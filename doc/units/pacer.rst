@@ -745,7 +745,12 @@ the exception and may go to the ring with more QPs ahead (see Head loop). The ri
 gap narrow (21 bits) and the count as wide as the class's count of waiting QPs (15 bits at full
 size), and ``p_ring_narrow`` checks that both fit. Each entry holds 206 bits. The wider count
 adds 1,520 flops over the eight rings and a 15-bit zero test in front of each entry's due
-flag, on the way from the ring to the load. This RTL has not been through synthesis.
+flag, on the way from the ring to the load. Synthesis of the pacer alone at the layout size
+(``make pnr-synth PNR_TOP=vg_pacer``) gave -217.2 ps at 2,473 failing endpoints on this RTL,
+against -76.9 ps at 113 on the RTL before it, one run each. Of the failing endpoints, 2,324
+are in the coarse level, which the change does not touch, and 124 in the class heads (74
+before). The worst runs from the charge unit's ``charge_used`` into the head register through
+a ripple chain of full adders. The full top has not been run on this RTL.
 
 Both the depth and the exact count are needed. With 16 entries, 18 unlimited QPs split into 16
 that go round the ring every 18 grants and 2 that come back only after 20, and 447 of 2,983
