@@ -87,14 +87,15 @@ ifeq ($(DESIGN_NAME),vg_pacer)
   export MAX_ROUTING_LAYER = M9
 endif
 
-# The pacer keeps the placer's own macro places with a 5 um halo. With the macro columns its
+# The pacer keeps the placer's own macro places with a 10 um halo. With the macro columns its
 # global route failed, with 7,606 nets to cross a 45 um strip of the columns on 6,077 tracks.
-# The placer leaves the macros off the tracks, so we snap each one to put its pins on M4 tracks
-# and between M5 tracks, as in the columns. The router's passes are capped to end the run in
-# time.
+# With a 5 um halo the router left 517 violations, most of them M4 spacing at the macro pin
+# edges, and an unrouted net. The placer leaves the macros off the tracks, so we snap each one
+# to put its pins on M4 tracks and between M5 tracks, as in the columns. The router's passes
+# are capped to end the run in time.
 ifeq ($(DESIGN_NAME),vg_pacer)
   export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/pnr/macro_snap.tcl
   export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/reroute.tcl
-  export MACRO_PLACE_HALO = 5 5
+  export MACRO_PLACE_HALO = 10 10
   export DETAILED_ROUTE_END_ITERATION = 24
 endif
