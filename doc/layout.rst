@@ -881,7 +881,46 @@ violations after five passes, most at the macro pin edges. Whether M9 helps the 
 as it helped the twelve macros is untried, since the second run never reached detailed
 routing.
 
-``vg_pacer`` has no routed figures under these constraints. Its figures under Unit by
+The pacer with a 10 um halo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most of the violations left at the macro pin edges were M4 spacing and end-of-line faults
+between the macros' pin shapes and wires squeezed past them, so we widened the halo around
+each macro from 5 um to 10 um (``pnr/config.mk``). On the RTL of commit 3d3472b, routed up to
+M9 with 4 cores, the 5 um halo left 517 violations and one unrouted net after the second call
+of the router, and the 10 um halo left 14 with every net routed (``make PNR_DIR=build/pnr_halo
+pnr-unit-vg_pacer`` with the halo set in a copy of the settings). The run of this release's
+RTL (commit 30f4d37) with the halo in the settings routes clean but misses setup by far:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``vg_pacer``, commit 30f4d37
+   * - command
+     - ``make PNR_DIR=build/pnr_final PNR_CORES=6 SYNTH_THREADS=6 pnr-unit-vg_pacer``
+   * - route
+     - 1,190,107 nets routed, none unrouted, no router violation
+   * - WC setup
+     - -713.1 ps (total -90,255.3), ``now_dep[33]`` to ``head_valid_o[0]``; between
+       registers -425.7 ps, ``now_dep[31]`` to ``report_hold`` of class head 0
+   * - WC hold
+     - -10.8 ps, a register-file read of the report path's interval table
+   * - BC setup and hold
+     - -2.8 ps and -34.3 ps
+   * - recovery and removal
+     - +394.6 and +245.9 ps at WC, +1,260.0 and +75.4 ps at BC
+   * - wall time and memory
+     - 14 min in all (detailed route 5.6 min), 12.3 GB at the peak
+   * - equivalence
+     - routed netlist proved equal to the RTL under the pacer's allowance (exit 0)
+
+The pacer's worst ends are still its heads, whose due test runs after the registers
+(``now_dep`` to ``head_valid_o``), and the report hold fed from the same timebase copy.
+Registering the due test would take them off the grant loop at the cost of a cycle, and has
+not been done.
+
+``vg_pacer`` has no closed layout under these constraints. Its figures under Unit by
 unit below are of the old ones, with 900 ps on every port and the reset untimed.
 Synthesis of it at the layout size with the budgets gives these figures before layout:
 

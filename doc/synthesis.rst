@@ -111,6 +111,16 @@ RTL.
 Latest runs of the full top
 ---------------------------
 
+``make synth SYNTH_TOPS=vg_top`` on commit 30f4d37 puts the pacer at -104.6 ps at 78
+endpoints (total -2,480.2 ps), from the report path's issue stage (``u_hold.rd_ptr``) into a
+class head's ``report_hold``. The other units are the reciprocal +62.5, wheel +69.3,
+notification point +224.1, reaction datapath +231.2, byte counter +299.0, arbiter +397.4,
+statistics +425.7, event pipeline +1,052.8, csr +1,274.7 and ctx +1,958.4 ps. The estimate
+after layout is +50.7 ps, hold before layout -98.4 ps, and the top has 1,007,712 cells,
+158,080 registers and 1,006 macros. On commit 3d3472b, before the class head registered its
+crowded test and made its report-hold compares ahead of the take, the same run gave -138.1 ps
+at 141 endpoints from ``ring_count`` to ``report_hold``.
+
 These runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
 narrowed to 35 bits and its return path gained the wait buffer (see the pacer's unit notes,
 section Timing). The last row is the RTL before the heads from registers. The table further below is of the earlier RTL and was not run again.

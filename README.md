@@ -142,13 +142,14 @@ target named. The targets are the requirements' figures.
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
 | grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 1.0000 settled (was 0.9569 before the arbiter's fill-in), 0.9151 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
-| window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.112% | 0.5% | `make test`: `top_tx_window_sweep` |
+| window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | 24 QPs within 0.18%, one QP at 271.6 Gb/s at 0.51% (fails, known issue; see small corrections) | 0.5% | `make test`: `top_tx_window_sweep` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
 | window rate error after a class is paused for 1 ms and released | worst 0.24% | 0.5% | `make test`: `top_tx_pause_release` |
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
 | window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots, and one every 3 and every 11 cycles | 0.019% (was 56.6% low), 0.012% and 0.013% | 0.5% | `make test`: `top_tx_fast_slow_spread`, `_3`, `_11` |
 | grants per QP in 3,000 cycles, 5, 8, 16, 18, 24, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before, 18 QPs 150 to 169) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
 | turns over every count of 2 to 40 QPs and 100, 300 and 1,000 QPs of one unlimited class, activated before or while grants flow, reports in the next cycle or 1 to 21 cycles late with `gnt_ready_i` high three cycles in four; 20 and 30 QPs of a static or DCQCN class; two classes of 20 | every count takes turns: every run of N grants holds each QP and no QP is granted twice while another eligible one waits (17 to 24 QPs missed before) | QPs take turns | `make test`: `top_tx_turns_sweep_*`, `top_tx_turns_late_*`, `_static_20_30`, `_dcqcn_20_30`, `_static_late_20_30`, `_two_classes_20` |
+| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | 27, 2 and 13 in 100,000 cycles, longest wait 126 cycles (1,672, 3,227 and 1,330 before); none with `gnt_ready_i` low one cycle in four | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
 | held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
 | grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
 | grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
@@ -171,7 +172,8 @@ target named. The targets are the requirements' figures.
 | window rate error, 120 QPs of one class at 1 to 10 Gb/s with true head lengths and reports 40 cycles late | worst 0.039% | 0.5% | `make test`: `top_tx_slow_class_true_late` |
 | window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.81% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
 | window rate error, the same loads with each report 0 to 60 cycles late at random (0 to 40 at 400 Gb/s), one seed and 16 seeds at 12.5 Gb/s; 100 Gb/s with reports 40 to 64 cycles late; the 12.5 Gb/s QP sharing its class with three others; QPs sharing a class at 200 Gb/s with odd lengths and reports 60 cycles late | 2.73%, 2.73% to 5.31% over the seeds, 3.26% at 50, 2.91% at 100 and 1.94% at 400 Gb/s; 3.25%; 2.77%; 2.77% (fail, known issues) | 0.5% | `make test`: `top_tx_rate_alt_random_*`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`, `top_tx_rate_corr_odd_200g` |
-| window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | within 0.25% with 1 and 3 a class in 8 classes and in every 4-class load; two of 16 at 0.58% and 1.13% with 2 a class (fail, known issue) | 0.5% | `make test`: `top_tx_rate_slow_busy_*` |
+| window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | within 0.5% with 2 a class in 8 classes and in every 4-class load; 0.774% with 1 a class and 0.602% with 3 a class in 8 classes (fail, known issues) | 0.5% | `make test`: `top_tx_rate_slow_busy_8x*`, `_4x*` |
+| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.539% to 1.151% at equal weights, 1.517% and 2.164% under unequal weights (11 tests fail, known issues); every QP within 0.27% with the fast QPs at 25 Gb/s, where the port is not full | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
@@ -209,13 +211,13 @@ target named. The targets are the requirements' figures.
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL of
-this release (commit 7ac9074); the fourth is older.
+this release (commit 30f4d37); the fourth is older.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| full-size top (8,192 QPs): cells, registers, register-file macros | 976,859 cells, 154,495 registers, 1,006 macros | reported | `make synth` |
-| full-size top: worst setup slack in the top, by unit | pacer -138.1 ps at 141 endpoints, from a class queue's ring count into the class head's report hold (`ring_count` to `report_hold`); wheel +1.2, np +215.2, txarb +103.0, recip +120.7, rpalu +168.7, txacct +320.2, stats +569.0, evpipe +902.3, csr +1,039.3, ctx +1,830.5 ps | 0 ps | `make synth` |
-| full-size top: estimate after layout | +46.3 ps | 0 ps | `make synth` |
+| full-size top (8,192 QPs): cells, registers, register-file macros | 1,007,712 cells, 158,080 registers, 1,006 macros | reported | `make synth` |
+| full-size top: worst setup slack in the top, by unit | pacer -104.6 ps at 78 endpoints, from the report path's issue stage (`u_hold.rd_ptr`) into a class head's report hold; wheel +69.3, recip +62.5, np +224.1, rpalu +231.2, txacct +299.0, txarb +397.4, stats +425.7, evpipe +1,052.8, csr +1,274.7, ctx +1,958.4 ps | 0 ps | `make synth` |
+| full-size top: estimate after layout | +50.7 ps | 0 ps | `make synth` |
 | flop arrays over 4,096 bits | one, the pacer's 24,576-bit location table (up to five writes per cycle) | none without a reason | `make synth` (on the RTL before the calendar's second insert family; the table grew from 2 to 3 bits per QP with it) |
 
 Layout (`make pnr`, `doc/layout.rst`) lays every unit out alone at 512 QPs (`VG_CFG_LAYOUT`),
@@ -230,12 +232,12 @@ between units). The full top at the layout size is synthesized and timed whole, 
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| units laid out and closed on the RTL of this release under the budgets between units: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, routed netlist proved equal to the RTL | 9 of the 11 units (`vg_csr`, `vg_ctx`, `vg_evpipe`, `vg_np`, `vg_recip`, `vg_stats`, `vg_twheel`, `vg_txacct`, `vg_txarb`); `vg_rpalu` misses BC hold by 11.4 ps after two attempts; `vg_pacer` did not get through detailed routing in two attempts on the platform's abstract | every unit | `make pnr-unit-<unit>` |
+| units laid out and closed on the RTL of this release under the budgets between units: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, routed netlist proved equal to the RTL | 9 of the 11 units (`vg_csr`, `vg_ctx`, `vg_evpipe`, `vg_np`, `vg_recip`, `vg_stats`, `vg_twheel`, `vg_txacct`, `vg_txarb`); `vg_rpalu` misses BC hold by 11.4 ps after two attempts; `vg_pacer` routes clean with a 10 um halo but misses setup by 713.1 ps | every unit | `make pnr-unit-<unit>` |
 | least slack over those 9 units | WC setup +4.6 ps (`vg_evpipe`), WC hold +23.2 ps (`vg_twheel`), BC hold +1.1 ps (`vg_evpipe`), removal +22.5 ps (`vg_recip`, BC), recovery +900.1 ps (`vg_stats`, WC) | 0 ps | `make pnr-unit-<unit>` |
 | `vg_twheel` layout, timer outputs from a register (commit 5a3e955), routed up to M7 | closed: WC setup +11.7 ps (a bank's sweep pointer to `arm_ready_o`), `timer_o` +315.6 ps, WC hold +23.2 ps, BC hold +3.4 ps, 267,592 nets routed, no DRC violation, routed netlist proved equal. Before the register it missed WC setup at `timer_o` by 62.2 ps | closed | `make pnr-unit-vg_twheel` |
 | `vg_txarb` layout, the arbiter with the fill-in class and the empty withdrawal cycle | closed: WC setup +29.7 ps, WC hold +60.1 ps, BC hold +5.5 ps, 8,415 nets routed, no DRC violation, routed netlist proved equal | closed | `make pnr-unit-vg_txarb` |
 | full top at the layout size, synthesized under the budgets (RTL before this release's pacer changes, commit f3e733d) | 716,517 cells, setup -44.2 ps before layout, on paths from `u_csr` into the wheel's timebase and from `u_txarb` through the grant into the pacer | 0 ps | `make pnr-top` |
-| `vg_pacer` layout under the budgets, on the platform's abstract as shipped (RTL of commit 171706a) | not closed after two attempts: with the macros snapped onto the tracks, the first run reached detailed routing with WC setup -794.6 ps from `now_dep` to `head_valid_o` after the global route and BC hold +15.0 ps, and was stopped in its sixth router pass at 7,515 violations (6,133 of them spacing to M4 shapes at macro pin edges); the second, routed up to M9, was killed three times in its global route when the machine ran out of memory | closed | `make pnr-unit-vg_pacer` |
+| `vg_pacer` layout under the budgets, on the platform's abstract as shipped with a 10 um halo around each macro (RTL of this release, commit 30f4d37) | not closed: every one of 1,190,107 nets routed with no router violation, but WC setup -713.1 ps from `now_dep` to `head_valid_o` (-425.7 ps between registers, into a head's `report_hold`), WC hold -10.8 ps, BC setup -2.8 ps and BC hold -34.3 ps; the routed netlist is proved equal to the RTL. Before the halo (5 um) the runs stopped at 7,515 and 517 router violations | closed | `make pnr-unit-vg_pacer` |
 | `vg_pacer` layout on a copy of the abstract with its stripes held back (no longer used by the build; commit 171706a is the last that used it) | not closed. Best run: every net routed with no DRC violation on the abstract with its stripes held back, setup met at WC and BC, hold +2.8 ps at WC and -3.2 ps at BC, routed netlist proved equal under the allowance (RTL before the wait buffer and the narrow head loop, `make pnr-unit-vg_pacer PNR_DIR=build/pnr_d2`). Latest run, on the RTL with the destroy rework and before the charge register: 674,244 nets routed, no DRC violation, WC setup -23.8 ps, WC hold -83.8 ps, BC hold -97.2 ps, worst from `now_ns_i` through a class head to `head_valid_o`, routed netlist proved equal under the allowance | closed | `make pnr-unit-vg_pacer` |
 | `top_cnp_port` on the synthesized top (commit f3e733d) | passes, CNP request 7 cycles after the mark | passes | `make pnr-gate` |
 | synthesized top from unknown state through reset (commit f3e733d) | every control output known over 3,055 cycles, ready in cycle 10 | every control output known | `make pnr-reset` |
@@ -248,24 +250,28 @@ in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_thr
 `top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_destroy_corr_storm_busy`,
 `top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`, `_400g`,
 `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
-`top_tx_rate_corr_odd_200g`, `top_tx_rate_slow_busy_8x2` and `top_tx_report_ready_busy`. The list below holds the targets not yet met, the checks not yet run and the
+`top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_rate_slow_busy_8x1`, `_8x3`,
+the eleven `top_tx_rate_slow_busy_phase_*` tests but `_fit_drift_8x2`,
+`top_tx_turns_release_busy`, `_4`, `_mixed_late`, `top_tx_window_sweep` and
+`top_tx_window_sweep_lengths`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner on the RTL of this release (commit 7ac9074) puts the pacer at -138.1 ps at 141 endpoints, from a class queue's ring count into the class head's report hold, with every other unit positive (the wheel +1.2 ps least, then the arbiter +103.0 ps) and an estimate after layout of +46.3 ps (`make synth SYNTH_TOPS=vg_top`: 976,859 cells, 154,495 registers, 1,006 macros). On commit 171706a, before this release's pacer changes, it gave -119.5 ps at 91 endpoints from the ring's read into a head's `head_near` (975,800 cells, 155,858 registers). Runs of one RTL spread by about 100 ps: the pacer alone gave -160.9 ps on 171706a and -239.3 ps at 4,099 endpoints on the ring change alone, with the worst path then from the schedule pipeline's insert FIFO into the coarse level, which that change does not touch. These paths have not been restructured. Under the budgets between units the pacer alone gave -37.0 ps at `head_valid_o` (-148.1 ps estimated after layout) on older RTL, and the top at the layout size -44.2 ps (`make pnr-top`, commit f3e733d) |
-| layout | the pacer's unit layout does not close. Its flow now takes the platform's register-file abstract as shipped, with each macro snapped onto the M4 and M5 tracks after macro placement (`pnr/macro_snap.tcl`) and the router's passes capped. On the RTL of commit 171706a under the budgets, the first run was stopped in detailed routing at 7,515 violations after five passes, most of them M4 spacing at the macro pin edges, and had WC setup -794.6 ps from `now_dep` to `head_valid_o` after the global route. The second, routed up to M9, was killed three times in its global route by the machine running out of memory beside the other work, so whether M9 helps the pacer's route is untried. Earlier runs on a copy of the abstract with its stripes held back routed clean and missed hold by 3.2 ps at best (`doc/layout.rst`). The heads' `head_valid_o` is formed from `head_near` and `now_dep` after the registers, and registering the due test would take it off the ports; not done. `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The wheel closes since its timer outputs come from a register, with +11.7 ps of WC setup at `arm_ready_o`, the AND of its banks' readies after their registers. Routed up to M9 it missed 68.0 ps at its timebase inputs, so it stays at M7. The pacer's runs were on RTL before this release's changes to its ring, its class heads' length update and its report queue |
+| setup timing | synthesis of the full top at the slow corner on the RTL of this release (commit 30f4d37) puts the pacer at -104.6 ps at 78 endpoints, from the report path's issue stage into a class head's report hold, with every other unit positive (the recip +62.5 ps least, then the wheel +69.3 ps) and an estimate after layout of +50.7 ps (`make synth SYNTH_TOPS=vg_top`: 1,007,712 cells, 158,080 registers, 1,006 macros). The class head now registers its crowded test a cycle ahead and makes every report-hold compare before the take picks one, which took the ring count off the worst paths (it was -138.1 ps at 141 endpoints from `ring_count` into `report_hold`, and -115.3 ps before the turn and head-length repairs). Runs of the pacer alone spread by 60 to 200 ps on paths this release did not touch, so one run is one sample. Other pacer paths that miss in some runs: the charge unit's negative correction into the head register, the insert FIFO into the coarse level's macros, and the charge unit's pending loop |
+| layout | the pacer's unit layout does not close. Its flow takes the platform's register-file abstract as shipped, with each macro snapped onto the M4 and M5 tracks after macro placement (`pnr/macro_snap.tcl`), a 10 um halo around each macro, routing up to M9 and the router's passes capped. On the RTL of this release (commit 30f4d37) it routes every net with no violation in 14 minutes, and misses WC setup by 713.1 ps (`now_dep` to `head_valid_o`, and 425.7 ps between registers into a head's `report_hold`), WC hold by 10.8 ps, BC setup by 2.8 ps and BC hold by 34.3 ps (`doc/layout.rst`). With a 5 um halo the router had left 7,515 and then 517 violations at the macro pin edges. The heads' `head_valid_o` is formed from `head_near` and `now_dep` after the registers, and registering the due test would take it off the ports; not done. `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The wheel closes since its timer outputs come from a register, with +11.7 ps of WC setup at `arm_ready_o`, the AND of its banks' readies after their registers. Routed up to M9 it missed 68.0 ps at its timebase inputs, so it stays at M7. The other units were not laid out again, since their RTL did not change; the top's gate-level run and reset check are of commit f3e733d |
 | heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers, and one from the heads through the arbiter's grant valid (`offer_i`) back into each head's held flag and length update, beside the take. The budgets between units give the grant loop 920 ps to the arbiter and 1,720 ps back |
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
 | alternating lengths, lone QP | a QP that its class head keeps after a take is not held while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.81% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_*`, `top_tx_alt_lone_400g_late`). With reports 0 to 60 cycles late at random it is 2.73% to 5.31% over 16 seeds at 12.5 Gb/s, 3.26% at 50 and 2.91% at 100 Gb/s (`top_tx_rate_alt_random_*`, all known issues). Two attempts at a hold of a kept QP until the report of its take are not in this release. The second, ending at the last owed report, 96 cycles after the take or when the departure comes within 4 slots of the floor, gave 0.115%, 0.188% and 0.213% on the 60-cycle loads at 12.5, 50 and 100 Gb/s and 1.91% at 400 Gb/s, but 2.66%, 4.65% and 4.33% on the random-delay loads (a QP activated at the floor is granted several times at its activating length), and merged with the other pacer changes it took `top_tx_destroy_corr_storm` to 0.549%. A QP at 400 Gb/s with reports 40 cycles late needs about three grants per report latency, more than a hold for one report allows |
 | window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed. The worst figures measured are 5.31% (a lone 12.5 Gb/s QP, reports 0 to 60 cycles late, one of 16 seeds), 3.25% (100 Gb/s, reports 40 to 64 cycles late), 2.77% (a QP sharing its class with three others, and QPs sharing a class at 200 Gb/s with odd lengths) |
-| slow QPs beside busy classes | with two 80 Gb/s QPs and one to three 1 Gb/s QPs with 4,194-byte packets in each of eight classes, a 1 Gb/s window holds two grants, so a grant more than about 200 ns late behind a round of the other classes (up to about 170 cycles) can take a window past 0.5% even within the 256 ns allowance. A class head now switches a new length in the cycle of its update while the arbiter does not show it, so it no longer drops out of its class's turn for a cycle at each late report. Which QP misses depends on the phase of the rounds: one of 16 at 1.03% in `top_tx_destroy_corr_storm_busy` and two of 16 at 0.58% and 1.13% in `top_tx_rate_slow_busy_8x2` (known issues), while the loads with one and three slow QPs a class and every four-class load pass. Without this release's change to the report queue the first two pass and the load with one a class fails. A head loaded from the ring whose gap was made stale by a length update can be taken before its gap is ready, and then drops for a cycle and ends its class's turn |
+| slow QPs beside busy classes | with two 80 Gb/s QPs and one to three 1 Gb/s QPs with 4,194-byte packets in each of eight busy classes of weight 1, a 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later. The eligible list and prefetch queue cost about 12 cycles; the rest of the wait is the round, which the service bound allows up to 189 cycles in this load, and of two slow QPs that fall due together the second always waits a round, because one 4,194-byte packet spends the class's 4,096-byte visit. A 100 us window of such a QP holds two or three grants, so a difference of about 56 cycles in lateness between them can cost 0.5%, and lateness above the allowance is lost. Which QP misses therefore depends on the phase of the rounds, and any change of the pacer's timing moves it: on this release's RTL the loads with 1 and 3 slow QPs a class miss (0.774% and 0.602%) and the one with 2 passes, where before it was the other way round, and `top_tx_destroy_corr_storm_busy` is at 0.503%. The phase tests miss at every phase tried (0.539% to 1.151%, and up to 2.164% under unequal weights). A grant of the QP ahead of its class's next visit would break the byte share bound by up to one packet over one round, so no arbitration inside the specification's bounds meets 0.5% at every phase here; a fix needs those bounds eased, which is not ours to decide, and class queues that let such a QP pass the overdue QPs of its class (design review, row 43) |
 | reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit. With a lone 1 Gb/s QP in the heaviest class and pauses, 71 of 399,603 cycles had no grant while an unpaused class was backlogged, 31 of them within 8 cycles of a pause of the last granted class, longest run 23 cycles (`top_tx_arb_lone_slow`, known issue). The arbiter's `take_tc_o` now depends on `head_valid_i`, as `take_o` did |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
-| small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29) |
+| small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets comes back to its head behind its departure and is granted on six cycles in a row charged 386 bytes, and four corrections of about 110 ns each (15,024 bytes) are still uncharged when the window's last grant is taken, so the window is 0.51% fast (known issue). The same load passed before with another draw of rates, which changed with the testbench |
+| turns under full load | when every QP of a class is due at once and the return path runs at its limit, a class head whose release register is full sends the QP to the ring with its count of QPs ahead, and a QP kept because its next QP is still in the pop stages owes its turn and leaves once that QP can be loaded. Regrants ahead of a QP eligible for 64 cycles fell from 1,672, 3,227 and 1,330 in 100,000 cycles to 27, 2 and 13 (`top_tx_turns_release_busy`, `_4`, `_mixed_late`, known issues), longest wait 126 cycles. The rest come from a class taken on consecutive cycles whose prefetch queue runs dry while its next QP is in the pop stages: the head then keeps its QP or loads a ring entry early rather than leave the port idle, because the arbiter's registered selection would lose the cycle. Holding those back cost a 300 Gb/s QP 3.2% of its window in `top_tx_fast_slow_spread_3`. The ring's count field is 15 bits at full size for this (1,520 more flops) |
 | CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last passing full run took 53 min 30 s against the aim of half an hour, on the RTL before this release. The full run on this release's RTL failed its coverage step on a testbench declaration, fixed after, and was not repeated; the coverage run alone on the fix ran 123 tests before the session ended and found `top_rp_same_qp` and `top_tx_cnp_effect_loaded` failing in the coverage simulator only (both pass there since their stimulus was aimed); its figures were not read (see the coverage rows). The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
