@@ -320,7 +320,9 @@ the last column are in ``make test``.
        head. They add up to about 400 ns before the head's pending amount reaches 128 ns.
      - medium
      - Open. A 100 us window across the switch is up to 0.41% fast, inside the 0.5% target
-       with 0.09% to spare. Holding the head once the corrections listed in the report path
+       with 0.09% to spare. With three lengths at 271.6 Gb/s (``top_tx_window_sweep``) a QP
+       granted six times in a row at its short length leaves 15,024 bytes uncharged at a
+       window's end, 0.51%, past the target. Holding the head once the corrections listed in the report path
        and the pending amount together reach the threshold would bound the sum.
      - ``top_tx_alt_jump`` (worst window 0.409% on the head rework, 0.026% before it)
    * - 30

@@ -931,9 +931,8 @@ list.
        14,880 of 14,888 fast grants corrected, window rates within 0.20% (40 Gb/s) and
        0.16% (1 Gb/s)
    * - ``top_tx_destroy_corr_storm_busy``
-     - fails (known issue): one of the 16 calendar QPs at 1.03% in a 100 us window, the
-       others within 0.32%. Which slow QP misses depends on the phase of the rounds of the
-       other classes
+     - fails (known issue): one of the 16 calendar QPs at 0.503% in a 100 us window. Which
+       slow QP misses depends on the phase of the rounds of the other classes
    * - ``top_tx_destroy_slow_class``
      - fails (known issue): 10 of the 120 QPs off, worst windows 16.3% low at 2 Gb/s (2 of
        32 QPs), 12.7% at 5 Gb/s (6 of 16) and 3.2% at 10 Gb/s (2 of 8), the 1 Gb/s QPs within
@@ -1154,9 +1153,8 @@ print this, and ``top_tx_report_ready_busy`` fails on it.
      - two QPs at 80 Gb/s with eleven lengths from 162 to 202 bytes and one, two or three
        QPs at 1 Gb/s with 4,194-byte packets in each of 8 classes, reports 40 cycles late,
        150,000 cycles
-     - ``_8x1`` and ``_8x3`` pass (slow QPs within 0.25% and 0.22%). ``_8x2`` fails (known
-       issue): two of 16 slow QPs at 0.58% and 1.13%. Which QP misses depends on the phase of
-       the rounds
+     - ``_8x2`` passes. ``_8x1`` and ``_8x3`` fail (known issues), worst windows 0.774% and
+       0.602%. Which QP misses depends on the phase of the rounds (design review, row 43)
    * - ``top_tx_rate_slow_busy_4x1``, ``_4x2``, ``_4x3``
      - the same in 4 classes
      - pass: slow QPs within 0.39%, 0.33% and 0.23%
@@ -1229,27 +1227,26 @@ what costs a window its rate once it passes the 256 ns allowance.
      - result on the current RTL
    * - ``_offset_0``, ``_offset_59``, ``_offset_131``
      - two slow QPs per class, all activated 0, 59 or 131 cycles after the release
-     - fail: 2, 4 and 6 of 16 slow QPs outside 0.5%, worst 0.685%, 1.142% and 0.879%
+     - fail: worst 0.774%, 0.539% and 0.668%
    * - ``_stagger_37``
      - two slow QPs per class, activated 37 cycles apart
-     - fails: all 16 slow QPs outside 0.5%, worst 1.239%
+     - fails: worst 1.151%
    * - ``_stagger_29_8x3``
      - three slow QPs per class, from 5,591 cycles after the release, 29 cycles apart
-     - fails: all 24 outside 0.5%, worst 1.517%
+     - fails: worst 1.134%
    * - ``_drift_8x1``, ``_drift_8x2``, ``_drift_8x3``
      - one, two or three slow QPs per class at 1.00, 1.01 and 1.02 Gb/s
-     - fail: 4 of 8, 6 of 16 and 2 of 24 outside 0.5%, worst 1.037%, 1.195% and 1.186%
+     - fail: worst 0.835%, 0.632% and 0.648%
    * - ``_weights_8x2``, ``_weights_drift_8x3``
      - weights 1 to 8 for classes 0 to 7, with two slow QPs per class, or three drifting
-     - fail: every slow QP outside 0.5%, worst 2.684% and 2.730%
+     - fail: worst 1.517% and 2.164%
    * - ``_fit_drift_8x2``
      - as ``_drift_8x2`` with the fast QPs at 25 Gb/s
      - passes: slow QPs within 0.14%, fast QPs within 0.28%
    * - ``_lateness``
      - as ``_drift_8x2`` with the slow QPs activated 3,001 cycles after the release, and
        ``+lateness``
-     - fails: 3 of 16 outside 0.5%, worst 0.620% (high). Against *d* 4.1% of 869 slow
-       grants are more than 256 ns late, worst 387 ns, mean 125 ns
+     - fails: worst 0.593%
 
 The SystemVerilog checks pass in every run, so each failure above is a window and nothing
 else. A window can miss high as well as low: a grant up to 256 ns late keeps *d* where it was,
@@ -1478,23 +1475,25 @@ names both QPs, the two grants and the cycle from which the waiting QP was eligi
      - result on the current RTL
    * - ``top_tx_turns_release_busy``
      - 8 DCQCN classes, each report 0 to 20 cycles after its grant, ``gnt_ready_i`` high
-     - fails in every class, 1,672 grants ahead of a waiting QP. In class 4, QP 1933 is
-       granted at cycles 16,301, 16,302 and 16,313 while QP 2101, eligible from 16,171, waits
+     - fails, 27 grants ahead of a waiting QP, longest wait 126 cycles (1,672 before the
+       class heads sent a QP to the ring when its release register is full). Before, in
+       class 4, QP 1933 was granted at cycles 16,301, 16,302 and 16,313 while QP 2101,
+       eligible from 16,171, waited
    * - ``top_tx_turns_release_busy_4``
      - 4 DCQCN classes (40 QPs each), each report in the cycle after its grant
-     - fails in every class, 3,227 grants ahead of a waiting QP
+     - fails, 2 grants ahead of a waiting QP (3,227 before)
    * - ``top_tx_turns_release_busy_mixed_late``
      - 8 classes, 1 and 5 static at their maximum, 3 and 7 unlimited, the others DCQCN, each
        report 40 to 60 cycles after its grant
-     - fails in every class, 1,330 grants ahead of a waiting QP
+     - fails, 13 grants ahead of a waiting QP (1,330 before)
    * - ``top_tx_turns_release_busy_ready``
      - as the first, with ``gnt_ready_i`` low one cycle in four
      - passes: every class keeps its order, so no grant finds a QP of its class waiting
 
-The coverage simulator draws other lengths and delays and gives the same outcome, with 1,636,
-3,024 and 1,382 grants ahead of a waiting QP in the three failing tests. A grant back-pressure
-of 75% at random (``+ready_pct=75``) was also run once on the current RTL and passed the same
-way as the fixed pattern.
+The coverage simulator draws other lengths and delays. Before the change it gave 1,636, 3,024
+and 1,382 grants ahead of a waiting QP in the three failing tests; it has not been read on the
+current RTL. A grant back-pressure of 75% at random (``+ready_pct=75``) was run once on the
+earlier RTL and passed the same way as the fixed pattern.
 
 Soak test
 ---------
