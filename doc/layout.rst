@@ -948,6 +948,11 @@ loop.
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
 
+On the RTL of commit 30f4d37 the top at the layout size has 901,762 cells, 169,075 registers
+and 119 macros, with -17.5 ps of setup before layout at 2 ends on the pacer's
+pending-correction loop, and its netlist passes the gate-level test and the reset check.
+The paragraph that follows is of the earlier run.
+
 The top itself is synthesized whole at the layout size on the RTL of commit f3e733d
 (``make PNR_DIR=build/pnr SYNTH_THREADS=2 pnr-top``): 716,517 cells, 141,529 registers and 119 macros. Its worst setup
 slack before layout is -44.2 ps at 22 ends, and both of its worst paths cross units, where
