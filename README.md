@@ -204,10 +204,10 @@ target named. The targets are the requirements' figures.
 | same-QP event spacing | exactly 3 cycles | at most 2 bubbles | `make test`: `evpipe_order`, `top_rp_same_qp` |
 | AXI write and read latency | 3 and 5 cycles | specification | `make test`: `top_reg_reset` |
 | mutants of the 30-row table (M04, M08, M18 and M32 left it with their lines; M33 and M34 were drawn in their places) | 28 killed, 2 waived (M25 equivalent, M27 argued) | at most 2 waived | `make mutants` |
-| line and branch coverage of rtl/, whole suite (RTL before this release's changes; see CI wall time) | 99.7% of lines (3,952 of 3,965), 99.4% of branches (1,684 of 1,694) | 90% each | `make coverage` |
+| line and branch coverage of rtl/, whole suite (commit 30f4d37) | 99.7% of lines (4,074 of 4,087), 99.4% of branches (1,732 of 1,742); six tests listed as known issues that fail in the simulator give no data | 90% each | `make coverage` |
 | cover points of the test plan (the same run) | 48 of 48 hit | every point hit | `make coverage` |
-| proofs at the proof size | 19 pass: bounded proofs at depths of 14 to 24 (the calendar rules at 21), 1 unbounded (arbiter), cover runs and reach goals, the calendar's paced grant reached in step 21, in 1,650 s with 8 in parallel beside the other CI steps (commit 7ac9074) | every proof states its depth | `make formal` |
-| CI wall time on 8 cores | the last full run, from a clean clone with an empty HOME on commit 7ac9074, took 27 min 30 s and failed only its coverage step, whose simulator refused a declaration in the new window-rate tests, so it built no test; the fix followed, and the whole `.ci/run` has not been run again. In that run `make test` printed 188 passed and 1 failed (the coverage check), with 19 failing tests listed as known issues, and the proofs took 1,650 s with 8 in parallel. The previous full run, on the RTL before this release's changes, passed in 53 min 30 s. The aim of half an hour is not met when coverage runs: the coverage run of the whole suite and the proofs set the pace | half an hour (aim) | `.ci/run` from a clean clone |
+| proofs at the proof size | 19 pass: bounded proofs at depths of 14 to 24 (the calendar rules at 21), 1 unbounded (arbiter), cover runs and reach goals, the calendar's paced grant reached in step 21, in 6,062 s with 4 in parallel beside the other CI steps on 4 cores (commit 30f4d37) | every proof states its depth | `make formal` |
+| CI wall time | a full `.ci/run` from a clean clone with an empty HOME on commit 30f4d37, held to 4 of the machine's 8 cores beside a layout run, passed in 114 min: lint, elaboration, mutants (28 killed, 2 waived), coverage, 19 proofs, and `make test` with 188 passed, 0 failed and 36 failing tests listed as known issues. The last full run on 8 cores, on older RTL, took 53 min 30 s. The aim of half an hour is not met | 30 min | `.ci/run` |
 
 Synthesis figures come from `make synth` (ASAP7, slow corner, 3.0 ns, before layout); the
 table and the failing paths are in `doc/synthesis.rst`. The first three rows are of the RTL of
@@ -272,7 +272,7 @@ weaknesses we know of.
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets comes back to its head behind its departure and is granted on six cycles in a row charged 386 bytes, and four corrections of about 110 ns each (15,024 bytes) are still uncharged when the window's last grant is taken, so the window is 0.51% fast (known issue). The same load passed before with another draw of rates, which changed with the testbench |
 | turns under full load | when every QP of a class is due at once and the return path runs at its limit, a class head whose release register is full sends the QP to the ring with its count of QPs ahead, and a QP kept because its next QP is still in the pop stages owes its turn and leaves once that QP can be loaded. Regrants ahead of a QP eligible for 64 cycles fell from 1,672, 3,227 and 1,330 in 100,000 cycles to 27, 2 and 13 (`top_tx_turns_release_busy`, `_4`, `_mixed_late`, known issues), longest wait 126 cycles. The rest come from a class taken on consecutive cycles whose prefetch queue runs dry while its next QP is in the pop stages: the head then keeps its QP or loads a ring entry early rather than leave the port idle, because the arbiter's registered selection would lose the cycle. Holding those back cost a 300 Gb/s QP 3.2% of its window in `top_tx_fast_slow_spread_3`. The ring's count field is 15 bits at full size for this (1,520 more flops) |
-| CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last passing full run took 53 min 30 s against the aim of half an hour, on the RTL before this release. The full run on this release's RTL failed its coverage step on a testbench declaration, fixed after, and was not repeated; the coverage run alone on the fix ran 123 tests before the session ended and found `top_rp_same_qp` and `top_tx_cnp_effect_loaded` failing in the coverage simulator only (both pass there since their stimulus was aimed); its figures were not read (see the coverage rows). The coverage simulation of the top-level tests and the calendar proofs set the pace |
+| CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
