@@ -11,12 +11,13 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 `doc/layout.rst`.
 
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
-still missing: the pacer's layout has never closed (on the platform's macro abstract it did
-not get through detailed routing), the reaction datapath misses hold at BC by 11.4 ps, the
+still missing: the pacer's layout has never closed (it routes clean on the platform's macro
+abstract but misses setup by 713 ps), the reaction datapath misses hold at BC by 11.4 ps, the
 pacer misses 3.0 ns in synthesis, one grant per cycle is not sustained from a cold start with
 packet lengths mixed in every QP, and the window rate misses 0.5% for a QP granted again
 before its reports with alternating lengths arrive, for a class whose reports queue behind
-another class's activations, and for some slow QPs with 4 KB packets beside busy classes.
+another class's activations, for slow QPs with 4 KB packets beside busy classes, and for a
+QP whose small corrections add up, and QPs of a fully loaded class do not always take turns.
 Each is in the known-issues list below with its figure.
 
 ## Block diagram
