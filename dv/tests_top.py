@@ -12,6 +12,20 @@ PHASE = "+test=tx_rate_slow_busy_phase"
 DRIFT = "+slow_mbps=1000,1010,1020"
 WEIGHTS = "+weights=1,2,3,4,5,6,7,8"
 
+# Known-issue causes shared by several tests
+ROUND_WAIT = ("A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a "
+              "round of the other classes later (up to the service bound, 189 cycles here), which "
+              "the byte share bound does not let the arbiter shorten (design review, row 43)")
+TURN_GAP = ("a QP is granted again while another QP of its class has been eligible for 64 cycles: "
+            "{}. When a class is taken on consecutive cycles its prefetch queue can run dry while "
+            "the next QP is still in the pop stages, and the head then keeps the QP or loads an "
+            "early ring entry rather than lose the cycle")
+SMALL_CORRECTIONS = ("every 100 us window within 0.5%: QP 708 at 271.6 Gb/s with 4,113, 386 "
+                     "and 4,171-byte packets at 0.508%. The QP is granted on six cycles in a row "
+                     "at 386 bytes while its packets are longer, and its corrections, each below "
+                     "128 ns, do not hold the head, so about 15,000 bytes are still uncharged when "
+                     "the window ends (Backlog reports allows that much)")
+
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
     Test("top_reg_shadow", plusargs=["+test=reg_shadow"], seed=12, **TB),
@@ -116,8 +130,7 @@ TESTS = [
     Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded", "+no_drain"],
          seed=113, **TB),
     Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK_LEN_FIGURE],
-         seed=116, known_issue="every 100 us window within 0.5%: QP 708 at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets at 0.508%. The QP is granted on six cycles in a row at 386 bytes while its packets are longer, and its corrections, each below 128 ns, do not hold the head, so about 15,000 bytes are still uncharged when the window ends (Backlog reports allows that much)",
-         **TB),
+         seed=116, known_issue=SMALL_CORRECTIONS, **TB),
     Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK_LEN_FIGURE],
          seed=117, **TB),
     Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
@@ -148,7 +161,10 @@ TESTS = [
     Test("top_tx_destroy_corr_storm_busy", plusargs=["+test=tx_destroy_corr_storm",
                                                      "+per_class=2", "+fast_gbps=80", "+step=4"],
          post=[TX_CHECK_LEN_FIGURE], seed=154,
-         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: one at 0.503%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later, which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: one at 0.503%. A 1 Gb/s "
+         "QP that falls due just after its class's visit waits for the next one, a round of the "
+         "other classes later, which the byte share bound does not let the arbiter shorten "
+         "(design review, row 43)",
          **TB),
     Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
          **TB),
@@ -215,8 +231,7 @@ TESTS = [
     # The new-length rule of section Backlog reports on three loads with reports back to back,
     # whose other checks run in the tests above
     Test("top_tx_window_sweep_lengths", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK],
-         seed=116, known_issue="every 100 us window within 0.5%: QP 708 at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets at 0.508%. The QP is granted on six cycles in a row at 386 bytes while its packets are longer, and its corrections, each below 128 ns, do not hold the head, so about 15,000 bytes are still uncharged when the window ends (Backlog reports allows that much)",
-         **TB),
+         seed=116, known_issue=SMALL_CORRECTIONS, **TB),
     Test("top_tx_adj_positive_lengths", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK],
          seed=117, **TB),
     Test("top_tx_destroy_corr_storm_lengths", plusargs=["+test=tx_destroy_corr_storm"],
@@ -295,15 +310,18 @@ TESTS = [
     # classes with reports in the next cycle, mixed DCQCN, static and unlimited classes with
     # reports 40 to 60 cycles late, and gnt_ready_i low one cycle in four
     Test("top_tx_turns_release_busy",
-         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341, known_issue="a QP is granted again while another QP of its class has been eligible for 64 cycles: 27 times in 100,000 cycles, longest wait 126 cycles. When a class is taken on consecutive cycles its prefetch queue can run dry while the next QP is still in the pop stages, and the head then keeps the QP or loads an early ring entry rather than lose the cycle",
+         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341,
+         known_issue=TURN_GAP.format("27 times in 100,000 cycles, longest wait 126 cycles"),
          **TB),
     Test("top_tx_turns_release_busy_4",
          plusargs=["+test=tx_turns_release_busy", "+classes=4", "+report_min=0",
-                   "+report_max=0", "+no_drain"], seed=342, known_issue="a QP is granted again while another QP of its class has been eligible for 64 cycles: twice in 100,000 cycles, longest wait 100 cycles. When a class is taken on consecutive cycles its prefetch queue can run dry while the next QP is still in the pop stages, and the head then keeps the QP or loads an early ring entry rather than lose the cycle",
+                   "+report_max=0", "+no_drain"], seed=342,
+         known_issue=TURN_GAP.format("twice in 100,000 cycles, longest wait 100 cycles"),
          **TB),
     Test("top_tx_turns_release_busy_mixed_late",
          plusargs=["+test=tx_turns_release_busy", "+modes=mixed", "+report_min=40",
-                   "+report_max=60", "+no_drain"], seed=343, known_issue="a QP is granted again while another QP of its class has been eligible for 64 cycles: 13 times in 100,000 cycles, longest wait 103 cycles. When a class is taken on consecutive cycles its prefetch queue can run dry while the next QP is still in the pop stages, and the head then keeps the QP or loads an early ring entry rather than lose the cycle",
+                   "+report_max=60", "+no_drain"], seed=343,
+         known_issue=TURN_GAP.format("13 times in 100,000 cycles, longest wait 103 cycles"),
          **TB),
     Test("top_tx_turns_release_busy_ready",
          plusargs=["+test=tx_turns_release_busy", "+ready_gaps", "+no_drain"], seed=344, **TB),
@@ -410,13 +428,17 @@ TESTS = [
          known_issue="every 100 us window within 0.5%: the 12.5 Gb/s QP with late corrections "
          "at 12.15 to 12.84 Gb/s, worst 2.80%, the three QPs beside it within 0.25%", **TB),
     Test("top_tx_rate_slow_busy_8x1", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
-                                                "+slow=1"], post=[TX_CHECK], seed=208, known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: worst 0.774%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+                                                "+slow=1"], post=[TX_CHECK], seed=208,
+         known_issue=("every 100 us window of the 1 Gb/s QPs within 0.5%: worst 0.774%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_8x2", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
                                                 "+slow=2"], post=[TX_CHECK], seed=209,
          **TB),
     Test("top_tx_rate_slow_busy_8x3", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
-                                                "+slow=3"], post=[TX_CHECK], seed=210, known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: worst 0.602%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+                                                "+slow=3"], post=[TX_CHECK], seed=210,
+         known_issue=("every 100 us window of the 1 Gb/s QPs within 0.5%: worst 0.602%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_4x1", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
                                                 "+slow=1"], post=[TX_CHECK], seed=211, **TB),
@@ -434,42 +456,62 @@ TESTS = [
     # The slow-busy load with the slow QPs started at shifted phases of the busy classes'
     # rounds, drifting through them at 1.00, 1.01 and 1.02 Gb/s, and under unequal weights
     Test("top_tx_rate_slow_busy_phase_offset_0", plusargs=[PHASE, "+slow=2", "+offset=0"],
-         post=[TX_CHECK], seed=221, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.774%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=221,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.774%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_offset_59", plusargs=[PHASE, "+slow=2", "+offset=59"],
-         post=[TX_CHECK], seed=222, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.539%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=222,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.539%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_offset_131", plusargs=[PHASE, "+slow=2", "+offset=131"],
-         post=[TX_CHECK], seed=223, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.668%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=223,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.668%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_stagger_37", plusargs=[PHASE, "+slow=2", "+stagger=37"],
-         post=[TX_CHECK], seed=224, known_issue="every 100 us window of the slow QPs within 0.5%: worst 1.151%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=224,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 1.151%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_stagger_29_8x3",
          plusargs=[PHASE, "+slow=3", "+offset=5591", "+stagger=29"], post=[TX_CHECK], seed=225,
-         known_issue="every 100 us window of the slow QPs within 0.5%: worst 1.134%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
-         **TB),
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 1.134%. "
+                      + ROUND_WAIT), **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x1", plusargs=[PHASE, "+slow=1", DRIFT],
-         post=[TX_CHECK], seed=226, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.835%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=226,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.835%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x2", plusargs=[PHASE, "+slow=2", DRIFT],
-         post=[TX_CHECK], seed=227, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.632%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=227,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.632%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x3", plusargs=[PHASE, "+slow=3", DRIFT],
-         post=[TX_CHECK], seed=228, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.648%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=228,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.648%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_weights_8x2", plusargs=[PHASE, "+slow=2", WEIGHTS],
-         post=[TX_CHECK], seed=229, known_issue="every 100 us window of the slow QPs within 0.5%: worst 1.517%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         post=[TX_CHECK], seed=229,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 1.517%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_weights_drift_8x3",
-         plusargs=[PHASE, "+slow=3", DRIFT, WEIGHTS], post=[TX_CHECK], seed=230, known_issue="every 100 us window of the slow QPs within 0.5%: worst 2.164%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         plusargs=[PHASE, "+slow=3", DRIFT, WEIGHTS], post=[TX_CHECK], seed=230,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 2.164%. "
+                      + ROUND_WAIT),
          **TB),
     # Fast QPs at 25 Gb/s ask for 0.82 grants per cycle, so their windows are held too
     Test("top_tx_rate_slow_busy_phase_fit_drift_8x2",
          plusargs=[PHASE, "+slow=2", DRIFT, "+fast_gbps=25"], post=[TX_CHECK], seed=231, **TB),
     Test("top_tx_rate_slow_busy_phase_lateness",
          plusargs=[PHASE, "+slow=2", DRIFT, "+offset=3001", "+lateness"], post=[TX_CHECK],
-         seed=232, known_issue="every 100 us window of the slow QPs within 0.5%: worst 0.593%. A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a round of the other classes later (up to the service bound, 189 cycles here), which the byte share bound does not let the arbiter shorten (design review, row 43)",
+         seed=232,
+         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.593%. "
+                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
