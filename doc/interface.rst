@@ -364,22 +364,31 @@ unless its class is paused or the packet builder was not ready in the previous c
 rate cap and the one-request-per-two-cycles limit hold a request back before it waits. In a
 cycle in which a CNP request is presented, no grant is presented, and a presented grant that
 waits on ``gnt_ready_i`` keeps the port until it is accepted or withdrawn, so a CNP can wait
-behind it. Otherwise one data class is chosen by deficit round robin over the classes that
+behind it. Next comes a prompt class, one that holds a QP which waited for its departure
+(section `Pacer`_): its head is presented ahead of the round while its deficit is above
+-8,192 bytes (the prompt limit), and the grant is charged to that deficit, which may go below
+zero. Otherwise one data class is chosen by deficit round robin over the classes that
 have an eligible head and are not paused. Weights count bytes: each visit adds ``weight`` x
 4,096 bytes to a class's deficit, the class is served while its deficit is positive, and each
-grant subtracts its length. A class that has no eligible head loses its deficit. A class
+grant subtracts its length. A class that has no eligible head loses a positive deficit and
+keeps a negative one, which the visits of later rounds pay back. A class
 granted in one cycle can be granted again in the next. When the selected class has nothing
 to present, the next class in the round takes the cycle (a fill-in), and the port is then
 left idle only in the cases given below.
 
-Cycle by cycle, the arbiter keeps a selected class and a signed byte deficit per class. It
-registers ``pfc_pause_i`` and ``cnp_ready_i`` once, and remembers whether a grant waited
-unaccepted in the previous cycle and which classes showed a head with their pause bit low in
-the previous cycle (the fill-in set).
+Cycle by cycle, the arbiter keeps a selected class, a signed byte deficit per class and the
+class of the last prompt grant. It registers ``pfc_pause_i``, ``cnp_ready_i`` and the pacer's
+prompt flags once, and remembers whether a grant waited unaccepted in the previous cycle and
+which classes showed a head with their pause bit low in the previous cycle (the fill-in set).
 
 * In cycle *t* the CNP request is presented when the notification point has one, its class
   was not paused in cycle *t*-1, the packet builder was ready in cycle *t*-1, and no grant
   was presented and left unaccepted in cycle *t*-1.
+* Otherwise, if a prompt grant was presented and not accepted in cycle *t*-1, the same class
+  is the prompt class in cycle *t*. If not, the prompt class is the first class, in the
+  visiting order starting after the class of the last prompt grant, that was prompt in cycle
+  *t*-1, showed a head with its pause bit low in cycle *t*-1, and has a deficit above
+  -8,192. Its head is presented if it has one in cycle *t* (a prompt grant).
 * Otherwise the head of the selected class is presented as the grant if the class has a
   head, was not paused in cycle *t*-1 and its deficit is above zero.
 * Otherwise the fill-in class is the first class of the fill-in set, in the visiting order
@@ -388,8 +397,12 @@ the previous cycle (the fill-in set).
   cycle *t* and was not paused in cycle *t*-1. When no class of the set qualifies, or when
   a grant left unaccepted in cycle *t*-1 is withdrawn in cycle *t*, there is no fill-in.
 * If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
-  held for cycle *t*+1, except that a class with no head loses its deficit. A fill-in grant
-  that waits makes its class the selected class, credited as below but not charged.
+  held for cycle *t*+1, except that a class with no head loses a positive deficit. A fill-in
+  grant that waits makes its class the selected class, credited as below but not charged.
+* A prompt grant taken in cycle *t* charges its ``len`` to its class and changes nothing
+  else. The selection, the other deficits and the fill-in are held for cycle *t*+1, except
+  that a class with no head loses a positive deficit. The selected class then goes on with
+  the visit it had.
 * In every other cycle without a fill-in grant, a decision is made at the edge. A taken
   grant's ``len`` is subtracted from its class's deficit first. The selected class is kept
   if it has a head, is not paused and its deficit is above zero. Otherwise the classes with a head that are not
@@ -397,13 +410,17 @@ the previous cycle (the fill-in set).
   visit adding ``weight`` x 4,096. The first class in that order that reaches a positive
   deficit in the fewest rounds is selected, and all the rounds needed are credited in the
   same cycle, so no cycle is left without a grant. Classes before the selected one are
-  credited that many rounds and classes after it one round fewer.
+  credited that many rounds and classes after it one round fewer. A class with no head and a
+  negative deficit is credited in the same way where it lies in the visiting order, but
+  never above zero.
 * A cycle with a fill-in grant is a decision of its own. The fill-in class is selected with
   one visit's credit, the classes of the fill-in set before it in the visiting order are
   credited one visit each, and the grant's ``len`` is then charged to the fill-in class even
   if its deficit drops to zero or below. Such a class has had its turn, and in the next cycle the next fill-in is presented
   instead of its head. The class that was passed over loses its turn and keeps its deficit.
-* A class with no head has its deficit set to zero in every cycle. A paused class that has
+  A class with no head and a negative deficit that lies before the fill-in class in the
+  visiting order is credited one visit, but never above zero.
+* A class with no head has a positive deficit set to zero in every cycle. A paused class that has
   a head keeps its deficit. A selected class that is paused with a head while no class can
   be selected is no longer selected and keeps its deficit.
 * In a cycle without a grant in which no class has a head and is unpaused, the selected class
@@ -413,7 +430,9 @@ the previous cycle (the fill-in set).
 * A visit credits a class only while its deficit is zero or negative. A class that is still
   positive when it is visited (it was paused while selected) is served from what it has
   left, and counts as reaching a positive deficit in the first round. No deficit can
-  therefore exceed one credit, 255 x 4,096 at most.
+  therefore exceed one credit, 255 x 4,096 at most. A prompt grant needs a deficit above
+  -8,192 and a normal one a deficit above zero, so no deficit falls below -(8,192 + 16,383
+  - 1) = -24,574, which six visits of weight 1 pay back.
 
 A CNP request can therefore be withdrawn without a transfer when the packet builder was not
 ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed
@@ -426,15 +445,19 @@ a head in cycle *t*-1 has lost it in cycle *t*. A cycle can still pass without a
 the only heads are new in cycle *t*, when the fill-in class is the class granted in cycle
 *t*-1 and that grant emptied its head, or when every class with a head needs more than one
 visit. The last case only arises for a class whose packets are longer than ``weight`` x
-4,096 bytes (weight 1 with 4,194-byte packets, for example), and the decision at the edge of
-such a cycle then credits all the rounds at once as usual.
+4,096 bytes (weight 1 with 4,194-byte packets, for example) or that is paying back prompt
+grants, and the decision at the edge of such a cycle then credits all the rounds at once as
+usual.
 
 For example, take class A (weight 2) holding a lone 1 Gb/s QP with 4,194-byte packets, due
-every 11,170 cycles, and classes B and C (weight 1) backlogged with 162-byte packets. When
-A's head is due and its turn comes, A is credited 8,192 bytes and sends its packet. In the next cycle A
-shows no head, so B fills in: B is credited 4,096, charged 162 and selected, and A's deficit
-is cleared. Starting from a deficit of zero, B sends 26 packets in all and ends at -116,
-and then C takes its turn. No cycle is lost, and B and C still get one quantum per round.
+every 11,170 cycles, and classes B and C (weight 1) backlogged with 162-byte packets. The QP
+waits for its departure in the calendar, so A is prompt once it is due. A's head is presented
+in the middle of B's visit, A's deficit goes from 0 to -4,194, and B goes on with its visit
+in the next cycle. A shows no head now and keeps its debt. Starting from a deficit of zero,
+B sends 26 packets in all and ends at -116, and then C takes its turn. The decision that
+selects C passes A, which is credited 8,192 but kept at zero. No cycle is lost, B and C
+still get one quantum per round, and A's QP is granted in the cycle after its head is first
+shown, whatever the phase of the round.
 
 Service bound
 -------------
@@ -447,13 +470,17 @@ without a grant:
 
 .. code-block:: none
 
-   W_c = r_c x S_c
+   W_c = r_c x S_c + (r_c + 1) x P_c
    S_c = sum of (ceil(q_j / l_j) + 1) over every class j other than c that shows a head
          in the interval
+   P_c = sum of ceil(8,192 / l_j) over every class j other than c that is prompt in the
+         interval
 
    q_j = weight_j x 4,096
    l_j = the shortest len among the heads of class j in the interval
-   r_c = ceil(L_c / q_c), with L_c the longest len among the heads of class c
+   r_c = ceil((L_c + D_c) / q_c), with L_c the longest len among the heads of class c and
+         D_c = 8,192 if c had a prompt grant since its last visit before the interval or
+         in it, and 0 otherwise
 
 After a grant of *c*, every other class is visited at most ``r_c`` times before *c* is served
 again. Fill-ins visit the classes in the same order as the other decisions, and *c* is in
@@ -461,14 +488,23 @@ the fill-in set in every cycle of the interval, so a fill-in that goes past it c
 visit as any search does. A visit
 gives class *j* at most ``ceil(q_j / l_j)`` grants, the fill-in grant that starts it
 included. A counted cycle without a grant is always followed by a decision that starts a
-visit, so each visit can lose at most one cycle. ``r_c`` is 1 for a weight of 4 or more,
-because one credit then covers the longest packet.
+visit, so each visit can lose at most one cycle. ``r_c`` is 1 for a weight of 4 or more
+without prompt grants, because one credit then covers the longest packet. Prompt grants of
+class *j* need a deficit above -8,192, and only a visit or a credit while it has no head
+raises that deficit, to zero at most once the visit ends, so *j* gets at most
+``ceil(8,192 / l_j)`` prompt grants before the first such credit in the interval and between
+any two. It is credited at most ``r_c`` times before *c* is served. A prompt grant of *c*
+itself ends the wait at once.
 
-For example, with eight backlogged classes of weight 1 and 162-byte packets, ``r_c`` = 1 and
-each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189 cycles. If the other seven
+For example, with eight backlogged classes of weight 1 and 162-byte packets and no prompt
+class, ``r_c`` = 1 and each other class adds ceil(4,096 / 162) + 1 = 27, so ``W_c`` = 189
+cycles. If every class also holds a slow QP and so is prompt now and then, ``r_c`` =
+ceil(8,354 / 4,096) = 3 and each other class adds ceil(8,192 / 162) = 51 to ``P_c``, so
+``W_c`` = 3 x 189 + 4 x 357 = 1,995 cycles. That is a bound for the worst phase of every
+debt, not a figure seen in the tests. If the other seven
 have weight 255, ``W_c`` = 7 x (6,448 + 1) = 45,143 cycles (about 136 us). A class of weight
-1 with 16,383-byte packets has ``r_c`` = 4. In the example of class A above, ``W_A`` = 1 x
-(27 + 27) = 54 cycles, counted from the cycle after A's head appears.
+1 with 16,383-byte packets has ``r_c`` = 4 without prompt grants. In the example of class A
+above, A is prompt, and its head is granted in the cycle after it is first shown.
 
 Byte share bound
 ----------------
@@ -485,7 +521,7 @@ in the interval satisfy:
 
 .. code-block:: none
 
-   R x q_c - (L_c - 1)  <=  B_c  <=  R x q_c + (L_c - 1)
+   R x q_c - (8,192 + L_c - 1)  <=  B_c  <=  R x q_c + (8,192 + L_c - 1)
 
    q_c = weight_c x 4,096
    L_c = the longest len among the heads of class c, from its last grant before the
@@ -493,18 +529,22 @@ in the interval satisfy:
 
 The class is visited *R* times in the interval and credited ``q_c`` at each visit, so
 ``B_c`` is ``R`` x ``q_c`` plus its deficit at the start of the interval minus its deficit
-at the end. Both deficits lie between 1 - ``L_c`` and 0. A visit of a class that keeps its
-head and stays unpaused ends only when its deficit is zero or below, and the last grant
-took at most ``L_c`` from a deficit of at least 1. This holds for a visit that starts with a
+at the end. Both deficits lie between -(8,192 + ``L_c`` - 1) and 0. A visit of a class that
+keeps its head and stays unpaused ends only when its deficit is zero or below, and the last
+grant took at most ``L_c`` from a deficit of at least 1. A prompt grant takes at most
+``L_c`` from a deficit above -8,192. Outside the class's visits its deficit is zero or below
+before such a grant, and inside one the grant is simply one more grant of the visit. This holds for a visit that starts with a
 fill-in too, because the fill-in credits the class to a positive deficit before its grant is
 charged. A visit that leaves the deficit at zero or below without a grant (weight 1 with
-packets over 4,096 bytes) starts in that range and stays in it. The error is therefore at
-most 16,382 bytes either way, and it does not grow with *R*. A class that loses its head or
+packets over 4,096 bytes, or a class paying back prompt grants) starts in that range and
+stays in it. The error is therefore at most 24,574 bytes either way, and it does not grow
+with *R*. A class that loses its head or
 is paused loses or keeps deficit outside this accounting, so the bound says nothing about
 intervals that contain either.
 
-For example, weight 3 with 4,194-byte packets over 40 rounds gets 491,520 bytes within
-4,193, which is 117 or 118 packets.
+For example, weight 3 with 4,194-byte packets and no prompt grants over 40 rounds gets
+491,520 bytes within 4,193, which is 117 or 118 packets. With prompt grants the window
+widens by 8,192 bytes, two more packets either way, however many rounds are counted.
 
 
 Reaction point
@@ -728,6 +768,17 @@ bursting above its rate afterwards by more than ``allowance`` worth of bytes. A 
 becomes backlogged gets ``d' = max(d, now - allowance)``. A new interval from a rate change
 applies from the next departure computed for the QP, and reaches a QP held in a head
 register within two cycles of leaving the reciprocal unit.
+
+A QP that waited for its departure makes its class prompt for the arbiter (section
+`Arbitration`_). Such a QP is one placed in the calendar with its departure not yet passed,
+after a grant or when it became backlogged, or one held in its class's head register or
+ring until its departure. When it becomes eligible (or, in the head register or ring, due),
+the class's prompt count is set to the number of QPs the class then holds eligible, itself
+included, if that is more than the count left. Each take of the class counts one off, and the
+class is prompt while its count is above zero. Because QPs of a class take turns (section
+`Throughput`_), the QP is taken before its count runs out. A QP that is behind its
+departure when it is placed, because its class gets less than its rate, goes straight to its
+eligible list and does not make its class prompt.
 
 When the arbiter takes the head of a class in every cycle and the QPs due in that class need
 no more than one grant per cycle, a QP is offered no later than ``allowance_ns`` after its

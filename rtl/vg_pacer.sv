@@ -31,6 +31,7 @@ module vg_pacer
     // Class heads toward the arbiter
     output logic  [NUM_TC-1:0] head_valid_o,
     output head_t [NUM_TC-1:0] head_o,
+    output logic  [NUM_TC-1:0] head_prompt_o,
     input  logic               offer_i,
     input  logic               take_i,
     input  logic  [  TC_W-1:0] take_tc_i,
@@ -453,6 +454,7 @@ module vg_pacer
       .walk_lagging_i(walk_lagging),
       .head_valid_o  (head_valid_o),
       .head_o        (head_o),
+      .head_prompt_o (head_prompt_o),
       .offer_i       (offer_i),
       .take_i        (take_i),
       .take_tc_i     (take_tc_i),

@@ -31,6 +31,7 @@ module vg_pacer_head
     // Arbiter
     output logic  [NUM_TC-1:0] head_valid_o,
     output head_t [NUM_TC-1:0] head_o,
+    output logic  [NUM_TC-1:0] head_prompt_o,
     input  logic               offer_i,
     input  logic               take_i,
     input  logic  [  TC_W-1:0] take_tc_i,
@@ -105,6 +106,8 @@ module vg_pacer_head
       end
     end
   end
+
+  assign head_prompt_o = '0;
 
   // Classes
   for (genvar cls = 0; cls < NUM_TC; cls++) begin : g_class

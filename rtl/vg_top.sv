@@ -160,6 +160,7 @@ module vg_top
 
   // Pacer heads and CNP requests
   logic [NUM_TC-1:0] head_valid;
+  logic [NUM_TC-1:0] head_prompt;
   vg_head_t [NUM_TC-1:0] head;
   logic take;
   logic [TC_W-1:0] take_tc;
@@ -452,6 +453,7 @@ module vg_top
       .ivl_i             (ivl_upd),
       .head_valid_o      (head_valid),
       .head_o            (head),
+      .head_prompt_o     (head_prompt),
       .offer_i           (gnt_valid_int),
       .take_i            (take),
       .take_tc_i         (take_tc),
@@ -477,6 +479,7 @@ module vg_top
       .pfc_i             (pfc_pause_i),
       .head_valid_i      (head_valid),
       .head_i            (head),
+      .head_prompt_i     (head_prompt),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (np_cnp_valid),

@@ -22,6 +22,7 @@ module vg_txarb
     // Class heads from the pacer
     input  logic  [NUM_TC-1:0] head_valid_i,
     input  head_t [NUM_TC-1:0] head_i,
+    input  logic  [NUM_TC-1:0] head_prompt_i,
     output logic               take_o,
     output logic  [  TC_W-1:0] take_tc_o,
 
