@@ -385,10 +385,14 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   was not paused in cycle *t*-1, the packet builder was ready in cycle *t*-1, and no grant
   was presented and left unaccepted in cycle *t*-1.
 * Otherwise, if a prompt grant was presented and not accepted in cycle *t*-1, the same class
-  is the prompt class in cycle *t*. If not, the prompt class is the first class, in the
-  visiting order starting after the class of the last prompt grant, that was prompt in cycle
-  *t*-1, showed a head with its pause bit low in cycle *t*-1, and has a deficit above
-  -8,192. Its head is presented if it has one in cycle *t* (a prompt grant).
+  is the prompt class in cycle *t*, and its head is presented if it has one and was not
+  paused in cycle *t*-1. When that grant is withdrawn, no other grant is presented in cycle
+  *t*. A grant of any other kind left unaccepted in cycle *t*-1 keeps the port in the same
+  way, and there is then no prompt class in cycle *t*. In every other cycle the prompt class
+  is the first class, in the visiting order starting after the class of the last prompt
+  grant, that was prompt in cycle *t*-1, showed a head with its pause bit low in cycle *t*-1,
+  and has a deficit above -8,192. Its head is presented if it has one in cycle *t* (a prompt
+  grant).
 * Otherwise the head of the selected class is presented as the grant if the class has a
   head, was not paused in cycle *t*-1 and its deficit is above zero.
 * Otherwise the fill-in class is the first class of the fill-in set, in the visiting order
@@ -400,9 +404,9 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   held for cycle *t*+1, except that a class with no head loses a positive deficit. A fill-in
   grant that waits makes its class the selected class, credited as below but not charged.
 * A prompt grant taken in cycle *t* charges its ``len`` to its class and changes nothing
-  else. The selection, the other deficits and the fill-in are held for cycle *t*+1, except
-  that a class with no head loses a positive deficit. The selected class then goes on with
-  the visit it had.
+  else. No decision and no fill-in decision is made, and the selection and the other
+  deficits are held for cycle *t*+1, except that a class with no head loses a positive
+  deficit. The selected class then goes on with the visit it had.
 * In every other cycle without a fill-in grant, a decision is made at the edge. A taken
   grant's ``len`` is subtracted from its class's deficit first. The selected class is kept
   if it has a head, is not paused and its deficit is above zero. Otherwise the classes with a head that are not
