@@ -1,8 +1,9 @@
 // Transmit arbiter. Each cycle either the CNP request passes to the packet builder or one
-// class head is offered as a grant. Classes are served by deficit round robin in bytes, and
-// the selected class is kept in a register so a class can be granted on consecutive cycles.
-// When the selected class has nothing to offer, the next class in round-robin order among
-// those that showed an unpaused head in the previous cycle fills the cycle and starts its turn.
+// class head is offered as a grant. A class whose QP waited for its departure is served first
+// as a prompt grant, charged to its deficit, which may go into debt. The other classes are
+// served by deficit round robin in bytes, with the selected class kept in a register, and when
+// it has nothing to offer the next class among those that showed an unpaused head in the
+// previous cycle fills the cycle and starts its turn.
 module vg_txarb
   import vg_pkg::*;
 #(
@@ -44,12 +45,14 @@ module vg_txarb
     output stat_inc_t stat_grant_bytes_o
 );
 
-  // Deficits stay within -16,383 and 255 x 4,096, so 22 signed bits hold them. A visit only
-  // credits a class that is not positive, which keeps the upper end at one credit.
+  // Deficits stay within -24,574 and 255 x 4,096, so 22 signed bits hold them. A visit only
+  // credits a class that is not positive, which keeps the upper end at one credit. A prompt
+  // grant needs a deficit above -8,192, and weight 1 pays back the deepest debt in 6 visits.
   localparam int unsigned DEFICIT_W = 22;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned QUANTUM_SHIFT = 12;
-  localparam int unsigned MAX_ROUNDS = 4;
+  localparam int unsigned MAX_ROUNDS = 6;
+  localparam int signed PROMPT_LIMIT = -8192;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic [MAX_ROUNDS-1:1] round_flags_t;
@@ -58,6 +61,8 @@ module vg_txarb
   logic [NUM_TC-1:0] pause_q;
   logic builder_ready_q;
   logic grant_wait_q;
+  logic [NUM_TC-1:0] prompt_q;
+  logic [NUM_TC-1:0] fill_ready_q;
 
   // Selection and deficits
   logic sel_valid_q;
@@ -65,12 +70,17 @@ module vg_txarb
   logic [NUM_TC-1:0] sel_onehot_q;
   deficit_t [NUM_TC-1:0] deficit_q;
   logic [NUM_TC-1:0] above_zero;
+  logic [NUM_TC-1:0] above_limit_q;
 
   // CNP pass-through
+  // The class allowance is ready per class from registers, so the late request class only
+  // drives a multiplexer in front of take_o.
+  (* keep *) logic [NUM_TC-1:0] cnp_class_allow;
   logic cnp_allow;
   logic cnp_go;
 
-  assign cnp_allow = !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
+  assign cnp_class_allow = builder_ready_q && !grant_wait_q ? ~pause_q : '0;
+  assign cnp_allow = cnp_class_allow[cnp_i.tc];
   assign cnp_go = cnp_valid_i && cnp_allow;
   assign cnp_valid_o = cnp_go;
   assign cnp_o = cnp_i;
@@ -82,10 +92,20 @@ module vg_txarb
   logic               sel_ready;
   logic               sel_offer;
   logic               fill_offer;
+  logic               prompt_offer;
   head_t              sel_head;
   head_t              fill_head;
+  head_t              prompt_head;
   head_t              grant_head;
   logic  [  TC_W-1:0] grant_tc;
+
+  // Prompt choice, from registers only
+  logic               prompt_wait_q;
+  logic  [  TC_W-1:0] prompt_last_q;
+  logic  [NUM_TC-1:0] prompt_candidates;
+  logic  [NUM_TC-1:0] prompt_first;
+  logic  [NUM_TC-1:0] prompt_onehot;
+  logic  [  TC_W-1:0] prompt_tc;
 
   // Fill-in choice, set up below from registers only
   logic  [  TC_W-1:0] fill_tc;
@@ -95,27 +115,79 @@ module vg_txarb
   // The selection is also held one-hot, because it steers well over a hundred bits of
   // multiplexers at the start of the decision.
   always_comb begin
-    sel_head  = '0;
+    sel_head = '0;
     fill_head = '0;
+    prompt_head = '0;
     for (int c = 0; c < NUM_TC; c++) begin
       sel_head |= sel_onehot_q[c] ? head_i[c] : '0;
       fill_head |= fill_onehot[c] ? head_i[c] : '0;
+      prompt_head |= prompt_onehot[c] ? head_i[c] : '0;
+    end
+  end
+
+  // The prompt class is the first one after the last prompt grant that was prompt and showed
+  // an unpaused head in the previous cycle with its deficit above the limit. A prompt grant
+  // that waits keeps its class, and a waiting grant of any other kind blocks the search.
+  logic [NUM_TC-1:0][TC_W-1:0] prompt_position;
+  logic prompt_ahead;
+
+  always_comb begin
+    prompt_candidates = prompt_q & fill_ready_q & above_limit_q;
+    for (int c = 0; c < NUM_TC; c++) begin
+      prompt_position[c] = TC_W'(c) - prompt_last_q - TC_W'(1);
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      prompt_ahead = 1'b0;
+      for (int j = 0; j < NUM_TC; j++) begin
+        prompt_ahead = prompt_ahead ||
+            (prompt_candidates[j] && prompt_position[j] < prompt_position[c]);
+      end
+      prompt_first[c] = prompt_candidates[c] && !prompt_ahead;
+    end
+
+    if (prompt_wait_q) begin
+      prompt_onehot = NUM_TC'(1) << prompt_last_q;
+    end else if (grant_wait_q) begin
+      prompt_onehot = '0;
+    end else begin
+      prompt_onehot = prompt_first;
+    end
+    prompt_tc = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (prompt_onehot[c]) begin
+        prompt_tc = TC_W'(c);
+      end
     end
   end
 
   // A selected class whose deficit is not positive has just had its turn as a fill-in
   assign sel_ready = sel_valid_q && (sel_onehot_q & above_zero) != '0;
-  assign sel_offer = sel_ready && (sel_onehot_q & head_valid_i & ~pause_q) != '0;
 
-  // A grant that waited is held by the selected class. When that class cannot show it again
-  // (paused, or its QP flushed), the cycle stays empty, since a fill-in here would replace
-  // the withdrawn grant under a transport that already took its payload.
-  assign fill_offer = fill_found && !grant_wait_q && (fill_onehot & head_valid_i & ~pause_q) != '0;
+  // A grant that waited is held by its class. When that class cannot show it again (paused,
+  // or its QP flushed), the cycle stays empty, since another grant here would replace the
+  // withdrawn one under a transport that already took its payload.
+  // The classes allowed to present are kept as register-only vectors, so each late head only
+  // passes an AND-OR on its way to the port.
+  (* keep *) logic [NUM_TC-1:0] prompt_allow;
+  (* keep *) logic [NUM_TC-1:0] sel_allow;
+  (* keep *) logic [NUM_TC-1:0] fill_allow;
+  (* keep *) logic [NUM_TC-1:0] offer_allow;
+  logic any_offer;
 
-  assign grant_valid = (sel_offer || fill_offer) && !cnp_go;
-  assign take = grant_valid && gnt_ready_i;
-  assign grant_head = sel_offer ? sel_head : fill_head;
-  assign grant_tc = sel_offer ? sel_q : fill_tc;
+  assign prompt_allow = prompt_onehot & ~pause_q;
+  assign sel_allow = sel_ready && !prompt_wait_q ? sel_onehot_q & ~pause_q : '0;
+  assign fill_allow = fill_found && !grant_wait_q ? fill_onehot & ~pause_q : '0;
+  assign offer_allow = prompt_allow | sel_allow | fill_allow;
+
+  assign prompt_offer = (prompt_allow & head_valid_i) != '0;
+  assign sel_offer = (sel_allow & head_valid_i) != '0;
+  assign fill_offer = (fill_allow & head_valid_i) != '0;
+  assign any_offer = (offer_allow & head_valid_i) != '0;
+
+  assign grant_valid = any_offer && !cnp_go;
+  assign take = any_offer && gnt_ready_i && !cnp_go;
+  assign grant_head = prompt_offer ? prompt_head : sel_offer ? sel_head : fill_head;
+  assign grant_tc = prompt_offer ? prompt_tc : sel_offer ? sel_q : fill_tc;
 
   assign gnt_valid_o = grant_valid;
   assign gnt_o.qpn = grant_head.qpn;
@@ -130,6 +202,7 @@ module vg_txarb
   // second cycle after the switch.
   logic [NUM_TC-1:0][WEIGHT_W-1:0] weight_q;
   logic [NUM_TC-1:0][WEIGHT_W+1:0] triple_weight_q;
+  logic [NUM_TC-1:0][WEIGHT_W+2:0] five_weight_q;
   logic [NUM_TC-1:0][DEFICIT_W-QUANTUM_SHIFT-1:0] minus_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,12 +210,14 @@ module vg_txarb
       for (int c = 0; c < NUM_TC; c++) begin
         weight_q[c] <= CLASS_PARAM_RESET.weight;
         triple_weight_q[c] <= (WEIGHT_W + 2)'(3 * CLASS_PARAM_RESET.weight);
+        five_weight_q[c] <= (WEIGHT_W + 3)'(5 * CLASS_PARAM_RESET.weight);
         minus_weight_q[c] <= -(DEFICIT_W - QUANTUM_SHIFT)'(CLASS_PARAM_RESET.weight);
       end
     end else begin
       for (int c = 0; c < NUM_TC; c++) begin
         weight_q[c] <= prm_i[c].weight;
         triple_weight_q[c] <= (WEIGHT_W + 2)'(prm_i[c].weight) * (WEIGHT_W + 2)'(3);
+        five_weight_q[c] <= (WEIGHT_W + 3)'(prm_i[c].weight) * (WEIGHT_W + 3)'(5);
         minus_weight_q[c] <= -(DEFICIT_W - QUANTUM_SHIFT)'(prm_i[c].weight);
       end
     end
@@ -155,6 +230,7 @@ module vg_txarb
   (* keep *) deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] credit;
   deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] visit_credit;
   round_flags_t [NUM_TC-1:0] positive;
+  logic [NUM_TC-1:0][MAX_ROUNDS:0] cleared;
 
   assign eligible = head_valid_i & ~pause_q;
 
@@ -166,9 +242,27 @@ module vg_txarb
       credit[c][2]  = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 1)'(0)});
       credit[c][3]  = deficit_q[c] + deficit_t'({triple_weight_q[c], QUANTUM_SHIFT'(0)});
       credit[c][4]  = deficit_q[c] + deficit_t'({weight_q[c], (QUANTUM_SHIFT + 2)'(0)});
+      credit[c][5]  = deficit_q[c] + deficit_t'({five_weight_q[c], QUANTUM_SHIFT'(0)});
+      credit[c][6]  = deficit_q[c] + deficit_t'({triple_weight_q[c], (QUANTUM_SHIFT + 1)'(0)});
       for (int k = 1; k < MAX_ROUNDS; k++) begin
         positive[c][k] = credit[c][k] > 0;
       end
+    end
+  end
+
+  // Credit of a class without a head
+  // A debt is paid back by the visits a decision makes, but the class never goes above zero,
+  // so its credited value is cleared from the first round that turns it positive. Sums of
+  // three or more visits can wrap for large weights, which is why the flag is carried over
+  // from the earlier rounds. Two visits never wrap from zero or below, and six always clear
+  // the deepest debt.
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      cleared[c][0] = above_zero[c];
+      for (int k = 1; k < MAX_ROUNDS; k++) begin
+        cleared[c][k] = cleared[c][k-1] || positive[c][k];
+      end
+      cleared[c][MAX_ROUNDS] = 1'b1;
     end
   end
 
@@ -245,12 +339,13 @@ module vg_txarb
 
   // One decision. A class that has run out is visited again after every other class, and a
   // class whose deficit needs several visits to turn positive gets them all in this cycle,
-  // so a round of negative deficits never leaves a cycle without a grant.
+  // so a round of negative deficits never leaves a cycle without a grant. Classes without a
+  // head are credited where they lie in the order, from their kept values.
   function automatic arb_state_t decide(
       input logic keep, input logic [TC_W-1:0] sel, input logic [NUM_TC-1:0] sel_onehot,
       input logic [NUM_TC-1:0] has_head, input logic [NUM_TC-1:0] ready,
       input round_flags_t [NUM_TC-1:0] reach, input deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] value,
-      input logic [MAX_ROUNDS:1] fewest);
+      input logic [NUM_TC-1:0][MAX_ROUNDS:0] clear, input logic [MAX_ROUNDS:1] fewest);
     arb_state_t next;
     logic [NUM_TC-1:0] candidate;
     logic [NUM_TC-1:0][TC_W-1:0] position;
@@ -259,12 +354,14 @@ module vg_txarb
     logic [NUM_TC-1:0] pick;
     deficit_t full;
     deficit_t short;
+    logic clear_full;
+    logic clear_short;
 
     next.sel_valid = keep;
     next.sel = sel;
     next.sel_onehot = sel_onehot;
     for (int c = 0; c < NUM_TC; c++) begin
-      next.deficit[c] = has_head[c] ? value[c][0] : '0;
+      next.deficit[c] = has_head[c] || !clear[c][0] ? value[c][0] : '0;
     end
 
     // First candidate after the selected class
@@ -294,13 +391,25 @@ module vg_txarb
         end
       end
       for (int c = 0; c < NUM_TC; c++) begin
-        full  = '0;
+        full = '0;
         short = '0;
+        clear_full = 1'b0;
+        clear_short = 1'b0;
         for (int k = 1; k <= MAX_ROUNDS; k++) begin
           full |= fewest[k] ? value[c][k] : '0;
           short |= fewest[k] ? value[c][k-1] : '0;
+          clear_full |= fewest[k] && clear[c][k];
+          clear_short |= fewest[k] && clear[c][k-1];
         end
-        if (ready[c]) begin
+        if (!has_head[c]) begin
+          if (ready != '0) begin
+            if (visited[c]) begin
+              next.deficit[c] = clear_full ? '0 : full;
+            end else begin
+              next.deficit[c] = clear_short ? '0 : short;
+            end
+          end
+        end else if (ready[c]) begin
           next.deficit[c] = visited[c] ? full : short;
         end
       end
@@ -316,7 +425,15 @@ module vg_txarb
   assign keep_idle = sel_valid_q && (sel_onehot_q & eligible & above_zero) != '0;
   assign idle_fewest = fewest_rounds(eligible, positive);
   assign idle_state = decide(
-      keep_idle, sel_q, sel_onehot_q, head_valid_i, eligible, positive, visit_credit, idle_fewest
+      keep_idle,
+      sel_q,
+      sel_onehot_q,
+      head_valid_i,
+      eligible,
+      positive,
+      visit_credit,
+      cleared,
+      idle_fewest
   );
 
   // Parked selection
@@ -349,7 +466,6 @@ module vg_txarb
   // class even when this leaves the deficit at zero or below.
   localparam logic [MAX_ROUNDS:1] ONE_ROUND = MAX_ROUNDS'(1);
 
-  logic [NUM_TC-1:0] fill_ready_q;
   logic [NUM_TC-1:0] fill_set;
   logic [NUM_TC-1:0] fill_candidates;
   logic [NUM_TC-1:0] one_visit;
@@ -376,7 +492,15 @@ module vg_txarb
   assign fill_set = fill_ready_q & ~(sel_ready ? sel_onehot_q : '0);
   assign fill_candidates = fill_set & one_visit;
   assign fill_state = decide(
-      1'b0, sel_q, sel_onehot_q, head_valid_i, fill_set, fill_reach, visit_credit, ONE_ROUND
+      1'b0,
+      sel_q,
+      sel_onehot_q,
+      head_valid_i,
+      fill_set,
+      fill_reach,
+      visit_credit,
+      cleared,
+      ONE_ROUND
   );
   assign fill_found = fill_candidates != '0;
   assign fill_tc = fill_state.sel;
@@ -391,12 +515,7 @@ module vg_txarb
   end
 
   always_comb begin
-    fill_hold_state = fill_state;
-    for (int c = 0; c < NUM_TC; c++) begin
-      if (!head_valid_i[c]) begin
-        fill_hold_state.deficit[c] = '0;
-      end
-    end
+    fill_hold_state  = fill_state;
     fill_taken_state = fill_hold_state;
     for (int c = 0; c < NUM_TC; c++) begin
       if (fill_onehot[c]) begin
@@ -426,8 +545,17 @@ module vg_txarb
   assign other_fewest = fewest_rounds(other_ready, positive);
 
   always_comb begin
-    other_state = decide(1'b0, sel_q, sel_onehot_q, head_valid_i, other_ready, positive,
-                         visit_credit, other_fewest);
+    other_state = decide(
+      1'b0,
+      sel_q,
+      sel_onehot_q,
+      head_valid_i,
+      other_ready,
+      positive,
+      visit_credit,
+      cleared,
+      other_fewest
+    );
     taken_short = '0;
     for (int k = 1; k <= MAX_ROUNDS; k++) begin
       taken_short |= other_fewest[k] ? taken_credit[k-1] : '0;
@@ -471,23 +599,45 @@ module vg_txarb
       end
       if (sel_onehot_q[c]) begin
         own_state.deficit[c] = taken_full;
+      end else if (!head_valid_i[c]) begin
+        if ((own_rounds & cleared[c]) != '0) begin
+          own_state.deficit[c] = '0;
+        end
       end else if (!other_ready[c]) begin
-        own_state.deficit[c] = head_valid_i[c] ? credit[c][0] : '0;
+        own_state.deficit[c] = credit[c][0];
       end
     end
   end
 
   assign taken_state = own_wins ? own_state : other_state;
 
-  // Held grant
+  // Held grant, and prompt grant
+  // A prompt take only charges its class. The prompt choice is made from registers, so the
+  // length goes through one multiplexer to a single subtractor.
   arb_state_t hold_state;
+  arb_state_t prompt_taken_state;
+  deficit_t prompt_deficit;
+  deficit_t prompt_charged;
+  logic [NUM_TC-1:0] next_above_limit;
 
   always_comb begin
     hold_state.sel_valid = sel_valid_q;
     hold_state.sel = sel_q;
     hold_state.sel_onehot = sel_onehot_q;
     for (int c = 0; c < NUM_TC; c++) begin
-      hold_state.deficit[c] = head_valid_i[c] ? deficit_q[c] : '0;
+      hold_state.deficit[c] = head_valid_i[c] || !above_zero[c] ? deficit_q[c] : '0;
+    end
+
+    prompt_deficit = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      prompt_deficit |= prompt_onehot[c] ? deficit_q[c] : '0;
+    end
+    prompt_charged = prompt_deficit - deficit_t'(prompt_head.len);
+    prompt_taken_state = hold_state;
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (prompt_onehot[c]) begin
+        prompt_taken_state.deficit[c] = prompt_charged;
+      end
     end
   end
 
@@ -497,11 +647,18 @@ module vg_txarb
 
   always_comb begin
     if (take) begin
-      next_state = sel_offer ? taken_state : fill_taken_state;
+      if (prompt_offer) begin
+        next_state = prompt_taken_state;
+      end else begin
+        next_state = sel_offer ? taken_state : fill_taken_state;
+      end
     end else if (!grant_valid) begin
       next_state = park_state;
     end else begin
-      next_state = sel_offer ? hold_state : fill_hold_state;
+      next_state = (prompt_offer || sel_offer) ? hold_state : fill_hold_state;
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      next_above_limit[c] = next_state.deficit[c] > deficit_t'(PROMPT_LIMIT);
     end
   end
 
@@ -511,25 +668,42 @@ module vg_txarb
       sel_q <= TC_W'(NUM_TC - 1);
       sel_onehot_q <= NUM_TC'(1) << (NUM_TC - 1);
       deficit_q <= '0;
+      above_limit_q <= '1;
     end else begin
       sel_valid_q <= next_state.sel_valid;
       sel_q <= next_state.sel;
       sel_onehot_q <= next_state.sel_onehot;
       deficit_q <= next_state.deficit;
+      above_limit_q <= next_above_limit;
     end
   end
 
-  // Pause, builder ready, waiting grant and unpaused heads, one cycle late
+  // Last prompt grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_wait_q <= 1'b0;
+      prompt_last_q <= TC_W'(NUM_TC - 1);
+    end else begin
+      prompt_wait_q <= grant_valid && prompt_offer && !gnt_ready_i;
+      if (grant_valid && prompt_offer) begin
+        prompt_last_q <= prompt_tc;
+      end
+    end
+  end
+
+  // Pause, builder ready, waiting grant, prompt flags and unpaused heads, one cycle late
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pause_q <= '0;
       builder_ready_q <= 1'b0;
       grant_wait_q <= 1'b0;
+      prompt_q <= '0;
       fill_ready_q <= '0;
     end else begin
       pause_q <= pfc_i;
       builder_ready_q <= cnp_ready_i;
       grant_wait_q <= grant_valid && !gnt_ready_i;
+      prompt_q <= head_prompt_i;
       fill_ready_q <= head_valid_i & ~pfc_i;
     end
   end
@@ -559,13 +733,18 @@ module vg_txarb
     else $error("vg_txarb: QPN field too narrow for the configuration");
   end
 
-  // The class of a waiting grant stays selected, so sel_q names it in the next cycle
+  // The class of a waiting grant stays selected, or stays the prompt class for a prompt grant
   property p_grant_held;
-    @(posedge clk_i) disable iff (!rst_ni) gnt_valid_o && !gnt_ready_i |=> sel_q == $past(
+    @(posedge clk_i) disable iff (!rst_ni) gnt_valid_o && !gnt_ready_i |=> (prompt_wait_q ?
+        prompt_last_q : sel_q) == $past(
         gnt_o.tc
     ) && (gnt_valid_o ? $stable(
         gnt_o
-    ) : !head_valid_i[sel_q] || pause_q[sel_q]);
+    ) : !head_valid_i[$past(
+        gnt_o.tc
+    )] || pause_q[$past(
+        gnt_o.tc
+    )]);
   endproperty
   assert property (p_grant_held)
   else $error("vg_txarb: presented grant changed, or dropped without a pause or flush");
@@ -603,22 +782,65 @@ module vg_txarb
   assert property (p_fill_positive)
   else $error("vg_txarb: fill-in grant from a class without deficit");
 
+  // A prompt grant holds the selection, so a spent selected class can also outlast one
   property p_spent_after_fill;
     @(posedge clk_i) disable iff (!rst_ni) sel_valid_q && !sel_ready |-> $past(
-        rst_ni && take && !sel_offer
+        rst_ni && (take && !prompt_offer && !sel_offer || grant_valid && prompt_offer)
     );
   endproperty
   assert property (p_spent_after_fill)
   else $error("vg_txarb: selected class without deficit other than after a fill-in");
 
+  property p_prompt_allowed;
+    @(posedge clk_i) disable iff (!rst_ni) grant_valid && prompt_offer |-> above_limit_q[grant_tc] &&
+        (prompt_wait_q || prompt_q[grant_tc] && fill_ready_q[grant_tc]);
+  endproperty
+  assert property (p_prompt_allowed)
+  else $error("vg_txarb: prompt grant for a class that was not prompt or is too deep in debt");
+
+  property p_prompt_holds_selection;
+    @(posedge clk_i) disable iff (!rst_ni) rst_ni && take && prompt_offer |=> $stable(
+        {sel_valid_q, sel_q}
+    );
+  endproperty
+  assert property (p_prompt_holds_selection)
+  else $error("vg_txarb: prompt take changed the selection");
+
   for (genvar c = 0; c < NUM_TC; c++) begin : g_deficit_check
     property p_deficit_bound;
       @(posedge clk_i) disable iff (!rst_ni)
-        deficit_q[c] > -deficit_t'(1 << LEN_W) &&
+        deficit_q[c] >= deficit_t'(PROMPT_LIMIT + 2 - (1 << LEN_W)) &&
         deficit_q[c] <= deficit_t'(255 << QUANTUM_SHIFT);
     endproperty
     assert property (p_deficit_bound)
     else $error("vg_txarb: deficit of class %0d out of range", c);
+
+    property p_limit_flag;
+      @(posedge clk_i) disable iff (!rst_ni)
+        above_limit_q[c] == (deficit_q[c] > deficit_t'(PROMPT_LIMIT));
+    endproperty
+    assert property (p_limit_flag)
+    else $error("vg_txarb: prompt limit flag of class %0d differs from its deficit", c);
+
+    property p_prompt_charge;
+      @(posedge clk_i) disable iff (!rst_ni)
+        rst_ni && take && prompt_offer && grant_tc == TC_W'(c) |=> deficit_q[c] == $past(
+          deficit_q[c]
+      ) - deficit_t'($past(
+          grant_head.len
+      ));
+    endproperty
+    assert property (p_prompt_charge)
+    else $error("vg_txarb: prompt take of class %0d charged the wrong amount", c);
+
+    // Only the parked selected class may keep a credit without a head
+    property p_headless_not_positive;
+      @(posedge clk_i) disable iff (!rst_ni)
+        rst_ni && !head_valid_i[c] && !(park && !grant_valid && sel_onehot_q[c]) |=>
+        deficit_q[c] <= 0;
+    endproperty
+    assert property (p_headless_not_positive)
+    else $error("vg_txarb: class %0d kept a positive deficit without a head", c);
   end
 
   // The sampled reset term keeps the edge that releases reset, whose flops still reset, out
