@@ -325,6 +325,7 @@ module vg_pacer
   logic due_ready;
   logic [QPN_W-1:0] due_qpn;
   logic [TC_W-1:0] due_cls;
+  logic due_prompt;
   logic unlink_elig;
   logic [QPN_W-1:0] unlink_qpn;
   logic elig_unlinked;
@@ -351,7 +352,8 @@ module vg_pacer
       .elig_valid_o  (due_valid),
       .elig_ready_i  (due_ready),
       .elig_qpn_o    (due_qpn),
-      .elig_cls_o    (due_cls)
+      .elig_cls_o    (due_cls),
+      .elig_prompt_o (due_prompt)
   );
 
   vg_pacer_coarse #(
@@ -424,10 +426,12 @@ module vg_pacer
 
   // Appends to each class's eligible lists
   logic [NUM_TC-1:0] list_append;
+  logic [NUM_TC-1:0] list_prompt;
 
   always_comb begin
     for (int cls = 0; cls < NUM_TC; cls++) begin
       list_append[cls] = due_take && !due_drop && (due_cls == TC_W'(cls));
+      list_prompt[cls] = list_append[cls] && due_prompt;
     end
   end
 
@@ -451,6 +455,7 @@ module vg_pacer
       .list_count_i  (list_count),
       .count_kept_i  (list_kept),
       .list_append_i (list_append),
+      .list_prompt_i (list_prompt),
       .walk_lagging_i(walk_lagging),
       .head_valid_o  (head_valid_o),
       .head_o        (head_o),

@@ -32,11 +32,13 @@ module vg_pacer_class
     input  logic         [        QI:0] list_count_i,
     input  logic         [        QI:0] list_kept_i,
     input  logic                        list_append_i,
+    input  logic                        list_prompt_i,
     input  logic                        walk_lagging_i,
 
     // Arbiter
     output logic  head_valid_o,
     output head_t head_o,
+    output logic  prompt_o,
     input  logic  offer_i,
     input  logic  take_i,
 
@@ -142,6 +144,7 @@ module vg_pacer_class
   logic ring_room;
   logic ring_fits;
   logic ring_push;
+  logic ring_came_due;
   vg_pc_entry_t ring_entry;
   logic ring_gap_valid;
   logic [DEP_W-1:0] ring_gap;
@@ -792,6 +795,7 @@ module vg_pacer_class
       .ring_count_o     (ring_count),
       .pf_pop_o         (pf_pop),
       .ring_pop_o       (ring_pop),
+      .ring_came_due_o  (ring_came_due),
       .load_i           (load),
       .load_ring_i      (load_ring),
       .load_entry_o     (load_entry),
@@ -1003,6 +1007,70 @@ module vg_pacer_class
   assign snoop_switch = len_snoop_i && head_full && (head.qpn == len_upd_i.qpn) && stays &&
                         !offer_i && !len_pending && !add_pending && !apply_adj;
 
+  // Prompt count
+  // Every event is taken from registers a cycle after it happened, with the sum of the QPs
+  // held in that cycle, so only the take reaches the count late. A take in the event's cycle
+  // has already been counted off, and is taken off the sum as well.
+  localparam int unsigned PROMPT_W = QI + 2;
+
+  logic paced;
+  logic [PROMPT_W-1:0] held_sum;
+  logic appended_waited;
+  logic took;
+  logic head_moved;
+  logic head_waiting;
+  logic head_waited;
+  logic head_came_due;
+  logic prompt_set;
+  logic [PROMPT_W-1:0] prompt_target;
+  logic [PROMPT_W-1:0] prompt_base;
+  logic [PROMPT_W-1:0] prompt_count;
+
+  assign paced = (mode_q != MODE_UNLIMITED);
+
+  // A head that was held in the cycle before and whose passed flag is still clear, with no
+  // take or departure change in between, had not reached its slot then. A ring entry loaded
+  // before its slot passed counts as held. A far QP that lands clears the flag too, and it
+  // was far, so it had not reached its slot either.
+  assign head_waiting = head_full && paced && !head_moved && (head_far || !head_passed);
+  assign head_came_due = head_waited &&
+                         (took || (head_full && !head_far && head_passed && !head_moved));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_sum <= '0;
+      appended_waited <= 1'b0;
+      took <= 1'b0;
+      head_moved <= 1'b0;
+      head_waited <= 1'b0;
+    end else begin
+      held_sum <= PROMPT_W'(list_count_i) + PROMPT_W'(CFG.prefetch_depth) - PROMPT_W'(pf_free_o) +
+                  PROMPT_W'(ring_count) + PROMPT_W'(head_full);
+      appended_waited <= list_append_i && list_prompt_i;
+      took <= take_i;
+      head_moved <= (load && !(load_ring && !ring_front_passed)) || keep_take ||
+                    (apply_adj && !adj_early) || apply_gap;
+      head_waited <= head_waiting;
+    end
+  end
+
+  assign prompt_set = paced && (appended_waited || ring_came_due || head_came_due);
+  assign prompt_target = held_sum + PROMPT_W'(appended_waited) - PROMPT_W'(took);
+  assign prompt_base = (prompt_set && prompt_target > prompt_count) ? prompt_target : prompt_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_count <= '0;
+      prompt_o <= 1'b0;
+    end else if (take_i && prompt_base != '0) begin
+      prompt_count <= prompt_base - PROMPT_W'(1);
+      prompt_o <= (prompt_base > PROMPT_W'(1));
+    end else begin
+      prompt_count <= prompt_base;
+      prompt_o <= (prompt_base != '0);
+    end
+  end
+
   // The head unit has already filtered updates by class
   logic unused_bits;
   logic unused_later;
@@ -1121,6 +1189,35 @@ module vg_pacer_class
   endproperty
   assert property (p_crowded)
   else $error("vg_pacer_class: registered crowded flag differs from the count of waiting QPs");
+
+  // Prompt count
+  property p_prompt_flag;
+    @(posedge clk_i) disable iff (!rst_ni) prompt_o == (prompt_count != '0);
+  endproperty
+  assert property (p_prompt_flag)
+  else $error("vg_pacer_class: prompt flag differs from its count above zero");
+
+  property p_prompt_no_underflow;
+    @(posedge clk_i) disable iff (!rst_ni) prompt_count == '0 && !prompt_set |=> prompt_count == '0;
+  endproperty
+  assert property (p_prompt_no_underflow)
+  else $error("vg_pacer_class: prompt count wrapped below zero");
+
+  property p_prompt_step;
+    @(posedge clk_i) disable iff (!rst_ni) !prompt_set |=> prompt_count == $past(
+        prompt_count
+    ) - PROMPT_W'($past(
+        take_i && prompt_count != '0
+    ));
+  endproperty
+  assert property (p_prompt_step)
+  else $error("vg_pacer_class: prompt count moved other than by a take without an event");
+
+  property p_prompt_target;
+    @(posedge clk_i) disable iff (!rst_ni) prompt_set |-> held_sum + PROMPT_W'(appended_waited) >= PROMPT_W'(took);
+  endproperty
+  assert property (p_prompt_target)
+  else $error("vg_pacer_class: prompt event with a take and nothing held");
 
 `ifndef FORMAL
   // Full-width model of the head's departure

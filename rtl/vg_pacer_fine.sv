@@ -37,7 +37,8 @@ module vg_pacer_fine
     output logic             elig_valid_o,
     input  logic             elig_ready_i,
     output logic [QPN_W-1:0] elig_qpn_o,
-    output logic [ TC_W-1:0] elig_cls_o
+    output logic [ TC_W-1:0] elig_cls_o,
+    output logic             elig_prompt_o
 );
 
   localparam int unsigned FAMILIES = 2;
@@ -241,8 +242,14 @@ module vg_pacer_fine
   end
 
   assign elig_valid_o = out_any;
-  assign elig_qpn_o = out_item[out_pick].qpn;
-  assign elig_cls_o = out_item[out_pick].cls;
+  assign elig_qpn_o   = out_item[out_pick].qpn;
+  assign elig_cls_o   = out_item[out_pick].cls;
+
+  // Only the insert family's straight path carries QPs that never waited in a slot. Everything
+  // the coarse level cascades was placed there ahead of its departure, even when it arrives late.
+  localparam logic [1:0] STRAIGHT = 2'd1;
+
+  assign elig_prompt_o = (out_pick != STRAIGHT);
   assign out_pop = (elig_ready_i && out_any) ? SOURCES'(1) << out_pick : '0;
   assign walk_pop = {out_pop[2], out_pop[0]};
   assign divert_pop = {out_pop[3], out_pop[1]};

@@ -26,6 +26,7 @@ module vg_pacer_head
     input  logic         [NUM_TC-1:0][        QI:0] list_count_i,
     input  logic         [NUM_TC-1:0][        QI:0] count_kept_i,
     input  logic         [NUM_TC-1:0]               list_append_i,
+    input  logic         [NUM_TC-1:0]               list_prompt_i,
     input  logic                                    walk_lagging_i,
 
     // Arbiter
@@ -107,8 +108,6 @@ module vg_pacer_head
     end
   end
 
-  assign head_prompt_o = '0;
-
   // Classes
   for (genvar cls = 0; cls < NUM_TC; cls++) begin : g_class
     vg_pacer_class #(
@@ -127,9 +126,11 @@ module vg_pacer_head
         .list_count_i(list_count_i[cls]),
         .list_kept_i(count_kept_i[cls]),
         .list_append_i(list_append_i[cls]),
+        .list_prompt_i(list_prompt_i[cls]),
         .walk_lagging_i(walk_lagging_i),
         .head_valid_o(head_valid_o[cls]),
         .head_o(head_o[cls]),
+        .prompt_o(head_prompt_o[cls]),
         .offer_i(offer_i && take_tc_i == TC_W'(cls)),
         .take_i(take_i && take_tc_i == TC_W'(cls)),
         .len_snoop_i(len_snoop_i && len_upd_i.cls == TC_W'(cls)),

@@ -44,6 +44,7 @@ module vg_pacer_queue
     output logic [RING_CNT_W-1:0] ring_count_o,
     output logic                  pf_pop_o,
     output logic                  ring_pop_o,
+    output logic                  ring_came_due_o,
 
     // Load into the head
     input  logic                     load_i,
@@ -494,6 +495,38 @@ module vg_pacer_queue
       end
       for (int index = 0; index < RING_DEPTH; index++) begin
         ring_item[index].gap_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Ring entries waiting for their departure
+  // An entry whose slot has not passed in its first cycle in the ring waits. The cycle its slot
+  // passes is reported a cycle late, if the entry is still queued then. An entry loaded into
+  // the head before its slot passed is left to the head, which sees it from the load.
+  logic [RING_DEPTH-1:0] ring_fresh;
+  logic [RING_DEPTH-1:0] ring_waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_fresh <= '0;
+      ring_waiting <= '0;
+      ring_came_due_o <= 1'b0;
+    end else begin
+      ring_came_due_o <= 1'b0;
+      for (int index = 0; index < RING_DEPTH; index++) begin
+        if (ring_fresh[index]) begin
+          ring_waiting[index] <= !ring_passed[index];
+        end else if (ring_waiting[index] && ring_passed[index]) begin
+          ring_waiting[index] <= 1'b0;
+          if (ring_live[index] && occupied(index, 32'(ring_rd), 32'(ring_count), RING_DEPTH)) begin
+            ring_came_due_o <= 1'b1;
+          end
+        end
+      end
+      ring_fresh <= '0;
+      if (ring_push_i) begin
+        ring_fresh[ring_wr]   <= 1'b1;
+        ring_waiting[ring_wr] <= 1'b0;
       end
     end
   end
