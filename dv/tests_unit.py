@@ -92,6 +92,7 @@ TESTS = [
          **PACER),
     Test("pacer_walk_lag_ring", seed=24, plusargs=["+phase=walk_lag_ring", "+cycles=60000"],
          **PACER),
+    Test("pacer_prompt", seed=28, plusargs=["+phase=prompt", "+cycles=60000"], **PACER),
     Test("pacer_destroy_busy", seed=25, plusargs=["+phase=destroy_busy", "+cycles=60000"],
          **PACER),
     Test("pacer_destroy_wait_late", seed=26,

@@ -63,6 +63,7 @@ module tb_pacer;
   vg_ivl_upd_t ivl_upd = '0;
   logic [NUM_TC-1:0] head_valid;
   vg_head_t [NUM_TC-1:0] head;
+  logic [NUM_TC-1:0] head_prompt;
   logic offer;
   logic take;
   logic [TC_W-1:0] take_tc;
@@ -90,6 +91,7 @@ module tb_pacer;
       .ivl_i             (ivl_upd),
       .head_valid_o      (head_valid),
       .head_o            (head),
+      .head_prompt_o     (head_prompt),
       .offer_i           (offer),
       .take_i            (take),
       .take_tc_i         (take_tc),
@@ -838,6 +840,67 @@ module tb_pacer;
     arb_ready <= roll(take_pct);
   endtask
 
+  // Prompt flags
+  // A QP whose departure after its take lies far enough ahead will wait for it, in its head,
+  // its ring or the calendar, and its next take must find its class prompt once its head has
+  // been shown for two cycles (the flag follows the QP's due cycle by two). A class whose QPs
+  // are all behind their rate must never be prompt. The margin covers the way back through the
+  // return path for a QP whose gap keeps it off the ring.
+  localparam longint PROMPT_RING_NS = 16;
+  localparam longint PROMPT_BACK_NS = 256;
+
+  bit prompt_watch = 1'b0;
+  int prompt_overdue_class = -1;
+  int prompt_lone_class = -1;
+  bit prompt_waits[NUM_QP];
+  int prompt_checked[NUM_TC];
+  int prompt_missed[NUM_TC];
+  int prompt_high[NUM_TC];
+  int prompt_overdue_high = 0;
+  int prompt_lone_stuck = 0;
+  int shown_since[NUM_TC];
+  bit shown_last[NUM_TC];
+  int shown_qpn[NUM_TC];
+
+  function automatic void prompt_take(input int c, input int q, input stamp_t now);
+    longint margin;
+    if (q >= NUM_QP) return;
+    if (prompt_waits[q] && cycle - shown_since[c] >= 2) begin
+      prompt_checked[c]++;
+      if (!head_prompt[c]) begin
+        prompt_missed[c]++;
+        fail($sformatf(
+             "QP %0d of class %0d waited for its departure and was taken with its class not prompt",
+             q,
+             c
+             ));
+      end
+    end
+    margin = (gap(head[c].len, ivl_pick(q, 1'b0)) < ns_stamp(32)) ? PROMPT_RING_NS : PROMPT_BACK_NS;
+    prompt_waits[q] = class_mode[c] != MODE_UNLIMITED &&
+        diff(d_low[q], now) >= longint'(ns_stamp(margin));
+  endfunction
+
+  function automatic void prompt_cycle();
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (head_valid[c] && !(shown_last[c] && shown_qpn[c] == int'(head[c].qpn) && !prev_took[c]))
+        shown_since[c] = cycle;
+      shown_last[c] = head_valid[c];
+      shown_qpn[c]  = int'(head[c].qpn);
+      if (!prompt_watch) continue;
+      if (head_prompt[c]) prompt_high[c]++;
+      if (c == prompt_overdue_class && head_prompt[c]) begin
+        prompt_overdue_high++;
+        if (prompt_overdue_high == 1)
+          fail($sformatf("class %0d prompt although every QP of it is behind its rate", c));
+      end
+      if (c == prompt_lone_class && prev_took[c] && head_prompt[c]) begin
+        prompt_lone_stuck++;
+        fail($sformatf("class %0d still prompt after the take of its only QP", c));
+      end
+    end
+  endfunction
+
   // Clock edge: monitor, model and drivers
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -867,7 +930,11 @@ module tb_pacer;
       seen_bad_class += int'(drop_bad_class);
       if (qp_done) apply_done(int'(qp_done_qpn));
       check_heads();
-      if (take) apply_take(int'(take_tc));
+      prompt_cycle();
+      if (take) begin
+        apply_take(int'(take_tc));
+        if (prompt_watch) prompt_take(int'(take_tc), int'(head[take_tc].qpn), now_stamp());
+      end
       if (measure_on) begin
         measure_cycles++;
         if (take) measure_takes++;
@@ -1933,6 +2000,68 @@ module tb_pacer;
     drain(50_000);
   endtask
 
+  // Prompt flags of four classes under a random arbiter. Class 0 holds eight QPs far beyond
+  // what the port serves, so each one is behind its rate at every placement and every take.
+  // Class 1 holds one QP at 5 Gb/s with 4,194-byte packets, which stays in its head register
+  // and waits there 6.7 us between grants. Class 2 holds four such QPs at 2 Gb/s, which go
+  // back through the calendar whenever another one of them is due. Class 3 holds two QPs at
+  // 45 Gb/s with 162-byte packets (28.8 ns), which wait in their head register and ring.
+  task automatic phase_prompt(input int cycles);
+    int first[NUM_TC], count[NUM_TC], rate[NUM_TC], len[NUM_TC], q, total;
+    first = '{0, 8, 9, 13, 0, 0, 0, 0};
+    count = '{8, 1, 4, 2, 0, 0, 0, 0};
+    rate  = '{RATE_400G, 5 * RATE_1G, 2 * RATE_1G, 1_440_000, 0, 0, 0, 0};
+    len   = '{LEN_SMALL, LEN_LARGE, LEN_LARGE, LEN_SMALL, 0, 0, 0, 0};
+    total = 15;
+    if (NUM_QP < total) begin
+      fail($sformatf("the prompt phase needs %0d QPs", total));
+      return;
+    end
+    set_modes(MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, MODE_DCQCN, 256);
+    for (int k = 0; k < NUM_TC; k++) send_static(k, RATE_400G);
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < count[c]; k++) begin
+        q = first[c] + k;
+        refill_len[q] = len[c];
+        qp_rate[q] = rate[c];
+        send_ivl(RU_CREATE, q, c, rate[c]);
+      end
+    end
+    while (ivl_q.size() != 0) @(negedge clk);
+    wait_cycles(CREATE_SETTLE + 2);
+
+    refill = 1'b1;
+    refill_limit = total;
+    quiet_grants = 1'b1;
+    take_pct = 100;
+    for (q = 0; q < total; q++) begin
+      arrive(q, refill_len[q]);
+      arrive(q, refill_len[q]);
+    end
+
+    // A count left from the activations of class 0 has run out long before this
+    wait_cycles(2_000);
+    prompt_overdue_class = 0;
+    prompt_lone_class = 1;
+    prompt_watch = 1'b1;
+    wait_cycles(cycles);
+    prompt_watch = 1'b0;
+    $display(
+        "MEASURED: pacer prompt flags over %0d cycles: prompt cycles %0d/%0d/%0d/%0d, takes of waiting QPs checked %0d/%0d/%0d/%0d (classes 0 to 3), %0d missed, class 0 prompt in %0d cycles",
+        cycles, prompt_high[0], prompt_high[1], prompt_high[2], prompt_high[3], prompt_checked[0],
+        prompt_checked[1], prompt_checked[2], prompt_checked[3],
+        prompt_missed[1] + prompt_missed[2] + prompt_missed[3], prompt_overdue_high);
+    if (prompt_checked[1] < 4)
+      fail($sformatf("only %0d takes of the class 1 QP were checked", prompt_checked[1]));
+    if (prompt_checked[2] < 4)
+      fail($sformatf("only %0d takes of class 2 QPs were checked", prompt_checked[2]));
+    if (prompt_high[3] == 0) fail("class 3 was never prompt");
+    if (class_takes[0] < cycles / 2) fail("class 0 was not kept busy");
+    prompt_overdue_class = -1;
+    prompt_lone_class = -1;
+    drain(100_000);
+  endtask
+
   // Returning QPs of class 0 against a stream of activations in class 1. Every class 0 take
   // goes back through the schedule pipeline, because its gap is above 32 ns and others wait.
   task automatic phase_share(input int cycles);
@@ -2228,6 +2357,10 @@ module tb_pacer;
       "sweep_load": begin
         cycle_limit = cycles + NUM_QP + 100_000;
         phase_sweep_load(cycles);
+      end
+      "prompt": begin
+        cycle_limit = cycles + 200_000;
+        phase_prompt(cycles);
       end
       "walk_lag_ring": begin
         cycle_limit = cycles + 500_000;
