@@ -16,10 +16,6 @@ WEIGHTS = "+weights=1,2,3,4,5,6,7,8"
 ROUND_WAIT = ("A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a "
               "round of the other classes later (up to the service bound, 189 cycles here), which "
               "the byte share bound does not let the arbiter shorten (design review, row 43)")
-TURN_GAP = ("a QP is granted again while another QP of its class has been eligible for 64 cycles: "
-            "{}. When a class is taken on consecutive cycles its prefetch queue can run dry while "
-            "the next QP is still in the pop stages, and the head then keeps the QP or loads an "
-            "early ring entry rather than lose the cycle")
 SMALL_CORRECTIONS = ("every 100 us window within 0.5%: QP 708 at 271.6 Gb/s with 4,113, 386 "
                      "and 4,171-byte packets at 0.508%. The QP is granted on six cycles in a row "
                      "at 386 bytes while its packets are longer, and its corrections, each below "
@@ -310,19 +306,13 @@ TESTS = [
     # classes with reports in the next cycle, mixed DCQCN, static and unlimited classes with
     # reports 40 to 60 cycles late, and gnt_ready_i low one cycle in four
     Test("top_tx_turns_release_busy",
-         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341,
-         known_issue=TURN_GAP.format("27 times in 100,000 cycles, longest wait 126 cycles"),
-         **TB),
+         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341, **TB),
     Test("top_tx_turns_release_busy_4",
          plusargs=["+test=tx_turns_release_busy", "+classes=4", "+report_min=0",
-                   "+report_max=0", "+no_drain"], seed=342,
-         known_issue=TURN_GAP.format("twice in 100,000 cycles, longest wait 100 cycles"),
-         **TB),
+                   "+report_max=0", "+no_drain"], seed=342, **TB),
     Test("top_tx_turns_release_busy_mixed_late",
          plusargs=["+test=tx_turns_release_busy", "+modes=mixed", "+report_min=40",
-                   "+report_max=60", "+no_drain"], seed=343,
-         known_issue=TURN_GAP.format("13 times in 100,000 cycles, longest wait 103 cycles"),
-         **TB),
+                   "+report_max=60", "+no_drain"], seed=343, **TB),
     Test("top_tx_turns_release_busy_ready",
          plusargs=["+test=tx_turns_release_busy", "+ready_gaps", "+no_drain"], seed=344, **TB),
 
