@@ -9,6 +9,7 @@ from vgmodel import (ALPHA_ONE, EPOCH_MOD, RATE_400G, ByteCounter, ClassParam, C
                      DeficitRoundRobin, FloatState, NotificationPoint, Op, ReactionPoint, TraceChecker,
                      TraceRecord, apply_ops, apply_ops_float, deadline_at, interval_error,
                      interval_nearest, interval_ok, interval_value, next_departure, service_bound,
+                     share_slack, PROMPT_LIMIT,
                      parse_trace_line, passed, reset_params, spacing_violations, window_rate,
                      within_accuracy, RPALU_IN, TRACE)
 from vgmodel.rp import DEADLINE_MOD
@@ -390,6 +391,59 @@ def helper_cases():
     check("service bound, others 255", service_bound(0, [1] + [255] * 7, [162] * 8, 162), 45_143)
     check("service bound, 16,383-byte packets", service_bound(0, [1] * 8, [162] * 8, 16_383),
           4 * 189)
+    check("service bound, every class prompt",
+          service_bound(0, [1] * 8, [162] * 8, 162, prompt=range(8)), 1_995)
+    lone = [255, 1, 255, 3, 64, 1, 128, 17]
+    check("service bound beside a prompt class",
+          service_bound(1, lone, [4_194] + [162] * 7, 162, prompt={0}), 12_093 + 2 * 2)
+    check("byte share slack", (share_slack(4_194), share_slack(4_194, prompt=True)),
+          (4_193, 12_385))
+
+    # A class without a head keeps a debt, and a search that passes it pays it back
+    drr = DeficitRoundRobin(weights=[1, 1, 1, 1, 1, 1, 1, 1])
+    tc = drr.pick([1, 1, 0, 0, 0, 0, 0, 0])
+    drr.charge(tc, 4_194)
+    check("debt kept without a head", (drr.pick([0, 1, 0, 0, 0, 0, 0, 0]), drr.deficit[0]),
+          (1, -98))
+    drr.charge(1, 4_096)
+    check("debt paid back, never above zero", (drr.pick([0, 1, 0, 0, 0, 0, 0, 0]), drr.deficit[0]),
+          (1, 0))
+
+    # Prompt grants go ahead of the round down to the prompt limit and leave the selection
+    drr = DeficitRoundRobin(weights=[1, 1, 1, 1, 1, 1, 1, 1])
+    eligible = [1, 1, 0, 0, 0, 0, 0, 0]
+    prompt = [0, 1, 0, 0, 0, 0, 0, 0]
+    check("selected before prompt grants", drr.pick(eligible), 0)
+    taken = []
+    while (tc := drr.pick_prompt(prompt, eligible)) is not None:
+        drr.charge(tc, 4_194)
+        taken.append(tc)
+    check("prompt grants down to the limit", (taken, drr.deficit[1]), ([1, 1], -8_388))
+    check("selection kept", drr.pick(eligible), 0)
+
+    # Every class backlogged with 162-byte heads. Classes 1 to 7 are prompt in every decision
+    # from the 1,000th on, which is the hardest case we found for class 0. Its longest run of
+    # grants of other classes must stay within W_0, breaks the bound without prompt classes
+    # (189), and no deficit may fall below -(8,192 + 162 - 1).
+    drr = DeficitRoundRobin(weights=[1] * 8)
+    eligible = [1] * 8
+    since = longest = lowest = 0
+    for decision in range(50_000):
+        prompt = [0] + [int(decision >= 1_000)] * 7
+        tc = drr.pick_prompt(prompt, eligible)
+        if tc is None:
+            tc = drr.pick(eligible)
+        drr.charge(tc, 162)
+        lowest = min(lowest, drr.deficit[tc])
+        since = 0 if tc == 0 else since + 1
+        longest = max(longest, since)
+    bound = service_bound(0, [1] * 8, [162] * 8, 162, prompt=range(1, 8))
+    print(f"     model run: longest wait of class 0 {longest} grants (W_0 {bound}), lowest "
+          f"deficit {lowest}")
+    check("model run within W_0", longest <= bound, True)
+    check("model run past the bound without prompt classes",
+          longest > service_bound(0, [1] * 8, [162] * 8, 162), True)
+    check("model run above the deficit floor", lowest > -(PROMPT_LIMIT + 162), True)
 
     np_ = NotificationPoint(num_qp=8, queue_depth=2)
     params = reset_params()

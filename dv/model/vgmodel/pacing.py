@@ -7,6 +7,7 @@ INTERVAL_BOUND = Fraction(1, 1 << 15)
 BYTES_PER_NS_LSB = 256_000
 TS_MOD = 1 << 48
 QUANTUM = 4096
+PROMPT_LIMIT = 8192
 NUM_TC = 8
 
 
@@ -260,19 +261,22 @@ def rate_error(measured, rate):
 
 class DeficitRoundRobin:
     """Each visit adds weight x 4,096 bytes to a class whose deficit is zero or negative; a
-    class is served while its deficit is positive; a class without an eligible head loses
-    its deficit. Paused classes are passed over and keep their deficit, and a class still
-    positive when it is visited again is served from what it has left. When no class is
-    ready, the selected class stays selected with one visit's credit if it has no head."""
+    class is served while its deficit is positive. A class without an eligible head loses a
+    positive deficit and keeps a negative one, which the searches that pass it credit, never
+    above zero. Paused classes with a head are passed over and keep their deficit, and a class
+    still positive when it is visited again is served from what it has left. When no class is
+    ready, the selected class stays selected with one visit's credit if it has no head. A
+    prompt class is served ahead of the round while its deficit is above the prompt limit."""
 
     def __init__(self, weights=(1,) * NUM_TC):
         self.weights = list(weights)
         self.deficit = [0] * NUM_TC
         self.current = NUM_TC - 1
+        self.last_prompt = NUM_TC - 1
 
     def pick(self, eligible, paused=(False,) * NUM_TC):
         for tc in range(NUM_TC):
-            if not eligible[tc]:
+            if not eligible[tc] and self.deficit[tc] > 0:
                 self.deficit[tc] = 0
         ready = [bool(eligible[tc]) and not paused[tc] for tc in range(NUM_TC)]
         if not any(ready):
@@ -284,11 +288,27 @@ class DeficitRoundRobin:
             return self.current
         while True:
             self.current = (self.current + 1) % NUM_TC
-            if ready[self.current]:
-                if self.deficit[self.current] <= 0:
-                    self.deficit[self.current] += self.weights[self.current] * QUANTUM
-                if self.deficit[self.current] > 0:
-                    return self.current
+            tc = self.current
+            credit = self.weights[tc] * QUANTUM
+            if ready[tc]:
+                if self.deficit[tc] <= 0:
+                    self.deficit[tc] += credit
+                if self.deficit[tc] > 0:
+                    return tc
+            elif not eligible[tc] and self.deficit[tc] < 0:
+                self.deficit[tc] = min(0, self.deficit[tc] + credit)
+
+    def pick_prompt(self, prompt, eligible, paused=(False,) * NUM_TC):
+        """The first class after that of the last prompt grant that is prompt, has a head, is
+        not paused and has a deficit above -8,192, or None. Its grant is charged with charge()
+        and leaves the selection as it was."""
+        for step in range(1, NUM_TC + 1):
+            tc = (self.last_prompt + step) % NUM_TC
+            if (prompt[tc] and eligible[tc] and not paused[tc]
+                    and self.deficit[tc] > -PROMPT_LIMIT):
+                self.last_prompt = tc
+                return tc
+        return None
 
     def charge(self, tc, length):
         self.deficit[tc] -= length
@@ -418,12 +438,21 @@ def gbps(rate):
     return float(rate) * 31.25e3 / 1e9
 
 
-def service_bound(c, weights, shortest, longest_c, showing=None):
+def service_bound(c, weights, shortest, longest_c, showing=None, prompt=()):
     """Longest run of counted cycles class c can go without a grant (W_c of the service
-    bound): r_c x the sum over the other classes j showing a head of ceil(q_j / l_j) + 1,
-    with q_j = weight_j x 4,096, l_j class j's shortest len and r_c = ceil(L_c / q_c)."""
+    bound): r_c x S_c + (r_c + 1) x P_c. S_c sums ceil(q_j / l_j) + 1 over the other classes
+    j showing a head, P_c sums ceil(8,192 / l_j) over the other classes in `prompt`, with
+    q_j = weight_j x 4,096 and l_j class j's shortest len. r_c = ceil((L_c + D_c) / q_c), and
+    D_c is taken as 8,192 when c itself is in `prompt`, the worst case for its last grant."""
     showing = range(NUM_TC) if showing is None else showing
-    rounds = -(-longest_c // (weights[c] * QUANTUM))
+    debt = PROMPT_LIMIT if c in prompt else 0
+    rounds = -(-(longest_c + debt) // (weights[c] * QUANTUM))
     total = sum(-(-weights[j] * QUANTUM // shortest[j]) + 1 for j in showing if j != c)
-    return rounds * total
+    prompt_grants = sum(-(-PROMPT_LIMIT // shortest[j]) for j in prompt if j != c)
+    return rounds * total + (rounds + 1) * prompt_grants
 
+
+def share_slack(longest_c, prompt=False):
+    """Error allowed to a class's bytes over whole rounds (section Byte share bound): its
+    longest len less one, and 8,192 more when the class may be prompt."""
+    return longest_c - 1 + (PROMPT_LIMIT if prompt else 0)
