@@ -101,6 +101,7 @@ TESTS = [
     # Arbitration under pause, byte epochs, timer starvation, the last-CNP wrap and negative
     # corrections
     Test("top_tx_arb_pause", plusargs=["+test=tx_arb_pause", "+no_drain"], seed=91, **TB),
+    Test("top_tx_arb_check_selftest", plusargs=["+test=tx_arb_check_selftest"], seed=95, **TB),
     Test("top_rp_epoch_alias", plusargs=["+test=rp_epoch_alias"], post=[RP_CHECK], seed=92,
          **TB),
     Test("top_rp_timer_same_qp", plusargs=["+test=rp_timer_same_qp"], post=[RP_CHECK], seed=93,

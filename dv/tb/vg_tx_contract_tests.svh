@@ -640,7 +640,8 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
   // 1 Gb/s holding one QP with 4,194-byte packets, so that it shows a head only now and then.
   // Classes 1 to 7 are unlimited with 16 QPs each and 162-byte packets, paused at random as in
   // tx_arb_pause. The service bound is checked for classes 1 to 7, whose heads never run out,
-  // and the byte share over whole rounds for the same classes with 4,194-byte packets. A cycle
+  // and the byte share over whole rounds for the same classes with 4,194-byte packets. Class 0
+  // may be prompt, which widens the bound of the others by its prompt grants. A cycle
   // with the transport ready, no CNP request and no grant while one of classes 1 to 7 was
   // unpaused in it and the three cycles before is an idle cycle, since such a class is always
   // backlogged and due.
@@ -660,6 +661,7 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     int unsigned qpns[$], lone[$];
     longint unsigned bytes[8], grants[8], wait_now[8], wait_worst[8], bound[8];
     logic [7:0] pause_history[4];
+    logic [7:0] prompt;
     longint unsigned run_cycles = longint'(1_200_000.0 / NS_PER_CYCLE);
     longint unsigned idle = 0, idle_at = 0, idle_selected = 0, idle_released = 0, idle_pressure = 0;
     longint unsigned selected_paused_at = 0, released_at = 0;
@@ -676,13 +678,14 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     end
     env.write_shadow(regs.class_addr(0, regs.STATIC_RATE), 1 * GBPS);
     env.commit_expect(vg_pkg::ST_OK);
+    prompt = prompt_capable();
     create_range(LONE, 1, 0, lone);
     for (int c = 1; c < 8; c++) create_range(200 + 16 * c, 16, c, qpns);
     keep_backlogged(LONE, '{WIRE_4K}, 3);
     foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64}, 3);
     env.wait_cycles(2000);
     for (int c = 0; c < 8; c++) begin
-      bound[c] = service_bound(c, weights, shortest, WIRE_64);
+      bound[c] = service_bound(c, weights, shortest, WIRE_64, prompt);
       bytes[c] = 0;
       grants[c] = 0;
       wait_now[c] = 0;
@@ -750,13 +753,7 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
           "MEASURED: class %0d weight %0d: %0d grants, %0d bytes, longest unpaused wait %0d cycles (bound %0d%s)",
           c, weights[c], grants[c], bytes[c], wait_worst[c], bound[c],
           c == 0 ? ", not held to it, its lone QP is not always due" : "");
-      if (c != 0 && wait_worst[c] > bound[c])
-        st.error($sformatf(
-                 "class %0d waited %0d unpaused cycles for a grant, bound %0d",
-                 c,
-                 wait_worst[c],
-                 bound[c]
-                 ));
+      if (c != 0) check_service(c, wait_worst[c], bound[c]);
       if (grants[c] == 0) st.error($sformatf("class %0d was never granted", c));
     end
     $display(
@@ -782,64 +779,10 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
         grant_len.push_back(vif.gnt.len);
       end
     end
-    check_shares_beside(weights, WIRE_4K, 2, 0);
+    check_shares_beside(weights, WIRE_4K, 2, 0, prompt);
 
     expect_contract("arb_lone_slow");
   endtask
-
-  // Byte share bound over whole rounds as check_round_shares, with the rounds counted on the
-  // visits of class `lead` and class `left_out` reported but not held to the bound, since it
-  // does not show a head in every cycle
-  function void check_shares_beside(int unsigned weights[8], int unsigned longest,
-                                    int unsigned lead, int unsigned left_out);
-    int unsigned starts[$];
-    longint unsigned prefix[8][$], span_bytes[8];
-    longint worst_low[8], worst_high[8];
-    longint slack = longint'(longest) - 1;
-    for (int unsigned i = 1; i < grant_tc.size(); i++)
-    if (grant_tc[i] == lead && grant_tc[i-1] != lead) starts.push_back(i);
-    if (starts.size() < 11) begin
-      st.error($sformatf("only %0d visits of class %0d with no pause", starts.size(), lead));
-      return;
-    end
-    foreach (span_bytes[c]) begin
-      span_bytes[c] = 0;
-      worst_low[c]  = 0;
-      worst_high[c] = 0;
-    end
-    foreach (starts[k]) begin
-      if (k > 0)
-        for (int unsigned i = starts[k-1]; i < starts[k]; i++)
-        span_bytes[grant_tc[i]] += grant_len[i];
-      for (int c = 0; c < 8; c++) prefix[c].push_back(span_bytes[c]);
-    end
-    for (int unsigned a = 0; a < starts.size(); a++)
-    for (int unsigned b = a + 1; b < starts.size(); b++)
-    for (int c = 0; c < 8; c++) begin
-      longint error_bytes = longint'(prefix[c][b] - prefix[c][a]) -
-          longint'(b - a) * weights[c] * 4096;
-      if (error_bytes < worst_low[c]) worst_low[c] = error_bytes;
-      if (error_bytes > worst_high[c]) worst_high[c] = error_bytes;
-    end
-    for (int c = 0; c < 8; c++) begin
-      if (c == left_out) begin
-        $display("MEASURED: no pause, %0d whole rounds: class %0d weight %0d got %0d bytes",
-                 starts.size() - 1, c, weights[c], span_bytes[c]);
-        continue;
-      end
-      $display(
-          "MEASURED: no pause, %0d whole rounds: class %0d weight %0d got %0d bytes, over every whole-round span off its quantum by %0d to %0d (bound %0d either way)",
-          starts.size() - 1, c, weights[c], span_bytes[c], worst_low[c], worst_high[c], slack);
-      if (-worst_low[c] > slack || worst_high[c] > slack)
-        st.error($sformatf(
-                 "class %0d was off its weight by %0d to %0d bytes over whole rounds, bound %0d",
-                 c,
-                 worst_low[c],
-                 worst_high[c],
-                 slack
-                 ));
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // The load of tx_alt_class with reports 60 cycles late (32 QPs of class 0 at 12.5 Gb/s,
