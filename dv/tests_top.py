@@ -205,9 +205,6 @@ TESTS = [
     Test("top_tx_destroy_paused_recreate", plusargs=["+test=tx_destroy_paused_recreate"],
          post=[TX_CHECK], seed=166, **TB),
     Test("top_tx_arb_lone_slow", plusargs=["+test=tx_arb_lone_slow"], post=[TX_CHECK], seed=167,
-         known_issue="71 of 399,603 cycles without a grant while an unpaused unlimited class was "
-         "backlogged, 31 of them within 8 cycles of a pause of the last granted class; the "
-         "longest run is 23 cycles from cycle 16,005; service bounds and byte shares are met",
          **TB),
     Test("top_tx_alt_class_burst", plusargs=["+test=tx_alt_class_burst", "+report_delay=60"],
          post=[TX_CHECK], seed=168, known_issue="the load of top_tx_alt_class_late misses as "

@@ -681,8 +681,15 @@ class vg_tx_contract_tests extends vg_tx_review_tests;
     prompt = prompt_capable();
     create_range(LONE, 1, 0, lone);
     for (int c = 1; c < 8; c++) create_range(200 + 16 * c, 16, c, qpns);
+
+    // Every class is held paused while its QPs are activated. Otherwise the reports owed for
+    // grants, which go first, take every report cycle once one class is granted in every
+    // cycle, and the last classes get no head for most of the run.
+    env.mac.pause = '1;
     keep_backlogged(LONE, '{WIRE_4K}, 3);
     foreach (qpns[i]) keep_backlogged(qpns[i], '{WIRE_64}, 3);
+    env.wait_cycles(1000);
+    env.mac.pause = '0;
     env.wait_cycles(2000);
     for (int c = 0; c < 8; c++) begin
       bound[c] = service_bound(c, weights, shortest, WIRE_64, prompt);
