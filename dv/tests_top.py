@@ -513,6 +513,17 @@ TESTS = [
          known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.593%. "
                       + ROUND_WAIT),
          **TB),
+    # Paced QPs served as prompt classes beside busy classes, at every phase of the rounds
+    Test("top_tx_prompt_slow_busy", plusargs=["+test=tx_prompt_slow_busy"], post=[TX_CHECK],
+         seed=241, **TB),
+    Test("top_tx_prompt_slow_busy_2", plusargs=["+test=tx_prompt_slow_busy"], post=[TX_CHECK],
+         seed=242, **TB),
+    Test("top_tx_prompt_heavy", plusargs=["+test=tx_prompt_heavy"], post=[TX_CHECK], seed=243,
+         **TB),
+    Test("top_tx_prompt_heavy_fast_paced", plusargs=["+test=tx_prompt_heavy", "+fast_paced"],
+         post=[TX_CHECK], seed=244, **TB),
+    Test("top_tx_prompt_weights", plusargs=["+test=tx_prompt_weights"], post=[TX_CHECK],
+         seed=245, **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
          known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "
