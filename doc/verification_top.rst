@@ -1256,6 +1256,71 @@ longest, and a probe of ``_weights_8x2`` with ``+lateness`` found 35% of slow gr
 far more than 335 ns here: a weight-1 class with a 4,194-byte head needs two visits, so beside
 seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us).
 
+Prompt classes beside busy classes
+----------------------------------
+
+Section Arbitration of the interface specification now serves a class ahead of the round when
+it holds a QP that waited for its departure (a prompt class), so that a slow QP beside busy
+classes meets the window rule at every phase of the rounds. The ``top_tx_prompt_*`` tests
+(``dv/tb/vg_tx_prompt_tests.svh``) hold the paced QPs of such loads to the window rule. The
+busy QPs are made backlogged and released first, and the paced QPs are activated after them,
+a random 0 to 500 cycles apart. Busy QPs draw each packet length at random, so the second
+seed of a test is a second draw. Rc of every QP is set by a context write and read back at the
+end, the DCQCN classes have K = T = 4,095 us, and ``gnt_ready_i`` stays high. Every 100 us
+window of every paced QP over 600,000 cycles is held to 0.5% (``rate_sent`` lines), with the
+grant-gap rule and the departure bound as in the phase tests. The test prints what each class
+was granted, so that a window below its rate can be told from a class that got less.
+
+Random lengths make nearly every report of a busy QP carry a correction, and the block
+refuses reports behind them. In the loads of eight busy classes the reports therefore run up
+to about 7,500 cycles behind their grants by the end of the run. The paced QPs keep one
+length and owe no correction, so this does not touch their charges. In the heavy loads
+they stay within 44 cycles.
+
+``top_tx_prompt_slow_busy`` and ``_2`` run eight DCQCN classes of weight 1, each with two
+busy QPs at 80 Gb/s (162 to 202 bytes) and two paced QPs at 1.00, 1.01 or 1.02 Gb/s with
+4,194-byte packets, reports 40 cycles after their grants. Each class is granted about 62 Gb/s,
+against the 2 Gb/s its paced QPs ask.
+
+``top_tx_prompt_heavy`` puts one 1 Gb/s QP with 4,194-byte packets alone in class 0 (weight
+1) beside classes 6 and 7, which are unlimited, of weight 255, and hold one QP each with 162-
+to 546-byte packets. In a trial with three DCQCN QPs at 400 Gb/s in each busy class, half the
+visits of the busy classes ended within 20 grants, which is why they are unlimited here. Each
+visit of class 6 or 7 lasts about 2,950 cycles, a round about 5,900 cycles (17.7 us), and
+class 0 is credited 4,096 bytes per round, about 1.85 Gb/s. ``_fast_paced`` adds a 10 Gb/s
+QP with 4,194-byte packets alone in class 1 (weight 16) and a 100 Gb/s QP with 1,122-byte
+packets alone in class 2 (weight 128).
+
+Note that section Arbitration limits what a paced class can get between two of its visits,
+whatever its weight. Its prompt grants stop once its deficit is -8,192 or below, and a visit
+that finds no head credits it to zero at most, so it gets less than 8,192 bytes plus two
+packets per round. With rounds of 17.7 us that is about 7.5 Gb/s for 4,194-byte packets and
+4.7 Gb/s for 1,122-byte packets, so the 10 and 100 Gb/s QPs of ``_fast_paced`` cannot meet the
+window rule under the specification as written.
+
+``top_tx_prompt_weights`` gives classes 0 to 7 the weights 1 to 8 in a random order, each
+class with two busy QPs at 80 Gb/s and two paced QPs at random rates from 1 to 5 Gb/s with
+4,194-byte packets. Each report leaves a random 0 to 60 cycles after its grant. Every class
+is granted 52 Gb/s or more, against at most 7.7 Gb/s that its paced QPs ask.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the RTL before the prompt classes
+   * - ``top_tx_prompt_slow_busy``
+     - fails: 9 of 16 paced QPs over 0.5%, worst 1.037% low (QP 891, class 7), windows
+       from 1.04% below to 0.65% above Rc
+   * - ``top_tx_prompt_slow_busy_2``
+     - fails: 10 of 16 over 0.5%, worst 1.072% low (QP 190, class 0)
+   * - ``top_tx_prompt_heavy``
+     - fails: every window of the 1 Gb/s QP 4.64% to 5.71% low
+   * - ``top_tx_prompt_heavy_fast_paced``
+     - fails: the 1, 10 and 100 Gb/s QPs get 0.95, 1.88 and 1.51 Gb/s, worst windows 5.85%,
+       81.15% and 98.49% low
+   * - ``top_tx_prompt_weights``
+     - fails: all 16 paced QPs over 0.5%, worst 1.444% low (QP 690, class 5 of weight 8)
+
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
 
