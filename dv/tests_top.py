@@ -517,4 +517,22 @@ TESTS = [
          defines=["VG_TB_PROOF"], seed=214,
          known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "
          "within 0.24%, the two QPs sharing class 1 at 1.33% and 3.68%", **TB),
+
+    # Prompt grants: byte shares over whole rounds, a debt kept while the class has no head,
+    # the service bound beside prompt classes, and the grant of a lone slow QP at every phase
+    # of the round
+    Test("top_tx_bound_share_prompt", plusargs=["+test=tx_bound_share_prompt", "+no_drain"],
+         seed=241, **TB),
+    Test("top_tx_bound_debt_headless", plusargs=["+test=tx_bound_debt_headless", "+no_drain"],
+         seed=242, **TB),
+    Test("top_tx_bound_service_prompt", plusargs=["+test=tx_bound_service_prompt",
+                                                  "+no_drain"], seed=243, **TB),
+    Test("top_tx_bound_service_prompt_ready",
+         plusargs=["+test=tx_bound_service_prompt", "+ready_pct=75", "+no_drain"], seed=244,
+         **TB),
+    Test("top_tx_bound_prompt_timing", plusargs=["+test=tx_bound_prompt_timing", "+no_drain"],
+         seed=245, **TB),
+    Test("top_tx_bound_prompt_timing_weight_4",
+         plusargs=["+test=tx_bound_prompt_timing", "+busy_weight=4", "+no_drain"], seed=246,
+         **TB),
 ]

@@ -83,6 +83,7 @@ module tb_top;
   vg_tx_port_rule_tests port_tests;
   vg_tx_rate_tests rate_tests;
   vg_tx_phase_tests phase_tests;
+  vg_tx_bound_tests bound_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -208,6 +209,10 @@ module tb_top;
     if (!handled) begin
       phase_tests = new(env);
       phase_tests.run_phase(name, handled);
+    end
+    if (!handled) begin
+      bound_tests = new(env);
+      bound_tests.run_bound(name, handled);
     end
     if (!handled) tests.run(name);
     finish();

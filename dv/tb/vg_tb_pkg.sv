@@ -30,4 +30,5 @@ package vg_tb_pkg;
   `include "vg_tx_port_rule_tests.svh"
   `include "vg_tx_rate_tests.svh"
   `include "vg_tx_phase_tests.svh"
+  `include "vg_tx_bound_tests.svh"
 endpackage
