@@ -521,6 +521,7 @@ TESTS = [
     # Prompt grants: byte shares over whole rounds, a debt kept while the class has no head,
     # the service bound beside prompt classes, and the grant of a lone slow QP at every phase
     # of the round
+    Test("model_selftest_prompt", "unit", pre=["{PY} {ROOT}/dv/model/selftest_prompt.py"]),
     Test("top_tx_bound_share_prompt", plusargs=["+test=tx_bound_share_prompt", "+no_drain"],
          seed=241, **TB),
     Test("top_tx_bound_debt_headless", plusargs=["+test=tx_bound_debt_headless", "+no_drain"],
