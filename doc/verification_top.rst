@@ -1256,6 +1256,138 @@ longest, and a probe of ``_weights_8x2`` with ``+lateness`` found 35% of slow gr
 far more than 335 ns here: a weight-1 class with a 4,194-byte head needs two visits, so beside
 seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us).
 
+Prompt grants and the new bounds
+--------------------------------
+
+A class that holds a QP which waited for its departure is prompt, and its head goes ahead of
+the round while its deficit is above -8,192 (section Arbitration of the interface
+specification). The ``top_tx_bound_*`` tests in ``dv/tb/vg_tx_bound_tests.svh`` hold the
+ports to the bounds that come with this: the byte share bound over whole rounds with its
+8,192-byte widening, the upper half of that bound for a class that keeps a debt while it has
+no head, the service bound ``W_c`` with its prompt term, and the grant of a lone slow QP at
+every phase of the round. All the checks run inside the simulation, and none of these tests
+has a post-step.
+
+The ports do not show which grants were prompt. When every class is backlogged the round
+robin never puts one grant of a class between two grants of another class, so such a grant
+must be prompt. The tests count these grants and print them per class. The share and service
+tests fail when there are none, because the load would then not have tried the new rule.
+They are a lower count of the prompt grants, since a prompt grant that falls between two
+visits looks like an ordinary one.
+
+Rounds are counted in two ways. Where no prompt class has its visits split, as in
+``top_tx_arb_pause``, a round starts at each visit of a heavy class, that is at a grant of
+the class whose last grant among the backlogged classes was of another class. Grants of the
+prompt class are skipped in that search, so a prompt grant inside a visit does not split it.
+Where every class can be prompt, a marker class of weight 1 sends 4,096-byte packets. Each of
+its visits credits 4,096 to a deficit of zero and ends with one grant, and an unlimited class
+never waits for a departure, so it is never prompt. Each marker grant then opens one round.
+A prompt grant can come between the decision that selects the marker and the marker's grant,
+so the spans are cut a cycle or two after the decisions of section Byte share bound. This
+does not change the bound, because it rests on the deficits at both ends, and a class's
+deficit outside its own visit lies between -(8,192 + ``L_c`` - 1) and 0 in any cycle.
+
+The error of a class over the span from round *a* to round *b* is E(*b*) - E(*a*), where
+E(*k*) is the bytes of the class up to round *k* less *k* x weight x 4,096. The worst span
+both ways is found in one pass with a running minimum and maximum of E, so every span of
+whole rounds is checked.
+
+For the debt test only the upper half of the bound can be derived, because the class loses its
+head after every grant. A class with no head is credited at most once per round and never
+above zero, it loses only a positive deficit, and its deficit never falls below -(8,192 +
+4,194 - 1). Its bytes over R whole rounds are therefore at most R x 4,096 + 12,385. An arbiter
+that clears the debt when the head goes away gives the class a prompt grant at every
+departure, one grant of 4,194 bytes every 56 cycles or so, which passes that limit within
+the first round. We cannot plant that fault in the RTL from the ports, so the reference model
+stands in for it. ``dv/model/vgmodel/prompt.py`` is a grant-level model of the prompt rules
+without fill-ins, and ``model_selftest_prompt`` runs the load of the debt test through it
+for 9 whole rounds with the same round search and span check. With the debt kept class 0 is
+at most 882 bytes over its quanta, and with the debt cleared it is 13,237,146 bytes over, so
+the check fails as it should. The self-test also replays the example of section Arbitration.
+
+The timing test follows the pacer's departure *d* from the grant log as in section Pacer. The
+first grant is taken to follow an activation that set *d* to now less the allowance, and each
+grant moves it to max(*d*, now - ``allowance_ns``) + L x ``ivl`` with the reciprocal's
+interval. The lateness of a grant is the cycle it is first shown less the first cycle whose
+timebase has passed the end of the 16 ns slot holding *d*. With the QP alone at the port this
+is the pacer's own delay, and on the current RTL it is -1 to 0 cycles over 22 grants. The
+slack of 4 cycles above the lone figure is our own margin for the pacer under load and for
+the registered prompt flag, not a figure of the specification. A grant that waits for its
+class's turn misses it by most of a round of the busy classes (50 cycles at weight 1). The
+specification's own figure is checked as well: section Pacer gives ``allowance_ns`` after *d*
+for a class whose head the arbiter takes at once, and a prompt class's head is taken one
+cycle after it is shown. Each due cycle is placed in the round of the busy classes between
+the two visits of class 1 around it, and every eighth of the round must be reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_tx_bound_share_prompt``
+     - Classes 0 to 3 in DCQCN mode with weights 1, 2, 3 and 8. Each holds three QPs at
+       400 Gb/s with 162-byte packets, always behind their departures, and paced QPs with
+       4,194-byte packets that together ask for 75% of the class's byte share (82, 164 and
+       246 Gb/s, and three QPs of 219 Gb/s in class 3, from the round's length at that mix).
+       Class 4 is the unlimited marker with four QPs. 300,000 cycles are measured after
+       20,000.
+     - Over every span of whole rounds each of classes 0 to 3 gets R x weight x 4,096 bytes
+       within 8,192 + 4,193 bytes either way, and the marker within 8,192 + 4,095. No grant is
+       longer than the longest head of its class. At least one grant inside another class's
+       run.
+   * - ``top_tx_bound_debt_headless``
+     - Class 0 in DCQCN mode with weight 1 holds one QP at 200 Gb/s with 4,194-byte packets.
+       Classes 1 to 3 are unlimited with weight 255 and hold four QPs each with 162-byte
+       packets. 3,000,000 cycles (about 154 rounds) are measured after 40,000.
+     - Class 0 gets at most R x 4,096 + 12,385 bytes over every span of R whole rounds,
+       counted at the visits of class 1. Classes 1 to 3 are held to the byte share bound
+       both ways (8,192 + 161). The rate of class 0 is printed.
+   * - ``top_tx_bound_service_prompt``, ``_ready``
+     - Eight DCQCN classes of weight 1, each with three QPs at 400 Gb/s and two at 1.0 and
+       1.3 Gb/s, all with 162-byte packets, for 300,000 cycles after 20,000. In ``_ready``
+       ``gnt_ready_i`` is high in 75% of cycles.
+     - No class goes more than ``W_c`` = 1,995 counted cycles without a grant, the example of
+       section Service bound, counting cycles with ``gnt_ready_i`` high and no CNP request
+       presented. The ports do not show the prompt grants, so ``D_c`` is taken as 8,192 and
+       every other class as prompt, the largest ``W_c`` the formula gives here. At least one
+       grant inside another class's run.
+   * - ``top_tx_bound_prompt_timing``, ``_weight_4``
+     - The example of section Arbitration: class 0 in DCQCN mode with weight 2 holds one QP
+       at 1 Gb/s with 4,194-byte packets, alone for 250,000 cycles. Classes 1 and 2 are
+       unlimited with weight 1 (4 in ``_weight_4``) and then hold four QPs each with
+       162-byte packets for 800,000 cycles.
+     - Every grant of the QP beside the busy classes is first shown no more than 4 cycles
+       later than the latest lateness seen alone, and no later than ``allowance_ns`` after
+       *d* plus one cycle. Due cycles in every eighth of the round.
+
+These tests were run on the RTL of this revision, whose arbiter has no prompt grants yet. The
+figures below are from the default simulator. They are registered as normal tests, and the
+ones that fail here are meant to pass on the RTL with prompt grants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the current RTL
+   * - ``top_tx_bound_share_prompt``
+     - fails: no grant inside another class's run. Over 2,584 whole rounds the classes of
+       weight 1, 2, 3 and 8 are within 2,172, 160, 3,672 and 160 bytes of their quanta, and
+       the marker exactly on them.
+   * - ``top_tx_bound_debt_headless``
+     - passes: class 0 gets 151 grants in 154 rounds (0.566 Gb/s), -4,096 to +4,136 bytes off
+       its quantum, and the heavy classes are within 156 bytes
+   * - ``top_tx_bound_service_prompt``, ``_ready``
+     - fail: no grant inside another class's run. The longest waits are 179 to 182 counted
+       cycles against 1,995 in both.
+   * - ``top_tx_bound_prompt_timing``
+     - fails: the grants come 1 to 52 cycles after the end of the slot, against 0 alone. Due
+       cycles fall in every eighth of the round (8 to 12 in each).
+   * - ``top_tx_bound_prompt_timing_weight_4``
+     - fails: 31 to 194 cycles after the end of the slot, and up to 587 ns after *d* against
+       the allowance of 256 ns. Each late grant moves *d*, so the due cycles lock to two
+       eighths of the round and the other six are not reached.
+
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
 
