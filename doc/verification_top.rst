@@ -1268,18 +1268,19 @@ no head, the service bound ``W_c`` with its prompt term, and the grant of a lone
 every phase of the round. All the checks run inside the simulation, and none of these tests
 has a post-step.
 
-The ports do not show which grants were prompt. When every class is backlogged the round
-robin never puts one grant of a class between two grants of another class, so such a grant
-must be prompt. The tests count these grants and print them per class. The share and service
-tests fail when there are none, because the load would then not have tried the new rule.
-They are a lower count of the prompt grants, since a prompt grant that falls between two
-visits looks like an ordinary one.
+The ports do not show which grants were prompt. When every class is backlogged and none is
+in debt at its visit, the round robin never puts one grant of a class between two grants of
+another class. Only a prompt grant does that, or a visit that a class in debt ends without a
+grant, and only prompt grants make debts. The tests count these grants and print them per
+class, and the share and service tests fail when there are none, because the load would then
+not have tried the new rule. The count says that prompt grants were made, not how many. A
+prompt grant that falls between two visits looks like an ordinary one.
 
-Rounds are counted in two ways. Where no prompt class has its visits split, as in
-``top_tx_arb_pause``, a round starts at each visit of a heavy class, that is at a grant of
-the class whose last grant among the backlogged classes was of another class. Grants of the
-prompt class are skipped in that search, so a prompt grant inside a visit does not split it.
-Where every class can be prompt, a marker class of weight 1 sends 4,096-byte packets. Each of
+Rounds are counted in two ways. In the debt and timing tests only one class can be prompt,
+and a round starts at each visit of a busy class, as in ``top_tx_arb_pause``. A visit starts
+at a grant of that class whose last grant among the busy classes was of another class. Grants
+of the prompt class are skipped in that search, so a prompt grant inside a visit does not
+split it. Where every class can be prompt, a marker class of weight 1 sends 4,096-byte packets. Each of
 its visits credits 4,096 to a deficit of zero and ends with one grant, and an unlimited class
 never waits for a departure, so it is never prompt. Each marker grant then opens one round.
 A prompt grant can come between the decision that selects the marker and the marker's grant,

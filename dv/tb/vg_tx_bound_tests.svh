@@ -80,8 +80,10 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
   endfunction
 
   // Grants of a class shown between two grants of one other class. With every class
-  // backlogged the round robin never puts a single grant inside another class's visit, so
-  // these are the prompt grants that the ports can tell apart.
+  // backlogged and no deficit below zero at a visit, the round robin never puts a single grant
+  // inside another class's visit. Only a prompt grant, or a visit left without a grant by the
+  // debt of prompt grants, lets this happen, so a non-zero count shows that prompt grants were
+  // made.
   function void count_interleaved(output longint unsigned interleaved[8]);
     foreach (interleaved[c]) interleaved[c] = 0;
     for (int unsigned i = 1; i + 1 < run_grants.size(); i++)
