@@ -84,6 +84,7 @@ module tb_top;
   vg_tx_rate_tests rate_tests;
   vg_tx_phase_tests phase_tests;
   vg_tx_prompt_tests prompt_tests;
+  vg_tx_bound_tests bound_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -213,6 +214,8 @@ module tb_top;
     if (!handled) begin
       prompt_tests = new(env);
       prompt_tests.run_prompt(name, handled);
+      bound_tests = new(env);
+      bound_tests.run_bound(name, handled);
     end
     if (!handled) tests.run(name);
     finish();
