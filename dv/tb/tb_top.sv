@@ -214,6 +214,8 @@ module tb_top;
     if (!handled) begin
       prompt_tests = new(env);
       prompt_tests.run_prompt(name, handled);
+    end
+    if (!handled) begin
       bound_tests = new(env);
       bound_tests.run_bound(name, handled);
     end
