@@ -366,8 +366,8 @@ cycle in which a CNP request is presented, no grant is presented, and a presente
 waits on ``gnt_ready_i`` keeps the port until it is accepted or withdrawn, so a CNP can wait
 behind it. Next comes a prompt class, one that holds a QP which waited for its departure
 (section `Pacer`_): its head is presented ahead of the round while its deficit is above
--8,192 bytes (the prompt limit), and the grant is charged to that deficit, which may go below
-zero. Otherwise one data class is chosen by deficit round robin over the classes that
+minus two quanta (-2 x ``weight`` x 4,096 bytes, the prompt limit), and the grant is charged
+to that deficit, which may go below zero. Otherwise one data class is chosen by deficit round robin over the classes that
 have an eligible head and are not paused. Weights count bytes: each visit adds ``weight`` x
 4,096 bytes to a class's deficit, the class is served while its deficit is positive, and each
 grant subtracts its length. A class that has no eligible head loses a positive deficit and
@@ -391,7 +391,7 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   way, and there is then no prompt class in cycle *t*. In every other cycle the prompt class
   is the first class, in the visiting order starting after the class of the last prompt
   grant, that was prompt in cycle *t*-1, showed a head with its pause bit low in cycle *t*-1,
-  and has a deficit above -8,192. Its head is presented if it has one in cycle *t* (a prompt
+  and has a deficit above its prompt limit. Its head is presented if it has one in cycle *t* (a prompt
   grant).
 * Otherwise the head of the selected class is presented as the grant if the class has a
   head, was not paused in cycle *t*-1 and its deficit is above zero.
@@ -435,8 +435,10 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   positive when it is visited (it was paused while selected) is served from what it has
   left, and counts as reaching a positive deficit in the first round. No deficit can
   therefore exceed one credit, 255 x 4,096 at most. A prompt grant needs a deficit above
-  -8,192 and a normal one a deficit above zero, so no deficit falls below -(8,192 + 16,383
-  - 1) = -24,574, which six visits of weight 1 pay back.
+  its prompt limit and a normal one a deficit above zero, so no deficit falls below
+  -(2 x ``weight`` x 4,096 + 16,383 - 1), which is -24,574 at weight 1 and -2,105,342 at
+  weight 255. Six visits pay it back at weight 1, four at weight 2 and three at any higher
+  weight.
 
 A CNP request can therefore be withdrawn without a transfer when the packet builder was not
 ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed
@@ -459,7 +461,7 @@ waits for its departure in the calendar, so A is prompt once it is due. A's head
 in the middle of B's visit, A's deficit goes from 0 to -4,194, and B goes on with its visit
 in the next cycle. A shows no head now and keeps its debt. Starting from a deficit of zero,
 B sends 26 packets in all and ends at -116, and then C takes its turn. The decision that
-selects C passes A, which is credited 8,192 but kept at zero. No cycle is lost, B and C
+selects C passes A, which is credited 8,192 but kept at zero (A's prompt limit is -16,384). No cycle is lost, B and C
 still get one quantum per round, and A's QP is granted in the cycle after its head is first
 shown, whatever the phase of the round.
 
@@ -477,13 +479,13 @@ without a grant:
    W_c = r_c x S_c + (r_c + 1) x P_c
    S_c = sum of (ceil(q_j / l_j) + 1) over every class j other than c that shows a head
          in the interval
-   P_c = sum of ceil(8,192 / l_j) over every class j other than c that is prompt in the
-         interval
+   P_c = sum of ceil(2 x q_j / l_j) over every class j other than c that is prompt in
+         the interval
 
    q_j = weight_j x 4,096
    l_j = the shortest len among the heads of class j in the interval
    r_c = ceil((L_c + D_c) / q_c), with L_c the longest len among the heads of class c and
-         D_c = 8,192 if c had a prompt grant since its last visit before the interval or
+         D_c = 2 x q_c if c had a prompt grant since its last visit before the interval or
          in it, and 0 otherwise
 
 After a grant of *c*, every other class is visited at most ``r_c`` times before *c* is served
@@ -494,9 +496,9 @@ gives class *j* at most ``ceil(q_j / l_j)`` grants, the fill-in grant that start
 included. A counted cycle without a grant is always followed by a decision that starts a
 visit, so each visit can lose at most one cycle. ``r_c`` is 1 for a weight of 4 or more
 without prompt grants, because one credit then covers the longest packet. Prompt grants of
-class *j* need a deficit above -8,192, and only a visit or a credit while it has no head
-raises that deficit, to zero at most once the visit ends, so *j* gets at most
-``ceil(8,192 / l_j)`` prompt grants before the first such credit in the interval and between
+class *j* need a deficit above -2 x ``q_j``, and only a visit or a credit while it has no
+head raises that deficit, to zero at most once the visit ends, so *j* gets at most
+``ceil(2 x q_j / l_j)`` prompt grants before the first such credit in the interval and between
 any two. It is credited at most ``r_c`` times before *c* is served. A prompt grant of *c*
 itself ends the wait at once.
 
@@ -525,7 +527,7 @@ in the interval satisfy:
 
 .. code-block:: none
 
-   R x q_c - (8,192 + L_c - 1)  <=  B_c  <=  R x q_c + (8,192 + L_c - 1)
+   R x q_c - (2 x q_c + L_c - 1)  <=  B_c  <=  R x q_c + (2 x q_c + L_c - 1)
 
    q_c = weight_c x 4,096
    L_c = the longest len among the heads of class c, from its last grant before the
@@ -533,22 +535,23 @@ in the interval satisfy:
 
 The class is visited *R* times in the interval and credited ``q_c`` at each visit, so
 ``B_c`` is ``R`` x ``q_c`` plus its deficit at the start of the interval minus its deficit
-at the end. Both deficits lie between -(8,192 + ``L_c`` - 1) and 0. A visit of a class that
+at the end. Both deficits lie between -(2 x ``q_c`` + ``L_c`` - 1) and 0. A visit of a class that
 keeps its head and stays unpaused ends only when its deficit is zero or below, and the last
 grant took at most ``L_c`` from a deficit of at least 1. A prompt grant takes at most
-``L_c`` from a deficit above -8,192. Outside the class's visits its deficit is zero or below
+``L_c`` from a deficit above -2 x ``q_c``. Outside the class's visits its deficit is zero or below
 before such a grant, and inside one the grant is simply one more grant of the visit. This holds for a visit that starts with a
 fill-in too, because the fill-in credits the class to a positive deficit before its grant is
 charged. A visit that leaves the deficit at zero or below without a grant (weight 1 with
 packets over 4,096 bytes, or a class paying back prompt grants) starts in that range and
-stays in it. The error is therefore at most 24,574 bytes either way, and it does not grow
-with *R*. A class that loses its head or
+stays in it. The error is therefore at most two quanta and 16,382 bytes either way, and it
+does not grow with *R*. A class that loses its head or
 is paused loses or keeps deficit outside this accounting, so the bound says nothing about
 intervals that contain either.
 
 For example, weight 3 with 4,194-byte packets and no prompt grants over 40 rounds gets
 491,520 bytes within 4,193, which is 117 or 118 packets. With prompt grants the window
-widens by 8,192 bytes, two more packets either way, however many rounds are counted.
+widens by two quanta, 24,576 bytes or about six more packets either way, however many rounds
+are counted.
 
 
 Reaction point
