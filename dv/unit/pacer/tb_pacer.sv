@@ -2000,19 +2000,21 @@ module tb_pacer;
     drain(50_000);
   endtask
 
-  // Prompt flags of four classes under a random arbiter. Class 0 holds eight QPs far beyond
-  // what the port serves, so each one is behind its rate at every placement and every take.
-  // Class 1 holds one QP at 5 Gb/s with 4,194-byte packets, which stays in its head register
-  // and waits there 6.7 us between grants. Class 2 holds four such QPs at 2 Gb/s, which go
+  // Prompt flags of four classes under a random arbiter. Class 0 holds 32 QPs at 20 Gb/s with
+  // 162-byte packets, about four times what the port serves, so each one is behind its rate at
+  // every placement and every take. Their gap of 64.8 ns keeps them off the ring, so every one
+  // comes back through the schedule pipeline and the straight path to its eligible list.
+  // Class 1 holds one QP at 10 Gb/s with 4,194-byte packets, which stays in its head register
+  // and waits there 3.4 us between grants. Class 2 holds four such QPs at 2 Gb/s, which go
   // back through the calendar whenever another one of them is due. Class 3 holds two QPs at
   // 45 Gb/s with 162-byte packets (28.8 ns), which wait in their head register and ring.
   task automatic phase_prompt(input int cycles);
     int first[NUM_TC], count[NUM_TC], rate[NUM_TC], len[NUM_TC], q, total;
-    first = '{0, 8, 9, 13, 0, 0, 0, 0};
-    count = '{8, 1, 4, 2, 0, 0, 0, 0};
-    rate  = '{RATE_400G, 5 * RATE_1G, 2 * RATE_1G, 1_440_000, 0, 0, 0, 0};
+    first = '{0, 32, 33, 37, 0, 0, 0, 0};
+    count = '{32, 1, 4, 2, 0, 0, 0, 0};
+    rate  = '{640_000, 10 * RATE_1G, 2 * RATE_1G, 1_440_000, 0, 0, 0, 0};
     len   = '{LEN_SMALL, LEN_LARGE, LEN_LARGE, LEN_SMALL, 0, 0, 0, 0};
-    total = 15;
+    total = 39;
     if (NUM_QP < total) begin
       fail($sformatf("the prompt phase needs %0d QPs", total));
       return;
