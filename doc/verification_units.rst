@@ -414,6 +414,17 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
        and class 0 in every other cycle. Lateness is checked on class 1 only, class 1 must
        get at least 90% of the takes its rate gives, and the two classes together must take
        a head in 99% of the cycles.
+   * - ``pacer_prompt``
+     - Four classes under a random arbiter for 60,000 cycles. Class 0 holds 32 QPs at
+       20 Gb/s with 162-byte packets, about four times what the port serves, so each is
+       behind its departure at every placement and take and comes back through the straight
+       path to its eligible list, and the class must never be prompt. Class 1 holds one QP at
+       10 Gb/s and class 2 four at 2 Gb/s, with 4,194-byte packets, and class 3 two at 45 Gb/s
+       with 162-byte packets. A QP whose model departure after a take lies at least 256 ns
+       ahead (16 ns for a gap below 32 ns, which keeps it in its head or ring) must find its
+       class prompt at its next take, once its head has been shown for two cycles. Classes 1
+       and 2 must each have four such takes, the lone QP of class 1 must leave its class not
+       prompt after each take, and class 3 must be prompt in some cycle.
    * - ``pacer_adj_pop``
      - 48 trials, each a fresh QP at 10 Gb/s alone in class 0, activated with three packets
        of 1,000 bytes and corrected by +2,000 bytes 0 to 23 cycles later, so the correction
@@ -497,6 +508,14 @@ Results
      - all
      - 5,374 of 5,374 (reports 40 cycles late), 4,830 of 4,830 (93 cycles late)
      - ``pacer_destroy_busy``, ``pacer_destroy_wait_late``
+   * - takes of waiting QPs that found their class prompt
+     - all
+     - 16 of 16 (class 1), 10 of 10 (class 2)
+     - ``pacer_prompt``
+   * - cycles in which the behind-rate class was prompt
+     - 0
+     - 0 of 60,000
+     - ``pacer_prompt``
 
 Until the destroy sequencer waited only for the returns already past the wait buffer, the
 full-size tests measured up to 93 cycles, because the settle waited for the whole return
@@ -511,6 +530,11 @@ arbiter, like a PFC pause, is 3,000 cycles in the unlink tests. Duplicated list 
 unlimited QP are caught only through the head-register rule and the drain, since unlimited
 takes are not timed. The latencies in the table above are the testbench's, not the
 specification's, and a design slower than them fails here.
+
+The prompt flag is checked only at takes that come two or more cycles after the head is first
+shown, because the flag follows a wait in the head register or ring by two cycles. Class 3 of
+``pacer_prompt`` is taken within a cycle of its head nearly every time, so its ring and head
+waits were checked at 2 takes in the last run, beside the class going prompt in 1,474 cycles.
 
 
 Byte accounting

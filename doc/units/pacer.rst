@@ -765,6 +765,53 @@ While the walk lags more than two slots behind ``now``, QPs ahead of a ring entr
 sit in passed slots that no count covers, so the ring is then open only to QPs within 64 ns
 of their schedule.
 
+Prompt count
+------------
+
+Each class head keeps a prompt count and drives ``head_prompt_o`` from a register that is set
+while the count is above zero (interface specification, sections Pacer and Arbitration). A
+QP that waited for its departure raises the count to the number of QPs the class holds, itself
+included, if that is more than the count left, and every take of the class counts one off.
+The QPs held are those of the eligible lists and pop stages (``list_count_i``), the prefetch
+queue, the ring and the head register. A QP kept in its head or ring ahead of its departure
+is counted as well, which can only keep the class prompt longer.
+
+A QP waited when one of the following happens in a paced class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - how the head sees it
+   * - appended to an eligible list by a fine family's walk, or from the cascade family's
+       straight path
+     - ``list_prompt_i`` beside ``list_append_i``, from the queue that ``vg_pacer_fine``
+       picks
+   * - its slot passes in the head register after a cycle in which it had not
+     - the passed flag rises without a take or departure change in between, or the QP is
+       taken in that cycle
+   * - its slot passes in the ring after its first cycle there
+     - a waiting bit per ring entry, reported a cycle late if the entry is still queued
+
+The insert family's straight path feeds QPs whose slot had passed when the schedule pipeline
+placed them, so they set nothing, and neither does a QP of an unlimited class. Everything that
+the coarse level cascades was placed ahead of its departure, so a cascade that arrives after
+its slot still counts. A ring entry loaded into the head before its slot passes is left to the
+head, which treats the load as a cycle in which the QP had not reached its slot.
+
+Every event is taken from registers a cycle after it happened, together with the sum of the
+QPs held in that cycle, so the count and the flag sit behind no compare of the head loop. A
+take in the event's cycle has already been counted off, so it is taken off the sum as well.
+The flag therefore rises two cycles after the append, which is before the QP can reach its
+head. For a QP that waits in its head or ring it rises two cycles after the QP's slot has
+passed, so a QP taken in the cycle after it is first shown is taken before its class is
+prompt. A QP that leaves without a take (emptied or destroyed) is not counted off, and the
+count then runs out at the class's next takes.
+
+The class head asserts that the flag equals the count above zero, that the count leaves zero
+only at an event, and that it moves only by a take otherwise. ``pacer_prompt`` checks the flag
+against the waits of the testbench's model (Unit testbenches, section Pacer).
+
 Runs without a grant
 --------------------
 
