@@ -808,6 +808,15 @@ passed, so a QP taken in the cycle after it is first shown is taken before its c
 prompt. A QP that leaves without a take (emptied or destroyed) is not counted off, and the
 count then runs out at the class's next takes.
 
+``make synth SYNTH_TOPS=vg_pacer`` with the count gave -156.2 ps at 133 endpoints, from the
+report path's issue stage (``u_hold.rd_ptr``) into a class head's ``report_hold``, against
+-184.1 ps at 186 endpoints for the RTL before it in a run of the same day. The count adds
+2,618 cells and 592 registers, none of which is among the 200 worst endpoints (the 200th at
++30.5 ps). The layout estimate was -258.4 ps from ``now_dep`` to ``head_valid_o`` (-254.4 ps
+before) and hold before layout -85.6 ps (-86.7 ps). ``head_prompt_o`` misses the unit's output
+hold budget by 30.8 ps, as do other outputs that leave straight from a register. As noted
+under Timing, one run of the pacer alone says little about a difference of this size.
+
 The class head asserts that the flag equals the count above zero, that the count leaves zero
 only at an event, and that it moves only by a take otherwise. ``pacer_prompt`` checks the flag
 against the waits of the testbench's model (Unit testbenches, section Pacer).
