@@ -87,6 +87,14 @@ TESTS = [
          **PACER),
     Test("pacer_throughput_spread", seed=14,
          plusargs=["+phase=throughput_spread", "+cycles=40000"], **PACER),
+    Test("pacer_turns_class", seed=41,
+         plusargs=["+phase=throughput_class", "+cycles=40000", "+turns"], **PACER),
+    Test("pacer_turns_spread", seed=42,
+         plusargs=["+phase=throughput_spread", "+cycles=40000", "+turns"],
+         known_issue=("646 takes of a QP again while another QP of its class waited, every one "
+                      "a leaving QP shown while the return path is backed up. Hiding those QPs "
+                      "costs 650 of 40,000 cycles at this load (0.9838 heads per cycle)"),
+         **PACER),
     Test("pacer_share", seed=16, plusargs=["+phase=share", "+cycles=20000"], **PACER),
     Test("pacer_walk_divert", seed=17, plusargs=["+phase=walk_divert", "+cycles=60000"],
          **PACER),

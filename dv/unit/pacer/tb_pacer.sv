@@ -1746,9 +1746,13 @@ module tb_pacer;
       arrive(q, len);
     end
     wait_cycles(warmup);
-    measure_on = 1'b1;
+    measure_on   = 1'b1;
+
+    // With +turns, every take is also checked against the head register rule
+    head_rule_on = $test$plusargs("turns");
     wait_cycles(cycles);
-    measure_on = 1'b0;
+    head_rule_on = 1'b0;
+    measure_on   = 1'b0;
     $display(
         "MEASURED: pacer %0d QPs over %0d class(es), %0d B: %0d heads taken in %0d cycles = %.4f per cycle",
         NUM_QP, classes, len, measure_takes, measure_cycles,
@@ -1756,6 +1760,11 @@ module tb_pacer;
     if (measure_takes != measure_cycles)
       fail($sformatf(
            "%0d cycles without a head taken under full backlog", measure_cycles - measure_takes));
+    if ($test$plusargs("turns")) begin
+      $display("MEASURED: pacer head register rule checked on %0d takes with another QP waiting",
+               head_rule_checks);
+      if (head_rule_checks == 0) fail("no take found another QP of its class waiting");
+    end
     measure_class = -1;
     drain(400_000);
   endtask
