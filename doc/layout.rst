@@ -111,8 +111,9 @@ that would shrink these units change what the design does:
 - ``wheel_slots`` sets the wheel's reach (64 slots of 1 us and 64 of 64 us cover 4,095 us, the
   longest timer), so fewer slots would leave timers that the wheel cannot hold.
 - ``cal_fine_slots`` and ``cal_coarse_slots`` set the calendar's reach in the same way.
-- ``prefetch_depth`` of 2 would halve the prefetch queues, but the credit loop of a class is
-  four cycles, and 4 entries just cover it at one grant per cycle.
+- ``prefetch_depth`` of 4 would halve the prefetch queues, but a class taken several times in
+  a row then runs out of queued QPs while its next QPs wait on the eligible list, and QPs of
+  the class no longer take turns under full load (see the pacer notes, Open issues).
 - The 8 classes are fixed by the interface.
 
 A configuration that keeps every unit, bank, sub-list and pipeline therefore leaves the pacer

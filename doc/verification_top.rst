@@ -1475,25 +1475,27 @@ names both QPs, the two grants and the cycle from which the waiting QP was eligi
      - result on the current RTL
    * - ``top_tx_turns_release_busy``
      - 8 DCQCN classes, each report 0 to 20 cycles after its grant, ``gnt_ready_i`` high
-     - fails, 27 grants ahead of a waiting QP, longest wait 126 cycles (1,672 before the
-       class heads sent a QP to the ring when its release register is full). Before, in
-       class 4, QP 1933 was granted at cycles 16,301, 16,302 and 16,313 while QP 2101,
-       eligible from 16,171, waited
+     - passes, longest wait 44 cycles (27 grants ahead of a waiting QP with prefetch queues of
+       four entries, and 1,672 before the class heads sent a QP to the ring when its release
+       register is full)
    * - ``top_tx_turns_release_busy_4``
      - 4 DCQCN classes (40 QPs each), each report in the cycle after its grant
-     - fails, 2 grants ahead of a waiting QP (3,227 before)
+     - passes, longest wait 52 cycles (2 grants ahead of a waiting QP with four prefetch
+       entries, 3,227 before the ring change)
    * - ``top_tx_turns_release_busy_mixed_late``
      - 8 classes, 1 and 5 static at their maximum, 3 and 7 unlimited, the others DCQCN, each
        report 40 to 60 cycles after its grant
-     - fails, 13 grants ahead of a waiting QP (1,330 before)
+     - passes, longest wait 26 cycles (13 grants ahead of a waiting QP with four prefetch
+       entries, 1,330 before the ring change)
    * - ``top_tx_turns_release_busy_ready``
      - as the first, with ``gnt_ready_i`` low one cycle in four
      - passes: every class keeps its order, so no grant finds a QP of its class waiting
 
-The coverage simulator draws other lengths and delays. Before the change it gave 1,636, 3,024
-and 1,382 grants ahead of a waiting QP in the three failing tests; it has not been read on the
-current RTL. A grant back-pressure of 75% at random (``+ready_pct=75``) was run once on the
-earlier RTL and passed the same way as the fixed pattern.
+The longest wait counts from the cycle in which the waiting QP became eligible to the other QP's
+previous grant. The coverage simulator draws other lengths and delays. Before the ring change it
+gave 1,636, 3,024 and 1,382 grants ahead of a waiting QP in the first three tests, and it has
+not been run on the current RTL. A grant back-pressure of 75% at random (``+ready_pct=75``) was
+run once on the earlier RTL and passed the same way as the fixed pattern.
 
 Soak test
 ---------

@@ -403,6 +403,11 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
        the class taken whenever it has a head. 40,000 cycles are measured after 40,000.
    * - ``pacer_throughput_spread``
      - 8,192 QPs over all classes at 400 Gb/s with 4,194-byte packets.
+   * - ``pacer_turns_class``, ``pacer_turns_spread``
+     - The loads of ``pacer_throughput_class`` and ``pacer_throughput_spread``, with the head
+       register rule checked on every measured take: a class must not take the QP of its
+       last take again while another of its QPs has waited since 64 cycles before that take
+       with its slot passed.
    * - ``pacer_create_early``
      - ``pacer_rates`` with creates from 24 cycles after reset, as soon as the context
        sweep has passed the QP.
@@ -473,6 +478,11 @@ Results
      - 1
      - 1.0000
      - ``pacer_throughput_spread``
+   * - takes of a QP again while another QP of its class waited, full backlog
+     - none
+     - none in one class (40,000 takes checked), 646 over 8 classes (known issue, see the
+       pacer notes under Open issues)
+     - ``pacer_turns_class``, ``pacer_turns_spread``
    * - one QP at 400 Gb/s, 162 B, takes per cycle
      - 0.9269
      - 0.9268

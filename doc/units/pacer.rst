@@ -423,9 +423,13 @@ A class whose prefetch queue is empty with no pop in flight goes before the othe
 its head is about to fall idle while a class with entries queued (or a paused class filling
 its queue) can wait.
 Two cycles later the entry is pushed into the class's prefetch queue. The credit loop (pop,
-push, load, free) is four cycles, which ``CFG.prefetch_depth`` = 4 just covers at one grant
-per cycle. A popped QP whose head length has become zero still goes through the prefetch queue
-and is sent back as idle by its head register.
+push, load, free) is four cycles, so four entries would cover one grant per cycle if the
+class had every pop. It does not, because one pop per cycle serves all eight classes and a
+class that still holds entries waits its turn in the rotation. Each queue therefore has
+``CFG.prefetch_depth`` = 8 entries, and the pop engine fills them in the cycles in which it
+would otherwise have nothing to do. A class taken five or six times in a row then still
+finds its next QP queued (see Open issues). A popped QP whose head length has become zero
+still goes through the prefetch queue and is sent back as idle by its head register.
 
 The eligible lists are doubly linked, so a destroy takes its QP out of its list in one unlink
 of five cycles. The first cycle reads the QP's next and prev words, which land in the third
@@ -1339,55 +1343,71 @@ release register is still full, the class shows nothing until the return path pi
 to five cycles in the soak). Keeping the QP only while its gap is below two slots, and
 otherwise releasing it at the take when the release register is free, would avoid this.
 
-Under full load a QP can still be granted again ahead of a QP of its class that is eligible.
-We counted the regrants at which the waiting QP had been eligible at the ports for 64 cycles
-or more, with a temporary probe in the simulation (not kept):
+Under full load a class used to run out of prefetched QPs while QPs waited on its eligible
+list. With queues of four entries, ``top_tx_turns_release_busy``, ``_4`` and ``_mixed_late``
+found 27, 2 and 13 grants to a QP again while another QP of its class had been eligible at the
+ports for 64 cycles or more. We traced them with a temporary probe in the simulation (not
+kept). In class 4, for example, the arbiter took the class in cycles 22,065 to 22,069. The
+pop engine served the other classes in rotation meanwhile and popped one QP of class 4, so
+the fifth take found the prefetch queue empty with six QPs on the list. The head loaded QP
+2605 from the ring ahead of its count and granted it again in cycle 22,081, while QP 3277,
+eligible from cycle 21,969, was still in the pop stages. The other cases were a kept QP shown
+again in the same situation. With four entries the pop engine found no class ready in 15,223
+cycles of the run, so there was time to fill deeper queues.
 
-.. list-table::
+.. list-table:: Grants to a QP again while another QP of its class waited, 100,000 cycles
    :header-rows: 1
 
-   * - test
-     - regrants
-     - ring entry loaded early
-     - kept with no candidate
-     - leaving QP shown
-   * - ``top_tx_turns_release_busy``
-     - 27
-     - 20
-     - 7
-     - 0
-   * - ``top_tx_turns_release_busy_4``
-     - 2
-     - 2
-     - 0
-     - 0
-   * - ``top_tx_turns_release_busy_mixed_late``
-     - 13
-     - 10
-     - 3
-     - 0
+   * - RTL
+     - ``top_tx_turns_release_busy``
+     - ``_4``
+     - ``_mixed_late``
+   * - four entries
+     - 27 (longest wait 126 cycles)
+     - 2 (100)
+     - 13 (103)
+   * - six entries
+     - 2 (74)
+     - none (52)
+     - none (20)
+   * - eight entries
+     - none (44)
+     - none (52)
+     - none (26)
 
-In every case the waiting QP was on its class's eligible list, in the pop stages or in the
-prefetch queue, so the pacer held it as eligible. A ring entry loaded early is one loaded
-because the prefetch queue was empty while its count still named QPs ahead of it, and the
-QP in the pop stages is then granted after it. A QP kept with no candidate is the first
-refinement under Head loop, when the arbiter stays on the class and shows the kept QP in
-the next cycle, before the QP in the pop stages reaches the prefetch queue. Both rules keep
-the head from falling idle for the few cycles of the pop. The three tests still fail.
+The longest wait counts from the cycle in which the waiting QP became eligible at the ports
+to the other QP's previous grant, and 64 cycles fail the test. The four added entries of each
+class hold 251 bits each, so the eight classes gain about 8,000 flops (see Timing), and the
+read of the queue's front becomes an 8:1 multiplexer. Two other ways were tried and not kept.
+Giving the pop to the class taken in the previous cycle, ahead of a dry class, left the class
+visited next with an empty queue. It gave 90, 3 and 40 such grants with four entries, and 6
+in ``top_tx_turns_release_busy`` with eight. Six entries alone still missed twice, as listed
+above.
 
-Holding back a ring entry that has not had its turn while the eligible list holds a QP was
-tried in two ways and not kept. Taking such an entry as no candidate at all made the head
-keep a QP at its next take after the head unit had shown it as a leaving QP, which
-``p_turn_owed`` reported in ``top_soak_1`` and ``top_soak_2``. Keeping it a candidate for the
-keep decision but not loading it left the head empty until the QP from the list arrived. That
-brought the regrants above to 8, none and 7, all of the kept kind, but in
-``top_tx_fast_slow_spread_3`` the 300 Gb/s QP that shares its class with slow QPs had a window
-3.2% low (290.3 Gb/s), because every such empty cycle of the head is a cycle of rate lost
-for good (see the case under Head loop).
+The head keeps the two rules that let a QP be shown again while another QP of its class
+waits. Both were tried without, on the queues of eight entries:
 
-A leaving QP that the head unit lets be shown can also be granted again ahead of the QPs
-waiting in its class. It now needs the ring to be full or unable to take the QP as well, and
-none of the regrants above came from it.
+* A QP kept at a take because the waiting QP is still in the pop stages is shown again. Held
+  back until that QP can be loaded, the 300 Gb/s QP of ``top_tx_fast_slow_spread_3`` had a
+  window 33.6% low (199.3 Gb/s) when it then went back through the schedule pipeline, and
+  21.7% low (234.8 Gb/s) when it went to the ring. A slow QP appended to an empty list needs
+  three cycles (pop, read, push) before it can be loaded, whatever the depth of the queue,
+  while the fast QP is due every 1.44 cycles.
+* A leaving QP is shown when at most one other class showed a head in the previous cycle.
+  Hidden in every case, it made ``pacer_throughput_spread`` (8,192 QPs over eight classes,
+  4 KB packets) lose 650 of 40,000 cycles (0.9838 heads per cycle), with four entries or
+  eight, because a class whose head waits for its release register shows nothing meanwhile.
+
+On four entries, holding back a ring entry that had not had its turn while the eligible list
+held a QP was tried as well. It left the head empty until the QP from the list arrived and
+cost the same 300 Gb/s QP 3.2% of its window (290.3 Gb/s).
+
+``pacer_turns_spread`` runs the same load as ``pacer_throughput_spread`` and checks on every
+take that no QP of the class has waited since 64 cycles before the class's last take. It
+fails with 646 such takes, with four entries or eight, and is listed as a known issue. With
+leaving QPs hidden the same test found none, so every one of them is a leaving QP shown, and
+it lost the 650 cycles above. ``pacer_turns_class`` runs the load of
+``pacer_throughput_class`` (one class) with the same check and passes.
 
 Configuration limits
 ====================
@@ -1822,3 +1842,20 @@ arrival register behind the release rotation (-54.0 ps in the first run, -218.9 
 third). In the third it is the coarse level's slot register behind the insert FIFO of the
 schedule pipeline, with 3,759 of the failing endpoints, which met timing in the first two.
 Neither path changed in this RTL, and we have not found why they moved.
+
+Prefetch queues of eight entries
+--------------------------------
+
+``make synth SYNTH_TOPS=vg_top`` on the RTL with eight prefetch entries per class gave
+-48.8 ps at 2 endpoints, both in the charge unit of class 5 and 6 (``neg_live`` into the head
+register, and the pending amount into itself), with 1,035,340 cells, 166,374 registers
+(423,189 um2) and an estimate after layout of +18.6 ps, from ``now_dep`` into a head's
+``report_hold``. Hold before layout was -103.5 ps. The run before this change, on the RTL
+that differs from this one only in the prompt ports (tied off) and the queue depth, gave
+-104.6 ps at 78 endpoints from the report path into ``report_hold``, 1,007,712 cells,
+158,080 registers and an estimate of +50.7 ps. The deeper queues therefore cost about 8,300
+registers and 27,600 cells. In this run the worst ``report_hold`` endpoint had +105.6 ps, no
+path among the 200 worst started at the prefetch queue's read pointer, count or live bits, and
+the queue's worst endpoint was the late correction into ``pf_item`` (+94.9 ps), which this
+change did not touch. As noted above, one run moves by 100 ps and more, so the gain on the
+report path is not credited to this change.

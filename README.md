@@ -150,7 +150,7 @@ target named. The targets are the requirements' figures.
 | window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots, and one every 3 and every 11 cycles | 0.019% (was 56.6% low), 0.012% and 0.013% | 0.5% | `make test`: `top_tx_fast_slow_spread`, `_3`, `_11` |
 | grants per QP in 3,000 cycles, 5, 8, 16, 18, 24, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before, 18 QPs 150 to 169) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
 | turns over every count of 2 to 40 QPs and 100, 300 and 1,000 QPs of one unlimited class, activated before or while grants flow, reports in the next cycle or 1 to 21 cycles late with `gnt_ready_i` high three cycles in four; 20 and 30 QPs of a static or DCQCN class; two classes of 20 | every count takes turns: every run of N grants holds each QP and no QP is granted twice while another eligible one waits (17 to 24 QPs missed before) | QPs take turns | `make test`: `top_tx_turns_sweep_*`, `top_tx_turns_late_*`, `_static_20_30`, `_dcqcn_20_30`, `_static_late_20_30`, `_two_classes_20` |
-| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | 27, 2 and 13 in 100,000 cycles, longest wait 126 cycles (1,672, 3,227 and 1,330 before); none with `gnt_ready_i` low one cycle in four | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
+| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | none in 100,000 cycles, longest waits 44, 52 and 26 cycles (27, 2 and 13 with prefetch queues of four entries, 1,672, 3,227 and 1,330 before the ring change); none with `gnt_ready_i` low one cycle in four | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
 | held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
 | grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
 | grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
@@ -253,7 +253,7 @@ in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_thr
 `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
 `top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_rate_slow_busy_8x1`, `_8x3`,
 the eleven `top_tx_rate_slow_busy_phase_*` tests but `_fit_drift_8x2`,
-`top_tx_turns_release_busy`, `_4`, `_mixed_late`, `top_tx_window_sweep` and
+`pacer_turns_spread`, `top_tx_window_sweep` and
 `top_tx_window_sweep_lengths`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
@@ -272,7 +272,7 @@ weaknesses we know of.
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets comes back to its head behind its departure and is granted on six cycles in a row charged 386 bytes, and four corrections of about 110 ns each (15,024 bytes) are still uncharged when the window's last grant is taken, so the window is 0.51% fast (known issue). The same load passed before with another draw of rates, which changed with the testbench |
-| turns under full load | when every QP of a class is due at once and the return path runs at its limit, a class head whose release register is full sends the QP to the ring with its count of QPs ahead, and a QP kept because its next QP is still in the pop stages owes its turn and leaves once that QP can be loaded. Regrants ahead of a QP eligible for 64 cycles fell from 1,672, 3,227 and 1,330 in 100,000 cycles to 27, 2 and 13 (`top_tx_turns_release_busy`, `_4`, `_mixed_late`, known issues), longest wait 126 cycles. The rest come from a class taken on consecutive cycles whose prefetch queue runs dry while its next QP is in the pop stages: the head then keeps its QP or loads a ring entry early rather than leave the port idle, because the arbiter's registered selection would lose the cycle. Holding those back cost a 300 Gb/s QP 3.2% of its window in `top_tx_fast_slow_spread_3`. The ring's count field is 15 bits at full size for this (1,520 more flops) |
+| turns under full load | with prefetch queues of eight entries per class, no test of the top finds a QP granted again while another of its class has been eligible for 64 cycles (`top_tx_turns_release_busy`, `_4`, `_mixed_late` pass, longest wait 52 cycles). Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue |
 | CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
