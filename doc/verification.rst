@@ -31,8 +31,8 @@ puts ``dv/model`` on ``sys.path`` and imports ``vgmodel``.
      - the exact interval ``256,000 / rate``, the nearest representable interval, the
        pacer's next-departure rule, ``DepartureBound`` (the lowest departure a QP can have
        with its corrections in flight), the window rate over windows on a grid of starts or
-       over every placement of the window, deficit round robin with its service bound, and
-       the timebase
+       over every placement of the window, deficit round robin with prompt grants and kept
+       debts, its service bound and byte share error, and the timebase
    * - ``notify``
      - the notification point (N window, pending mark, queue-full drop), the check that no
        QP gets two requests within N, and the CNP rate cap

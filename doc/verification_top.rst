@@ -230,10 +230,17 @@ reason, so it runs in ``make test`` without failing it.
        bound (section Byte share bound of the interface specification) is checked over every
        span of whole rounds in that phase: each class gets R x weight x 4,096 bytes within
        4,193 bytes either way, its 4,194-byte packet less one. The rounds are counted at the
-       visits of the heaviest class (a visit is a run of grants of one class). This works
-       because its quantum covers a packet, so each of its visits starts with a grant, and
-       the other weight-255 class is always granted between two of them. No grant may be
-       longer than 4,194 bytes, which would void the bound.
+       visits of the heaviest class that cannot be prompt (a visit is a run of grants of one
+       class). This works because its quantum covers a packet, so each of its visits starts
+       with a grant, and the other weight-255 class is always granted between two of them.
+       No grant may be longer than 4,194 bytes, which would void the bound. Every class is
+       unlimited, so none is prompt and the bounds are those without prompt grants (see
+       below).
+   * - ``top_tx_arb_check_selftest``
+     - No traffic. Figures and made-up grant traces that meet or break the bounds, listed
+       below the results.
+     - Each figure of ``W_c`` equals the specification's, and each trace gives a breach
+       exactly when it breaks the bound.
    * - ``top_tx_adj_negative``, ``top_tx_adj_negative_late``
      - QPs at 1, 25, 100 and 400 Gb/s, one per class. The transport reports every head as
        4,194 bytes and sends shorter packets, so every report carries a negative ``adj``.
@@ -316,13 +323,15 @@ reason, so it runs in ``make test`` without failing it.
    * - test
      - result
    * - ``top_tx_arb_pause``
-     - passes: longest counted wait 10,381 cycles against ``W_c`` = 11,869 for the weight-255
-       classes (10,545 against 15,080 at weight 128). Over unpaused time the weight-255
-       classes get 0.306 and 0.399 of the bytes against a weight share of 0.352. Over the
-       spans of whole rounds within the 44 rounds without pause the error is at most 4,136
+     - passes: longest counted wait 10,386 cycles against ``W_c`` = 11,869 for the weight-255
+       classes (8,636 against 15,080 at weight 128). Over unpaused time the weight-255
+       classes get 0.438 and 0.354 of the bytes against a weight share of 0.352. Over the
+       spans of whole rounds within the 44 rounds without pause the error is at most 4,156
        bytes against the bound of 4,193 (see the table below). In the simulator that counts
-       coverage the longest wait is 10,061 against 11,869 and the whole-round error at most
-       4,156 bytes (classes 4 and 6).
+       coverage the longest wait is 10,695 against 11,869 and the whole-round error at most
+       4,176 bytes (class 2).
+   * - ``top_tx_arb_check_selftest``
+     - passes: the five figures of ``W_c`` and all ten breach counts as expected
    * - ``top_tx_adj_negative``
      - passes, worst window error 0.0048%, 0.018%, 0.037% and 0.062% at 1, 25, 100 and
        400 Gb/s
@@ -365,10 +374,22 @@ paused while others run loses its share of those cycles, so the shares over unpa
 are printed, not checked. The bound does not grow with the number of rounds, so a class
 that lost or gained one packet per round would fail within two rounds.
 
+The ports do not show which QP waited for its departure, so the checks take the worst case
+the specification allows for prompt classes. A class in DCQCN or static mode may be prompt,
+and an unlimited class never is, because its backlogged QPs are eligible at once (section
+Pacer). The tests set the modes before they create QPs, so no QP is left in the calendar
+from an earlier mode. A class that may be prompt adds ceil(8,192 / ``l_j``) to ``P_c`` in
+the service bound of every other class, takes ``D_c`` = 8,192 in its own ``r_c``, and may be
+off its whole-round share by 8,192 + ``L_c`` - 1 bytes. A class that cannot be prompt is held
+to ``L_c`` - 1, the error that section Byte share bound gives without prompt grants. A prompt
+grant inside a visit does not end that visit, so grants of classes that may be prompt are
+passed over when the visits of the lead class are counted, and the lead itself must be a
+class that cannot be prompt.
+
 In the unpaused phase of ``top_tx_arb_pause`` the classes came within these errors of
 R x weight x 4,096 bytes, taken over every span of whole rounds (R from 1 to 44). The bound
-is 4,193 bytes either way. The figures come from ``make test`` in the default simulator and
-from ``SIM=verilator make test``, the simulator that counts coverage. Its random pauses
+is 4,193 bytes either way. The figures come from ``dv/run_tests.py`` in the default
+simulator and with ``--sim verilator``, the simulator that counts coverage. Its random pauses
 differ, so the unpaused phase starts from other deficits.
 
 .. list-table::
@@ -388,50 +409,74 @@ differ, so the unpaused phase starts from other deficits.
      - +4,038
    * - 1
      - 1
-     - -3,286
-     - +3,950
-     - -3,286
-     - +4,048
+     - -4,096
+     - +4,018
+     - -4,096
+     - +4,116
    * - 2
      - 255
-     - -4,002
-     - +4,038
-     - -4,002
-     - +4,038
+     - -3,828
+     - +4,020
+     - -4,176
+     - +4,020
    * - 3
      - 3
-     - -4,056
-     - +3,822
-     - -4,056
-     - +3,822
+     - -3,978
+     - +4,116
+     - -3,978
+     - +4,116
    * - 4
      - 64
+     - -2,876
+     - +4,156
      - -2,914
      - +2,078
-     - -2,724
-     - +4,156
    * - 5
      - 1
-     - -3,448
-     - +4,048
-     - -3,286
-     - +4,048
+     - -4,096
+     - +4,018
+     - -4,096
+     - +4,018
    * - 6
      - 128
      - -1,672
      - 0
-     - -1,368
+     - -988
      - +4,156
    * - 7
      - 17
-     - -3,622
-     - +4,136
-     - -3,564
-     - +4,136
+     - -3,796
+     - +3,332
+     - -3,796
+     - +3,332
 
-To show that the check can fail, a copy of the test with the bound set to 1,000 bytes was
-run once in the default simulator, and it reported every class out of bounds. That copy is
-not part of the test list.
+``top_tx_arb_check_selftest`` shows that these checks can fail. It runs no traffic and
+feeds the checks figures and made-up grant traces instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - expected
+   * - ``W_c`` of the examples of section Service bound: 189, 1,995 with every class
+       prompt, 45,143 beside weight 255 and 756 with 16,383-byte heads
+     - the same figures
+   * - ``W_c`` of class 1 in ``top_tx_arb_lone_slow``, class 0 prompt
+     - 12,093 + 2 x 2 = 12,097
+   * - a wait of ``W_c``, then of ``W_c`` + 1
+     - no breach, then one
+   * - 16 rounds of 4,096-byte grants in the order 0 0 1 1 2 3 4 5 6 7 (weights 2, 2, 1, ...)
+       with class 2 able to be prompt
+     - no breach
+   * - the same with two prompt grants of class 2 inside visits of class 0, paid back two
+       rounds later
+     - no breach, the visits are not split
+   * - one 4,096-byte grant more for class 1 (cannot be prompt)
+     - a breach, by both share checks
+   * - two, then three grants more for class 2 (may be prompt)
+     - no breach at 8,192 bytes, a breach at 12,288
+   * - the rounds counted on class 2
+     - a breach, since a class that may be prompt cannot count them
 
 Pacing accuracy and throughput
 ------------------------------
@@ -1085,9 +1130,14 @@ issues), so those tests count it as a figure and run every other check, and the 
      - passes: 58 of 58 class-3 QPs granted after the release
    * - ``top_tx_arb_lone_slow``
      - the checks of ``top_tx_arb_pause`` with a lone 1 Gb/s QP with 4 KB packets in the
-       heaviest class, and a count of cycles without a grant while an unpaused class is
-       backlogged
-     - known issue: service and byte share bounds met, 71 idle cycles, longest run 23
+       heaviest class, which may be prompt, and a count of cycles without a grant while an
+       unpaused class is backlogged. Every class is paused while its QPs are activated,
+       because the reports owed for grants go ahead of activations, and once one class is
+       granted in every cycle the later classes would otherwise get no head.
+     - passes: longest waits 4,715 to 8,104 cycles against bounds of 5,675 to 12,097, no
+       cycle without a grant, whole-round errors at most 4,136 bytes against 4,193. In the
+       simulator that counts coverage the waits are 4,589 to 8,889 cycles, no cycle is
+       idle and the error is at most 4,174 bytes.
 
 Window rate under late reports
 ------------------------------
@@ -1254,7 +1304,7 @@ so the window that starts at it is short. With weights 1 to 8 the classes of wei
 longest, and a probe of ``_weights_8x2`` with ``+lateness`` found 35% of slow grants more than
 256 ns after *d*, worst 1,111 ns. Note that the service bound of section Arbitration allows
 far more than 335 ns here: a weight-1 class with a 4,194-byte head needs two visits, so beside
-seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us).
+seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us) without prompt classes.
 
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
