@@ -39,6 +39,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Arbitration bounds
   function void arb_breach(string msg);
     if (arb_quiet) arb_breaches++;
     else st.error(msg);
