@@ -1017,6 +1017,8 @@ module vg_pacer_class
   logic [PROMPT_W-1:0] held_sum;
   logic appended_waited;
   logic took;
+  logic passed_on;
+  logic took_passed_on;
   logic head_moved;
   logic head_waiting;
   logic head_waited;
@@ -1027,6 +1029,11 @@ module vg_pacer_class
   logic [PROMPT_W-1:0] prompt_count;
 
   assign paced = (mode_q != MODE_UNLIMITED);
+
+  // A QP granted again in its head register leaves the others where they were, so only a
+  // take that moves the QP out counts off. Counting every take ran the count out during a
+  // run of grants of one kept QP, before the QP that set it had reached the head.
+  assign passed_on = take_i && !keep_take;
 
   // A head that was held in the cycle before and whose passed flag is still clear, with no
   // take or departure change in between, had not reached its slot then. A ring entry loaded
@@ -1041,6 +1048,7 @@ module vg_pacer_class
       held_sum <= '0;
       appended_waited <= 1'b0;
       took <= 1'b0;
+      took_passed_on <= 1'b0;
       head_moved <= 1'b0;
       head_waited <= 1'b0;
     end else begin
@@ -1048,6 +1056,7 @@ module vg_pacer_class
                   PROMPT_W'(ring_count) + PROMPT_W'(head_full);
       appended_waited <= list_append_i && list_prompt_i;
       took <= take_i;
+      took_passed_on <= passed_on;
       head_moved <= (load && !(load_ring && !ring_front_passed)) || keep_take ||
                     (apply_adj && !adj_early) || apply_gap;
       head_waited <= head_waiting;
@@ -1055,14 +1064,14 @@ module vg_pacer_class
   end
 
   assign prompt_set = paced && (appended_waited || ring_came_due || head_came_due);
-  assign prompt_target = held_sum + PROMPT_W'(appended_waited) - PROMPT_W'(took);
+  assign prompt_target = held_sum + PROMPT_W'(appended_waited) - PROMPT_W'(took_passed_on);
   assign prompt_base = (prompt_set && prompt_target > prompt_count) ? prompt_target : prompt_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prompt_count <= '0;
       prompt_o <= 1'b0;
-    end else if (take_i && prompt_base != '0) begin
+    end else if (passed_on && prompt_base != '0) begin
       prompt_count <= prompt_base - PROMPT_W'(1);
       prompt_o <= (prompt_base > PROMPT_W'(1));
     end else begin
@@ -1207,14 +1216,14 @@ module vg_pacer_class
     @(posedge clk_i) disable iff (!rst_ni) !prompt_set |=> prompt_count == $past(
         prompt_count
     ) - PROMPT_W'($past(
-        take_i && prompt_count != '0
+        passed_on && prompt_count != '0
     ));
   endproperty
   assert property (p_prompt_step)
-  else $error("vg_pacer_class: prompt count moved other than by a take without an event");
+  else $error("vg_pacer_class: prompt count moved other than by a passing take without an event");
 
   property p_prompt_target;
-    @(posedge clk_i) disable iff (!rst_ni) prompt_set |-> held_sum + PROMPT_W'(appended_waited) >= PROMPT_W'(took);
+    @(posedge clk_i) disable iff (!rst_ni) prompt_set |-> held_sum + PROMPT_W'(appended_waited) >= PROMPT_W'(took_passed_on);
   endproperty
   assert property (p_prompt_target)
   else $error("vg_pacer_class: prompt event with a take and nothing held");
