@@ -81,6 +81,7 @@ module fv_calendar
   // Pacer and arbiter
   logic bl_ready;
   logic [NUM_TC-1:0] head_valid;
+  logic [NUM_TC-1:0] head_prompt;
   vg_head_t [NUM_TC-1:0] head;
   logic take;
   logic [TC_W-1:0] take_tc;
@@ -115,6 +116,7 @@ module fv_calendar
       .ivl_i             (ivl),
       .head_valid_o      (head_valid),
       .head_o            (head),
+      .head_prompt_o     (head_prompt),
       .offer_i           (gnt_valid),
       .take_i            (take),
       .take_tc_i         (take_tc),
@@ -139,6 +141,7 @@ module fv_calendar
       .pfc_i             (pfc_i),
       .head_valid_i      (head_valid),
       .head_i            (head),
+      .head_prompt_i     (head_prompt),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (1'b0),

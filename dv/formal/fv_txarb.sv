@@ -7,6 +7,7 @@ module fv_txarb
     input logic [NUM_TC-1:0] pfc_i,
     input logic [NUM_TC-1:0] head_valid_i,
     input vg_head_t [NUM_TC-1:0] head_i,
+    input logic [NUM_TC-1:0] head_prompt_i,
     input logic cnp_valid_i,
     input vg_cnpreq_t cnp_i,
     input logic cnp_ready_i,
@@ -50,6 +51,7 @@ module fv_txarb
       .pfc_i             (pfc_i),
       .head_valid_i      (head_valid_i),
       .head_i            (head_i),
+      .head_prompt_i     (head_prompt_i),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (cnp_valid_i),
@@ -117,17 +119,101 @@ module fv_txarb
   // A waiting grant whose class is paused or has lost its head is withdrawn
   assign withdrawal = grant_wait_q && !held_due;
 
-  // A fill-in that spent its class's deficit leaves the cycle after it empty when no class of
-  // the fill-in set reaches a positive deficit with one visit
+  // A fill-in that spent its class's deficit, or a prompt take that held a selection without
+  // deficit, leaves the cycle after it empty when no class of the fill-in set reaches a
+  // positive deficit with one visit
   assign grant_due = !cnp_valid_o && (head_valid_i != '0) && (head_valid_i == head_valid_q) &&
                      ((head_valid_i & (pause_q | pause_qq)) == '0) &&
-                     !(dut.sel_valid_q && !dut.sel_ready && dut.fill_candidates == '0);
+                     !(!dut.sel_ready && dut.fill_candidates == '0);
 
   // Some class shows an unpaused head in this cycle and the last, and one visit turns its
   // deficit positive, while no class lost its head and no grant is withdrawn
   assign fill_due = !cnp_valid_o && !withdrawal &&
                     (head_valid_i & head_valid_q & ~pause_q & dut.one_visit) != '0 &&
                     (head_valid_q & ~head_valid_i) == '0;
+
+  // Prompt grants
+  // The prompt class is modelled from the port history and the deficits, and the state a
+  // prompt take leaves is compared with the state before it.
+  localparam int PROMPT_LIMIT = -8192;
+  localparam int DEFICIT_FLOOR = -24574;
+
+  logic [NUM_TC-1:0] prompt_q;
+  logic [NUM_TC-1:0] limit_ok;
+  logic [NUM_TC-1:0] prompt_candidates;
+  logic prompt_wait_q;
+  logic [TC_W-1:0] prompt_last_q;
+  logic prompt_found;
+  logic [TC_W-1:0] prompt_tc;
+  logic prompt_due;
+  logic prompt_taken_q;
+  logic [TC_W-1:0] prompt_taken_tc_q;
+  logic [LEN_W-1:0] prompt_taken_len_q;
+  logic [NUM_TC-1:0] head_taken_q;
+  logic sel_valid_taken_q;
+  logic [TC_W-1:0] sel_taken_q;
+  int deficit_before[NUM_TC];
+  logic [NUM_TC-1:0] parked_q;
+  logic [NUM_TC-1:0] credited_debt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      limit_ok[c] = int'(dut.deficit_q[c]) > PROMPT_LIMIT;
+    end
+    prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_ok;
+    prompt_found = 1'b0;
+    prompt_tc = '0;
+    if (prompt_wait_q) begin
+      prompt_found = 1'b1;
+      prompt_tc = prompt_last_q;
+    end else if (!grant_wait_q) begin
+      for (int step = 1; step <= NUM_TC; step++) begin
+        if (!prompt_found && prompt_candidates[TC_W'(prompt_last_q+TC_W'(step))]) begin
+          prompt_found = 1'b1;
+          prompt_tc = TC_W'(prompt_last_q + TC_W'(step));
+        end
+      end
+    end
+  end
+
+  assign prompt_due = prompt_found && head_valid_i[prompt_tc] && !pause_q[prompt_tc] &&
+                      !cnp_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_q <= '0;
+      prompt_wait_q <= 1'b0;
+      prompt_last_q <= TC_W'(NUM_TC - 1);
+      prompt_taken_q <= 1'b0;
+      parked_q <= '0;
+    end else begin
+      prompt_q <= head_prompt_i;
+      prompt_wait_q <= prompt_due && !gnt_ready_i;
+      if (prompt_due) prompt_last_q <= prompt_tc;
+      prompt_taken_q <= prompt_due && gnt_ready_i;
+      for (int c = 0; c < NUM_TC; c++) begin
+        parked_q[c] <= !gnt_valid_o && (head_valid_i & ~pause_q) == '0 && !head_valid_i[c] &&
+                       dut.sel_q == TC_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prompt_taken_tc_q <= prompt_tc;
+    prompt_taken_len_q <= head_i[prompt_tc].len;
+    head_taken_q <= head_valid_i;
+    sel_valid_taken_q <= dut.sel_valid_q;
+    sel_taken_q <= dut.sel_q;
+    for (int c = 0; c < NUM_TC; c++) deficit_before[c] <= int'(dut.deficit_q[c]);
+  end
+
+  // A class without a head and in debt whose deficit rose, which only a decision's visits do
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      credited_debt[c] = !head_taken_q[c] && deficit_before[c] < 0 &&
+                         int'(dut.deficit_q[c]) > deficit_before[c];
+    end
+  end
 
   // Checks
   always_ff @(posedge clk_i) begin
@@ -145,6 +231,31 @@ module fv_txarb
       take_class : assert (!take || take_tc == gnt_o.tc);
       grant_held : assert (!held_due || cnp_valid_o || (gnt_valid_o && gnt_o.tc == grant_tc_q));
       grant_withdrawn : assert (!withdrawal || !gnt_valid_o);
+      prompt_granted : assert (!prompt_due || (gnt_valid_o && gnt_o.tc == prompt_tc));
+      prompt_only_due : assert (!(gnt_valid_o && dut.prompt_offer) || prompt_due);
+      prompt_allowed :
+      assert (!(gnt_valid_o && dut.prompt_offer) || prompt_wait_q ||
+              (prompt_q[gnt_o.tc] && limit_ok[gnt_o.tc] && dut.above_limit_q[gnt_o.tc]));
+      // Deficit range, prompt limit flag, no credit kept without a head
+      for (int c = 0; c < NUM_TC; c++) begin
+        assert (int'(dut.deficit_q[c]) >= DEFICIT_FLOOR &&
+                int'(dut.deficit_q[c]) <= (1 + c % 3) * 4096);
+        assert (dut.above_limit_q[c] == limit_ok[c]);
+        assert (head_taken_q[c] || parked_q[c] || int'(dut.deficit_q[c]) <= 0);
+      end
+      if (prompt_taken_q) begin
+        prompt_keeps_selection :
+        assert (dut.sel_valid_q == sel_valid_taken_q && dut.sel_q == sel_taken_q);
+        // Only the prompt class is charged
+        for (int c = 0; c < NUM_TC; c++) begin
+          if (TC_W'(c) == prompt_taken_tc_q) begin
+            assert (int'(dut.deficit_q[c]) == deficit_before[c] - int'(prompt_taken_len_q));
+          end else begin
+            assert (int'(dut.deficit_q[c]) == ((head_taken_q[c] || deficit_before[c] <= 0) ?
+                                               deficit_before[c] : 0));
+          end
+        end
+      end
     end
     if (rst_ni && up_cycles == 2'd3) begin
       no_idle_cycle : assert (!grant_due || gnt_valid_o);
@@ -159,7 +270,10 @@ module fv_txarb
       cover_cnp_sent : cover (cnp_valid_o && cnp_ready_i);
       cover_withdrawn : cover (grant_wait_q && !gnt_valid_o && !cnp_valid_o);
       cover_back_to_back : cover (take && grant_wait_q == 1'b0 && $past(take));
-      cover_fill_in : cover (take && dut.fill_offer);
+      cover_fill_in : cover (take && dut.fill_offer && !dut.sel_offer && !dut.prompt_offer);
+      cover_prompt_grant : cover (take && dut.prompt_offer);
+      cover_prompt_waits : cover (gnt_valid_o && !gnt_ready_i && dut.prompt_offer);
+      cover_debt_credited : cover (credited_debt != '0);
     end
   end
 

@@ -7,6 +7,7 @@ module vg_txarb_sva
     input logic [NUM_TC-1:0] pfc_i,
     input logic [NUM_TC-1:0] head_valid_i,
     input vg_head_t [NUM_TC-1:0] head_i,
+    input logic [NUM_TC-1:0] head_prompt_i,
     input logic take_o,
     input logic [TC_W-1:0] take_tc_o,
     input logic cnp_valid_i,
@@ -21,8 +22,16 @@ module vg_txarb_sva
     input logic sel_valid_q,
     input logic sel_ready,
     input logic [NUM_TC-1:0] fill_candidates,
-    input logic [NUM_TC-1:0] one_visit
+    input logic [NUM_TC-1:0] one_visit,
+    input logic [TC_W-1:0] sel_q,
+    input logic [NUM_TC-1:0][21:0] deficit_q,
+    input logic [NUM_TC-1:0] above_limit_q,
+    input logic [NUM_TC-1:0][7:0] weight_q,
+    input logic prompt_offer
 );
+
+  localparam int PROMPT_LIMIT = -8192;
+  localparam int DEFICIT_FLOOR = -24574;
 
   logic [1:0] up_cycles;
   logic [NUM_TC-1:0] pause_q;
@@ -50,6 +59,51 @@ module vg_txarb_sva
 
   assign cnp_due = cnp_valid_i && !pause_q[cnp_i.tc] && builder_ready_q && !grant_wait_q;
   assign withdrawal = grant_wait_q && (!head_valid_i[grant_tc_q] || pause_q[grant_tc_q]);
+
+  // Prompt class from the port history and the deficits
+  logic [NUM_TC-1:0] prompt_q;
+  logic [NUM_TC-1:0] limit_ok;
+  logic [NUM_TC-1:0] prompt_candidates;
+  logic prompt_wait_q;
+  logic [TC_W-1:0] prompt_last_q;
+  logic prompt_found;
+  logic [TC_W-1:0] prompt_tc;
+  logic prompt_due;
+
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      limit_ok[c] = $signed(deficit_q[c]) > PROMPT_LIMIT;
+    end
+    prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_ok;
+    prompt_found = 1'b0;
+    prompt_tc = '0;
+    if (prompt_wait_q) begin
+      prompt_found = 1'b1;
+      prompt_tc = prompt_last_q;
+    end else if (!grant_wait_q) begin
+      for (int step = 1; step <= NUM_TC; step++) begin
+        if (!prompt_found && prompt_candidates[TC_W'(prompt_last_q+TC_W'(step))]) begin
+          prompt_found = 1'b1;
+          prompt_tc = TC_W'(prompt_last_q + TC_W'(step));
+        end
+      end
+    end
+  end
+
+  assign prompt_due = prompt_found && head_valid_i[prompt_tc] && !pause_q[prompt_tc] &&
+                      !cnp_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_q <= '0;
+      prompt_wait_q <= 1'b0;
+      prompt_last_q <= TC_W'(NUM_TC - 1);
+    end else begin
+      prompt_q <= head_prompt_i;
+      prompt_wait_q <= prompt_due && !gnt_ready_i;
+      if (prompt_due) prompt_last_q <= prompt_tc;
+    end
+  end
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -95,7 +149,7 @@ module vg_txarb_sva
   no_idle_cycle :
   assert property (up_cycles == 2'd3 && !cnp_valid_o && head_valid_i != '0 &&
                    head_valid_i == head_valid_q && (head_valid_i & (pause_q | pause_qq)) == '0 &&
-                   !(sel_valid_q && !sel_ready && fill_candidates == '0) |-> gnt_valid_o)
+                   !(!sel_ready && fill_candidates == '0) |-> gnt_valid_o)
   else $error("vg_txarb_sva: no grant although a class is eligible");
 
   no_idle_fill :
@@ -103,5 +157,68 @@ module vg_txarb_sva
                    (head_valid_i & head_valid_q & ~pause_q & one_visit) != '0 &&
                    (head_valid_q & ~head_valid_i) == '0 |-> gnt_valid_o)
   else $error("vg_txarb_sva: no fill-in grant although a class kept an unpaused head");
+
+  prompt_granted :
+  assert property (prompt_due |-> gnt_valid_o && gnt_o.tc == prompt_tc)
+  else $error("vg_txarb_sva: prompt class not granted ahead of the round");
+
+  prompt_only_due :
+  assert property (gnt_valid_o && prompt_offer |-> prompt_due)
+  else $error("vg_txarb_sva: prompt grant where none was due");
+
+  prompt_allowed :
+  assert property (gnt_valid_o && prompt_offer && !prompt_wait_q |->
+                   prompt_q[gnt_o.tc] && limit_ok[gnt_o.tc] && above_limit_q[gnt_o.tc])
+  else $error("vg_txarb_sva: prompt grant for a class not prompt or too deep in debt");
+
+  // A prompt take holds the selection and charges only its own class
+  prompt_keeps_selection :
+  assert property (prompt_due && gnt_ready_i |=> $stable(sel_valid_q) && $stable(sel_q))
+  else $error("vg_txarb_sva: prompt take changed the selection");
+
+  for (genvar c = 0; c < NUM_TC; c++) begin : g_class
+    prompt_charged :
+    assert property (prompt_due && gnt_ready_i && prompt_tc == TC_W'(c) |=> $signed(
+        deficit_q[c]
+    ) == $past(
+        $signed(deficit_q[c])
+    ) - int'($past(
+        head_i[c].len
+    )))
+    else $error("vg_txarb_sva: prompt take of class %0d charged the wrong amount", c);
+
+    prompt_others_held :
+    assert property (prompt_due && gnt_ready_i && prompt_tc != TC_W'(c) |=> $signed(
+        deficit_q[c]
+    ) == (($past(
+        head_valid_i[c]
+    ) || $past(
+        $signed(deficit_q[c])
+    ) <= 0) ? $past(
+        $signed(deficit_q[c])
+    ) : 0))
+    else $error("vg_txarb_sva: prompt take changed the deficit of class %0d", c);
+
+    deficit_range :
+    assert property ($signed(
+        deficit_q[c]
+    ) >= DEFICIT_FLOOR && $signed(
+        deficit_q[c]
+    ) <= int'(weight_q[c]) * 4096)
+    else $error("vg_txarb_sva: deficit of class %0d out of range", c);
+
+    limit_flag :
+    assert property (above_limit_q[c] == limit_ok[c])
+    else $error("vg_txarb_sva: prompt limit flag of class %0d differs from its deficit", c);
+
+    // Only a parked selected class may keep a credit without a head
+    headless_not_positive :
+    assert property (!head_valid_i[c] &&
+                     !(!gnt_valid_o && (head_valid_i & ~pause_q) == '0 && sel_q == TC_W'(c)) |=>
+                     $signed(
+        deficit_q[c]
+    ) <= 0)
+    else $error("vg_txarb_sva: class %0d kept a positive deficit without a head", c);
+  end
 
 endmodule

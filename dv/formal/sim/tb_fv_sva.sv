@@ -32,6 +32,7 @@ module tb_fv_sva;
   logic [NUM_TC-1:0] pfc;
   logic [NUM_TC-1:0] head_valid;
   vg_head_t [NUM_TC-1:0] head;
+  logic [NUM_TC-1:0] head_prompt;
   logic arb_cnp_valid;
   vg_cnpreq_t arb_cnp;
   logic arb_cnp_ready;
@@ -67,6 +68,7 @@ module tb_fv_sva;
       .pfc_i             (pfc),
       .head_valid_i      (head_valid),
       .head_i            (head),
+      .head_prompt_i     (head_prompt),
       .take_o            (take),
       .take_tc_o         (take_tc),
       .cnp_valid_i       (arb_cnp_valid),
@@ -213,6 +215,7 @@ module tb_fv_sva;
       pfc <= '0;
       head_valid <= '0;
       head <= '0;
+      head_prompt <= '0;
       arb_cnp_valid <= 1'b0;
       arb_cnp <= '0;
       builder_ready <= 1'b1;
@@ -241,6 +244,7 @@ module tb_fv_sva;
           head_valid[c] <= chance(60);
           head[c] <= '{qpn: QPN_W'($urandom), len: LEN_W'($urandom)};
         end
+        if (chance(10)) head_prompt[c] <= !head_prompt[c];
       end
       if (!arb_cnp_valid || arb_cnp_ready) begin
         arb_cnp_valid <= chance(20);
@@ -568,6 +572,7 @@ module tb_fv_sva;
   vg_ivl_upd_t cal_ivl;
   logic [NUM_TC-1:0] cal_head_valid;
   vg_head_t [NUM_TC-1:0] cal_head;
+  logic [NUM_TC-1:0] cal_head_prompt;
   logic cal_take;
   logic [TC_W-1:0] cal_take_tc;
   logic cal_done;
@@ -614,6 +619,7 @@ module tb_fv_sva;
       .ivl_i             (cal_ivl),
       .head_valid_o      (cal_head_valid),
       .head_o            (cal_head),
+      .head_prompt_o     (cal_head_prompt),
       .offer_i           (cal_gnt_valid),
       .take_i            (cal_take),
       .take_tc_i         (cal_take_tc),
@@ -638,6 +644,7 @@ module tb_fv_sva;
       .pfc_i             (cal_pfc),
       .head_valid_i      (cal_head_valid),
       .head_i            (cal_head),
+      .head_prompt_i     (cal_head_prompt),
       .take_o            (cal_take),
       .take_tc_o         (cal_take_tc),
       .cnp_valid_i       (1'b0),
