@@ -6,3 +6,4 @@ dv/cover/vg_rpalu_cover.sv
 dv/cover/vg_np_cover.sv
 dv/cover/vg_pacer_cover.sv
 dv/cover/vg_pacer_class_cover.sv
+dv/cover/vg_txarb_cover.sv
