@@ -146,6 +146,15 @@ the top level. The table names the test that hits each point in ``make coverage`
        while ``CMD_BUSY``, to ``COMMIT`` or a shadow register while ``COMMIT_BUSY``, and a
        read of an unmapped address, each answered with SLVERR.
      - ``top_reg_reset`` (unmapped and read-only), ``top_reg_commands`` (busy)
+   * - ``cp_prompt_grant``, ``cp_prompt_grant_waits``
+     - ``vg_txarb``
+     - A prompt grant is taken, or presented and left waiting.
+     - ``formal_sva`` (the pacer holds its prompt flags low for now)
+   * - ``cp_decision_credits_headless_debt``
+     - ``vg_txarb``
+     - A decision credits a class that has no head and a negative deficit, which stays at
+       zero or below.
+     - ``formal_sva``
    * - ``cp_axi_slverr_write_strobe``
      - ``vg_csr_axil``
      - A write with a partial strobe, answered with SLVERR.

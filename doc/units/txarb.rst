@@ -8,7 +8,9 @@ notification point or to the head of one traffic class. The pacer offers one hea
 that class's head as the grant, so a class can be granted in consecutive cycles while the
 pacer shows its next head in the cycle after each take. When the selected class has nothing
 to present, another class fills the cycle in, so the port does not go idle while some other
-unpaused class shows a head.
+unpaused class shows a head. A class whose QP waited for its departure in the pacer is
+flagged prompt (``head_prompt_i``), and its head is granted ahead of the round and charged
+to its deficit, which can then go into debt.
 
 Registered state
 ================
@@ -24,8 +26,17 @@ Registered state
      - the same class one-hot, which steers the multiplexers at the start of the decision
    * - ``deficit_q[c]``
      - byte deficit of class *c*, 22 bits signed
-   * - ``weight_q[c]``, ``triple_weight_q[c]``
-     - ``weight`` of class *c* and three times it, one cycle late
+   * - ``weight_q[c]``, ``triple_weight_q[c]``, ``five_weight_q[c]``
+     - ``weight`` of class *c*, three times it and five times it, one cycle late
+   * - ``above_limit_q[c]``
+     - the deficit of class *c* is above -8,192 (the prompt limit), registered with the
+       deficit
+   * - ``prompt_q``
+     - ``head_prompt_i`` one cycle late
+   * - ``prompt_last_q``
+     - class of the last prompt grant presented
+   * - ``prompt_wait_q``
+     - the grant that waited in the previous cycle was a prompt grant
    * - ``pause_q``
      - ``pfc_i`` one cycle late
    * - ``builder_ready_q``
@@ -44,14 +55,22 @@ The CNP request passes when ``cnp_valid_i`` is high, its class is not paused in
 ``pause_q``, ``builder_ready_q`` is high and ``grant_wait_q`` is low. It then goes straight
 to ``cnp_valid_o``, and ``cnp_ready_o`` is ``cnp_ready_i`` under the same conditions.
 
-Otherwise the grant is presented if the selected class is valid, has a head, is not paused
-and has a deficit above zero. If it does not, the fill-in class's head is presented instead
+Otherwise the prompt class's head is presented if it has one (a prompt grant). If there is
+none, the grant is presented if the selected class is valid, has a head, is not paused and
+has a deficit above zero. If it does not, the fill-in class's head is presented instead
 when it has one and is not paused. ``take_o`` is the grant handshake and ``take_tc_o`` is the
 class of the presented grant.
 
-A grant that waited (``grant_wait_q``) always belongs to the selected class, because the
-hold keeps it selected. If that class is paused or has lost its head in the next cycle, the
-grant is withdrawn and we present nothing, not even a fill-in. A transport may already have
+The prompt class is the first class after ``prompt_last_q`` in round-robin order whose bits
+of ``prompt_q``, ``fill_ready_q`` and ``above_limit_q`` are all set. These are registers,
+so the choice is ready before the heads arrive and ``head_valid_i`` only gates it, as for the
+fill-in.
+
+A grant that waited (``grant_wait_q``) keeps the port. A prompt grant that waited
+(``prompt_wait_q``) keeps ``prompt_last_q`` as the prompt class, and any other waiting grant
+belongs to the selected class, because the hold keeps it selected. No prompt class is
+searched for in either case. If the class of the waiting grant is paused or has lost its
+head in the next cycle, the grant is withdrawn and we present nothing, not even a fill-in. A transport may already have
 taken the withdrawn payload, and another class's grant in the same cycle would then be
 accepted under the old grant's QP. For example, with QP 1 of class 1 waiting and class 3
 backlogged, a pause of class 1 leaves ``gnt_valid_o`` low for one cycle, and class 3 is
@@ -60,8 +79,10 @@ clears a flushed head register and can load the class's next QP only at the foll
 
 At the clock edge the selection and deficits move on:
 
-* a grant of the selected class was presented and not taken: everything is held, except
-  that a class with no head loses its deficit;
+* a grant of the selected class or a prompt grant was presented and not taken: everything
+  is held, except that a class with no head loses a positive deficit;
+* a prompt grant was taken: its length is charged to the prompt class, and the rest is held
+  as above, so the selected class goes on with its visit;
 * a fill-in grant was presented: the fill-in decision below is taken, and the length is
   charged if the grant was taken;
 * otherwise a decision is made, with the taken grant's length charged to its class if there
@@ -73,7 +94,9 @@ at in round-robin order starting after ``sel_q``, so the old class comes last. E
 adds ``weight`` x 4,096 to a deficit that is zero or negative. A class whose deficit is still
 not positive after one visit needs more rounds, and when every class is in that state we do
 all the rounds in one cycle. The first class in order that needs the fewest rounds is
-selected, classes before it get that many visits and classes after it one fewer.
+selected, classes before it get that many visits and classes after it one fewer. A class
+without a head keeps a debt and is credited the same visits for its place in the order, but
+it stops at zero. A positive deficit of a class without a head is cleared in every cycle.
 
 When no class has a head and is unpaused, the selected class is parked: if it has no head,
 it stays selected with a deficit of one visit (``weight`` x 4,096, its own deficit being zero
@@ -113,8 +136,8 @@ and the grant's length is charged to the fill-in class. The charge can leave its
 which is the one way a selected class ends up without a positive deficit
 (``p_spent_after_fill``). Such a class has had its turn and is not presented in the next
 cycle, where the next fill-in takes over, or the class itself if it is the best candidate
-left. The class that was passed over loses its turn like any class without a head, and
-keeps its deficit only if it was passed over for a pause.
+left. The class that was passed over loses its turn like any class without a head. It
+keeps its deficit if it was passed over for a pause, and otherwise only a debt.
 
 Take class A at weight 2 with a lone 1 Gb/s QP sending 4 KB packets, and classes B and C at
 weight 1 backlogged with 162-byte packets. A's head comes up once every 11,170 cycles. A is
@@ -136,6 +159,28 @@ changed. ``no_idle_cycle`` in the proof leaves out exactly that state. The
 specification states when a grant is guaranteed (Arbitration), and the proof checks that
 statement as ``no_idle_fill``.
 
+Prompt grants
+=============
+
+A prompt grant is not part of the round. Its take charges the length to the prompt class and
+holds everything else, the selection included, so the selected class carries on with its
+visit in the next cycle. A prompt class needs a deficit above -8,192, so one class can take
+at most two maximum-size packets ahead of the round before it has to pay back. The debt is
+paid back by the visits of later decisions, whether or not the class shows a head, and a
+class without a head is never credited above zero.
+
+Take class A at weight 2 with a lone 1 Gb/s QP sending 4,194-byte packets, and classes B and
+C at weight 1 backlogged with 162-byte packets. B is selected when A's QP becomes due. The
+pacer raises A's prompt flag, and in the cycle after A's head shows with the flag,
+A's head is granted. A goes from 0 to -4,194, and B is granted again in the next cycle as if
+nothing had happened. When B's visit ends, the decision that selects C passes A, which has no
+head by then, and credits it 8,192, but A stops at zero.
+
+A prompt take also holds a selection that is not valid or whose deficit is spent. When every
+class with a head then needs more than one visit (a prompt class that ran into debt, for
+example), the next cycle stays empty and its decision credits all the rounds at once, as
+the specification allows (Arbitration).
+
 Deficits
 ========
 
@@ -143,8 +188,9 @@ A class can only be positive at a visit if it was paused while selected. It then
 turn with what it has left and gets no new credit, because crediting it again let a class of
 weight 255 overflow its deficit after three such pauses. In the logic this only changes the
 first-round value of a positive class (``visit_credit``); its round flags are the same
-either way. Deficits therefore lie between -16,383 and 255 x 4,096, so four rounds always
-suffice and 22 bits hold them. ``p_deficit_bound`` checks this range for every class in
+either way. A normal grant needs a deficit above zero and a prompt grant one above -8,192,
+so deficits lie between -24,574 and 255 x 4,096. Six rounds always suffice (weight 1 from
+-24,574), and 22 bits hold them. ``p_deficit_bound`` checks this range for every class in
 every cycle.
 
 The service bound in the specification (Arbitration, Service bound) rests on the same rule.
@@ -169,13 +215,16 @@ so we keep everything that depends only on registers away from the late inputs
 
 The weights are registered, because they come from the register block and only change at a
 commit. A new weight is used from the second cycle after the switch. Every cycle each class
-gets its deficit plus 1 to 4 visits (``credit``), and a flag per visit count that says
-whether the sum is positive. Since a visit adds a multiple of 4,096, each of these adds is
+gets its deficit plus 1 to 6 visits (``credit``), and a flag per visit count that says
+whether the sum is positive. For large weights the sums of three or more visits wrap in 22
+bits. That does no harm for a class with a head, because the search stops at the first round
+that turns positive, and a class without a head is cleared from that round on
+(``cleared``), so the wrapped sums are never used. Since a visit adds a multiple of 4,096, each of these adds is
 only 10 bits wide. The first class in the visiting order is found with a mask per class
 that depends only on ``sel_q``. A class takes the full rounds when no candidate lies before
 it, so the candidates are two gates away from the deficit multiplexers.
 
-Five decisions are built side by side, and the presented grant and ``gnt_ready_i`` pick
+Six decisions are built side by side, and the presented grant and ``gnt_ready_i`` pick
 one at the end:
 
 .. list-table::
@@ -187,8 +236,10 @@ one at the end:
      - keep or search over every eligible class, using ``credit``
    * - selected class presented and taken
      - see below
-   * - selected class presented and not taken
-     - hold, and clear the deficits of classes without a head
+   * - selected class or prompt grant presented and not taken
+     - hold, and clear the positive deficits of classes without a head
+   * - prompt grant presented and taken
+     - the same hold, with the prompt class charged its length
    * - fill-in presented and taken
      - the one-round fill-in search, with the fill-in class charged its length
    * - fill-in presented and not taken
@@ -210,10 +261,15 @@ one-visit credit in parallel (``fill_charged``, kept whole for the same reason a
 so the choice of class only drives a multiplexer behind the subtractors. With a single
 subtractor after the choice, the unit's register-to-register slack was 48.9 ps. The
 decisions after a take come last in the final multiplexer, behind one select each, because
-they carry the length.
+they carry the length. The prompt charge needs only one subtractor, because the prompt class
+comes straight from registers and its length passes one multiplexer. The registered limit
+bits are compared on the next deficits behind the final multiplexer, which makes them the
+end of the unit's longest register-to-register paths.
 
-``head_valid_i`` reaches ``gnt_valid_o`` and ``take_o`` through two gates, the selected
-class's and the fill-in's, which are ORed. ``take_tc_o`` names the class of the presented
+The classes allowed to present (``prompt_allow``, ``sel_allow``, ``fill_allow`` and their OR)
+and the CNP class allowance are register-only vectors marked ``keep``, so ``head_valid_i``
+reaches ``gnt_valid_o`` and ``take_o`` through one AND-OR, and ``cnp_i.tc`` through one
+multiplexer. ``take_tc_o`` names the class of the presented
 grant, so it is no longer a register output and arrives in the pacer with ``take_o``. No
 combinational path runs from ``gnt_ready_i`` or ``cnp_ready_i`` to ``gnt_valid_o`` or
 ``cnp_valid_o``.
@@ -276,15 +332,21 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 157.9
      - 440.9
      - met
-   * - no fill-in while a grant waits (current)
+   * - no fill-in while a grant waits
      - 5,428
      - 732
      - 124.9
      - 486.2
      - -13.0
+   * - prompt grants and kept debts (current)
+     - 8,642
+     - 1,140
+     - 34.7
+     - 259.8
+     - not run
 
-The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the current
-row from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
+The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the last
+two rows from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
 on paths that start at registers, and the run-to-run spread of synthesis is larger than that.
 The parked selection puts a multiplexer behind the test that no class has an unpaused head,
 which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The
@@ -296,6 +358,15 @@ ends in the arbiter, so its in-top figure is only known to be positive. The in-t
 whole design on that RTL. Before the parked selection, the worst arbiter path in the top
 started at the pacer's report snoop and ended in ``deficit_q``. The unit run gives every
 input 900 ps of the period on the far side, so its setup column is the port budget and not
-a failing path. In the current row the worst port path runs from ``head_valid_i`` to
-``take_o``, and in the full top one failing endpoint starts in the arbiter, ``deficit_q``
-into ``head_near`` of a pacer class head.
+a failing path. In the row before the current one the worst port path runs from
+``head_valid_i`` to ``take_o``, and in the full top one failing endpoint starts in the
+arbiter, ``deficit_q`` into ``head_near`` of a pacer class head.
+
+A rerun of the unit on that RTL, just before the prompt grants went in, gave 5,611 cells,
+747 um2, 64.2 ps setup and 617.8 ps register to register, so the current row is best
+compared with that run. The worst port path now runs from ``cnp_i`` (the request's class)
+to ``take_o`` with 34.7 ps left, against 64.2 ps in the rerun, and ``take_tc_o`` has 151.5 ps
+left from ``head_valid_i``, against 225.4 ps. The worst register-to-register paths end in
+``above_limit_q``. Most of the extra area is in the two extra rounds and in clearing the
+debts of classes without a head in the three searches. The full top has not been
+synthesized on this RTL, so the arbiter's slack inside it is not known.
