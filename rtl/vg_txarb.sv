@@ -160,7 +160,8 @@ module vg_txarb
     end
   end
 
-  // A selected class whose deficit is not positive has just had its turn as a fill-in
+  // A selected class whose deficit is not positive has had its turn as a fill-in, or was held
+  // through a prompt take
   assign sel_ready = sel_valid_q && (sel_onehot_q & above_zero) != '0;
 
   // A grant that waited is held by its class. When that class cannot show it again (paused,
