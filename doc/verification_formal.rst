@@ -117,8 +117,8 @@ Proofs
      - no QP gets two requests closer than N
    * - ``txarb_rules``, ``txarb_prove``
      - ``vg_txarb``
-     - no grant to a paused class or without a head, CNP before grants, and no grant in the
-       cycle a waiting grant is withdrawn
+     - no grant to a paused class or without a head, CNP before grants, no grant in the
+       cycle a waiting grant is withdrawn, prompt grants as specified, and deficits in range
    * - ``twheel_events``, ``twheel_timely``
      - ``vg_twheel``
      - every armed node gives exactly one event, never early, at most 4 us late
@@ -220,7 +220,7 @@ presented, until it is accepted.
 Transmit arbiter
 ----------------
 
-Heads, pause bits, the CNP request and both readies are free. The CNP request is held from
+Heads, prompt flags, pause bits, the CNP request and both readies are free. The CNP request is held from
 its first cycle at the port until taken, as the notification point does. The weights are fixed at 1 to 3 so that the deficit
 arithmetic folds into constants. The harness checks, in every cycle:
 
@@ -233,7 +233,19 @@ arithmetic folds into constants. The harness checks, in every cycle:
 * a waiting grant stays presented while its class has a head and is not paused, and
   otherwise no grant is presented in that cycle;
 * a grant is presented when no CNP is, the heads did not change since the previous cycle
-  and no class with a head was paused in the two previous cycles.
+  and no class with a head was paused in the two previous cycles, unless the selected class
+  has no deficit left and no class of the fill-in set reaches a positive deficit in one
+  visit (after a fill-in, or after a prompt take that held such a selection);
+* the prompt class, which the harness finds from its own copy of the prompt flags and the
+  fill-in set, the deficits and the class of the last prompt grant, is granted when it has
+  a head, and no other grant counts as prompt. A prompt grant that is not held from the
+  previous cycle belongs to a class that was prompt with a deficit above -8,192;
+* a prompt take leaves the selection as it was, charges exactly the grant's length to its
+  class and changes no other deficit except that a class without a head loses a positive
+  one;
+* every deficit lies between -24,574 and one credit of its class, the registered limit bit
+  agrees with the deficit, and a class without a head keeps no positive deficit unless it
+  is the parked selected class.
 
 Timing wheel
 ------------
@@ -506,19 +518,19 @@ met.
      - smtbmc, bitwuzla
      - 20
      - pass
-     - 48 s
+     - 198 s
    * - ``txarb_prove``
-     - unbounded
+     - undecided
      - ABC pdr
      - every depth
-     - pass, every assertion
-     - 18 s
+     - every named assertion proved, eight per-class checks open when stopped at 1,800 s
+     - not in CI
    * - ``txarb_cover``
      - cover
      - smtbmc, bitwuzla
      - 12
-     - every cover by step 4
-     - 8 s
+     - every cover by step 5
+     - 25 s
    * - ``twheel_events``
      - bounded
      - smtbmc, yices
@@ -596,6 +608,14 @@ After a later change to the pipeline's issue rules (a bounded wait of byte event
 the pacer's class unit, ``evpipe_order`` (328 s) and ``calendar_rules`` (276 s) were run
 again and passed, and ``formal_sva`` passed with the same counts. The other proofs in the
 table were not run again on that version.
+
+After the arbiter gained prompt grants and kept debts, ``txarb_rules`` (198 s),
+``txarb_cover`` and ``calendar_rules`` (611 s, depth 21) were run again and passed, and so
+did ``formal_sva``. ``txarb_prove`` was stopped by its 1,800 s time-out. PDR had proved every
+named assertion by then (the CNP and handshake rules, the held and withdrawn grants, the
+prompt grant rules and both idle-cycle checks) and 32 of the unnamed per-class checks in the
+loops, while eight per-class checks were still open in frame 5. The task is therefore
+undecided, and ``txarb_rules`` stands for it in CI.
 
 ``evpipe_latency`` with the bound of the unit notes was then run alone on the same RTL
 (``dv/formal/run_formal.py evpipe_latency``) and passed to depth 24 in 629 s, with the
