@@ -1008,13 +1008,18 @@ module vg_pacer_class
                         !offer_i && !len_pending && !add_pending && !apply_adj;
 
   // Prompt count
-  // Every event is taken from registers a cycle after it happened, with the sum of the QPs
-  // held in that cycle, so only the take reaches the count late. A take in the event's cycle
-  // has already been counted off, and is taken off the sum as well.
+  // A waiting QP appended to the eligible list makes the class prompt at once, but only
+  // arms the count once it reaches the prefetch queue. Until then the ring can be loaded
+  // ahead of it, and those takes must not use the count up. prompt_pos follows the QP down
+  // the list as the pushes go by. The count is then set to the QPs the class holds in its
+  // own queue, and every take that moves the head QP out counts one off. Every event is
+  // taken from registers a cycle after it happened, so only the take reaches the count late.
   localparam int unsigned PROMPT_W = QI + 2;
 
   logic paced;
-  logic [PROMPT_W-1:0] held_sum;
+  logic [PROMPT_W-1:0] queue_sum;
+  logic [PROMPT_W-1:0] list_seen;
+  logic pushed;
   logic appended_waited;
   logic took;
   logic passed_on;
@@ -1023,6 +1028,9 @@ module vg_pacer_class
   logic head_waiting;
   logic head_waited;
   logic head_came_due;
+  logic [PROMPT_W-1:0] pos_pushed;
+  logic [PROMPT_W-1:0] pos_next;
+  logic [PROMPT_W-1:0] prompt_pos;
   logic prompt_set;
   logic [PROMPT_W-1:0] prompt_target;
   logic [PROMPT_W-1:0] prompt_base;
@@ -1031,8 +1039,7 @@ module vg_pacer_class
   assign paced = (mode_q != MODE_UNLIMITED);
 
   // A QP granted again in its head register leaves the others where they were, so only a
-  // take that moves the QP out counts off. Counting every take ran the count out during a
-  // run of grants of one kept QP, before the QP that set it had reached the head.
+  // take that moves the QP out counts off.
   assign passed_on = take_i && !keep_take;
 
   // A head that was held in the cycle before and whose passed flag is still clear, with no
@@ -1045,15 +1052,19 @@ module vg_pacer_class
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_sum <= '0;
+      queue_sum <= '0;
+      list_seen <= '0;
+      pushed <= 1'b0;
       appended_waited <= 1'b0;
       took <= 1'b0;
       took_passed_on <= 1'b0;
       head_moved <= 1'b0;
       head_waited <= 1'b0;
     end else begin
-      held_sum <= PROMPT_W'(list_count_i) + PROMPT_W'(CFG.prefetch_depth) - PROMPT_W'(pf_free_o) +
-                  PROMPT_W'(ring_count) + PROMPT_W'(head_full);
+      queue_sum <= PROMPT_W'(CFG.prefetch_depth) - PROMPT_W'(pf_free_o) + PROMPT_W'(ring_count) +
+                   PROMPT_W'(head_full);
+      list_seen <= PROMPT_W'(list_count_i);
+      pushed <= pf_push_i;
       appended_waited <= list_append_i && list_prompt_i;
       took <= take_i;
       took_passed_on <= passed_on;
@@ -1063,20 +1074,36 @@ module vg_pacer_class
     end
   end
 
-  assign prompt_set = paced && (appended_waited || ring_came_due || head_came_due);
-  assign prompt_target = held_sum + PROMPT_W'(appended_waited) - PROMPT_W'(took_passed_on);
+  // Position of the last waiting QP on its way down the list. It can be no further back
+  // than the list is long, which also ends a wait whose QP was unlinked by a destroy.
+  assign pos_pushed = prompt_pos - PROMPT_W'(pushed && prompt_pos != '0);
+
+  always_comb begin
+    pos_next = (pos_pushed > list_seen) ? list_seen : pos_pushed;
+    if (paced && appended_waited && list_seen + PROMPT_W'(1) > pos_next) begin
+      pos_next = list_seen + PROMPT_W'(1);
+    end
+  end
+
+  assign prompt_set = paced && ((prompt_pos != '0 && pos_next == '0) || ring_came_due ||
+                                head_came_due);
+  assign prompt_target = queue_sum + PROMPT_W'(1) - PROMPT_W'(took_passed_on);
   assign prompt_base = (prompt_set && prompt_target > prompt_count) ? prompt_target : prompt_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      prompt_pos <= '0;
       prompt_count <= '0;
       prompt_o <= 1'b0;
-    end else if (passed_on && prompt_base != '0) begin
-      prompt_count <= prompt_base - PROMPT_W'(1);
-      prompt_o <= (prompt_base > PROMPT_W'(1));
     end else begin
-      prompt_count <= prompt_base;
-      prompt_o <= (prompt_base != '0);
+      prompt_pos <= paced ? pos_next : '0;
+      if (passed_on && prompt_base != '0) begin
+        prompt_count <= prompt_base - PROMPT_W'(1);
+        prompt_o <= (prompt_base > PROMPT_W'(1)) || (paced && pos_next != '0);
+      end else begin
+        prompt_count <= prompt_base;
+        prompt_o <= (prompt_base != '0) || (paced && pos_next != '0);
+      end
     end
   end
 
@@ -1201,10 +1228,10 @@ module vg_pacer_class
 
   // Prompt count
   property p_prompt_flag;
-    @(posedge clk_i) disable iff (!rst_ni) prompt_o == (prompt_count != '0);
+    @(posedge clk_i) disable iff (!rst_ni) prompt_o == (prompt_count != '0 || prompt_pos != '0);
   endproperty
   assert property (p_prompt_flag)
-  else $error("vg_pacer_class: prompt flag differs from its count above zero");
+  else $error("vg_pacer_class: prompt flag differs from its count and position above zero");
 
   property p_prompt_no_underflow;
     @(posedge clk_i) disable iff (!rst_ni) prompt_count == '0 && !prompt_set |=> prompt_count == '0;
@@ -1222,11 +1249,11 @@ module vg_pacer_class
   assert property (p_prompt_step)
   else $error("vg_pacer_class: prompt count moved other than by a passing take without an event");
 
-  property p_prompt_target;
-    @(posedge clk_i) disable iff (!rst_ni) prompt_set |-> held_sum + PROMPT_W'(appended_waited) >= PROMPT_W'(took_passed_on);
+  property p_prompt_pos;
+    @(posedge clk_i) disable iff (!rst_ni) prompt_pos <= $past(list_seen) + PROMPT_W'(1);
   endproperty
-  assert property (p_prompt_target)
-  else $error("vg_pacer_class: prompt event with a take and nothing held");
+  assert property (p_prompt_pos)
+  else $error("vg_pacer_class: waiting QP placed further back than its list is long");
 
 `ifndef FORMAL
   // Full-width model of the head's departure
