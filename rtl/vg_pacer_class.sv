@@ -1250,7 +1250,9 @@ module vg_pacer_class
   else $error("vg_pacer_class: prompt count moved other than by a passing take without an event");
 
   property p_prompt_pos;
-    @(posedge clk_i) disable iff (!rst_ni) prompt_pos <= $past(list_seen) + PROMPT_W'(1);
+    @(posedge clk_i) disable iff (!rst_ni) prompt_pos <= $past(
+        list_seen
+    ) + PROMPT_W'(1);
   endproperty
   assert property (p_prompt_pos)
   else $error("vg_pacer_class: waiting QP placed further back than its list is long");

@@ -1813,13 +1813,13 @@ module tb_pacer;
       arrive(q, len);
     end
     wait_cycles(warmup);
-    measure_on = 1'b1;
+    measure_on   = 1'b1;
 
     // With +turns, every take is also checked against the head register rule
     head_rule_on = $test$plusargs("turns");
     wait_cycles(cycles);
     head_rule_on = 1'b0;
-    measure_on = 1'b0;
+    measure_on   = 1'b0;
     $display(
         "MEASURED: pacer %0d QPs over %0d class(es), %0d B: %0d heads taken in %0d cycles = %.4f per cycle",
         NUM_QP, classes, len, measure_takes, measure_cycles,
