@@ -779,13 +779,14 @@ register within two cycles of leaving the reciprocal unit.
 A QP that waited for its departure makes its class prompt for the arbiter (section
 `Arbitration`_). Such a QP is one placed in the calendar with its departure not yet passed,
 after a grant or when it became backlogged, or one held in its class's head register or
-ring until its departure. Two cycles after it becomes eligible (or, in the head register or
-ring, due), the class's prompt count is set to the number of QPs the class held in that
-cycle in its eligible list, prefetch queue, ring and head register, itself included, if that
-is more than the count left. Each take after which the granted QP leaves the head register
-counts one off, and the class is prompt while its count is above zero. A QP granted again in
-its head register moves no other QP on, so its grants do not count. Because QPs of a class
-take turns (section `Throughput`_), the QP is taken before its count runs out. A QP that is behind its
+ring until its departure. When such a QP reaches its class's prefetch queue from the
+eligible list, or falls due in the head register or ring, the class's prompt count is set,
+two cycles later, to the number of QPs the class held in that cycle in its prefetch queue,
+ring and head register, itself included, if that is more than the count left. Each take of
+the class counts one off, and the class is prompt while its count is above zero. The QPs
+ahead of it in the eligible list are therefore served in the class's turns, not ahead of the
+round. Because QPs of a class take turns (section `Throughput`_), the QP is normally taken
+before its count runs out. A QP that is behind its
 departure when it is placed, because its class gets less than its rate, goes straight to its
 eligible list and does not make its class prompt.
 

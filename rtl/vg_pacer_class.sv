@@ -1008,12 +1008,13 @@ module vg_pacer_class
                         !offer_i && !len_pending && !add_pending && !apply_adj;
 
   // Prompt count
-  // A waiting QP appended to the eligible list makes the class prompt at once, but only
-  // arms the count once it reaches the prefetch queue. Until then the ring can be loaded
-  // ahead of it, and those takes must not use the count up. prompt_pos follows the QP down
-  // the list as the pushes go by. The count is then set to the QPs the class holds in its
-  // own queue, and every take that moves the head QP out counts one off. Every event is
-  // taken from registers a cycle after it happened, so only the take reaches the count late.
+  // A waiting QP appended to the eligible list arms the count only once it reaches the
+  // prefetch queue. Until then the ring and a kept head can be taken ahead of it, and a count
+  // set at the append ran out on those takes, or, counting only the takes that move a QP
+  // out, never ran out while a fast QP was granted again and again. prompt_pos follows the QP
+  // down the list as the pushes go by. The count is then set to the QPs the class holds in
+  // its own queue, and every take counts one off. Every event is taken from registers a cycle
+  // after it happened, so only the take reaches the count late.
   localparam int unsigned PROMPT_W = QI + 2;
 
   logic paced;
@@ -1022,8 +1023,7 @@ module vg_pacer_class
   logic pushed;
   logic appended_waited;
   logic took;
-  logic passed_on;
-  logic took_passed_on;
+  logic arrived;
   logic head_moved;
   logic head_waiting;
   logic head_waited;
@@ -1038,9 +1038,6 @@ module vg_pacer_class
 
   assign paced = (mode_q != MODE_UNLIMITED);
 
-  // A QP granted again in its head register leaves the others where they were, so only a
-  // take that moves the QP out counts off.
-  assign passed_on = take_i && !keep_take;
 
   // A head that was held in the cycle before and whose passed flag is still clear, with no
   // take or departure change in between, had not reached its slot then. A ring entry loaded
@@ -1057,7 +1054,6 @@ module vg_pacer_class
       pushed <= 1'b0;
       appended_waited <= 1'b0;
       took <= 1'b0;
-      took_passed_on <= 1'b0;
       head_moved <= 1'b0;
       head_waited <= 1'b0;
     end else begin
@@ -1067,7 +1063,6 @@ module vg_pacer_class
       pushed <= pf_push_i;
       appended_waited <= list_append_i && list_prompt_i;
       took <= take_i;
-      took_passed_on <= passed_on;
       head_moved <= (load && !(load_ring && !ring_front_passed)) || keep_take ||
                     (apply_adj && !adj_early) || apply_gap;
       head_waited <= head_waiting;
@@ -1085,9 +1080,10 @@ module vg_pacer_class
     end
   end
 
-  assign prompt_set = paced && ((prompt_pos != '0 && pos_next == '0) || ring_came_due ||
-                                head_came_due);
-  assign prompt_target = queue_sum + PROMPT_W'(1) - PROMPT_W'(took_passed_on);
+  // The QP that reached the prefetch queue in the registered cycle is not in queue_sum yet
+  assign arrived = prompt_pos != '0 && pos_next == '0;
+  assign prompt_set = paced && (arrived || ring_came_due || head_came_due);
+  assign prompt_target = queue_sum + PROMPT_W'(arrived) - PROMPT_W'(took);
   assign prompt_base = (prompt_set && prompt_target > prompt_count) ? prompt_target : prompt_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1097,12 +1093,12 @@ module vg_pacer_class
       prompt_o <= 1'b0;
     end else begin
       prompt_pos <= paced ? pos_next : '0;
-      if (passed_on && prompt_base != '0) begin
+      if (take_i && prompt_base != '0) begin
         prompt_count <= prompt_base - PROMPT_W'(1);
-        prompt_o <= (prompt_base > PROMPT_W'(1)) || (paced && pos_next != '0);
+        prompt_o <= (prompt_base > PROMPT_W'(1));
       end else begin
         prompt_count <= prompt_base;
-        prompt_o <= (prompt_base != '0) || (paced && pos_next != '0);
+        prompt_o <= (prompt_base != '0);
       end
     end
   end
@@ -1228,10 +1224,10 @@ module vg_pacer_class
 
   // Prompt count
   property p_prompt_flag;
-    @(posedge clk_i) disable iff (!rst_ni) prompt_o == (prompt_count != '0 || prompt_pos != '0);
+    @(posedge clk_i) disable iff (!rst_ni) prompt_o == (prompt_count != '0);
   endproperty
   assert property (p_prompt_flag)
-  else $error("vg_pacer_class: prompt flag differs from its count and position above zero");
+  else $error("vg_pacer_class: prompt flag differs from its count above zero");
 
   property p_prompt_no_underflow;
     @(posedge clk_i) disable iff (!rst_ni) prompt_count == '0 && !prompt_set |=> prompt_count == '0;
@@ -1243,11 +1239,11 @@ module vg_pacer_class
     @(posedge clk_i) disable iff (!rst_ni) !prompt_set |=> prompt_count == $past(
         prompt_count
     ) - PROMPT_W'($past(
-        passed_on && prompt_count != '0
+        take_i && prompt_count != '0
     ));
   endproperty
   assert property (p_prompt_step)
-  else $error("vg_pacer_class: prompt count moved other than by a passing take without an event");
+  else $error("vg_pacer_class: prompt count moved other than by a take without an event");
 
   property p_prompt_pos;
     @(posedge clk_i) disable iff (!rst_ni) prompt_pos <= $past(
