@@ -9,7 +9,7 @@ from vgmodel import (ALPHA_ONE, EPOCH_MOD, RATE_400G, ByteCounter, ClassParam, C
                      DeficitRoundRobin, FloatState, NotificationPoint, Op, ReactionPoint, TraceChecker,
                      TraceRecord, apply_ops, apply_ops_float, deadline_at, interval_error,
                      interval_nearest, interval_ok, interval_value, next_departure, service_bound,
-                     share_slack, PROMPT_LIMIT,
+                     share_slack, prompt_limit,
                      parse_trace_line, passed, reset_params, spacing_violations, window_rate,
                      within_accuracy, RPALU_IN, TRACE)
 from vgmodel.rp import DEADLINE_MOD
@@ -395,9 +395,12 @@ def helper_cases():
           service_bound(0, [1] * 8, [162] * 8, 162, prompt=range(8)), 1_995)
     lone = [255, 1, 255, 3, 64, 1, 128, 17]
     check("service bound beside a prompt class",
-          service_bound(1, lone, [4_194] + [162] * 7, 162, prompt={0}), 12_093 + 2 * 2)
-    check("byte share slack", (share_slack(4_194), share_slack(4_194, prompt=True)),
-          (4_193, 12_385))
+          service_bound(1, lone, [4_194] + [162] * 7, 162, prompt={0}), 12_093 + 2 * 499)
+    check("service bound, weight 2 classes prompt",
+          service_bound(0, [2, 2, 1, 1, 1, 1, 1, 1], [162] * 8, 162, prompt=range(8)),
+          3 * (52 + 6 * 27) + 4 * (102 + 6 * 51))
+    check("byte share slack", (share_slack(4_194, 3), share_slack(4_194, 3, prompt=True)),
+          (4_193, 28_769))
 
     # A class without a head keeps a debt, and a search that passes it pays it back
     drr = DeficitRoundRobin(weights=[1, 1, 1, 1, 1, 1, 1, 1])
@@ -421,10 +424,19 @@ def helper_cases():
     check("prompt grants down to the limit", (taken, drr.deficit[1]), ([1, 1], -8_388))
     check("selection kept", drr.pick(eligible), 0)
 
+    # At weight 2 the limit is -16,384, so the same heads get four prompt grants
+    drr = DeficitRoundRobin(weights=[1, 2, 1, 1, 1, 1, 1, 1])
+    check("selected before prompt grants, weight 2", drr.pick(eligible), 0)
+    taken = []
+    while (tc := drr.pick_prompt(prompt, eligible)) is not None:
+        drr.charge(tc, 4_194)
+        taken.append(tc)
+    check("prompt grants down to two quanta", (taken, drr.deficit[1]), ([1] * 4, -16_776))
+
     # Every class backlogged with 162-byte heads. Classes 1 to 7 are prompt in every decision
     # from the 1,000th on, which is the hardest case we found for class 0. Its longest run of
     # grants of other classes must stay within W_0, breaks the bound without prompt classes
-    # (189), and no deficit may fall below -(8,192 + 162 - 1).
+    # (189), and no deficit may fall below -(2 x 4,096 + 162 - 1).
     drr = DeficitRoundRobin(weights=[1] * 8)
     eligible = [1] * 8
     since = longest = lowest = 0
@@ -443,7 +455,7 @@ def helper_cases():
     check("model run within W_0", longest <= bound, True)
     check("model run past the bound without prompt classes",
           longest > service_bound(0, [1] * 8, [162] * 8, 162), True)
-    check("model run above the deficit floor", lowest > -(PROMPT_LIMIT + 162), True)
+    check("model run above the deficit floor", lowest > -(prompt_limit(1) + 162), True)
 
     np_ = NotificationPoint(num_qp=8, queue_depth=2)
     params = reset_params()

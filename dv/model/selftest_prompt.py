@@ -5,8 +5,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from vgmodel.prompt import (PROMPT_LIMIT, QUANTUM, PromptArbiter,  # noqa: E402
-                            run_paced_beside_backlogged, span_errors, visit_starts)
+from vgmodel.pacing import prompt_limit  # noqa: E402
+from vgmodel.prompt import (QUANTUM, PromptArbiter, run_paced_beside_backlogged,  # noqa: E402
+                            span_errors, visit_starts)
 
 failures = 0
 
@@ -38,13 +39,23 @@ def example_case():
     check("A passed, credited 8,192 and kept at zero", arb.deficit[1], 0)
 
 
+def limit_case():
+    # A paced class alone beside a backlogged one takes back-to-back prompt grants of 4,194
+    # bytes until its debt reaches two of its quanta: two grants at weight 1, four at weight 2
+    for weight, want in ((1, 2), (2, 4)):
+        arb = PromptArbiter([1, weight])
+        served = [arb.step([162, 4194], [False, True]) for _ in range(6)]
+        check(f"prompt grants at weight {weight}", served.count(1), want)
+        check(f"debt at weight {weight}", arb.deficit[1], -4194 * want)
+
+
 def debt_case(forgive):
     # The load of top_tx_bound_debt_headless over 10 rounds: 200 Gb/s with 4,194-byte packets
     # is one packet every 56 cycles
     weights = [1, 255, 255, 255]
     grants = run_paced_beside_backlogged(weights, 0, 4194, 56, 162, 200_000, forgive)
     starts = visit_starts(grants, 1, {0})
-    slack = PROMPT_LIMIT + 4194 - 1
+    slack = prompt_limit(weights[0]) + 4194 - 1
     low, high = span_errors(grants, starts, 0, weights[0] * QUANTUM)
     print(f"     {'forgiving' if forgive else 'keeping'} arbiter: {len(starts) - 1} rounds, "
           f"class 0 off its quantum by {low} to {high}, bound {slack} above")
@@ -53,6 +64,7 @@ def debt_case(forgive):
 
 def main():
     example_case()
+    limit_case()
     check("debt kept: class 0 within the bound", debt_case(False), True)
     check("debt forgiven: class 0 over the bound", debt_case(True), False)
     if failures:

@@ -7,7 +7,7 @@ INTERVAL_BOUND = Fraction(1, 1 << 15)
 BYTES_PER_NS_LSB = 256_000
 TS_MOD = 1 << 48
 QUANTUM = 4096
-PROMPT_LIMIT = 8192
+PROMPT_QUANTA = 2
 NUM_TC = 8
 
 
@@ -300,18 +300,23 @@ class DeficitRoundRobin:
 
     def pick_prompt(self, prompt, eligible, paused=(False,) * NUM_TC):
         """The first class after that of the last prompt grant that is prompt, has a head, is
-        not paused and has a deficit above -8,192, or None. Its grant is charged with charge()
-        and leaves the selection as it was."""
+        not paused and has a deficit above its prompt limit, or None. Its grant is charged with
+        charge() and leaves the selection as it was."""
         for step in range(1, NUM_TC + 1):
             tc = (self.last_prompt + step) % NUM_TC
             if (prompt[tc] and eligible[tc] and not paused[tc]
-                    and self.deficit[tc] > -PROMPT_LIMIT):
+                    and self.deficit[tc] > -prompt_limit(self.weights[tc])):
                 self.last_prompt = tc
                 return tc
         return None
 
     def charge(self, tc, length):
         self.deficit[tc] -= length
+
+
+def prompt_limit(weight):
+    """Bytes of debt at which a prompt class stops getting prompt grants, two quanta."""
+    return PROMPT_QUANTA * weight * QUANTUM
 
 
 # Timebase
@@ -441,18 +446,18 @@ def gbps(rate):
 def service_bound(c, weights, shortest, longest_c, showing=None, prompt=()):
     """Longest run of counted cycles class c can go without a grant (W_c of the service
     bound): r_c x S_c + (r_c + 1) x P_c. S_c sums ceil(q_j / l_j) + 1 over the other classes
-    j showing a head, P_c sums ceil(8,192 / l_j) over the other classes in `prompt`, with
+    j showing a head, P_c sums ceil(2 x q_j / l_j) over the other classes in `prompt`, with
     q_j = weight_j x 4,096 and l_j class j's shortest len. r_c = ceil((L_c + D_c) / q_c), and
-    D_c is taken as 8,192 when c itself is in `prompt`, the worst case for its last grant."""
+    D_c is taken as 2 x q_c when c itself is in `prompt`, the worst case for its last grant."""
     showing = range(NUM_TC) if showing is None else showing
-    debt = PROMPT_LIMIT if c in prompt else 0
+    debt = prompt_limit(weights[c]) if c in prompt else 0
     rounds = -(-(longest_c + debt) // (weights[c] * QUANTUM))
     total = sum(-(-weights[j] * QUANTUM // shortest[j]) + 1 for j in showing if j != c)
-    prompt_grants = sum(-(-PROMPT_LIMIT // shortest[j]) for j in prompt if j != c)
+    prompt_grants = sum(-(-prompt_limit(weights[j]) // shortest[j]) for j in prompt if j != c)
     return rounds * total + (rounds + 1) * prompt_grants
 
 
-def share_slack(longest_c, prompt=False):
+def share_slack(longest_c, weight, prompt=False):
     """Error allowed to a class's bytes over whole rounds (section Byte share bound): its
-    longest len less one, and 8,192 more when the class may be prompt."""
-    return longest_c - 1 + (PROMPT_LIMIT if prompt else 0)
+    longest len less one, and two quanta more when the class may be prompt."""
+    return longest_c - 1 + (prompt_limit(weight) if prompt else 0)

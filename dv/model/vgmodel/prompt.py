@@ -1,15 +1,14 @@
 """Deficit round robin with prompt grants and kept debts, one grant per cycle."""
-
-QUANTUM = 4096
-PROMPT_LIMIT = 8192
+from .pacing import QUANTUM, prompt_limit
 
 
 class PromptArbiter:
     """Grant-level model of section Arbitration with prompt grants. Each class is either
     backlogged (a head in every cycle) or holds one paced QP, which shows a head from its due
-    cycle until its grant and makes its class prompt while it does. Fill-ins and the registered
-    inputs are left out, so a decision and its grant fall in the same cycle. With forgive set,
-    a class with no head loses a negative deficit as well, which the specification forbids."""
+    cycle until its grant and makes its class prompt while it does. Prompt grants stop at a
+    debt of two quanta of the class. Fill-ins and the registered inputs are left out, so a
+    decision and its grant fall in the same cycle. With forgive set, a class with no head loses
+    a negative deficit as well, which the specification forbids."""
 
     def __init__(self, weights, forgive=False):
         self.weights = list(weights)
@@ -36,7 +35,7 @@ class PromptArbiter:
                 self.deficit[tc] = 0
 
         for tc in self._order(self.last_prompt):
-            if prompt[tc] and heads[tc] and self.deficit[tc] > -PROMPT_LIMIT:
+            if prompt[tc] and heads[tc] and self.deficit[tc] > -prompt_limit(self.weights[tc]):
                 self.deficit[tc] -= heads[tc]
                 self.last_prompt = tc
                 return tc
