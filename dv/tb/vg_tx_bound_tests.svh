@@ -3,7 +3,6 @@
 class vg_tx_bound_tests extends vg_tx_phase_tests;
 
   localparam int unsigned QUANTUM = 4096;
-  localparam int unsigned PROMPT_LIMIT = 8192;
   localparam int unsigned RATE_400G = 12_800_000;
 
   // A marker class of weight 1 sends 4,096-byte packets, so each of its visits is one grant
@@ -92,19 +91,20 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
   endfunction
 
   // W_c of section Service bound with every other class taken as prompt in the interval and
-  // D_c as 8,192, the largest the formula allows, since the ports do not show which grants
-  // were prompt
+  // D_c as two quanta, the largest the formula allows, since the ports do not show which
+  // grants were prompt
   function longint unsigned prompt_service_bound(int unsigned c, int unsigned weights[8],
                                                  int unsigned shortest[8], int unsigned longest_c,
                                                  bit shows_head[8]);
     longint unsigned quantum = longint'(weights[c]) * QUANTUM;
-    longint unsigned visits = (longint'(longest_c) + PROMPT_LIMIT + quantum - 1) / quantum;
+    longint unsigned debt = prompt_limit(weights[c]);
+    longint unsigned visits = (longint'(longest_c) + debt + quantum - 1) / quantum;
     longint unsigned round_cycles = 0, prompt_cycles = 0;
     for (int j = 0; j < 8; j++)
     if (j != c && shows_head[j]) begin
       longint unsigned q = longint'(weights[j]) * QUANTUM;
       round_cycles += (q + shortest[j] - 1) / shortest[j] + 1;
-      prompt_cycles += (PROMPT_LIMIT + shortest[j] - 1) / shortest[j];
+      prompt_cycles += (prompt_limit(weights[j]) + shortest[j] - 1) / shortest[j];
     end
     return visits * round_cycles + (visits + 1) * prompt_cycles;
   endfunction
@@ -114,8 +114,9 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
   // 162-byte packets, which are always behind their departures, and paced QPs with 4,194-byte
   // packets that together ask for +paced_pct=N (75) percent of the class's byte share. Class 4
   // (unlimited, weight 1) holds four QPs with 4,096-byte packets and marks the rounds. For
-  // +run_cycles=N (300,000) cycles every class must get R x weight x 4,096 bytes within
-  // 8,192 + 4,193 bytes over every span of R whole rounds.
+  // +run_cycles=N (300,000) cycles each of classes 0 to 3 must get R x weight x 4,096 bytes
+  // within two quanta and 4,193 bytes over every span of R whole rounds (12,385, 20,577,
+  // 28,769 and 69,729 bytes), and the marker, which cannot be prompt, within 4,095.
   //
   // A visit of the marker class credits 4,096 to a deficit of zero and takes one packet of
   // 4,096, so it leaves the deficit at zero and is exactly one grant, and the class never
@@ -139,6 +140,7 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
     int unsigned starts[$];
     real per_4k_grants, round_ns, unit_rate;
     int unsigned weight_sum = 0;
+    logic [7:0] prompt;
 
     void'($value$plusargs("paced_pct=%d", paced_pct));
     void'($value$plusargs("run_cycles=%d", run_cycles));
@@ -147,6 +149,7 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
     for (int c = 0; c < 4; c++) weighted_class(c, weights[c]);
     mode_class(MARK_TC, vg_pkg::MODE_UNLIMITED, weights[MARK_TC]);
     env.commit_expect(vg_pkg::ST_OK);
+    prompt = prompt_capable();
 
     // A round of weight w carries w x 4,096 bytes, of which the paced QPs take paced_pct
     // percent in 4,194-byte packets and the busy QPs the rest in 162-byte packets, and the port
@@ -214,7 +217,7 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
     for (int c = 0; c <= MARK_TC; c++) begin
       longint worst_low, worst_high;
       int unsigned longest = c == MARK_TC ? MARK_LEN : WIRE_4K;
-      longint slack = longint'(PROMPT_LIMIT) + longest - 1;
+      longint slack = share_slack(c, weights[c], longest, prompt);
       span_errors(starts, c, longint'(weights[c]) * QUANTUM, worst_low, worst_high);
       interleaved_total += interleaved[c];
       $display(
@@ -239,12 +242,12 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
   // its departure after every grant, so its class is prompt whenever it is due, and it shows no
   // head in between. Classes 1 to 3 (unlimited, weight 255) each hold four QPs with 162-byte
   // packets. Over every span of R whole rounds in +run_cycles=N (3,000,000) cycles class 0
-  // may get at most R x 4,096 + 8,192 + 4,193 bytes. Its deficit is credited at most once a
-  // round and only up to zero while it has no head, lost only when positive, and never below
-  // -(8,192 + 4,193), so the upper half of the byte share bound holds although the class loses
-  // its head. An arbiter that clears the debt when the head goes away gives the class a prompt
-  // grant at every departure, close to 200 Gb/s. The heavy classes are held to the bound both
-  // ways.
+  // may get at most R x 4,096 + 2 x 4,096 + 4,193 bytes. Its deficit is credited at most once
+  // a round and only up to zero while it has no head, lost only when positive, and never below
+  // -(2 x 4,096 + 4,193), so the upper half of the byte share bound holds although the class
+  // loses its head. An arbiter that clears the debt when the head goes away gives the class a
+  // prompt grant at every departure, close to 200 Gb/s. The heavy classes cannot be prompt, so
+  // they are held to the bound without prompt grants, 161 bytes either way.
   //
   // A round is counted at each visit of class 1, a grant of class 1 whose last grant of
   // classes 1 to 3 before it is of class 2 or 3. Prompt grants of class 0 inside a visit of
@@ -260,6 +263,7 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
     int unsigned slow[$], busy[$], starts[$];
     longint unsigned first, last, bytes[8], grants[8];
     int unsigned previous_heavy = 0;
+    logic [7:0] prompt;
 
     void'($value$plusargs("run_cycles=%d", run_cycles));
     bring_up();
@@ -267,6 +271,7 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
     weighted_class(SLOW_TC, weights[SLOW_TC]);
     for (int c = 1; c < 4; c++) mode_class(c, vg_pkg::MODE_UNLIMITED, weights[c]);
     env.commit_expect(vg_pkg::ST_OK);
+    prompt = prompt_capable();
     create_range(SLOW_QP, 1, SLOW_TC, slow);
     for (int c = 1; c < 4; c++) create_range(1000 + 16 * c, 4, c, busy);
     set_rate(SLOW_QP, SLOW_RATE);
@@ -309,7 +314,7 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
     end
     for (int c = 0; c < 4; c++) begin
       longint worst_low, worst_high;
-      longint slack = longint'(PROMPT_LIMIT) + (c == SLOW_TC ? WIRE_4K : WIRE_64) - 1;
+      longint slack = share_slack(c, weights[c], c == SLOW_TC ? WIRE_4K : WIRE_64, prompt);
       real cycles = real'(run_grants[starts[starts.size()-1]].cycle - run_grants[starts[0]].cycle);
       span_errors(starts, c, longint'(weights[c]) * QUANTUM, worst_low, worst_high);
       $display(
@@ -335,8 +340,9 @@ class vg_tx_bound_tests extends vg_tx_phase_tests;
   // every class is prompt now and then. For +run_cycles=N (300,000) cycles, with gnt_ready_i
   // high in +ready_pct=N (100) percent of cycles, no class may go longer without a grant than
   // W_c = r_c x S_c + (r_c + 1) x P_c, counting cycles with the transport ready and no CNP
-  // request presented. Here r_c = ceil((162 + 8,192) / 4,096) = 3, S_c = 7 x 27 and
-  // P_c = 7 x 51, so W_c = 1,995, the example of section Service bound.
+  // request presented. Here r_c = ceil((162 + 2 x 4,096) / 4,096) = 3, S_c = 7 x 27 and
+  // P_c = 7 x ceil(2 x 4,096 / 162) = 7 x 51, so W_c = 1,995, the example of section Service
+  // bound.
   task automatic test_service_prompt();
     localparam int unsigned BUSY = 3;
     localparam longint unsigned SETTLE = 20_000;

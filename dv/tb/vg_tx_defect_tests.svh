@@ -6,8 +6,8 @@ class vg_tx_defect_tests extends vg_tx_tests;
   // ends inside rounds
   localparam int unsigned WINDOW_SLACK_BYTES = 16_383;
 
-  // Prompt limit of section Arbitration
-  localparam int unsigned PROMPT_LIMIT = 8192;
+  // Prompt grants stop at a debt of this many quanta of the class (section Arbitration)
+  localparam int unsigned PROMPT_QUANTA = 2;
 
   // The arbitration self-test counts breaches here instead of failing the run
   bit arb_quiet;
@@ -55,23 +55,27 @@ class vg_tx_defect_tests extends vg_tx_tests;
     return mask;
   endfunction
 
+  function longint unsigned prompt_limit(int unsigned weight);
+    return longint'(PROMPT_QUANTA) * weight * 4096;
+  endfunction
+
   // Service bound W_c = r_c x S_c + (r_c + 1) x P_c of a class that stays unpaused with a
   // head. A visit of another class j takes ceil(q_j / l_j) grants and one lost cycle, and a
-  // prompt class j takes at most ceil(8,192 / l_j) prompt grants between two credits. D_c in
-  // r_c = ceil((L_c + D_c) / q_c) is 8,192 whenever c may be prompt, because the ports do not
-  // show whether its last grant was a prompt one.
+  // prompt class j takes at most ceil(2 x q_j / l_j) prompt grants between two credits. D_c
+  // in r_c = ceil((L_c + D_c) / q_c) is 2 x q_c whenever c may be prompt, because the ports do
+  // not show whether its last grant was a prompt one.
   function longint unsigned service_bound(int unsigned c, int unsigned weights[8],
                                           int unsigned shortest[8], int unsigned longest_c,
                                           logic [7:0] prompt);
     longint unsigned quantum = longint'(weights[c]) * 4096;
-    longint unsigned debt = prompt[c] ? PROMPT_LIMIT : 0;
+    longint unsigned debt = prompt[c] ? prompt_limit(weights[c]) : 0;
     longint unsigned rounds = (longest_c + debt + quantum - 1) / quantum;
     longint unsigned round_cycles = 0, prompt_grants = 0;
     for (int j = 0; j < 8; j++)
     if (j != c) begin
       longint unsigned q = longint'(weights[j]) * 4096;
       round_cycles += (q + shortest[j] - 1) / shortest[j] + 1;
-      if (prompt[j]) prompt_grants += (PROMPT_LIMIT + shortest[j] - 1) / shortest[j];
+      if (prompt[j]) prompt_grants += (prompt_limit(weights[j]) + shortest[j] - 1) / shortest[j];
     end
     return rounds * round_cycles + (rounds + 1) * prompt_grants;
   endfunction
@@ -82,10 +86,11 @@ class vg_tx_defect_tests extends vg_tx_tests;
                  "class %0d waited %0d unpaused cycles for a grant, bound %0d", c, waited, bound));
   endfunction
 
-  // Whole-round error allowed to class c: its longest packet less one byte, widened by the
-  // prompt limit when c may be prompt (section Byte share bound)
-  function longint share_slack(int unsigned c, int unsigned longest, logic [7:0] prompt);
-    return longint'(longest) - 1 + (prompt[c] ? longint'(PROMPT_LIMIT) : 0);
+  // Whole-round error allowed to class c: its longest packet less one byte, widened by two
+  // quanta when c may be prompt (section Byte share bound)
+  function longint share_slack(int unsigned c, int unsigned weight, int unsigned longest,
+                               logic [7:0] prompt);
+    return longint'(longest) - 1 + (prompt[c] ? longint'(prompt_limit(weight)) : 0);
   endfunction
 
   // First grant of each visit of class lead. A prompt grant of another class inside the visit
@@ -210,8 +215,8 @@ class vg_tx_defect_tests extends vg_tx_tests;
       rounds = real'(total) / (real'(weight_sum) * 4096.0);
       for (int c = 0; c < 8; c++) begin
         real expected = rounds * real'(weights[c]) * 4096.0;
-        real slack = real'(weights[c]) * 4096.0 + real'(WINDOW_SLACK_BYTES) +
-            (prompt[c] ? real'(PROMPT_LIMIT) : 0.0);
+        real debt = prompt[c] ? real'(prompt_limit(weights[c])) : 0.0;
+        real slack = real'(weights[c]) * 4096.0 + real'(WINDOW_SLACK_BYTES) + debt;
         $display(
             "MEASURED: unpaused, class %0d weight %0d: %0d bytes, %0.0f at its weight share over %0.1f rounds (tolerance %0.0f)",
             c, weights[c], bytes[c], expected, rounds, slack);
@@ -232,7 +237,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
   // heaviest class that cannot be prompt, so its quantum must cover its packets and every
   // visit then starts with a grant, and a second such class must exist, so that another
   // class is granted between two visits. Over R rounds each class must get
-  // R x weight x 4,096 bytes within its longest packet less one byte, and within 8,192 bytes
+  // R x weight x 4,096 bytes within its longest packet less one byte, and within two quanta
   // more if it may be prompt.
   function void check_round_shares(int unsigned weights[8], int unsigned longest,
                                    logic [7:0] prompt);
@@ -302,7 +307,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
     for (int c = 0; c < 8; c++) begin
       longint expected = longint'(rounds) * weights[c] * 4096;
       longint error_bytes = longint'(span_bytes[c]) - expected;
-      longint slack = share_slack(c, longest, prompt);
+      longint slack = share_slack(c, weights[c], longest, prompt);
       $display(
           "MEASURED: unpaused, %0d whole rounds: class %0d weight %0d got %0d bytes against %0d, off by %0d, over every whole-round span off by %0d to %0d (bound %0d either way)",
           rounds, c, weights[c], span_bytes[c], expected, error_bytes, worst_low[c], worst_high[c],
@@ -355,7 +360,7 @@ class vg_tx_defect_tests extends vg_tx_tests;
       if (error_bytes > worst_high[c]) worst_high[c] = error_bytes;
     end
     for (int c = 0; c < 8; c++) begin
-      longint slack = share_slack(c, longest, prompt);
+      longint slack = share_slack(c, weights[c], longest, prompt);
       if (c == left_out) begin
         $display("MEASURED: no pause, %0d whole rounds: class %0d weight %0d got %0d bytes",
                  starts.size() - 1, c, weights[c], span_bytes[c]);
@@ -386,13 +391,16 @@ class vg_tx_defect_tests extends vg_tx_tests;
     int unsigned lone_heads[8] = '{4194, 162, 162, 162, 162, 162, 162, 162};
     int unsigned weights[8] = '{2, 2, 1, 1, 1, 1, 1, 1};
     logic [7:0] prompt = 8'b0000_0100;
+    logic [7:0] heavy_prompt = 8'b0000_0010;
 
     // Examples of section Service bound, and class 1 of tx_arb_lone_slow
     expect_figure("W_c, weight 1", service_bound(0, ones, short_heads, 162, '0), 189);
     expect_figure("W_c, every class prompt", service_bound(0, ones, short_heads, 162, '1), 1995);
     expect_figure("W_c, others weight 255", service_bound(0, heavy, short_heads, 162, '0), 45_143);
     expect_figure("W_c, 16,383-byte heads", service_bound(0, ones, short_heads, 16_383, '0), 756);
-    expect_figure("W_c, lone prompt class", service_bound(1, lone, lone_heads, 162, 8'd1), 12_097);
+    expect_figure("W_c, lone prompt class", service_bound(1, lone, lone_heads, 162, 8'd1), 13_091);
+    expect_figure("W_c, weight 2 classes prompt", service_bound(0, weights, short_heads, 162, '1),
+                  2274);
 
     arb_quiet = 1'b1;
     arb_breaches = 0;
@@ -417,12 +425,24 @@ class vg_tx_defect_tests extends vg_tx_tests;
     expect_breaches("the same, rounds counted beside a left-out class", 1);
     made_up_rounds(2, 2, 1'b0);
     check_round_shares(weights, 4096, prompt);
-    expect_breaches("8,192 bytes more for a class that may be prompt", 0);
+    expect_breaches("8,192 bytes more for a class of weight 1 that may be prompt", 0);
     made_up_rounds(2, 3, 1'b0);
     check_round_shares(weights, 4096, prompt);
-    expect_breaches("12,288 bytes more for a class that may be prompt", 1);
+    expect_breaches("12,288 bytes more for a class of weight 1 that may be prompt", 1);
     made_up_rounds(2, 3, 1'b0);
     check_shares_beside(weights, 4096, 0, 7, prompt);
+    expect_breaches("the same, rounds counted beside a left-out class", 1);
+
+    // Class 1 of weight 2 may be prompt instead, so its two quanta are 16,384 bytes
+    made_up_rounds(1, 4, 1'b0);
+    check_round_shares(weights, 4096, heavy_prompt);
+    check_shares_beside(weights, 4096, 0, 7, heavy_prompt);
+    expect_breaches("16,384 bytes more for a class of weight 2 that may be prompt", 0);
+    made_up_rounds(1, 5, 1'b0);
+    check_round_shares(weights, 4096, heavy_prompt);
+    expect_breaches("20,480 bytes more for a class of weight 2 that may be prompt", 1);
+    made_up_rounds(1, 5, 1'b0);
+    check_shares_beside(weights, 4096, 0, 7, heavy_prompt);
     expect_breaches("the same, rounds counted beside a left-out class", 1);
     check_shares_beside(weights, 4096, 2, 7, prompt);
     expect_breaches("rounds counted on a class that may be prompt", 1);
