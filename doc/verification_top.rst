@@ -378,9 +378,10 @@ The ports do not show which QP waited for its departure, so the checks take the 
 the specification allows for prompt classes. A class in DCQCN or static mode may be prompt,
 and an unlimited class never is, because its backlogged QPs are eligible at once (section
 Pacer). The tests set the modes before they create QPs, so no QP is left in the calendar
-from an earlier mode. A class that may be prompt adds ceil(8,192 / ``l_j``) to ``P_c`` in
-the service bound of every other class, takes ``D_c`` = 8,192 in its own ``r_c``, and may be
-off its whole-round share by 8,192 + ``L_c`` - 1 bytes. A class that cannot be prompt is held
+from an earlier mode. A class that may be prompt adds ceil(2 x ``q_j`` / ``l_j``) to ``P_c``
+in the service bound of every other class, takes ``D_c`` = 2 x ``q_c`` in its own ``r_c``,
+and may be off its whole-round share by 2 x ``q_c`` + ``L_c`` - 1 bytes, two quanta of its
+own weight more than without prompt grants. A class that cannot be prompt is held
 to ``L_c`` - 1, the error that section Byte share bound gives without prompt grants. A prompt
 grant inside a visit does not end that visit, so grants of classes that may be prompt are
 passed over when the visits of the lead class are counted, and the lead itself must be a
@@ -461,8 +462,11 @@ feeds the checks figures and made-up grant traces instead.
    * - ``W_c`` of the examples of section Service bound: 189, 1,995 with every class
        prompt, 45,143 beside weight 255 and 756 with 16,383-byte heads
      - the same figures
-   * - ``W_c`` of class 1 in ``top_tx_arb_lone_slow``, class 0 prompt
-     - 12,093 + 2 x 2 = 12,097
+   * - ``W_c`` of class 1 in ``top_tx_arb_lone_slow``, class 0 (weight 255, 4,194-byte
+       heads) prompt
+     - 12,093 + 2 x ceil(2,088,960 / 4,194) = 13,091
+   * - ``W_c`` of class 0 with weights 2, 2, 1, ... and every class prompt
+     - 3 x (52 + 6 x 27) + 4 x (102 + 6 x 51) = 2,274
    * - a wait of ``W_c``, then of ``W_c`` + 1
      - no breach, then one
    * - 16 rounds of 4,096-byte grants in the order 0 0 1 1 2 3 4 5 6 7 (weights 2, 2, 1, ...)
@@ -473,8 +477,11 @@ feeds the checks figures and made-up grant traces instead.
      - no breach, the visits are not split
    * - one 4,096-byte grant more for class 1 (cannot be prompt)
      - a breach, by both share checks
-   * - two, then three grants more for class 2 (may be prompt)
+   * - two, then three grants more for class 2 (weight 1, may be prompt)
      - no breach at 8,192 bytes, a breach at 12,288
+   * - four, then five grants more for class 1 (weight 2) with class 1 the one that may be
+       prompt
+     - no breach at 16,384 bytes, a breach at 20,480 by both share checks
    * - the rounds counted on class 2
      - a breach, since a class that may be prompt cannot count them
 
@@ -1134,10 +1141,11 @@ issues), so those tests count it as a figure and run every other check, and the 
        unpaused class is backlogged. Every class is paused while its QPs are activated,
        because the reports owed for grants go ahead of activations, and once one class is
        granted in every cycle the later classes would otherwise get no head.
-     - passes: longest waits 4,715 to 8,104 cycles against bounds of 5,675 to 12,097, no
-       cycle without a grant, whole-round errors at most 4,136 bytes against 4,193. In the
-       simulator that counts coverage the waits are 4,589 to 8,889 cycles, no cycle is
-       idle and the error is at most 4,174 bytes.
+     - passes: longest waits 4,715 to 8,108 cycles against bounds of 6,669 to 13,091 with
+       the prompt limit of two quanta, no cycle without a grant, whole-round errors at most
+       4,136 bytes against 4,193. In the simulator that counts coverage, run before the
+       limit changed, the waits are 4,589 to 8,889 cycles, no cycle is idle and the error
+       is at most 4,174 bytes.
 
 Window rate under late reports
 ------------------------------
@@ -1337,16 +1345,25 @@ against the 2 Gb/s its paced QPs ask.
 to 546-byte packets. In a trial with three DCQCN QPs at 400 Gb/s in each busy class, half the
 visits of the busy classes ended within 20 grants, which is why they are unlimited here. Each
 visit of class 6 or 7 lasts about 2,950 cycles, a round about 5,900 cycles (17.7 us), and
-class 0 is credited 4,096 bytes per round, about 1.85 Gb/s. ``_fast_paced`` adds a 10 Gb/s
-QP with 4,194-byte packets alone in class 1 (weight 16) and a 100 Gb/s QP with 1,122-byte
+class 0 is credited 4,096 bytes per round, about 1.85 Gb/s. ``_fast_paced`` adds a 4 Gb/s
+QP with 4,194-byte packets alone in class 1 (weight 16) and a 40 Gb/s QP with 1,122-byte
 packets alone in class 2 (weight 128).
 
-Note that section Arbitration limits what a paced class can get between two of its visits,
-whatever its weight. Its prompt grants stop once its deficit is -8,192 or below, and a visit
-that finds no head credits it to zero at most, so it gets less than 8,192 bytes plus two
-packets per round. With rounds of 17.7 us that is about 7.5 Gb/s for 4,194-byte packets and
-4.7 Gb/s for 1,122-byte packets, so the 10 and 100 Gb/s QPs of ``_fast_paced`` cannot meet the
-window rule under the specification as written.
+Every paced QP must ask clearly less than its class's share by weight, or no round robin by
+weight could meet its window rate. The port takes a grant in every cycle, which is about
+944 Gb/s at the busy lengths (each busy class was granted about 471 Gb/s). The grants of
+the paced QPs stretch the round to about 5,980 cycles (18.0 us), and a round credits
+4,096 bytes per unit of weight, about 1.82 Gb/s. Classes 0, 1 and 2 are therefore credited
+about 1.8, 29 and 233 Gb/s, against the 1, 4 and 40 Gb/s their QPs ask. If the port carried
+only a 400 Gb/s line, classes 1 and 2 would still get 9.8 and 78 Gb/s by their weights out
+of 655, so the fast QPs ask half their share or less either way.
+
+A paced QP is shown only when it is due and is then taken at once, so its class seldom has a
+head at its visit and is served almost only by prompt grants. They stop once its deficit is
+two quanta below zero (section Arbitration), and a visit that finds no head credits it to
+zero at most. Over many rounds a paced class therefore gets its quantum per round at most,
+which is its share by weight, and within one round it can take up to two quanta and one
+packet. Class 2 needs about 90,000 bytes per round here against a quantum of 524,288.
 
 ``top_tx_prompt_weights`` gives classes 0 to 7 the weights 1 to 8 in a random order, each
 class with two busy QPs at 80 Gb/s and two paced QPs at random rates from 1 to 5 Gb/s with
@@ -1357,10 +1374,10 @@ Prompt grants and the new bounds
 --------------------------------
 
 A class that holds a QP which waited for its departure is prompt, and its head goes ahead of
-the round while its deficit is above -8,192 (section Arbitration of the interface
-specification). The ``top_tx_bound_*`` tests in ``dv/tb/vg_tx_bound_tests.svh`` hold the
-ports to the bounds that come with this: the byte share bound over whole rounds with its
-8,192-byte widening, the upper half of that bound for a class that keeps a debt while it has
+the round while its deficit is above minus two of its quanta (-2 x ``weight`` x 4,096
+bytes, section Arbitration of the interface specification). The ``top_tx_bound_*`` tests in
+``dv/tb/vg_tx_bound_tests.svh`` hold the ports to the bounds that come with this: the byte
+share bound over whole rounds with its widening by two quanta, the upper half of that bound for a class that keeps a debt while it has
 no head, the service bound ``W_c`` with its prompt term, and the grant of a lone slow QP at
 every phase of the round. All the checks run inside the simulation, and none of these tests
 has a post-step.
@@ -1383,7 +1400,7 @@ never waits for a departure, so it is never prompt. Each marker grant then opens
 A prompt grant can come between the decision that selects the marker and the marker's grant,
 so the spans are cut a cycle or two after the decisions of section Byte share bound. This
 does not change the bound, because it rests on the deficits at both ends, and a class's
-deficit outside its own visit lies between -(8,192 + ``L_c`` - 1) and 0 in any cycle.
+deficit outside its own visit lies between -(2 x ``q_c`` + ``L_c`` - 1) and 0 in any cycle.
 
 The error of a class over the span from round *a* to round *b* is E(*b*) - E(*a*), where
 E(*k*) is the bytes of the class up to round *k* less *k* x weight x 4,096. The worst span
@@ -1392,8 +1409,9 @@ whole rounds is checked.
 
 For the debt test only the upper half of the bound can be derived, because the class loses its
 head after every grant. A class with no head is credited at most once per round and never
-above zero, it loses only a positive deficit, and its deficit never falls below -(8,192 +
-4,194 - 1). Its bytes over R whole rounds are therefore at most R x 4,096 + 12,385. An arbiter
+above zero, it loses only a positive deficit, and its deficit never falls below -(2 x 4,096
++ 4,194 - 1) at weight 1. Its bytes over R whole rounds are therefore at most R x 4,096 +
+12,385. An arbiter
 that clears the debt when the head goes away gives the class a prompt grant at every
 departure, one grant of 4,194 bytes every 56 cycles or so, which passes that limit within
 the first round. We cannot plant that fault in the RTL from the ports, so the reference model
@@ -1430,11 +1448,15 @@ the two visits of class 1 around it, and every eighth of the round must be reach
    * - ``top_tx_prompt_heavy``
      - fails: every window of the 1 Gb/s QP 4.64% to 5.71% low
    * - ``top_tx_prompt_heavy_fast_paced``
-     - fails: the 1, 10 and 100 Gb/s QPs get 0.95, 1.88 and 1.51 Gb/s, worst windows 5.85%,
-       81.15% and 98.49% low
+     - fails (with the earlier fast QPs of 10 and 100 Gb/s): the 1, 10 and 100 Gb/s QPs
+       get 0.95, 1.88 and 1.51 Gb/s, worst windows 5.85%, 81.15% and 98.49% low
    * - ``top_tx_prompt_weights``
      - fails: all 16 paced QPs over 0.5%, worst 1.444% low (QP 690, class 5 of weight 8)
 
+.. list-table::
+   :header-rows: 1
+
+   * - test
      - stimulus
      - checks
    * - ``top_tx_bound_share_prompt``
@@ -1445,23 +1467,25 @@ the two visits of class 1 around it, and every eighth of the round must be reach
        Class 4 is the unlimited marker with four QPs. 300,000 cycles are measured after
        20,000.
      - Over every span of whole rounds each of classes 0 to 3 gets R x weight x 4,096 bytes
-       within 8,192 + 4,193 bytes either way, and the marker within 8,192 + 4,095. No grant is
-       longer than the longest head of its class. At least one grant inside another class's
+       within two quanta and 4,193 bytes either way (12,385, 20,577, 28,769 and 69,729
+       bytes), and the marker, which cannot be prompt, within 4,095. No grant is longer than
+       the longest head of its class. At least one grant inside another class's
        run.
    * - ``top_tx_bound_debt_headless``
      - Class 0 in DCQCN mode with weight 1 holds one QP at 200 Gb/s with 4,194-byte packets.
        Classes 1 to 3 are unlimited with weight 255 and hold four QPs each with 162-byte
        packets. 3,000,000 cycles (about 154 rounds) are measured after 40,000.
      - Class 0 gets at most R x 4,096 + 12,385 bytes over every span of R whole rounds,
-       counted at the visits of class 1. Classes 1 to 3 are held to the byte share bound
-       both ways (8,192 + 161). The rate of class 0 is printed.
+       counted at the visits of class 1. Classes 1 to 3 cannot be prompt and are held to the
+       byte share bound without prompt grants, 161 bytes either way. The rate of class 0 is
+       printed.
    * - ``top_tx_bound_service_prompt``, ``_ready``
      - Eight DCQCN classes of weight 1, each with three QPs at 400 Gb/s and two at 1.0 and
        1.3 Gb/s, all with 162-byte packets, for 300,000 cycles after 20,000. In ``_ready``
        ``gnt_ready_i`` is high in 75% of cycles.
      - No class goes more than ``W_c`` = 1,995 counted cycles without a grant, the example of
        section Service bound, counting cycles with ``gnt_ready_i`` high and no CNP request
-       presented. The ports do not show the prompt grants, so ``D_c`` is taken as 8,192 and
+       presented. The ports do not show the prompt grants, so ``D_c`` is taken as two quanta and
        every other class as prompt, the largest ``W_c`` the formula gives here. At least one
        grant inside another class's run.
    * - ``top_tx_bound_prompt_timing``, ``_weight_4``
@@ -1473,9 +1497,12 @@ the two visits of class 1 around it, and every eighth of the round must be reach
        later than the latest lateness seen alone, and no later than ``allowance_ns`` after
        *d* plus one cycle. Due cycles in every eighth of the round.
 
-These tests were run on the RTL of this revision, whose arbiter has no prompt grants yet. The
-figures below are from the default simulator. They are registered as normal tests, and the
-ones that fail here are meant to pass on the RTL with prompt grants.
+These tests were last run on the RTL with prompt grants whose arbiter still stops them at a
+deficit of -8,192 bytes, not at two quanta. The figures below are from the default
+simulator. At weight 1 the two limits are the same, so the debt, service and timing tests
+and class 0 of the share test do not depend on the change. The share test's classes of
+weight 2, 3 and 8 are held to the wider bound but stayed within the old one. They are
+registered as normal tests.
 
 .. list-table::
    :header-rows: 1
@@ -1483,22 +1510,40 @@ ones that fail here are meant to pass on the RTL with prompt grants.
    * - test
      - result on the current RTL
    * - ``top_tx_bound_share_prompt``
-     - fails: no grant inside another class's run. Over 2,584 whole rounds the classes of
-       weight 1, 2, 3 and 8 are within 2,172, 160, 3,672 and 160 bytes of their quanta, and
-       the marker exactly on them.
+     - passes: over 2,936 whole rounds the classes of weight 1, 2, 3 and 8 are within
+       4,418, 3,668, 4,188 and 9,374 bytes of their quanta, the marker exactly on them, and
+       1,666, 4,877, 14 and 5,183 of their grants fall inside another class's run
    * - ``top_tx_bound_debt_headless``
      - passes: class 0 gets 151 grants in 154 rounds (0.566 Gb/s), -4,096 to +4,136 bytes off
-       its quantum, and the heavy classes are within 156 bytes
+       its quantum, and the heavy classes are within 156 bytes of the bound's 161
    * - ``top_tx_bound_service_prompt``, ``_ready``
-     - fail: no grant inside another class's run. The longest waits are 179 to 182 counted
-       cycles against 1,995 in both.
-   * - ``top_tx_bound_prompt_timing``
-     - fails: the grants come 1 to 52 cycles after the end of the slot, against 0 alone. Due
-       cycles fall in every eighth of the round (8 to 12 in each).
-   * - ``top_tx_bound_prompt_timing_weight_4``
-     - fails: 31 to 194 cycles after the end of the slot, and up to 587 ns after *d* against
-       the allowance of 256 ns. Each late grant moves *d*, so the due cycles lock to two
-       eighths of the round and the other six are not reached.
+     - pass: the longest waits are 179 to 236 counted cycles (184 to 230 in ``_ready``)
+       against 1,995, with 17 to 1,132 grants per class inside another class's run
+   * - ``top_tx_bound_prompt_timing``, ``_weight_4``
+     - pass: alone the grants are shown -1 to 0 cycles after the end of the slot, beside the
+       busy classes 0 to 1, none later than the allowance, and due cycles fall in every
+       eighth of the round (8 to 12 in each)
+
+The window-rate tests of the prompt loads were run on the same RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result on the current RTL
+   * - ``top_tx_prompt_slow_busy``
+     - fails: 8 of 16 paced QPs over 0.5%, worst 1.195% low (QP 291, class 1)
+   * - ``top_tx_prompt_slow_busy_2``
+     - fails: 4 of 16 over 0.5%, worst 0.791% low (QP 891, class 7)
+   * - ``top_tx_prompt_heavy``
+     - passes: every window of the 1 Gb/s QP within 0.008%
+   * - ``top_tx_prompt_heavy_fast_paced``
+     - fails: the 1 Gb/s QP is within 0.008%, the 4 Gb/s QP's worst window is 1.076% low,
+       and the 40 Gb/s QP gets 5.03 to 6.07 Gb/s. The old limit of -8,192 holds classes 1 and
+       2 to about two and nine packets per round, so both failures depend on it. Two quanta
+       are 131,072 bytes at weight 16 and 1,048,576 at weight 128.
+   * - ``top_tx_prompt_weights``
+     - fails: 13 of 16 over 0.5%, worst 2.223% low (a 3.953 Gb/s QP in class 5)
 
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
