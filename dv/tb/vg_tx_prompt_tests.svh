@@ -237,14 +237,9 @@ class vg_tx_prompt_tests extends vg_tx_phase_tests;
   // unlimited, of weight 255, and hold one QP each with 162- to 546-byte packets, so each of
   // their visits lasts about 2,950 cycles. We use unlimited classes because busy DCQCN classes
   // of three QPs were seen to end most visits within a few tens of grants. A round is then
-  // about 5,900 cycles, and class 0 is credited 4,096 bytes in it, about 1.8 Gb/s.
-  //
-  // With +fast_paced a 4 Gb/s QP with 4,194-byte packets and a 40 Gb/s QP with 1,122-byte
-  // packets are added alone in classes 1 (weight 16) and 2 (weight 128). Their grants stretch
-  // the round to about 5,980 cycles (18.0 us), which credits about 1.82 Gb/s per unit of
-  // weight, so classes 1 and 2 are credited about 29 and 233 Gb/s. The port takes a grant in
-  // every cycle, about 944 Gb/s at these lengths. Even if it carried only 400 Gb/s, their
-  // weights out of 655 would give them 9.8 and 78 Gb/s, so both QPs ask about half or less.
+  // about 5,900 cycles, and class 0 is credited 4,096 bytes in it, about 1.8 Gb/s. With
+  // +fast_paced a 10 Gb/s QP with 4,194-byte packets and a 100 Gb/s QP with 1,122-byte packets
+  // are added alone in classes 1 (weight 16) and 2 (weight 128).
   task automatic test_prompt_heavy();
     clear_load();
     load_name = "beside_weight_255";
@@ -255,8 +250,8 @@ class vg_tx_prompt_tests extends vg_tx_phase_tests;
       load_name = "fast_paced_beside_weight_255";
       weight_of[1] = 16;
       weight_of[2] = 128;
-      add_paced(290, 1, 4_000, WIRE_4K);
-      add_paced(390, 2, 40_000, WIRE_1K);
+      add_paced(290, 1, 10_000, WIRE_4K);
+      add_paced(390, 2, 100_000, WIRE_1K);
     end
     for (int c = 6; c < 8; c++) begin
       weight_of[c]  = 255;
