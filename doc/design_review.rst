@@ -473,11 +473,14 @@ the last column are in ``make test``.
        lateness differs by 56 cycles already cost 0.5%, and lateness above the allowance is
        lost as well.
      - high
-     - Open. A grant of the QP ahead of its class's next visit breaks the byte share bound by
-       up to one packet over an interval of one round, and moving the whole visit forward
-       gives one class two visits and another none between two decisions for a third class.
-       A fix needs a change to both bounds, a flag from the pacer for a QP that waited for
-       its departure, and class queues that let such a QP pass the overdue QPs of its class
-       in the prefetch queue, the ring and the head.
-     - ``top_tx_rate_slow_busy_8x2`` (1.13%), ``top_tx_destroy_corr_storm_busy`` (1.03%),
-       both known issues
+     - Fixed. The bounds were the design's own, so they were changed. A class that holds a
+       QP which waited for its departure is prompt and is served ahead of the round, one grant
+       at a time, while its deficit is above two quanta of debt. A class without a head keeps
+       its debt, and later decisions pay it back, so its bytes over *R* rounds stay within two
+       quanta and one packet of *R* quanta. The service bound gains a term for the prompt
+       grants of the other classes. The prompt count is armed only when the waiting QP reaches
+       its class's prefetch queue and counts every take, because a count armed at the append
+       ran out on ring loads ahead of the QP, and one that skipped the grants of a kept head
+       let the overdue QPs of the class spend the whole debt.
+     - ``top_tx_rate_slow_busy_8x1``, ``_8x2``, ``_8x3``, the ``_phase_*`` tests,
+       ``top_tx_prompt_*``, ``top_tx_bound_*``, ``top_tx_destroy_corr_storm_busy``

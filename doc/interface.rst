@@ -403,10 +403,12 @@ which classes showed a head with their pause bit low in the previous cycle (the 
 * If a grant was presented and not accepted in cycle *t*, the selection and the deficits are
   held for cycle *t*+1, except that a class with no head loses a positive deficit. A fill-in
   grant that waits makes its class the selected class, credited as below but not charged.
-* A prompt grant taken in cycle *t* charges its ``len`` to its class and changes nothing
-  else. No decision and no fill-in decision is made, and the selection and the other
-  deficits are held for cycle *t*+1, except that a class with no head loses a positive
-  deficit. The selected class then goes on with the visit it had.
+* A prompt grant taken in cycle *t* is charged to its class after the decision at the edge,
+  which is made as in a cycle without a grant: the selected class is kept if it has a head,
+  is not paused and its deficit is above zero, and otherwise the search below selects the
+  next class and credits the rounds it needs. A selected class that is kept goes on with the
+  visit it had, and a selection that has run out is replaced at once, so the prompt grant
+  costs no cycle. No fill-in decision is made.
 * In every other cycle without a fill-in grant, a decision is made at the edge. A taken
   grant's ``len`` is subtracted from its class's deficit first. The selected class is kept
   if it has a head, is not paused and its deficit is above zero. Otherwise the classes with a head that are not

@@ -1345,8 +1345,8 @@ against the 2 Gb/s its paced QPs ask.
 to 546-byte packets. In a trial with three DCQCN QPs at 400 Gb/s in each busy class, half the
 visits of the busy classes ended within 20 grants, which is why they are unlimited here. Each
 visit of class 6 or 7 lasts about 2,950 cycles, a round about 5,900 cycles (17.7 us), and
-class 0 is credited 4,096 bytes per round, about 1.85 Gb/s. ``_fast_paced`` adds a 4 Gb/s
-QP with 4,194-byte packets alone in class 1 (weight 16) and a 40 Gb/s QP with 1,122-byte
+class 0 is credited 4,096 bytes per round, about 1.85 Gb/s. ``_fast_paced`` adds a 10 Gb/s
+QP with 4,194-byte packets alone in class 1 (weight 16) and a 100 Gb/s QP with 1,122-byte
 packets alone in class 2 (weight 128).
 
 Every paced QP must ask clearly less than its class's share by weight, or no round robin by
@@ -1354,16 +1354,16 @@ weight could meet its window rate. The port takes a grant in every cycle, which 
 944 Gb/s at the busy lengths (each busy class was granted about 471 Gb/s). The grants of
 the paced QPs stretch the round to about 5,980 cycles (18.0 us), and a round credits
 4,096 bytes per unit of weight, about 1.82 Gb/s. Classes 0, 1 and 2 are therefore credited
-about 1.8, 29 and 233 Gb/s, against the 1, 4 and 40 Gb/s their QPs ask. If the port carried
-only a 400 Gb/s line, classes 1 and 2 would still get 9.8 and 78 Gb/s by their weights out
-of 655, so the fast QPs ask half their share or less either way.
+about 1.8, 29 and 233 Gb/s, against the 1, 10 and 100 Gb/s their QPs ask, so each asks half
+its share or less on this port. On a port that carried only a 400 Gb/s line the weights out
+of 655 would give classes 1 and 2 only 9.8 and 78 Gb/s, and this load would not apply.
 
 A paced QP is shown only when it is due and is then taken at once, so its class seldom has a
 head at its visit and is served almost only by prompt grants. They stop once its deficit is
 two quanta below zero (section Arbitration), and a visit that finds no head credits it to
 zero at most. Over many rounds a paced class therefore gets its quantum per round at most,
 which is its share by weight, and within one round it can take up to two quanta and one
-packet. Class 2 needs about 90,000 bytes per round here against a quantum of 524,288.
+packet. Class 2 needs about 225,000 bytes per round here against a quantum of 524,288.
 
 ``top_tx_prompt_weights`` gives classes 0 to 7 the weights 1 to 8 in a random order, each
 class with two busy QPs at 80 Gb/s and two paced QPs at random rates from 1 to 5 Gb/s with
