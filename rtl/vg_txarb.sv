@@ -45,14 +45,16 @@ module vg_txarb
     output stat_inc_t stat_grant_bytes_o
 );
 
-  // Deficits stay within -24,574 and 255 x 4,096, so 22 signed bits hold them. A visit only
-  // credits a class that is not positive, which keeps the upper end at one credit. A prompt
-  // grant needs a deficit above -8,192, and weight 1 pays back the deepest debt in 6 visits.
-  localparam int unsigned DEFICIT_W = 22;
+  // Deficits stay within -(2 x 255 x 4,096 + 16,382) and 255 x 4,096, so 23 signed bits hold
+  // them. A visit only credits a class that is not positive, which keeps the upper end at one
+  // credit. A prompt grant needs a deficit above two quanta of debt, and six visits pay back
+  // the deepest debt of any weight.
+  localparam int unsigned DEFICIT_W = 23;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned QUANTUM_SHIFT = 12;
+  localparam int unsigned LIMIT_SHIFT = QUANTUM_SHIFT + 1;
   localparam int unsigned MAX_ROUNDS = 6;
-  localparam int signed PROMPT_LIMIT = -8192;
+  localparam int signed DEFICIT_FLOOR = -((2 * 255) << QUANTUM_SHIFT) - (1 << LEN_W) + 2;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic [MAX_ROUNDS-1:1] round_flags_t;
@@ -254,9 +256,10 @@ module vg_txarb
   // Credit of a class without a head
   // A debt is paid back by the visits a decision makes, but the class never goes above zero,
   // so its credited value is cleared from the first round that turns it positive. Sums of
-  // three or more visits can wrap for large weights, which is why the flag is carried over
-  // from the earlier rounds. Two visits never wrap from zero or below, and six always clear
-  // the deepest debt.
+  // five or more visits can wrap for large weights, which is why the flag is carried over
+  // from the earlier rounds. Four visits never wrap from zero or below, and six always clear
+  // the deepest debt while the weight stays the same. After a weight is lowered the sixth
+  // round clears a deeper debt, which we accept as it only follows a commit.
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
       cleared[c][0] = above_zero[c];
@@ -283,7 +286,7 @@ module vg_txarb
   // Selected class after a take
   // The packet length arrives late, so it is only compared against the finished sums, and
   // the subtraction runs beside the decision. The compare gives the sign of the wrapped
-  // 22-bit difference, so a credit just above -2^21 that wraps counts as positive.
+  // difference, so a credit just above -2^22 that wraps counts as positive.
   (* keep *) deficit_t [MAX_ROUNDS:0] taken_credit;
   deficit_t [MAX_ROUNDS:0] sel_credit;
   logic [MAX_ROUNDS-1:0] taken_positive;
@@ -658,8 +661,17 @@ module vg_txarb
     end else begin
       next_state = (prompt_offer || sel_offer) ? hold_state : fill_hold_state;
     end
+  end
+
+  // Prompt limit of each class, -2 x weight x 4,096
+  // The bit is registered, and the next deficit is compared in its upper bits with the negated
+  // weight, which is ready from a register, so no adder follows the decision.
+  always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      next_above_limit[c] = next_state.deficit[c] > deficit_t'(PROMPT_LIMIT);
+      next_above_limit[c] = $signed(next_state.deficit[c][DEFICIT_W-1:LIMIT_SHIFT]) >
+          $signed(minus_weight_q[c][DEFICIT_W-LIMIT_SHIFT-1:0]) ||
+          (next_state.deficit[c][DEFICIT_W-1:LIMIT_SHIFT] == minus_weight_q[c][
+           DEFICIT_W-LIMIT_SHIFT-1:0] && next_state.deficit[c][LIMIT_SHIFT-1:0] != '0);
     end
   end
 
@@ -810,15 +822,18 @@ module vg_txarb
   for (genvar c = 0; c < NUM_TC; c++) begin : g_deficit_check
     property p_deficit_bound;
       @(posedge clk_i) disable iff (!rst_ni)
-        deficit_q[c] >= deficit_t'(PROMPT_LIMIT + 2 - (1 << LEN_W)) &&
+        deficit_q[c] >= deficit_t'(DEFICIT_FLOOR) &&
         deficit_q[c] <= deficit_t'(255 << QUANTUM_SHIFT);
     endproperty
     assert property (p_deficit_bound)
     else $error("vg_txarb: deficit of class %0d out of range", c);
 
     property p_limit_flag;
-      @(posedge clk_i) disable iff (!rst_ni)
-        above_limit_q[c] == (deficit_q[c] > deficit_t'(PROMPT_LIMIT));
+      @(posedge clk_i) disable iff (!rst_ni) $past(
+          rst_ni
+      ) && $stable(
+          weight_q[c]
+      ) |-> above_limit_q[c] == (deficit_q[c] > -deficit_t'({weight_q[c], LIMIT_SHIFT'(0)}));
     endproperty
     assert property (p_limit_flag)
     else $error("vg_txarb: prompt limit flag of class %0d differs from its deficit", c);
