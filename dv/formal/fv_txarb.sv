@@ -135,8 +135,13 @@ module fv_txarb
   // Prompt grants
   // The prompt class is modelled from the port history and the deficits, and the state a
   // prompt take leaves is compared with the state before it.
-  localparam int PROMPT_LIMIT = -8192;
-  localparam int DEFICIT_FLOOR = -24574;
+  // The prompt limit is two quanta, and a prompt take from just above it can go one longest
+  // packet less one further
+  localparam int DEFICIT_W = 23;
+
+  function automatic int prompt_limit(input int c);
+    return -2 * (1 + c % 3) * 4096;
+  endfunction
 
   logic [NUM_TC-1:0] prompt_q;
   logic [NUM_TC-1:0] limit_ok;
@@ -152,13 +157,13 @@ module fv_txarb
   logic [NUM_TC-1:0] head_taken_q;
   logic sel_valid_taken_q;
   logic [TC_W-1:0] sel_taken_q;
-  int deficit_before[NUM_TC];
+  logic signed [DEFICIT_W-1:0] deficit_before[NUM_TC];
   logic [NUM_TC-1:0] parked_q;
   logic [NUM_TC-1:0] credited_debt;
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      limit_ok[c] = int'(dut.deficit_q[c]) > PROMPT_LIMIT;
+      limit_ok[c] = int'(dut.deficit_q[c]) > prompt_limit(c);
     end
     prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_ok;
     prompt_found = 1'b0;
@@ -190,7 +195,9 @@ module fv_txarb
       prompt_q <= head_prompt_i;
       prompt_wait_q <= prompt_due && !gnt_ready_i;
       if (prompt_due) prompt_last_q <= prompt_tc;
-      prompt_taken_q <= prompt_due && gnt_ready_i;
+      // The take is recorded from the port, so the charge checks below are one step deep.
+      // prompt_granted and prompt_only_due tie it to the modelled prompt class.
+      prompt_taken_q <= take && dut.prompt_offer;
       for (int c = 0; c < NUM_TC; c++) begin
         parked_q[c] <= !gnt_valid_o && (head_valid_i & ~pause_q) == '0 && !head_valid_i[c] &&
                        dut.sel_q == TC_W'(c);
@@ -199,19 +206,19 @@ module fv_txarb
   end
 
   always_ff @(posedge clk_i) begin
-    prompt_taken_tc_q <= prompt_tc;
-    prompt_taken_len_q <= head_i[prompt_tc].len;
+    prompt_taken_tc_q <= gnt_o.tc;
+    prompt_taken_len_q <= gnt_o.len;
     head_taken_q <= head_valid_i;
     sel_valid_taken_q <= dut.sel_valid_q;
     sel_taken_q <= dut.sel_q;
-    for (int c = 0; c < NUM_TC; c++) deficit_before[c] <= int'(dut.deficit_q[c]);
+    for (int c = 0; c < NUM_TC; c++) deficit_before[c] <= dut.deficit_q[c];
   end
 
   // A class without a head and in debt whose deficit rose, which only a decision's visits do
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
       credited_debt[c] = !head_taken_q[c] && deficit_before[c] < 0 &&
-                         int'(dut.deficit_q[c]) > deficit_before[c];
+                         dut.deficit_q[c] > deficit_before[c];
     end
   end
 
@@ -238,8 +245,9 @@ module fv_txarb
               (prompt_q[gnt_o.tc] && limit_ok[gnt_o.tc] && dut.above_limit_q[gnt_o.tc]));
       // Deficit range, prompt limit flag, no credit kept without a head
       for (int c = 0; c < NUM_TC; c++) begin
-        assert (int'(dut.deficit_q[c]) >= DEFICIT_FLOOR &&
-                int'(dut.deficit_q[c]) <= (1 + c % 3) * 4096);
+        assert (int'(dut.deficit_q[c]) >= prompt_limit(
+            c
+        ) - (1 << LEN_W) + 2 && int'(dut.deficit_q[c]) <= (1 + c % 3) * 4096);
         assert (dut.above_limit_q[c] == limit_ok[c]);
         assert (head_taken_q[c] || parked_q[c] || int'(dut.deficit_q[c]) <= 0);
       end
@@ -249,10 +257,12 @@ module fv_txarb
         // Only the prompt class is charged
         for (int c = 0; c < NUM_TC; c++) begin
           if (TC_W'(c) == prompt_taken_tc_q) begin
-            assert (int'(dut.deficit_q[c]) == deficit_before[c] - int'(prompt_taken_len_q));
+            // The charge is compared in the deficit's own width, because the engine then needs
+            // no range invariant for it. The range check above rules out a wrap.
+            assert (dut.deficit_q[c] == deficit_before[c] - DEFICIT_W'(prompt_taken_len_q));
           end else begin
-            assert (int'(dut.deficit_q[c]) == ((head_taken_q[c] || deficit_before[c] <= 0) ?
-                                               deficit_before[c] : 0));
+            assert (dut.deficit_q[c] == ((head_taken_q[c] || deficit_before[c] <= 0) ?
+                                         deficit_before[c] : '0));
           end
         end
       end

@@ -24,14 +24,11 @@ module vg_txarb_sva
     input logic [NUM_TC-1:0] fill_candidates,
     input logic [NUM_TC-1:0] one_visit,
     input logic [TC_W-1:0] sel_q,
-    input logic [NUM_TC-1:0][21:0] deficit_q,
+    input logic [NUM_TC-1:0][22:0] deficit_q,
     input logic [NUM_TC-1:0] above_limit_q,
     input logic [NUM_TC-1:0][7:0] weight_q,
     input logic prompt_offer
 );
-
-  localparam int PROMPT_LIMIT = -8192;
-  localparam int DEFICIT_FLOOR = -24574;
 
   logic [1:0] up_cycles;
   logic [NUM_TC-1:0] pause_q;
@@ -72,7 +69,7 @@ module vg_txarb_sva
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      limit_ok[c] = $signed(deficit_q[c]) > PROMPT_LIMIT;
+      limit_ok[c] = $signed(deficit_q[c]) > -2 * int'(weight_q[c]) * 4096;
     end
     prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_ok;
     prompt_found = 1'b0;
@@ -202,7 +199,7 @@ module vg_txarb_sva
     deficit_range :
     assert property ($signed(
         deficit_q[c]
-    ) >= DEFICIT_FLOOR && $signed(
+    ) >= -2 * int'(weight_q[c]) * 4096 - (1 << LEN_W) + 2 && $signed(
         deficit_q[c]
     ) <= int'(weight_q[c]) * 4096)
     else $error("vg_txarb_sva: deficit of class %0d out of range", c);
