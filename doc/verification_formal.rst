@@ -239,11 +239,14 @@ arithmetic folds into constants. The harness checks, in every cycle:
 * the prompt class, which the harness finds from its own copy of the prompt flags and the
   fill-in set, the deficits and the class of the last prompt grant, is granted when it has
   a head, and no other grant counts as prompt. A prompt grant that is not held from the
-  previous cycle belongs to a class that was prompt with a deficit above -8,192;
+  previous cycle belongs to a class that was prompt with a deficit above its prompt limit,
+  -2 x ``weight`` x 4,096;
 * a prompt take leaves the selection as it was, charges exactly the grant's length to its
   class and changes no other deficit except that a class without a head loses a positive
-  one;
-* every deficit lies between -24,574 and one credit of its class, the registered limit bit
+  one. These compares are made in the deficit's 23 bits, which the range check keeps from
+  wrapping, so PDR needs no range invariant for them;
+* every deficit lies between -(2 x ``weight`` x 4,096 + 16,382) and one credit of its
+  class (-24,574, -32,766 and -40,958 for weights 1 to 3), the registered limit bit
   agrees with the deficit, and a class without a head keeps no positive deficit unless it
   is the parked selected class.
 
@@ -523,7 +526,7 @@ met.
      - undecided
      - ABC pdr
      - every depth
-     - every named assertion proved, eight per-class checks open when stopped at 1,800 s
+     - every named assertion proved, the eight prompt charge checks open at the time-out
      - not in CI
    * - ``txarb_cover``
      - cover
@@ -616,6 +619,14 @@ named assertion by then (the CNP and handshake rules, the held and withdrawn gra
 prompt grant rules and both idle-cycle checks) and 32 of the unnamed per-class checks in the
 loops, while eight per-class checks were still open in frame 5. The task is therefore
 undecided, and ``txarb_rules`` stands for it in CI.
+
+With the prompt limit at two quanta and 23-bit deficits, ``txarb_rules`` (176 s),
+``txarb_cover`` (15 s, every cover by step 5), ``calendar_rules`` (506 s, depth 21) and
+``formal_sva`` passed. ``txarb_prove`` is still undecided. The eight open checks are the
+charge of a prompt take, one per class. Comparing the charge in the deficit's own width,
+and recording the take from the port instead of the modelled prompt class, left them open
+all the same. In a run of 1,500 s PDR proved the other 47 checks and kept timing out on
+these eight in frame 5. We have not yet found the invariant they need.
 
 ``evpipe_latency`` with the bound of the unit notes was then run alone on the same RTL
 (``dv/formal/run_formal.py evpipe_latency``) and passed to depth 24 in 629 s, with the

@@ -25,12 +25,12 @@ Registered state
    * - ``sel_onehot_q``
      - the same class one-hot, which steers the multiplexers at the start of the decision
    * - ``deficit_q[c]``
-     - byte deficit of class *c*, 22 bits signed
+     - byte deficit of class *c*, 23 bits signed
    * - ``weight_q[c]``, ``triple_weight_q[c]``, ``five_weight_q[c]``
      - ``weight`` of class *c*, three times it and five times it, one cycle late
    * - ``above_limit_q[c]``
-     - the deficit of class *c* is above -8,192 (the prompt limit), registered with the
-       deficit
+     - the deficit of class *c* is above -2 x ``weight`` x 4,096 (the prompt limit),
+       registered with the deficit
    * - ``prompt_q``
      - ``head_prompt_i`` one cycle late
    * - ``prompt_last_q``
@@ -46,7 +46,7 @@ Registered state
    * - ``fill_ready_q``
      - classes that showed a head with ``pfc_i`` low in the previous cycle (the fill-in set)
    * - ``minus_weight_q[c]``
-     - minus ``weight`` of class *c*, for the one-visit test of the fill-in
+     - minus ``weight`` of class *c*, for the one-visit test of the fill-in and the limit bit
 
 Each cycle
 ==========
@@ -164,8 +164,10 @@ Prompt grants
 
 A prompt grant is not part of the round. Its take charges the length to the prompt class and
 holds everything else, the selection included, so the selected class carries on with its
-visit in the next cycle. A prompt class needs a deficit above -8,192, so one class can take
-at most two maximum-size packets ahead of the round before it has to pay back. The debt is
+visit in the next cycle. A prompt class needs a deficit above two quanta of debt
+(-2 x ``weight`` x 4,096), so a paced class can take about its share between two visits
+ahead of the round before it has to pay back. A fixed limit of 8,192 bytes held a class of
+high weight far below its share. The debt is
 paid back by the visits of later decisions, whether or not the class shows a head, and a
 class without a head is never credited above zero.
 
@@ -174,7 +176,8 @@ C at weight 1 backlogged with 162-byte packets. B is selected when A's QP become
 pacer raises A's prompt flag, and in the cycle after A's head shows with the flag,
 A's head is granted. A goes from 0 to -4,194, and B is granted again in the next cycle as if
 nothing had happened. When B's visit ends, the decision that selects C passes A, which has no
-head by then, and credits it 8,192, but A stops at zero.
+head by then, and credits it 8,192, but A stops at zero. A's limit is -16,384, so it could
+have taken three more such packets before the visit.
 
 A prompt take also holds a selection that is not valid or whose deficit is spent. When every
 class with a head then needs more than one visit (a prompt class that ran into debt, for
@@ -188,10 +191,18 @@ A class can only be positive at a visit if it was paused while selected. It then
 turn with what it has left and gets no new credit, because crediting it again let a class of
 weight 255 overflow its deficit after three such pauses. In the logic this only changes the
 first-round value of a positive class (``visit_credit``); its round flags are the same
-either way. A normal grant needs a deficit above zero and a prompt grant one above -8,192,
-so deficits lie between -24,574 and 255 x 4,096. Six rounds always suffice (weight 1 from
--24,574), and 22 bits hold them. ``p_deficit_bound`` checks this range for every class in
-every cycle.
+either way. A normal grant needs a deficit above zero and a prompt grant one above its
+prompt limit, so a class's deficit lies between -(2 x ``weight`` x 4,096 + 16,382) and one
+credit. That is -24,574 at weight 1 and -2,105,342 at weight 255, so the deficit is 23 bits
+wide. The deepest debt takes six visits at weight 1, four at weights 2 and 3 and three
+above, so the six rounds of a decision always suffice while the weight stays. After a
+commit lowers a weight, a debt can be deeper than six new visits, and the sixth round then
+clears it. ``p_deficit_bound`` checks the range of weight 255 for every class in every
+cycle, because the bound of the current weight does not hold across such a commit.
+
+The limit bit is compared like the one-visit test. The next deficit's bits above bit 12
+are compared with ``minus_weight_q``, and the low 13 bits only need to be nonzero on
+equality, so no adder follows the decision.
 
 The service bound in the specification (Arbitration, Service bound) rests on the same rule.
 Since every visit starts a turn of at most one credit, a class that waits needs at most
@@ -216,7 +227,7 @@ so we keep everything that depends only on registers away from the late inputs
 The weights are registered, because they come from the register block and only change at a
 commit. A new weight is used from the second cycle after the switch. Every cycle each class
 gets its deficit plus 1 to 6 visits (``credit``), and a flag per visit count that says
-whether the sum is positive. For large weights the sums of three or more visits wrap in 22
+whether the sum is positive. For large weights the sums of five or more visits wrap in 23
 bits. That does no harm for a class with a head, because the search stops at the first round
 that turns positive, and a class without a head is cleared from that round on
 (``cleared``), so the wrapped sums are never used. Since a visit adds a multiple of 4,096, each of these adds is
@@ -338,15 +349,21 @@ all ran in series from the register block's weights, and the arbiter failed insi
      - 124.9
      - 486.2
      - -13.0
-   * - prompt grants and kept debts (current)
+   * - prompt grants and kept debts
      - 8,642
      - 1,140
      - 34.7
      - 259.8
      - not run
+   * - prompt limit of two quanta (current)
+     - 8,962
+     - 1,189
+     - 58.9
+     - 271.0
+     - not run
 
 The visit-credit row comes from ``make synth SYNTH_TOPS="vg_pacer vg_txarb"`` and the last
-two rows from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
+three rows from ``make synth SYNTH_TOPS=vg_txarb``. The visit-credit rule adds one multiplexer level
 on paths that start at registers, and the run-to-run spread of synthesis is larger than that.
 The parked selection puts a multiplexer behind the test that no class has an unpaused head,
 which depends on ``head_valid_i``, so it takes most of its toll from the setup column. The
@@ -368,5 +385,15 @@ compared with that run. The worst port path now runs from ``cnp_i`` (the request
 to ``take_o`` with 34.7 ps left, against 64.2 ps in the rerun, and ``take_tc_o`` has 151.5 ps
 left from ``head_valid_i``, against 225.4 ps. The worst register-to-register paths end in
 ``above_limit_q``. Most of the extra area is in the two extra rounds and in clearing the
-debts of classes without a head in the three searches. The full top has not been
+debts of classes without a head in the three searches.
+
+With the prompt limit at two quanta, the unit was synthesized before and after the change
+on the same machine. The run before gave the figures of the previous row again, with an
+estimate after layout of -39.6 ps. After it, the worst port path still runs from ``cnp_i``
+to ``take_o`` with 58.9 ps left, ``take_tc_o`` has 178.0 ps left, the register-to-register
+slack is 271.0 ps and the layout estimate is -20.4 ps on the same port path. The wider
+deficit and the per-class limit compare cost 320 cells. The limit bit is not on the worst
+paths, so the gain is the spread between runs rather than the change. We also tried
+choosing ``take_o`` by the request class among takes worked out per class, which gave
+35.1 ps and an estimate of -40.7 ps, so it was left out. The full top has not been
 synthesized on this RTL, so the arbiter's slack inside it is not known.
