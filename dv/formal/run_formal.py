@@ -48,7 +48,7 @@ PROOFS = [
     ("np_spacing_kind", "np.sby", "kind_spacing", "undecided", "the induction step fails"),
     ("txarb_rules", "txarb.sby", "bmc", "bounded", None),
     ("txarb_prove", "txarb.sby", "prove", "undecided",
-     "pdr leaves part of the prompt-grant and deficit checks open"),
+     "pdr leaves the prompt charge checks open"),
     ("txarb_cover", "txarb.sby", "cover", "cover", None),
     ("twheel_events", "twheel.sby", "bmc", "bounded", None),
     ("twheel_timely", "twheel.sby", "timely", "bounded", None),
