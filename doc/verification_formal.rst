@@ -620,13 +620,13 @@ prompt grant rules and both idle-cycle checks) and 32 of the unnamed per-class c
 loops, while eight per-class checks were still open in frame 5. The task is therefore
 undecided, and ``txarb_rules`` stands for it in CI.
 
-With the prompt limit at two quanta and 23-bit deficits, ``txarb_rules`` (176 s),
-``txarb_cover`` (15 s, every cover by step 5), ``calendar_rules`` (506 s, depth 21) and
+With the prompt limit at two quanta and 23-bit deficits, ``txarb_rules`` (129 s),
+``txarb_cover`` (13 s, every cover by step 5), ``calendar_rules`` (506 s, depth 21) and
 ``formal_sva`` passed. ``txarb_prove`` is still undecided. The eight open checks are the
 charge of a prompt take, one per class. Comparing the charge in the deficit's own width,
 and recording the take from the port instead of the modelled prompt class, left them open
-all the same. In a run of 1,500 s PDR proved the other 47 checks and kept timing out on
-these eight in frame 5. We have not yet found the invariant they need.
+all the same. After about 1,000 s PDR had proved the other 48 checks and kept timing out
+on these eight in frame 5. We have not yet found the invariant they need.
 
 ``evpipe_latency`` with the bound of the unit notes was then run alone on the same RTL
 (``dv/formal/run_formal.py evpipe_latency``) and passed to depth 24 in 629 s, with the
