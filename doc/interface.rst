@@ -439,8 +439,8 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   therefore exceed one credit, 255 x 4,096 at most. A prompt grant needs a deficit above
   its prompt limit and a normal one a deficit above zero, so no deficit falls below
   -(2 x ``weight`` x 4,096 + 16,383 - 1), which is -24,574 at weight 1 and -2,105,342 at
-  weight 255. Six visits pay it back at weight 1, four at weight 2 and three at any higher
-  weight.
+  weight 255. Six visits pay it back at weight 1, four at weights 2 and 3 and three at any
+  higher weight, as long as the weight does not change.
 
 A CNP request can therefore be withdrawn without a transfer when the packet builder was not
 ready in the previous cycle, and while it waits it is presented at most every other cycle. The arbiter registers each class's ``weight``, so a weight changed

@@ -616,8 +616,9 @@ module vg_txarb
   assign taken_state = own_wins ? own_state : other_state;
 
   // Held grant, and prompt grant
-  // A prompt take only charges its class. The prompt choice is made from registers, so the
-  // length goes through one multiplexer to a single subtractor.
+  // A prompt take is followed by the decision of a cycle without a grant, and its length is
+  // charged to its class after the credits. Holding the selection instead left a spent
+  // selection in place, and with classes in prompt debt no fill-in could take the next cycle.
   arb_state_t hold_state;
   arb_state_t prompt_taken_state;
   deficit_t prompt_deficit;
@@ -634,10 +635,10 @@ module vg_txarb
 
     prompt_deficit = '0;
     for (int c = 0; c < NUM_TC; c++) begin
-      prompt_deficit |= prompt_onehot[c] ? deficit_q[c] : '0;
+      prompt_deficit |= prompt_onehot[c] ? idle_state.deficit[c] : '0;
     end
     prompt_charged = prompt_deficit - deficit_t'(prompt_head.len);
-    prompt_taken_state = hold_state;
+    prompt_taken_state = idle_state;
     for (int c = 0; c < NUM_TC; c++) begin
       if (prompt_onehot[c]) begin
         prompt_taken_state.deficit[c] = prompt_charged;
@@ -812,12 +813,12 @@ module vg_txarb
   else $error("vg_txarb: prompt grant for a class that was not prompt or is too deep in debt");
 
   property p_prompt_holds_selection;
-    @(posedge clk_i) disable iff (!rst_ni) rst_ni && take && prompt_offer |=> $stable(
+    @(posedge clk_i) disable iff (!rst_ni) rst_ni && take && prompt_offer && keep_idle |=> $stable(
         {sel_valid_q, sel_q}
     );
   endproperty
   assert property (p_prompt_holds_selection)
-  else $error("vg_txarb: prompt take changed the selection");
+  else $error("vg_txarb: prompt take changed a selection that could go on");
 
   for (genvar c = 0; c < NUM_TC; c++) begin : g_deficit_check
     property p_deficit_bound;
@@ -841,7 +842,7 @@ module vg_txarb
     property p_prompt_charge;
       @(posedge clk_i) disable iff (!rst_ni)
         rst_ni && take && prompt_offer && grant_tc == TC_W'(c) |=> deficit_q[c] == $past(
-          deficit_q[c]
+          idle_state.deficit[c]
       ) - deficit_t'($past(
           grant_head.len
       ));
