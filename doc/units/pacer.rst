@@ -773,12 +773,12 @@ Prompt count
 ------------
 
 Each class head keeps a prompt count and drives ``head_prompt_o`` from a register that is set
-while the count is above zero (interface specification, sections Pacer and Arbitration). A
-QP that waited for its departure raises the count to the number of QPs the class holds, itself
-included, if that is more than the count left, and every take of the class counts one off.
-The QPs held are those of the eligible lists and pop stages (``list_count_i``), the prefetch
-queue, the ring and the head register. A QP kept in its head or ring ahead of its departure
-is counted as well, which can only keep the class prompt longer.
+while the count is above zero (interface specification, sections Pacer and Arbitration). When
+a QP that waited reaches the prefetch queue from its eligible list, or falls due in the head
+register or ring, the count is raised to the QPs the class holds in its prefetch queue, ring
+and head register, itself included, if that is more than the count left. Every take of the
+class counts one off, kept-head grants included. A QP kept in its head or ring ahead of its
+departure is counted as well, which can only keep the class prompt longer.
 
 A QP waited when one of the following happens in a paced class:
 
@@ -803,23 +803,29 @@ the coarse level cascades was placed ahead of its departure, so a cascade that a
 its slot still counts. A ring entry loaded into the head before its slot passes is left to the
 head, which treats the load as a cycle in which the QP had not reached its slot.
 
-Every event is taken from registers a cycle after it happened, together with the sum of the
-QPs held in that cycle, so the count and the flag sit behind no compare of the head loop. A
-take in the event's cycle has already been counted off, so it is taken off the sum as well.
-The flag therefore rises two cycles after the append, which is before the QP can reach its
-head. For a QP that waits in its head or ring it rises two cycles after the QP's slot has
-passed, so a QP taken in the cycle after it is first shown is taken before its class is
-prompt. A QP that leaves without a take (emptied or destroyed) is not counted off, and the
-count then runs out at the class's next takes.
+A QP appended to its list is followed by ``prompt_pos``, its place in the list, which every
+push to the prefetch queue moves up by one and which is clipped to the list's length (a
+destroy can unlink entries ahead of it). Only the last waiting QP appended is followed, so a
+waiting QP ahead of it in the same list reaches the prefetch queue without setting the count.
+``pacer_prompt`` fails on exactly this in class 2, where four QPs come back through the
+calendar close together, and the unit test is listed as a known issue until each waiting QP
+is followed.
 
-``make synth SYNTH_TOPS=vg_pacer`` with the count gave -156.2 ps at 133 endpoints, from the
-report path's issue stage (``u_hold.rd_ptr``) into a class head's ``report_hold``, against
--184.1 ps at 186 endpoints for the RTL before it in a run of the same day. The count adds
-2,618 cells and 592 registers, none of which is among the 200 worst endpoints (the 200th at
-+30.5 ps). The layout estimate was -258.4 ps from ``now_dep`` to ``head_valid_o`` (-254.4 ps
-before) and hold before layout -85.6 ps (-86.7 ps). ``head_prompt_o`` misses the unit's output
-hold budget by 30.8 ps, as do other outputs that leave straight from a register. As noted
-under Timing, one run of the pacer alone says little about a difference of this size.
+Every event is taken from registers a cycle after it happened, together with the sum of the
+QPs held in that cycle, so the count sits behind no compare of the head loop. A take in the
+event's cycle is taken off the sum. With a fast QP kept in the head and granted in the cycle
+of the event and the next one, a slow QP that reaches the prefetch queue behind it gets a
+count of one that the second grant uses up before the slow QP is loaded, so the slow QP is
+shown with its class not prompt and waits for the class's turn. This is the case behind the
+remaining miss of ``top_tx_prompt_slow_busy``. A QP that leaves without a take (emptied or
+destroyed) is not counted off, and the count then runs out at the class's next takes.
+
+``make synth SYNTH_TOPS=vg_pacer`` on this RTL gave -241.9 ps at 496 failing endpoints, from
+the schedule pipeline's insert queue (``u_ins_fifo.rd_ptr``) to the write enable of a coarse
+list bank, with the layout estimate at -305.2 ps and hold before layout at -97.8 ps. 33 of the
+200 worst endpoints are prompt count registers, the worst at -195.9 ps from ``prompt_pos``
+through the arrival compare into ``prompt_count``. The count therefore needs its arrival
+registered before it is used.
 
 The class head asserts that the flag equals the count above zero, that the count leaves zero
 only at an event, and that it moves only by a take otherwise. ``pacer_prompt`` checks the flag
