@@ -783,9 +783,9 @@ A QP that waited for its departure makes its class prompt for the arbiter (secti
 after a grant or when it became backlogged, or one held in its class's head register or
 ring until its departure. When such a QP reaches its class's prefetch queue from the
 eligible list, or falls due in the head register or ring, the class's prompt count is set,
-two cycles later, to the number of QPs the class held in that cycle in its prefetch queue,
+three cycles later, to the number of QPs the class held in that cycle in its prefetch queue,
 ring and head register, itself included, if that is more than the count left. Each take of
-the class counts one off, and the class is prompt while its count is above zero. The QPs
+the class from the following cycle on counts one off, and the class is prompt while its count is above zero. The QPs
 ahead of it in the eligible list are therefore served in the class's turns, not ahead of the
 round. Because QPs of a class take turns (section `Throughput`_), the QP is normally taken
 before its count runs out. A QP that is behind its

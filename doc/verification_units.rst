@@ -420,14 +420,14 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
        get at least 90% of the takes its rate gives, and the two classes together must take
        a head in 99% of the cycles.
    * - ``pacer_prompt``
-     - Four classes under a random arbiter for 60,000 cycles. Class 0 holds 32 QPs at
+     - Four classes under a random arbiter for 240,000 cycles. Class 0 holds 32 QPs at
        20 Gb/s with 162-byte packets, about four times what the port serves, so each is
        behind its departure at every placement and take and comes back through the straight
        path to its eligible list, and the class must never be prompt. Class 1 holds one QP at
        10 Gb/s and class 2 four at 2 Gb/s, with 4,194-byte packets, and class 3 two at 45 Gb/s
        with 162-byte packets. A QP whose model departure after a take lies at least 256 ns
        ahead (16 ns for a gap below 32 ns, which keeps it in its head or ring) must find its
-       class prompt at its next take, once its head has been shown for two cycles. Classes 1
+       class prompt at its next take, once its head has been shown for three cycles. Classes 1
        and 2 must each have four such takes, the lone QP of class 1 must leave its class not
        prompt after each take, and class 3 must be prompt in some cycle.
    * - ``pacer_adj_pop``
@@ -520,11 +520,11 @@ Results
      - ``pacer_destroy_busy``, ``pacer_destroy_wait_late``
    * - takes of waiting QPs that found their class prompt
      - all
-     - 16 of 16 (class 1), 10 of 10 (class 2)
+     - 39 of 39 (class 1), 21 of 21 (class 2)
      - ``pacer_prompt``
    * - cycles in which the behind-rate class was prompt
      - 0
-     - 0 of 60,000
+     - 0 of 240,000
      - ``pacer_prompt``
 
 Until the destroy sequencer waited only for the returns already past the wait buffer, the

@@ -100,10 +100,7 @@ TESTS = [
          **PACER),
     Test("pacer_walk_lag_ring", seed=24, plusargs=["+phase=walk_lag_ring", "+cycles=60000"],
          **PACER),
-    Test("pacer_prompt", seed=28, plusargs=["+phase=prompt", "+cycles=60000"],
-         known_issue="4 takes of class 2 QPs that waited find their class not prompt. The "
-         "prompt count follows only the last waiting QP appended to a list, so a waiting QP "
-         "ahead of it reaches the prefetch queue without setting the count", **PACER),
+    Test("pacer_prompt", seed=28, plusargs=["+phase=prompt", "+cycles=240000"], **PACER),
     Test("pacer_destroy_busy", seed=25, plusargs=["+phase=destroy_busy", "+cycles=60000"],
          **PACER),
     Test("pacer_destroy_wait_late", seed=26,

@@ -1011,33 +1011,37 @@ module vg_pacer_class
   // A waiting QP appended to the eligible list arms the count only once it reaches the
   // prefetch queue. Until then the ring and a kept head can be taken ahead of it, and a count
   // set at the append ran out on those takes, or, counting only the takes that move a QP
-  // out, never ran out while a fast QP was granted again and again. prompt_pos follows the QP
-  // down the list as the pushes go by. The count is then set to the QPs the class holds in
-  // its own queue, and every take counts one off. Every event is taken from registers a cycle
-  // after it happened, so only the take reaches the count late.
-  localparam int unsigned PROMPT_W = QI + 2;
+  // out, never ran out while a fast QP was granted again and again. Two trackers follow the
+  // last two waiting QPs down the list as the pushes go by, because slow QPs of one class
+  // often fall due together. The arrival is registered once more before it sets the count,
+  // which keeps the wide list compares off the count, and the takes in between are taken off.
+  localparam int unsigned POS_W = QI + 2;
+  localparam int unsigned PROMPT_W = $clog2(CFG.prefetch_depth + RING_DEPTH + 3);
 
   logic paced;
   logic [PROMPT_W-1:0] queue_sum;
-  logic [PROMPT_W-1:0] list_seen;
+  logic [POS_W-1:0] list_seen;
   logic pushed;
   logic appended_waited;
   logic took;
-  logic arrived;
   logic head_moved;
   logic head_waiting;
   logic head_waited;
   logic head_came_due;
-  logic [PROMPT_W-1:0] pos_pushed;
-  logic [PROMPT_W-1:0] pos_next;
-  logic [PROMPT_W-1:0] prompt_pos;
+  logic [1:0][POS_W-1:0] pos_pushed;
+  logic [1:0][POS_W-1:0] pos_next;
+  logic [1:0][POS_W-1:0] prompt_pos;
+  logic arrived;
+  logic [PROMPT_W:0] target_sum;
+  logic [PROMPT_W-1:0] target_kept;
+  logic [PROMPT_W-1:0] target_taken;
+  logic prompt_event;
   logic prompt_set;
   logic [PROMPT_W-1:0] prompt_target;
   logic [PROMPT_W-1:0] prompt_base;
   logic [PROMPT_W-1:0] prompt_count;
 
   assign paced = (mode_q != MODE_UNLIMITED);
-
 
   // A head that was held in the cycle before and whose passed flag is still clear, with no
   // take or departure change in between, had not reached its slot then. A ring entry loaded
@@ -1059,7 +1063,7 @@ module vg_pacer_class
     end else begin
       queue_sum <= PROMPT_W'(CFG.prefetch_depth) - PROMPT_W'(pf_free_o) + PROMPT_W'(ring_count) +
                    PROMPT_W'(head_full);
-      list_seen <= PROMPT_W'(list_count_i);
+      list_seen <= POS_W'(list_count_i);
       pushed <= pf_push_i;
       appended_waited <= list_append_i && list_prompt_i;
       took <= take_i;
@@ -1069,37 +1073,57 @@ module vg_pacer_class
     end
   end
 
-  // Position of the last waiting QP on its way down the list. It can be no further back
-  // than the list is long, which also ends a wait whose QP was unlinked by a destroy.
-  assign pos_pushed = prompt_pos - PROMPT_W'(pushed && prompt_pos != '0);
-
+  // A tracked position can be no further back than the list is long, which also ends a wait
+  // whose QP was unlinked by a destroy. A new waiting QP takes a free tracker, or else the
+  // one behind, whose QP is then covered by the count of the new one.
   always_comb begin
-    pos_next = (pos_pushed > list_seen) ? list_seen : pos_pushed;
-    if (paced && appended_waited && list_seen + PROMPT_W'(1) > pos_next) begin
-      pos_next = list_seen + PROMPT_W'(1);
+    for (int t = 0; t < 2; t++) begin
+      pos_pushed[t] = prompt_pos[t] - POS_W'(pushed && prompt_pos[t] != '0);
+      pos_next[t]   = (pos_pushed[t] > list_seen) ? list_seen : pos_pushed[t];
+    end
+    if (paced && appended_waited) begin
+      if (prompt_pos[0] == '0) begin
+        pos_next[0] = list_seen + POS_W'(1);
+      end else begin
+        pos_next[1] = list_seen + POS_W'(1);
+      end
     end
   end
 
-  // The QP that reached the prefetch queue in the registered cycle is not in queue_sum yet
-  assign arrived = prompt_pos != '0 && pos_next == '0;
-  assign prompt_set = paced && (arrived || ring_came_due || head_came_due);
-  assign prompt_target = queue_sum + PROMPT_W'(arrived) - PROMPT_W'(took);
-  assign prompt_base = (prompt_set && prompt_target > prompt_count) ? prompt_target : prompt_count;
+  assign arrived = (prompt_pos[0] != '0 && pos_next[0] == '0) ||
+                   (prompt_pos[1] != '0 && pos_next[1] == '0);
+
+  // Arrival stage
+  // The late take only picks between two finished values
+  assign target_sum = (PROMPT_W + 1)'(queue_sum) + (PROMPT_W + 1)'(arrived) - (PROMPT_W + 1)'(took);
+  assign target_kept = target_sum[PROMPT_W] ? '0 : target_sum[PROMPT_W-1:0];
+  assign target_taken = (target_kept == '0) ? '0 : target_kept - PROMPT_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prompt_pos <= '0;
-      prompt_count <= '0;
-      prompt_o <= 1'b0;
+      prompt_event <= 1'b0;
+      prompt_target <= '0;
     end else begin
       prompt_pos <= paced ? pos_next : '0;
-      if (take_i && prompt_base != '0) begin
-        prompt_count <= prompt_base - PROMPT_W'(1);
-        prompt_o <= (prompt_base > PROMPT_W'(1));
-      end else begin
-        prompt_count <= prompt_base;
-        prompt_o <= (prompt_base != '0);
-      end
+      prompt_event <= paced && (arrived || ring_came_due || head_came_due);
+      prompt_target <= take_i ? target_taken : target_kept;
+    end
+  end
+
+  assign prompt_set  = prompt_event;
+  assign prompt_base = (prompt_set && prompt_target > prompt_count) ? prompt_target : prompt_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_count <= '0;
+      prompt_o <= 1'b0;
+    end else if (take_i && prompt_base != '0) begin
+      prompt_count <= prompt_base - PROMPT_W'(1);
+      prompt_o <= (prompt_base > PROMPT_W'(1));
+    end else begin
+      prompt_count <= prompt_base;
+      prompt_o <= (prompt_base != '0);
     end
   end
 
@@ -1246,9 +1270,11 @@ module vg_pacer_class
   else $error("vg_pacer_class: prompt count moved other than by a take without an event");
 
   property p_prompt_pos;
-    @(posedge clk_i) disable iff (!rst_ni) prompt_pos <= $past(
+    @(posedge clk_i) disable iff (!rst_ni) prompt_pos[0] <= $past(
         list_seen
-    ) + PROMPT_W'(1);
+    ) + POS_W'(1) && prompt_pos[1] <= $past(
+        list_seen
+    ) + POS_W'(1);
   endproperty
   assert property (p_prompt_pos)
   else $error("vg_pacer_class: waiting QP placed further back than its list is long");

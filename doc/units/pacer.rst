@@ -803,29 +803,19 @@ the coarse level cascades was placed ahead of its departure, so a cascade that a
 its slot still counts. A ring entry loaded into the head before its slot passes is left to the
 head, which treats the load as a cycle in which the QP had not reached its slot.
 
-A QP appended to its list is followed by ``prompt_pos``, its place in the list, which every
-push to the prefetch queue moves up by one and which is clipped to the list's length (a
-destroy can unlink entries ahead of it). Only the last waiting QP appended is followed, so a
-waiting QP ahead of it in the same list reaches the prefetch queue without setting the count.
-``pacer_prompt`` fails on exactly this in class 2, where four QPs come back through the
-calendar close together, and the unit test is listed as a known issue until each waiting QP
-is followed.
+A QP appended to its list is followed by one of two trackers (``prompt_pos``), its place in
+the list, which every push to the prefetch queue moves up by one and which is clipped to the
+list's length (a destroy can unlink entries ahead of it). Slow QPs of one class often fall
+due together, so two are followed. A third waiting QP takes over the tracker of the one ahead
+of it, whose place its own count then covers.
 
-Every event is taken from registers a cycle after it happened, together with the sum of the
-QPs held in that cycle, so the count sits behind no compare of the head loop. A take in the
-event's cycle is taken off the sum. With a fast QP kept in the head and granted in the cycle
-of the event and the next one, a slow QP that reaches the prefetch queue behind it gets a
-count of one that the second grant uses up before the slow QP is loaded, so the slow QP is
-shown with its class not prompt and waits for the class's turn. This is the case behind the
-remaining miss of ``top_tx_prompt_slow_busy``. A QP that leaves without a take (emptied or
-destroyed) is not counted off, and the count then runs out at the class's next takes.
-
-``make synth SYNTH_TOPS=vg_pacer`` on this RTL gave -241.9 ps at 496 failing endpoints, from
-the schedule pipeline's insert queue (``u_ins_fifo.rd_ptr``) to the write enable of a coarse
-list bank, with the layout estimate at -305.2 ps and hold before layout at -97.8 ps. 33 of the
-200 worst endpoints are prompt count registers, the worst at -195.9 ps from ``prompt_pos``
-through the arrival compare into ``prompt_count``. The count therefore needs its arrival
-registered before it is used.
+The count is set from registers only. An arrival or due event is registered together with its
+target, the QPs held in the event's cycle less the takes since, and the count takes the
+larger of the target and what it has left in the next cycle, so the flag rises three cycles
+after the event. Setting the count straight from the arrival compare put the wide list
+compares in front of it (-195.9 ps into ``prompt_count`` in the pacer's synthesis). A QP
+that leaves without a take (emptied or destroyed) is not counted off, and the count
+then runs out at the class's next takes.
 
 The class head asserts that the flag equals the count above zero, that the count leaves zero
 only at an event, and that it moves only by a take otherwise. ``pacer_prompt`` checks the flag

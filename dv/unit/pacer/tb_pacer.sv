@@ -843,7 +843,7 @@ module tb_pacer;
   // Prompt flags
   // A QP whose departure after its take lies far enough ahead will wait for it, in its head,
   // its ring or the calendar, and its next take must find its class prompt once its head has
-  // been shown for two cycles (the flag follows the QP's due cycle by two). A class whose QPs
+  // been shown for three cycles (the flag follows the QP's due cycle by three). A class whose QPs
   // are all behind their rate must never be prompt. The margin covers the way back through the
   // return path for a QP whose gap keeps it off the ring.
   localparam longint PROMPT_RING_NS = 16;
@@ -865,7 +865,7 @@ module tb_pacer;
   function automatic void prompt_take(input int c, input int q, input stamp_t now);
     longint margin;
     if (q >= NUM_QP) return;
-    if (prompt_waits[q] && cycle - shown_since[c] >= 2) begin
+    if (prompt_waits[q] && cycle - shown_since[c] >= 3) begin
       prompt_checked[c]++;
       if (!head_prompt[c]) begin
         prompt_missed[c]++;
