@@ -408,7 +408,8 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   is not paused and its deficit is above zero, and otherwise the search below selects the
   next class and credits the rounds it needs. A selected class that is kept goes on with the
   visit it had, and a selection that has run out is replaced at once, so the prompt grant
-  costs no cycle. No fill-in decision is made.
+  costs no cycle. No fill-in decision is made. A prompt grant of the selected class itself
+  is taken as a grant of the selected class (next bullet).
 * In every other cycle without a fill-in grant, a decision is made at the edge. A taken
   grant's ``len`` is subtracted from its class's deficit first. The selected class is kept
   if it has a head, is not paused and its deficit is above zero. Otherwise the classes with a head that are not

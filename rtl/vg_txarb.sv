@@ -650,10 +650,19 @@ module vg_txarb
   // carry the late length, so they pass the fewest multiplexers.
   arb_state_t next_state;
 
+  // A prompt grant of the selected class is its own grant, charged before the decision.
+  // Charging it after a decision that kept the class could leave the selection deep in debt,
+  // which no fill-in can take over, and a class alone on the port then lost a cycle.
+  logic prompt_is_sel;
+
+  assign prompt_is_sel = sel_valid_q && prompt_onehot == sel_onehot_q;
+
   always_comb begin
     if (take) begin
-      if (prompt_offer) begin
+      if (prompt_offer && !prompt_is_sel) begin
         next_state = prompt_taken_state;
+      end else if (prompt_offer) begin
+        next_state = taken_state;
       end else begin
         next_state = sel_offer ? taken_state : fill_taken_state;
       end
@@ -813,7 +822,7 @@ module vg_txarb
   else $error("vg_txarb: prompt grant for a class that was not prompt or is too deep in debt");
 
   property p_prompt_holds_selection;
-    @(posedge clk_i) disable iff (!rst_ni) rst_ni && take && prompt_offer && keep_idle |=> $stable(
+    @(posedge clk_i) disable iff (!rst_ni) rst_ni && take && prompt_offer && !prompt_is_sel && keep_idle |=> $stable(
         {sel_valid_q, sel_q}
     );
   endproperty
@@ -841,7 +850,7 @@ module vg_txarb
 
     property p_prompt_charge;
       @(posedge clk_i) disable iff (!rst_ni)
-        rst_ni && take && prompt_offer && grant_tc == TC_W'(c) |=> deficit_q[c] == $past(
+        rst_ni && take && prompt_offer && !prompt_is_sel && grant_tc == TC_W'(c) |=> deficit_q[c] == $past(
           idle_state.deficit[c]
       ) - deficit_t'($past(
           grant_head.len
