@@ -119,9 +119,9 @@ module fv_txarb
   // A waiting grant whose class is paused or has lost its head is withdrawn
   assign withdrawal = grant_wait_q && !held_due;
 
-  // A fill-in that spent its class's deficit, or a prompt take that held a selection without
-  // deficit, leaves the cycle after it empty when no class of the fill-in set reaches a
-  // positive deficit with one visit
+  // A fill-in that spent its class's deficit, or a prompt take that charged a kept selected
+  // class to zero or below, leaves the cycle after it empty when no class of the fill-in set
+  // reaches a positive deficit with one visit
   assign grant_due = !cnp_valid_o && (head_valid_i != '0) && (head_valid_i == head_valid_q) &&
                      ((head_valid_i & (pause_q | pause_qq)) == '0) &&
                      !(!dut.sel_ready && dut.fill_candidates == '0);
@@ -134,7 +134,8 @@ module fv_txarb
 
   // Prompt grants
   // The prompt class is modelled from the port history and the deficits, and the state a
-  // prompt take leaves is compared with the state before it.
+  // prompt take leaves is compared with the decision of a cycle without a grant, made from
+  // the state before it.
   // The prompt limit is two quanta, and a prompt take from just above it can go one longest
   // packet less one further
   localparam int DEFICIT_W = 23;
@@ -155,8 +156,6 @@ module fv_txarb
   logic [TC_W-1:0] prompt_taken_tc_q;
   logic [LEN_W-1:0] prompt_taken_len_q;
   logic [NUM_TC-1:0] head_taken_q;
-  logic sel_valid_taken_q;
-  logic [TC_W-1:0] sel_taken_q;
   logic signed [DEFICIT_W-1:0] deficit_before[NUM_TC];
   logic [NUM_TC-1:0] parked_q;
   logic [NUM_TC-1:0] credited_debt;
@@ -205,12 +204,86 @@ module fv_txarb
     end
   end
 
+  // Decision of a cycle without a grant
+  // Sums are two bits wider than the deficit, so six visits from the floor cannot wrap.
+  localparam int SUM_W = DEFICIT_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic [NUM_TC-1:0] eligible;
+  logic keep;
+  logic [2:0] rounds[NUM_TC];
+  logic [2:0] fewest;
+  logic [TC_W-1:0] place[NUM_TC];
+  logic next_found;
+  logic [TC_W-1:0] next_tc;
+  logic [2:0] visits;
+  sum_t kept[NUM_TC];
+  sum_t credited[NUM_TC][7];
+  sum_t decided[NUM_TC];
+  logic decided_valid;
+  logic [TC_W-1:0] decided_tc;
+  logic decided_valid_q;
+  logic [TC_W-1:0] decided_tc_q;
+  sum_t decided_q[NUM_TC];
+
+  always_comb begin
+    eligible = head_valid_i & ~pause_q;
+    keep = dut.sel_valid_q && eligible[dut.sel_q] && dut.deficit_q[dut.sel_q] > 0;
+
+    // Rounds each class needs, six at most
+    fewest = 3'd6;
+    for (int c = 0; c < NUM_TC; c++) begin
+      kept[c]  = SUM_W'(dut.deficit_q[c]);
+      place[c] = TC_W'(c) - dut.sel_q - TC_W'(1);
+      for (int k = 0; k <= 6; k++) begin
+        credited[c][k] = kept[c] + SUM_W'(k * (1 + c % 3) * 4096);
+      end
+      rounds[c] = 3'd6;
+      for (int k = 5; k >= 1; k--) begin
+        if (credited[c][k] > 0) rounds[c] = 3'(k);
+      end
+      if (kept[c] > 0) rounds[c] = 3'd1;
+      if (eligible[c] && rounds[c] < fewest) fewest = rounds[c];
+    end
+
+    // First class after the selected one that needs the fewest rounds
+    next_found = 1'b0;
+    next_tc = dut.sel_q;
+    for (int step = 1; step <= NUM_TC; step++) begin
+      if (!next_found && eligible[TC_W'(dut.sel_q+TC_W'(step))] &&
+          rounds[TC_W'(dut.sel_q+TC_W'(step))] == fewest) begin
+        next_found = 1'b1;
+        next_tc = TC_W'(dut.sel_q + TC_W'(step));
+      end
+    end
+
+    // Classes up to the new one get all the rounds, the rest one fewer, and a class without a
+    // head never goes above zero
+    decided_valid = keep || next_found;
+    decided_tc = keep ? dut.sel_q : next_tc;
+    for (int c = 0; c < NUM_TC; c++) begin
+      visits = place[c] <= place[next_tc] ? fewest : fewest - 3'd1;
+      if (!head_valid_i[c]) begin
+        decided[c] = kept[c] > 0 ? '0 : kept[c];
+        if (!keep && next_found && kept[c] <= 0) begin
+          decided[c] = credited[c][visits] > 0 ? '0 : credited[c][visits];
+        end
+      end else if (!keep && eligible[c] && kept[c] <= 0) begin
+        decided[c] = credited[c][visits];
+      end else begin
+        decided[c] = kept[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     prompt_taken_tc_q <= gnt_o.tc;
     prompt_taken_len_q <= gnt_o.len;
     head_taken_q <= head_valid_i;
-    sel_valid_taken_q <= dut.sel_valid_q;
-    sel_taken_q <= dut.sel_q;
+    decided_valid_q <= decided_valid;
+    decided_tc_q <= decided_tc;
+    decided_q <= decided;
     for (int c = 0; c < NUM_TC; c++) deficit_before[c] <= dut.deficit_q[c];
   end
 
@@ -252,17 +325,15 @@ module fv_txarb
         assert (head_taken_q[c] || parked_q[c] || int'(dut.deficit_q[c]) <= 0);
       end
       if (prompt_taken_q) begin
-        prompt_keeps_selection :
-        assert (dut.sel_valid_q == sel_valid_taken_q && dut.sel_q == sel_taken_q);
-        // Only the prompt class is charged
+        prompt_decision : assert (dut.sel_valid_q == decided_valid_q && dut.sel_q == decided_tc_q);
+        // The prompt class is charged after the credits, the others get only the credits
         for (int c = 0; c < NUM_TC; c++) begin
           if (TC_W'(c) == prompt_taken_tc_q) begin
             // The charge is compared in the deficit's own width, because the engine then needs
             // no range invariant for it. The range check above rules out a wrap.
-            assert (dut.deficit_q[c] == deficit_before[c] - DEFICIT_W'(prompt_taken_len_q));
+            assert (dut.deficit_q[c] == DEFICIT_W'(decided_q[c]) - DEFICIT_W'(prompt_taken_len_q));
           end else begin
-            assert (dut.deficit_q[c] == ((head_taken_q[c] || deficit_before[c] <= 0) ?
-                                         deficit_before[c] : '0));
+            assert (SUM_W'(dut.deficit_q[c]) == decided_q[c]);
           end
         end
       end

@@ -168,33 +168,104 @@ module vg_txarb_sva
                    prompt_q[gnt_o.tc] && limit_ok[gnt_o.tc] && above_limit_q[gnt_o.tc])
   else $error("vg_txarb_sva: prompt grant for a class not prompt or too deep in debt");
 
-  // A prompt take holds the selection and charges only its own class
-  prompt_keeps_selection :
-  assert property (prompt_due && gnt_ready_i |=> $stable(sel_valid_q) && $stable(sel_q))
-  else $error("vg_txarb_sva: prompt take changed the selection");
+  // Decision of a cycle without a grant, as a prompt take is followed by it
+  logic [NUM_TC-1:0] eligible;
+  logic keep;
+  logic [2:0] rounds[NUM_TC];
+  logic [2:0] fewest;
+  logic [TC_W-1:0] next_tc;
+  logic [TC_W-1:0] place[NUM_TC];
+  logic next_found;
+  logic decided_valid;
+  logic [TC_W-1:0] decided_tc;
+  int quantum[NUM_TC];
+  int kept[NUM_TC];
+  int decided[NUM_TC];
+  int visits;
+
+  always_comb begin
+    eligible = head_valid_i & ~pause_q;
+    keep = sel_valid_q && eligible[sel_q] && $signed(deficit_q[sel_q]) > 0;
+
+    // Rounds each class needs, six at most
+    fewest = 3'd6;
+    for (int c = 0; c < NUM_TC; c++) begin
+      quantum[c] = int'(weight_q[c]) * 4096;
+      kept[c] = int'($signed(deficit_q[c]));
+      place[c] = TC_W'(c) - sel_q - TC_W'(1);
+      rounds[c] = 3'd6;
+      for (int k = 5; k >= 1; k--) begin
+        if (kept[c] + k * quantum[c] > 0) rounds[c] = 3'(k);
+      end
+      if (kept[c] > 0) rounds[c] = 3'd1;
+      if (eligible[c] && rounds[c] < fewest) fewest = rounds[c];
+    end
+
+    // First class in the visiting order with the fewest rounds
+    next_found = 1'b0;
+    next_tc = sel_q;
+    for (int step = 1; step <= NUM_TC; step++) begin
+      if (!next_found && eligible[TC_W'(sel_q+TC_W'(step))] &&
+          rounds[TC_W'(sel_q+TC_W'(step))] == fewest) begin
+        next_found = 1'b1;
+        next_tc = TC_W'(sel_q + TC_W'(step));
+      end
+    end
+
+    decided_valid = keep || next_found;
+    decided_tc = keep ? sel_q : next_tc;
+    for (int c = 0; c < NUM_TC; c++) begin
+      visits = place[c] <= place[next_tc] ? int'(fewest) : int'(fewest) - 1;
+      if (!head_valid_i[c]) begin
+        decided[c] = kept[c] > 0 ? '0 : kept[c];
+        if (!keep && next_found && kept[c] <= 0) begin
+          decided[c] = kept[c] + visits * quantum[c] > 0 ? '0 : kept[c] + visits * quantum[c];
+        end
+      end else if (!keep && eligible[c] && kept[c] <= 0) begin
+        decided[c] = kept[c] + visits * quantum[c];
+      end else begin
+        decided[c] = kept[c];
+      end
+    end
+  end
+
+  // A prompt take keeps a selection that can go on and otherwise makes the next decision. The
+  // prompt class is charged after the credits, and the others get only the credits.
+  logic prompt_taken_q;
+  logic [TC_W-1:0] prompt_taken_tc_q;
+  logic [LEN_W-1:0] prompt_taken_len_q;
+  logic decided_valid_q;
+  logic [TC_W-1:0] decided_tc_q;
+  int decided_q[NUM_TC];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) prompt_taken_q <= 1'b0;
+    else prompt_taken_q <= prompt_due && gnt_ready_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    prompt_taken_tc_q <= prompt_tc;
+    prompt_taken_len_q <= head_i[prompt_tc].len;
+    decided_valid_q <= decided_valid;
+    decided_tc_q <= decided_tc;
+    decided_q <= decided;
+  end
+
+  prompt_decision :
+  assert property (prompt_taken_q |-> sel_valid_q == decided_valid_q && sel_q == decided_tc_q)
+  else $error("vg_txarb_sva: prompt take not followed by the decision without a grant");
 
   for (genvar c = 0; c < NUM_TC; c++) begin : g_class
     prompt_charged :
-    assert property (prompt_due && gnt_ready_i && prompt_tc == TC_W'(c) |=> $signed(
-        deficit_q[c]
-    ) == $past(
-        $signed(deficit_q[c])
-    ) - int'($past(
-        head_i[c].len
-    )))
+    assert property (prompt_taken_q && prompt_taken_tc_q == TC_W'(c) |->
+                     deficit_q[c] == 23'(decided_q[c] - int'(prompt_taken_len_q)))
     else $error("vg_txarb_sva: prompt take of class %0d charged the wrong amount", c);
 
-    prompt_others_held :
-    assert property (prompt_due && gnt_ready_i && prompt_tc != TC_W'(c) |=> $signed(
+    prompt_others_credited :
+    assert property (prompt_taken_q && prompt_taken_tc_q != TC_W'(c) |-> int'($signed(
         deficit_q[c]
-    ) == (($past(
-        head_valid_i[c]
-    ) || $past(
-        $signed(deficit_q[c])
-    ) <= 0) ? $past(
-        $signed(deficit_q[c])
-    ) : 0))
-    else $error("vg_txarb_sva: prompt take changed the deficit of class %0d", c);
+    )) == decided_q[c])
+    else $error("vg_txarb_sva: prompt take left class %0d other than the decision credits it", c);
 
     deficit_range :
     assert property ($signed(
