@@ -235,16 +235,23 @@ arithmetic folds into constants. The harness checks, in every cycle:
 * a grant is presented when no CNP is, the heads did not change since the previous cycle
   and no class with a head was paused in the two previous cycles, unless the selected class
   has no deficit left and no class of the fill-in set reaches a positive deficit in one
-  visit (after a fill-in, or after a prompt take that held such a selection);
+  visit (after a fill-in, or after a prompt take that charged a kept selected class to zero
+  or below);
 * the prompt class, which the harness finds from its own copy of the prompt flags and the
   fill-in set, the deficits and the class of the last prompt grant, is granted when it has
   a head, and no other grant counts as prompt. A prompt grant that is not held from the
   previous cycle belongs to a class that was prompt with a deficit above its prompt limit,
   -2 x ``weight`` x 4,096;
-* a prompt take leaves the selection as it was, charges exactly the grant's length to its
-  class and changes no other deficit except that a class without a head loses a positive
-  one. These compares are made in the deficit's 23 bits, which the range check keeps from
-  wrapping, so PDR needs no range invariant for them;
+* a prompt take is followed by the decision of a cycle without a grant, which the harness
+  computes on its own from the selection, deficits, heads and pause bits before the take.
+  A selected class with a head, unpaused and above zero stays selected and every deficit
+  is kept, except that a class without a head loses a positive one. Otherwise the next
+  class is the first after the selected one, among those with a head that are not paused,
+  that reaches a positive deficit in the fewest rounds (six at most). Classes up to it in
+  the visiting order are credited that many rounds and the rest one fewer, a class without
+  a head never above zero, and a paused class with a head keeps its deficit. The harness
+  then checks the selection, the prompt class's deficit as the decided one less the grant's
+  length (compared in the deficit's 23 bits), and every other deficit as decided;
 * every deficit lies between -(2 x ``weight`` x 4,096 + 16,382) and one credit of its
   class (-24,574, -32,766 and -40,958 for weights 1 to 3), the registered limit bit
   agrees with the deficit, and a class without a head keeps no positive deficit unless it
@@ -526,7 +533,7 @@ met.
      - undecided
      - ABC pdr
      - every depth
-     - every named assertion proved, the eight prompt charge checks open at the time-out
+     - open at the time-out (see below)
      - not in CI
    * - ``txarb_cover``
      - cover
@@ -627,6 +634,23 @@ charge of a prompt take, one per class. Comparing the charge in the deficit's ow
 and recording the take from the port instead of the modelled prompt class, left them open
 all the same. After about 1,000 s PDR had proved the other 48 checks and kept timing out
 on these eight in frame 5. We have not yet found the invariant they need.
+
+After a prompt take was changed to make the decision of a cycle without a grant, the
+harness and the bound checker were restated for it. ``txarb_rules`` passed to depth 20
+in 358 s (with ``txarb_prove`` beside it), ``txarb_cover`` reached every cover by step 5 in 19 s, and ``formal_sva``
+passed in both simulators. To show that the new checks can fail, the RTL from before the
+change was run against them in a copy. ``txarb_rules`` then failed ``prompt_decision`` and a
+prompt charge check in step 4, and ``formal_sva`` failed the decision, charge and credit
+checks of every class. A copy that charged the prompt class from its deficit before the
+decision failed only the charge checks, in the bound checker and in the RTL's own
+assertions. ``txarb_prove`` was stopped by its 1,500 s time-out
+and stays undecided. PDR had proved ``prompt_decision``, the other named assertions except
+``no_idle_cycle``, every limit flag and headless check, and the credits of six classes
+after a prompt take. Still open were ``no_idle_cycle``, the eight prompt charge checks,
+the credits after a prompt take of classes 1 and 4, and the deficit range of classes 2
+and 4. A second run with helper assertions (fixed weights, the one-hot selection and the
+prompt registers matching the harness's copies) had proved fewer of the other checks
+after 17 minutes than the first run at the same point, so those assertions were not kept.
 
 ``evpipe_latency`` with the bound of the unit notes was then run alone on the same RTL
 (``dv/formal/run_formal.py evpipe_latency``) and passed to depth 24 in 629 s, with the

@@ -81,8 +81,8 @@ At the clock edge the selection and deficits move on:
 
 * a grant of the selected class or a prompt grant was presented and not taken: everything
   is held, except that a class with no head loses a positive deficit;
-* a prompt grant was taken: its length is charged to the prompt class, and the rest is held
-  as above, so the selected class goes on with its visit;
+* a prompt grant was taken: the decision of a cycle without a grant is made, and the
+  length is then charged to the prompt class from its decided deficit;
 * a fill-in grant was presented: the fill-in decision below is taken, and the length is
   charged if the grant was taken;
 * otherwise a decision is made, with the taken grant's length charged to its class if there
@@ -162,9 +162,11 @@ statement as ``no_idle_fill``.
 Prompt grants
 =============
 
-A prompt grant is not part of the round. Its take charges the length to the prompt class and
-holds everything else, the selection included, so the selected class carries on with its
-visit in the next cycle. A prompt class needs a deficit above two quanta of debt
+A prompt grant is not part of the round. At the edge of its take we make the decision of a
+cycle without a grant (``idle_state``), and then charge the length to the prompt class from
+the deficit that decision left it. A selected class that still has a head, is not paused and
+is above zero therefore carries on with its visit in the next cycle, and the other classes
+keep their deficits. A prompt class needs a deficit above two quanta of debt
 (-2 x ``weight`` x 4,096), so a paced class can take about its share between two visits
 ahead of the round before it has to pay back. A fixed limit of 8,192 bytes held a class of
 high weight far below its share. The debt is
@@ -179,10 +181,12 @@ nothing had happened. When B's visit ends, the decision that selects C passes A,
 head by then, and credits it 8,192, but A stops at zero. A's limit is -16,384, so it could
 have taken three more such packets before the visit.
 
-A prompt take also holds a selection that is not valid or whose deficit is spent. When every
-class with a head then needs more than one visit (a prompt class that ran into debt, for
-example), the next cycle stays empty and its decision credits all the rounds at once, as
-the specification allows (Arbitration).
+A selection that is not valid or whose deficit is spent is replaced at the edge of the take,
+with every round the search needs credited at once, so the next cycle has a selected class
+to grant. We used to hold the selection here. With classes in prompt debt no fill-in could
+then take the next cycle, which stayed empty, and the settled DCQCN throughput test lost
+cycles that way. The selected class can still be spent after a prompt take when it was the
+prompt class itself and the charge took it to zero or below.
 
 Deficits
 ========
@@ -250,7 +254,8 @@ one at the end:
    * - selected class or prompt grant presented and not taken
      - hold, and clear the positive deficits of classes without a head
    * - prompt grant presented and taken
-     - the same hold, with the prompt class charged its length
+     - the decision of a cycle without a grant, with the prompt class then charged its
+       length
    * - fill-in presented and taken
      - the one-round fill-in search, with the fill-in class charged its length
    * - fill-in presented and not taken
@@ -272,8 +277,9 @@ one-visit credit in parallel (``fill_charged``, kept whole for the same reason a
 so the choice of class only drives a multiplexer behind the subtractors. With a single
 subtractor after the choice, the unit's register-to-register slack was 48.9 ps. The
 decisions after a take come last in the final multiplexer, behind one select each, because
-they carry the length. The prompt charge needs only one subtractor, because the prompt class
-comes straight from registers and its length passes one multiplexer. The registered limit
+they carry the length. The prompt charge needs only one subtractor, behind the
+deficit multiplexer of the decision without a grant, because the prompt class comes straight
+from registers and its length passes one multiplexer. The registered limit
 bits are compared on the next deficits behind the final multiplexer, which makes them the
 end of the unit's longest register-to-register paths.
 

@@ -48,7 +48,8 @@ PROOFS = [
     ("np_spacing_kind", "np.sby", "kind_spacing", "undecided", "the induction step fails"),
     ("txarb_rules", "txarb.sby", "bmc", "bounded", None),
     ("txarb_prove", "txarb.sby", "prove", "undecided",
-     "pdr leaves the prompt charge checks open"),
+     "pdr leaves the eight prompt charge checks, the credits of classes 1 and 4 after a prompt "
+     "take, the deficit range of classes 2 and 4 and no_idle_cycle open"),
     ("txarb_cover", "txarb.sby", "cover", "cover", None),
     ("twheel_events", "twheel.sby", "bmc", "bounded", None),
     ("twheel_timely", "twheel.sby", "timely", "bounded", None),
