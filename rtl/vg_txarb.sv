@@ -805,7 +805,8 @@ module vg_txarb
   assert property (p_fill_positive)
   else $error("vg_txarb: fill-in grant from a class without deficit");
 
-  // A prompt grant holds the selection, so a spent selected class can also outlast one
+  // A waiting prompt grant holds the selection, and a prompt take charges a class the decision
+  // may just have selected, so a spent selected class can also follow either
   property p_spent_after_fill;
     @(posedge clk_i) disable iff (!rst_ni) sel_valid_q && !sel_ready |-> $past(
         rst_ni && (take && !prompt_offer && !sel_offer || grant_valid && prompt_offer)

@@ -196,7 +196,7 @@ module fv_txarb
       if (prompt_due) prompt_last_q <= prompt_tc;
       // The take is recorded from the port, so the charge checks below are one step deep.
       // prompt_granted and prompt_only_due tie it to the modelled prompt class.
-      prompt_taken_q <= take && dut.prompt_offer;
+      prompt_taken_q <= take && dut.prompt_offer && !dut.prompt_is_sel;
       for (int c = 0; c < NUM_TC; c++) begin
         parked_q[c] <= !gnt_valid_o && (head_valid_i & ~pause_q) == '0 && !head_valid_i[c] &&
                        dut.sel_q == TC_W'(c);

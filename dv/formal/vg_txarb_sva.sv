@@ -230,7 +230,8 @@ module vg_txarb_sva
   end
 
   // A prompt take keeps a selection that can go on and otherwise makes the next decision. The
-  // prompt class is charged after the credits, and the others get only the credits.
+  // prompt class is charged after the credits, and the others get only the credits. A prompt
+  // take of the selected class itself is that class's own grant and is not checked here.
   logic prompt_taken_q;
   logic [TC_W-1:0] prompt_taken_tc_q;
   logic [LEN_W-1:0] prompt_taken_len_q;
@@ -240,7 +241,7 @@ module vg_txarb_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) prompt_taken_q <= 1'b0;
-    else prompt_taken_q <= prompt_due && gnt_ready_i;
+    else prompt_taken_q <= prompt_due && gnt_ready_i && !(sel_valid_q && sel_q == prompt_tc);
   end
 
   always_ff @(posedge clk_i) begin
