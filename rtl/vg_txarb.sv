@@ -815,9 +815,10 @@ module vg_txarb
   assert property (p_spent_after_fill)
   else $error("vg_txarb: selected class without deficit other than after a fill-in");
 
+  // A held prompt grant stays presented even when a weight change has moved its limit
   property p_prompt_allowed;
-    @(posedge clk_i) disable iff (!rst_ni) grant_valid && prompt_offer |-> above_limit_q[grant_tc] &&
-        (prompt_wait_q || prompt_q[grant_tc] && fill_ready_q[grant_tc]);
+    @(posedge clk_i) disable iff (!rst_ni) grant_valid && prompt_offer |-> prompt_wait_q ||
+        above_limit_q[grant_tc] && prompt_q[grant_tc] && fill_ready_q[grant_tc];
   endproperty
   assert property (p_prompt_allowed)
   else $error("vg_txarb: prompt grant for a class that was not prompt or is too deep in debt");
