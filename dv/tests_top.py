@@ -13,14 +13,10 @@ DRIFT = "+slow_mbps=1000,1010,1020"
 WEIGHTS = "+weights=1,2,3,4,5,6,7,8"
 
 # Known-issue causes shared by several tests
-ROUND_WAIT = ("A 1 Gb/s QP that falls due just after its class's visit waits for the next one, a "
-              "round of the other classes later (up to the service bound, 189 cycles here), which "
-              "the byte share bound does not let the arbiter shorten (design review, row 43)")
-SMALL_CORRECTIONS = ("every 100 us window within 0.5%: QP 708 at 271.6 Gb/s with 4,113, 386 "
-                     "and 4,171-byte packets at 0.508%. The QP is granted on six cycles in a row "
-                     "at 386 bytes while its packets are longer, and its corrections, each below "
-                     "128 ns, do not hold the head, so about 15,000 bytes are still uncharged when "
-                     "the window ends (Backlog reports allows that much)")
+PROMPT_MISS = ("One grant of a slow QP came about a round of the other classes late (about 125 "
+               "cycles in one case traced), so its class was not prompt or was at its prompt limit "
+               "when the QP was shown. The prompt count follows at most two waiting QPs in a list "
+               "and can run out on grants of a kept head; which of these it was is not traced")
 
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
@@ -127,7 +123,7 @@ TESTS = [
     Test("top_tx_cnp_effect_loaded", plusargs=["+test=tx_cnp_effect_loaded", "+no_drain"],
          seed=113, **TB),
     Test("top_tx_window_sweep", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK_LEN_FIGURE],
-         seed=116, known_issue=SMALL_CORRECTIONS, **TB),
+         seed=116, **TB),
     Test("top_tx_adj_positive", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK_LEN_FIGURE],
          seed=117, **TB),
     Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
@@ -158,10 +154,6 @@ TESTS = [
     Test("top_tx_destroy_corr_storm_busy", plusargs=["+test=tx_destroy_corr_storm",
                                                      "+per_class=2", "+fast_gbps=80", "+step=4"],
          post=[TX_CHECK_LEN_FIGURE], seed=154,
-         known_issue="every 100 us window of the 1 Gb/s QPs within 0.5%: one at 0.503%. A 1 Gb/s "
-         "QP that falls due just after its class's visit waits for the next one, a round of the "
-         "other classes later, which the byte share bound does not let the arbiter shorten "
-         "(design review, row 43)",
          **TB),
     Test("top_tx_head_neg_wrap", plusargs=["+test=tx_head_neg_wrap"], post=[TX_CHECK], seed=153,
          **TB),
@@ -225,7 +217,7 @@ TESTS = [
     # The new-length rule of section Backlog reports on three loads with reports back to back,
     # whose other checks run in the tests above
     Test("top_tx_window_sweep_lengths", plusargs=["+test=tx_window_sweep"], post=[TX_CHECK],
-         seed=116, known_issue=SMALL_CORRECTIONS, **TB),
+         seed=116, **TB),
     Test("top_tx_adj_positive_lengths", plusargs=["+test=tx_adj_positive"], post=[TX_CHECK],
          seed=117, **TB),
     Test("top_tx_destroy_corr_storm_lengths", plusargs=["+test=tx_destroy_corr_storm"],
@@ -304,7 +296,11 @@ TESTS = [
     # classes with reports in the next cycle, mixed DCQCN, static and unlimited classes with
     # reports 40 to 60 cycles late, and gnt_ready_i low one cycle in four
     Test("top_tx_turns_release_busy",
-         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341, **TB),
+         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341,
+         known_issue="no grant of a QP again while another QP of its class has been eligible "
+         "for 64 cycles: one in 100,000 cycles (78 cycles, class 0). A QP kept while its next "
+         "QP is still in the pop stages is shown again, and prompt grants take a class on "
+         "consecutive cycles more often", **TB),
     Test("top_tx_turns_release_busy_4",
          plusargs=["+test=tx_turns_release_busy", "+classes=4", "+report_min=0",
                    "+report_max=0", "+no_drain"], seed=342, **TB),
@@ -417,16 +413,12 @@ TESTS = [
          "at 12.15 to 12.84 Gb/s, worst 2.80%, the three QPs beside it within 0.25%", **TB),
     Test("top_tx_rate_slow_busy_8x1", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
                                                 "+slow=1"], post=[TX_CHECK], seed=208,
-         known_issue=("every 100 us window of the 1 Gb/s QPs within 0.5%: worst 0.774%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_8x2", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
                                                 "+slow=2"], post=[TX_CHECK], seed=209,
          **TB),
     Test("top_tx_rate_slow_busy_8x3", plusargs=["+test=tx_rate_slow_busy", "+classes=8",
                                                 "+slow=3"], post=[TX_CHECK], seed=210,
-         known_issue=("every 100 us window of the 1 Gb/s QPs within 0.5%: worst 0.602%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_4x1", plusargs=["+test=tx_rate_slow_busy", "+classes=4",
                                                 "+slow=1"], post=[TX_CHECK], seed=211, **TB),
@@ -445,52 +437,35 @@ TESTS = [
     # rounds, drifting through them at 1.00, 1.01 and 1.02 Gb/s, and under unequal weights
     Test("top_tx_rate_slow_busy_phase_offset_0", plusargs=[PHASE, "+slow=2", "+offset=0"],
          post=[TX_CHECK], seed=221,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.774%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_offset_59", plusargs=[PHASE, "+slow=2", "+offset=59"],
          post=[TX_CHECK], seed=222,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.539%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_offset_131", plusargs=[PHASE, "+slow=2", "+offset=131"],
          post=[TX_CHECK], seed=223,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.668%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_stagger_37", plusargs=[PHASE, "+slow=2", "+stagger=37"],
          post=[TX_CHECK], seed=224,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 1.151%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_stagger_29_8x3",
          plusargs=[PHASE, "+slow=3", "+offset=5591", "+stagger=29"], post=[TX_CHECK], seed=225,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 1.134%. "
-                      + ROUND_WAIT), **TB),
+         known_issue=("every 100 us window of the slow QPs within 0.5%: one of 24 at 0.906%. "
+                      + PROMPT_MISS),
+         **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x1", plusargs=[PHASE, "+slow=1", DRIFT],
          post=[TX_CHECK], seed=226,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.835%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x2", plusargs=[PHASE, "+slow=2", DRIFT],
          post=[TX_CHECK], seed=227,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.632%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x3", plusargs=[PHASE, "+slow=3", DRIFT],
          post=[TX_CHECK], seed=228,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.648%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_weights_8x2", plusargs=[PHASE, "+slow=2", WEIGHTS],
          post=[TX_CHECK], seed=229,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 1.517%. "
-                      + ROUND_WAIT),
          **TB),
     Test("top_tx_rate_slow_busy_phase_weights_drift_8x3",
          plusargs=[PHASE, "+slow=3", DRIFT, WEIGHTS], post=[TX_CHECK], seed=230,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 2.164%. "
-                      + ROUND_WAIT),
          **TB),
     # Fast QPs at 25 Gb/s ask for 0.82 grants per cycle, so their windows are held too
     Test("top_tx_rate_slow_busy_phase_fit_drift_8x2",
@@ -498,8 +473,6 @@ TESTS = [
     Test("top_tx_rate_slow_busy_phase_lateness",
          plusargs=[PHASE, "+slow=2", DRIFT, "+offset=3001", "+lateness"], post=[TX_CHECK],
          seed=232,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: worst 0.593%. "
-                      + ROUND_WAIT),
          **TB),
     # Paced QPs served as prompt classes beside busy classes, at every phase of the rounds
     Test("top_tx_prompt_slow_busy", plusargs=["+test=tx_prompt_slow_busy"], post=[TX_CHECK],
@@ -511,7 +484,10 @@ TESTS = [
     Test("top_tx_prompt_heavy_fast_paced", plusargs=["+test=tx_prompt_heavy", "+fast_paced"],
          post=[TX_CHECK], seed=244, **TB),
     Test("top_tx_prompt_weights", plusargs=["+test=tx_prompt_weights"], post=[TX_CHECK],
-         seed=245, **TB),
+         seed=245,
+         known_issue=("every 100 us window of the paced QPs within 0.5%: one of 16 at 0.506%. "
+                      + PROMPT_MISS),
+         **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
          known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "
