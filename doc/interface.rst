@@ -391,7 +391,8 @@ which classes showed a head with their pause bit low in the previous cycle (the 
   way, and there is then no prompt class in cycle *t*. In every other cycle the prompt class
   is the first class, in the visiting order starting after the class of the last prompt
   grant, that was prompt in cycle *t*-1, showed a head with its pause bit low in cycle *t*-1,
-  and has a deficit above its prompt limit. Its head is presented if it has one in cycle *t* (a prompt
+  and had a deficit above its prompt limit in cycle *t*-1 without being granted in that
+  cycle. Its head is presented if it has one in cycle *t* (a prompt
   grant).
 * Otherwise the head of the selected class is presented as the grant if the class has a
   head, was not paused in cycle *t*-1 and its deficit is above zero.

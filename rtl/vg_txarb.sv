@@ -674,14 +674,18 @@ module vg_txarb
   end
 
   // Prompt limit of each class, -2 x weight x 4,096
-  // The bit is registered, and the next deficit is compared in its upper bits with the negated
-  // weight, which is ready from a register, so no adder follows the decision.
+  // The bit is registered from the registered deficit, compared in its upper bits with the
+  // negated weight, so it lags the deficit by a cycle. Comparing the next deficit instead put
+  // the compare behind the decision and the prompt charge, which missed 3.0 ns in the full top.
+  // Only a take lowers a deficit, so a class taken in the cycle is held back for the next one,
+  // and the lag can only hold a prompt grant back, never let one past the limit.
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      next_above_limit[c] = $signed(next_state.deficit[c][DEFICIT_W-1:LIMIT_SHIFT]) >
-          $signed(minus_weight_q[c][DEFICIT_W-LIMIT_SHIFT-1:0]) ||
-          (next_state.deficit[c][DEFICIT_W-1:LIMIT_SHIFT] == minus_weight_q[c][
-           DEFICIT_W-LIMIT_SHIFT-1:0] && next_state.deficit[c][LIMIT_SHIFT-1:0] != '0);
+      next_above_limit[c] =
+          ($signed(deficit_q[c][DEFICIT_W-1:LIMIT_SHIFT]) >
+           $signed(minus_weight_q[c][DEFICIT_W-LIMIT_SHIFT-1:0]) ||
+           (deficit_q[c][DEFICIT_W-1:LIMIT_SHIFT] == minus_weight_q[c][DEFICIT_W-LIMIT_SHIFT-1:0] &&
+            deficit_q[c][LIMIT_SHIFT-1:0] != '0)) && !(take && grant_tc == TC_W'(c));
     end
   end
 
@@ -845,10 +849,24 @@ module vg_txarb
           rst_ni
       ) && $stable(
           weight_q[c]
-      ) |-> above_limit_q[c] == (deficit_q[c] > -deficit_t'({weight_q[c], LIMIT_SHIFT'(0)}));
+      ) |-> above_limit_q[c] == ($past(
+          deficit_q[c]
+      ) > -deficit_t'({weight_q[c], LIMIT_SHIFT'(0)}) && !$past(
+          take && grant_tc == TC_W'(c)
+      ));
     endproperty
     assert property (p_limit_flag)
-    else $error("vg_txarb: prompt limit flag of class %0d differs from its deficit", c);
+    else $error("vg_txarb: prompt limit flag of class %0d differs from its last deficit", c);
+
+    property p_limit_safe;
+      @(posedge clk_i) disable iff (!rst_ni) $past(
+          rst_ni
+      ) && $stable(
+          weight_q[c]
+      ) && above_limit_q[c] |-> deficit_q[c] > -deficit_t'({weight_q[c], LIMIT_SHIFT'(0)});
+    endproperty
+    assert property (p_limit_safe)
+    else $error("vg_txarb: prompt limit flag of class %0d set with its deficit at the limit", c);
 
     property p_prompt_charge;
       @(posedge clk_i) disable iff (!rst_ni)

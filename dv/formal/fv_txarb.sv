@@ -146,6 +146,8 @@ module fv_txarb
 
   logic [NUM_TC-1:0] prompt_q;
   logic [NUM_TC-1:0] limit_ok;
+  // The limit is seen a cycle late, and a class taken in a cycle is held back in the next
+  logic [NUM_TC-1:0] limit_seen_q;
   logic [NUM_TC-1:0] prompt_candidates;
   logic prompt_wait_q;
   logic [TC_W-1:0] prompt_last_q;
@@ -164,7 +166,7 @@ module fv_txarb
     for (int c = 0; c < NUM_TC; c++) begin
       limit_ok[c] = int'(dut.deficit_q[c]) > prompt_limit(c);
     end
-    prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_ok;
+    prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_seen_q;
     prompt_found = 1'b0;
     prompt_tc = '0;
     if (prompt_wait_q) begin
@@ -190,8 +192,12 @@ module fv_txarb
       prompt_last_q <= TC_W'(NUM_TC - 1);
       prompt_taken_q <= 1'b0;
       parked_q <= '0;
+      limit_seen_q <= '1;
     end else begin
       prompt_q <= head_prompt_i;
+      for (int c = 0; c < NUM_TC; c++) begin
+        limit_seen_q[c] <= limit_ok[c] && !(take && gnt_o.tc == TC_W'(c));
+      end
       prompt_wait_q <= prompt_due && !gnt_ready_i;
       if (prompt_due) prompt_last_q <= prompt_tc;
       // The take is recorded from the port, so the charge checks below are one step deep.
@@ -321,7 +327,8 @@ module fv_txarb
         assert (int'(dut.deficit_q[c]) >= prompt_limit(
             c
         ) - (1 << LEN_W) + 2 && int'(dut.deficit_q[c]) <= (1 + c % 3) * 4096);
-        assert (dut.above_limit_q[c] == limit_ok[c]);
+        assert (dut.above_limit_q[c] == limit_seen_q[c]);
+        assert (!dut.above_limit_q[c] || limit_ok[c]);
         assert (head_taken_q[c] || parked_q[c] || int'(dut.deficit_q[c]) <= 0);
       end
       if (prompt_taken_q) begin

@@ -67,11 +67,14 @@ module vg_txarb_sva
   logic [TC_W-1:0] prompt_tc;
   logic prompt_due;
 
+  // The limit is seen a cycle late, and a class taken in a cycle is held back in the next
+  logic [NUM_TC-1:0] limit_seen_q;
+
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
       limit_ok[c] = $signed(deficit_q[c]) > -2 * int'(weight_q[c]) * 4096;
     end
-    prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_ok;
+    prompt_candidates = prompt_q & head_valid_q & ~pause_q & limit_seen_q;
     prompt_found = 1'b0;
     prompt_tc = '0;
     if (prompt_wait_q) begin
@@ -95,8 +98,12 @@ module vg_txarb_sva
       prompt_q <= '0;
       prompt_wait_q <= 1'b0;
       prompt_last_q <= TC_W'(NUM_TC - 1);
+      limit_seen_q <= '1;
     end else begin
       prompt_q <= head_prompt_i;
+      for (int c = 0; c < NUM_TC; c++) begin
+        limit_seen_q[c] <= limit_ok[c] && !(take_o && take_tc_o == TC_W'(c));
+      end
       prompt_wait_q <= prompt_due && !gnt_ready_i;
       if (prompt_due) prompt_last_q <= prompt_tc;
     end
@@ -277,8 +284,12 @@ module vg_txarb_sva
     else $error("vg_txarb_sva: deficit of class %0d out of range", c);
 
     limit_flag :
-    assert property (above_limit_q[c] == limit_ok[c])
-    else $error("vg_txarb_sva: prompt limit flag of class %0d differs from its deficit", c);
+    assert property (above_limit_q[c] == limit_seen_q[c])
+    else $error("vg_txarb_sva: prompt limit flag of class %0d differs from its last deficit", c);
+
+    limit_safe :
+    assert property ($stable(weight_q[c]) && above_limit_q[c] |-> limit_ok[c])
+    else $error("vg_txarb_sva: prompt limit flag of class %0d set at the limit", c);
 
     // Only a parked selected class may keep a credit without a head
     headless_not_positive :

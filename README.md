@@ -142,14 +142,14 @@ target named. The targets are the requirements' figures.
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
 | grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 1.0000 settled (was 0.9569 before the arbiter's fill-in), 0.9151 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
-| window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | 24 QPs within 0.18%, one QP at 271.6 Gb/s at 0.51% (fails, known issue; see small corrections) | 0.5% | `make test`: `top_tx_window_sweep` |
+| window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.484% (one QP at 271.6 Gb/s; see small corrections) | 0.5% | `make test`: `top_tx_window_sweep`, `_lengths` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
 | window rate error after a class is paused for 1 ms and released | worst 0.24% | 0.5% | `make test`: `top_tx_pause_release` |
 | window rate error, a 300 Gb/s QP sharing its class with 81 QPs at 1 Gb/s | 0.108% | 0.5% | `make test`: `top_tx_fast_slow` |
 | window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots, and one every 3 and every 11 cycles | 0.019% (was 56.6% low), 0.012% and 0.013% | 0.5% | `make test`: `top_tx_fast_slow_spread`, `_3`, `_11` |
 | grants per QP in 3,000 cycles, 5, 8, 16, 18, 24, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before, 18 QPs 150 to 169) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
 | turns over every count of 2 to 40 QPs and 100, 300 and 1,000 QPs of one unlimited class, activated before or while grants flow, reports in the next cycle or 1 to 21 cycles late with `gnt_ready_i` high three cycles in four; 20 and 30 QPs of a static or DCQCN class; two classes of 20 | every count takes turns: every run of N grants holds each QP and no QP is granted twice while another eligible one waits (17 to 24 QPs missed before) | QPs take turns | `make test`: `top_tx_turns_sweep_*`, `top_tx_turns_late_*`, `_static_20_30`, `_dcqcn_20_30`, `_static_late_20_30`, `_two_classes_20` |
-| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | none in 100,000 cycles, longest waits 44, 52 and 26 cycles (27, 2 and 13 with prefetch queues of four entries, 1,672, 3,227 and 1,330 before the ring change); none with `gnt_ready_i` low one cycle in four | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
+| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | one in 100,000 cycles in the 8-class load (a wait of 78 cycles; fails, known issue), none in the others; none with `gnt_ready_i` low one cycle in four (27, 2 and 13 with prefetch queues of four entries) | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
 | held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
 | grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
 | grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
@@ -172,8 +172,10 @@ target named. The targets are the requirements' figures.
 | window rate error, 120 QPs of one class at 1 to 10 Gb/s with true head lengths and reports 40 cycles late | worst 0.039% | 0.5% | `make test`: `top_tx_slow_class_true_late` |
 | window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.81% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
 | window rate error, the same loads with each report 0 to 60 cycles late at random (0 to 40 at 400 Gb/s), one seed and 16 seeds at 12.5 Gb/s; 100 Gb/s with reports 40 to 64 cycles late; the 12.5 Gb/s QP sharing its class with three others; QPs sharing a class at 200 Gb/s with odd lengths and reports 60 cycles late | 2.73%, 2.73% to 5.31% over the seeds, 3.26% at 50, 2.91% at 100 and 1.94% at 400 Gb/s; 3.25%; 2.77%; 2.77% (fail, known issues) | 0.5% | `make test`: `top_tx_rate_alt_random_*`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`, `top_tx_rate_corr_odd_200g` |
-| window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | within 0.5% with 2 a class in 8 classes and in every 4-class load; 0.774% with 1 a class and 0.602% with 3 a class in 8 classes (fail, known issues) | 0.5% | `make test`: `top_tx_rate_slow_busy_8x*`, `_4x*` |
-| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.539% to 1.151% at equal weights, 1.517% and 2.164% under unequal weights (11 tests fail, known issues); every QP within 0.27% with the fast QPs at 25 Gb/s, where the port is not full | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
+| window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | worst 0.055%, 0.153% and 0.180% with 1, 2 and 3 a class in 8 classes (0.774% and 0.602% with 1 and 3 before prompt grants), within 0.12% in every 4-class load | 0.5% | `make test`: `top_tx_rate_slow_busy_8x*`, `_4x*` |
+| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.046% to 0.398% in 11 of the 12 tests; one of 24 QPs at 0.906% in `_stagger_29_8x3` (fails, known issue; see prompt grants). Before prompt grants 11 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
+| window rate error of paced QPs beside busy classes with prompt grants: two 1.00 to 1.02 Gb/s QPs beside two 80 Gb/s QPs in each of eight classes (two draws), a 1 Gb/s QP alone in a weight-1 class beside two classes of weight 255 (and 10 and 100 Gb/s QPs in classes of weight 16 and 128), weights 1 to 8 with paced QPs at 1 to 5 Gb/s and reports 0 to 60 cycles late | worst 0.055%, 0.053%, 0.008%, 0.021%; 0.506% for one of 16 QPs under weights 1 to 8 (fails, known issue; see prompt grants) | 0.5% | `make test`: `top_tx_prompt_*` |
+| byte share over whole rounds with prompt grants, the debt of a class whose only QP is paced at 200 Gb/s beside classes of weight 255, the service bound beside prompt classes, and the grant of a lone slow QP at every phase of the round | every class within its bound of two quanta and one packet; the paced class within its share over whole rounds; longest waits within `W_c` (1,995 cycles); the lone QP granted 0 to 1 cycles after its slot at every phase | the specification's bounds (sections Arbitration, Service bound, Byte share bound) | `make test`: `top_tx_bound_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
@@ -185,8 +187,8 @@ target named. The targets are the requirements' figures.
 | CE-marked packet to CNP request | 7 cycles | 64 cycles | `make test`: `top_tx_np_latency` |
 | CNP requests for one QP closer than N | none in 1,595 | none | `make test`: `top_tx_np_window` |
 | CNP requests closer than N or missing, CE marks in every cycle across a whole last-CNP time wrap (proof size, fast timebase) | none in 41,367 | none | `make test`: `top_tx_np_scrub` |
-| longest wait of a backlogged unpaused class, eight classes of weight 1 to 255 under random pauses for 1.2 ms | 9,536 cycles against bounds of 11,869 to 18,291 | the specification's service bound | `make test`: `top_tx_arb_pause` |
-| bytes per class over every span of whole rounds without pause (44 rounds, 4,194-byte packets) against R x weight x 4,096 | off by -4,096 to +4,156 bytes (checked) | the specification's byte share bound, one packet less one byte (4,193) | `make test`: `top_tx_arb_pause` |
+| longest wait of a backlogged unpaused class, eight classes of weight 1 to 255 under random pauses for 1.2 ms | 10,386 cycles against bounds of 11,869 to 18,291 | the specification's service bound | `make test`: `top_tx_arb_pause` |
+| bytes per class over every span of whole rounds without pause (44 rounds, 4,194-byte packets) against R x weight x 4,096 | off by -4,096 to +4,038 bytes (checked) | the specification's byte share bound for classes that cannot be prompt, one packet less one byte (4,193) | `make test`: `top_tx_arb_pause` |
 | byte events after bursts of 16 to 256 CNPs with no completion | bit exact (7 of 7) | bit exact | `make test`: `top_rp_epoch_alias` |
 | timer lateness, one QP with a byte event every third cycle for 200 us | 0 us | 4 us | `make test`: `top_rp_timer_same_qp` |
 | timer lateness, one wheel bank with an operation in every cycle | worst 1 us | 4 us | `make test`: `top_rp_timer_bank_relinks` |
@@ -247,13 +249,11 @@ between units). The full top at the layout size is synthesized and timed whole, 
 Every test in `make test` passes in the team's simulator, except those marked as known issues
 in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_throughput_dcqcn`,
 `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`,
-`top_tx_arb_lone_slow`, `top_tx_alt_class_burst`, `top_tx_destroy_corr_storm_busy`,
-`top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`, `_400g`,
-`top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
-`top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_rate_slow_busy_8x1`, `_8x3`,
-the eleven `top_tx_rate_slow_busy_phase_*` tests but `_fit_drift_8x2`,
-`pacer_turns_spread`, `top_tx_window_sweep` and
-`top_tx_window_sweep_lengths`. The list below holds the targets not yet met, the checks not yet run and the
+`top_tx_alt_class_burst`, `top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`,
+`_400g`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
+`top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_turns_release_busy`,
+`top_tx_rate_slow_busy_phase_stagger_29_8x3`, `top_tx_prompt_weights` and
+`pacer_turns_spread`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
 | issue | reason or status |
@@ -266,12 +266,12 @@ weaknesses we know of.
 | window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed. The worst figures measured are 5.31% (a lone 12.5 Gb/s QP, reports 0 to 60 cycles late, one of 16 seeds), 3.25% (100 Gb/s, reports 40 to 64 cycles late), 2.77% (a QP sharing its class with three others, and QPs sharing a class at 200 Gb/s with odd lengths) |
 | prompt grants | a class that holds a QP which waited for its departure is served ahead of the round, one grant at a time, within two quanta of debt (interface specification, sections Arbitration and Pacer), so a slow QP beside busy classes is granted within a few cycles of being shown whatever the phase of the rounds. The bounds grow with it: the byte share error is two quanta and one packet, and the service bound gains a term for the prompt grants of the other classes (1,995 cycles for eight busy classes of weight 1 with 162-byte packets, against 189 without prompt classes). The prompt count is an estimate. It is armed when the QP reaches its class's prefetch queue and counts every take, follows at most two waiting QPs down an eligible list, and is not counted off for a QP that empties or is destroyed, so a class can stay prompt for a few takes longer than it needs, and a third waiting QP close behind two others, or a kept fast QP granted twice while the waiting QP is loaded, can leave a waiting QP shown with its class not prompt, to wait for its class's turn. No test found such a miss on this RTL. The QPs ahead of a waiting QP in its class are served in the class's turns, so a class whose eligible list is long still delays it. The arbiter's unbounded proof (`txarb_prove`) no longer closes within its time-out (open: the charge and credits after a prompt take, the deficit range of two classes and the idle-cycle check); the bounded proof at depth 20 and the simulation checkers pass |
 | reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
-| arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit. With a lone 1 Gb/s QP in the heaviest class and pauses, 71 of 399,603 cycles had no grant while an unpaused class was backlogged, 31 of them within 8 cycles of a pause of the last granted class, longest run 23 cycles (`top_tx_arb_lone_slow`, known issue). The arbiter's `take_tc_o` now depends on `head_valid_i`, as `take_o` did |
+| arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit, which prompt debts make more frequent. With a lone 1 Gb/s QP in the heaviest class and pauses, no cycle of 399,603 had no grant while an unpaused class was backlogged and due (`top_tx_arb_lone_slow`, which passes since its QPs are activated while their classes are paused; the reports of later classes had been held behind the grants of the first). The arbiter's `take_tc_o` depends on `head_valid_i`, as `take_o` does |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
-| small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets comes back to its head behind its departure and is granted on six cycles in a row charged 386 bytes, and four corrections of about 110 ns each (15,024 bytes) are still uncharged when the window's last grant is taken, so the window is 0.51% fast (known issue). The same load passed before with another draw of rates, which changed with the testbench |
-| turns under full load | with prefetch queues of eight entries per class, no test of the top finds a QP granted again while another of its class has been eligible for 64 cycles (`top_tx_turns_release_busy`, `_4`, `_mixed_late` pass, longest wait 52 cycles). Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue |
+| small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets is at 0.484%, close to the limit, for the same reason; it was at 0.51% with another phase of the arbitration |
+| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and `top_tx_turns_release_busy` finds one in 100,000 cycles (a wait of 78 cycles; known issue). Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. Prompt grants take a class on consecutive cycles more often, which meets the first rule more often. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue |
 | CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
