@@ -29,8 +29,8 @@ Registered state
    * - ``weight_q[c]``, ``triple_weight_q[c]``, ``five_weight_q[c]``
      - ``weight`` of class *c*, three times it and five times it, one cycle late
    * - ``above_limit_q[c]``
-     - the deficit of class *c* is above -2 x ``weight`` x 4,096 (the prompt limit),
-       registered with the deficit
+     - the deficit of class *c* was above -2 x ``weight`` x 4,096 (the prompt limit) in the
+       previous cycle and the class was not granted then
    * - ``prompt_q``
      - ``head_prompt_i`` one cycle late
    * - ``prompt_last_q``
@@ -204,9 +204,14 @@ commit lowers a weight, a debt can be deeper than six new visits, and the sixth 
 clears it. ``p_deficit_bound`` checks the range of weight 255 for every class in every
 cycle, because the bound of the current weight does not hold across such a commit.
 
-The limit bit is compared like the one-visit test. The next deficit's bits above bit 12
-are compared with ``minus_weight_q``, and the low 13 bits only need to be nonzero on
-equality, so no adder follows the decision.
+The limit bit is compared like the one-visit test, on the registered deficit: its bits above
+bit 12 are compared with ``minus_weight_q``, and the low 13 bits only need to be nonzero on
+equality. The bit therefore describes the deficit of the previous cycle. Only a take lowers a
+deficit, so a class taken in that cycle is held back for one cycle, and the lag can only delay
+a prompt grant. We first compared the next deficit, which put the compare behind the decision
+and the prompt charge: the full top's synthesis gave -98.2 ps from ``deficit_q`` into
+``above_limit_q``. A class now gets a prompt grant at most every other cycle, and the
+selected class or a fill-in takes the cycles between.
 
 The service bound in the specification (Arbitration, Service bound) rests on the same rule.
 Since every visit starts a turn of at most one credit, a class that waits needs at most
