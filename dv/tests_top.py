@@ -12,12 +12,6 @@ PHASE = "+test=tx_rate_slow_busy_phase"
 DRIFT = "+slow_mbps=1000,1010,1020"
 WEIGHTS = "+weights=1,2,3,4,5,6,7,8"
 
-# Known-issue causes shared by several tests
-PROMPT_MISS = ("One grant of a slow QP came about a round of the other classes late (about 125 "
-               "cycles in one case traced), so its class was not prompt or was at its prompt limit "
-               "when the QP was shown. The prompt count follows at most two waiting QPs in a list "
-               "and can run out on grants of a kept head; which of these it was is not traced")
-
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
     Test("top_reg_shadow", plusargs=["+test=reg_shadow"], seed=12, **TB),
@@ -449,8 +443,6 @@ TESTS = [
          **TB),
     Test("top_tx_rate_slow_busy_phase_stagger_29_8x3",
          plusargs=[PHASE, "+slow=3", "+offset=5591", "+stagger=29"], post=[TX_CHECK], seed=225,
-         known_issue=("every 100 us window of the slow QPs within 0.5%: one of 24 at 0.906%. "
-                      + PROMPT_MISS),
          **TB),
     Test("top_tx_rate_slow_busy_phase_drift_8x1", plusargs=[PHASE, "+slow=1", DRIFT],
          post=[TX_CHECK], seed=226,
@@ -485,8 +477,6 @@ TESTS = [
          post=[TX_CHECK], seed=244, **TB),
     Test("top_tx_prompt_weights", plusargs=["+test=tx_prompt_weights"], post=[TX_CHECK],
          seed=245,
-         known_issue=("every 100 us window of the paced QPs within 0.5%: one of 16 at 0.506%. "
-                      + PROMPT_MISS),
          **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
