@@ -619,10 +619,12 @@ module vg_txarb
   // A prompt take is followed by the decision of a cycle without a grant, and its length is
   // charged to its class after the credits. Holding the selection instead left a spent
   // selection in place, and with classes in prompt debt no fill-in could take the next cycle.
+  // The length is taken off every round's credit of the prompt class before the decision
+  // picks one, as for a take of the selected class, so no subtractor follows the search.
   arb_state_t hold_state;
   arb_state_t prompt_taken_state;
-  deficit_t prompt_deficit;
-  deficit_t prompt_charged;
+  deficit_t [MAX_ROUNDS:0] prompt_credit;
+  deficit_t [NUM_TC-1:0][MAX_ROUNDS:0] prompt_value;
   logic [NUM_TC-1:0] next_above_limit;
 
   always_comb begin
@@ -633,18 +635,29 @@ module vg_txarb
       hold_state.deficit[c] = head_valid_i[c] || !above_zero[c] ? deficit_q[c] : '0;
     end
 
-    prompt_deficit = '0;
-    for (int c = 0; c < NUM_TC; c++) begin
-      prompt_deficit |= prompt_onehot[c] ? idle_state.deficit[c] : '0;
-    end
-    prompt_charged = prompt_deficit - deficit_t'(prompt_head.len);
-    prompt_taken_state = idle_state;
-    for (int c = 0; c < NUM_TC; c++) begin
-      if (prompt_onehot[c]) begin
-        prompt_taken_state.deficit[c] = prompt_charged;
+    for (int k = 0; k <= MAX_ROUNDS; k++) begin
+      prompt_credit[k] = '0;
+      for (int c = 0; c < NUM_TC; c++) begin
+        prompt_credit[k] |= prompt_onehot[c] ? visit_credit[c][k] : '0;
       end
+      prompt_credit[k] = prompt_credit[k] - deficit_t'(prompt_head.len);
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      prompt_value[c] = prompt_onehot[c] ? prompt_credit : visit_credit[c];
     end
   end
+
+  assign prompt_taken_state = decide(
+      keep_idle,
+      sel_q,
+      sel_onehot_q,
+      head_valid_i,
+      eligible,
+      positive,
+      prompt_value,
+      cleared,
+      idle_fewest
+  );
 
   // The transport's ready only picks between finished decisions. The decisions after a take
   // carry the late length, so they pass the fewest multiplexers.
