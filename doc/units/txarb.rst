@@ -282,11 +282,11 @@ one-visit credit in parallel (``fill_charged``, kept whole for the same reason a
 so the choice of class only drives a multiplexer behind the subtractors. With a single
 subtractor after the choice, the unit's register-to-register slack was 48.9 ps. The
 decisions after a take come last in the final multiplexer, behind one select each, because
-they carry the length. The prompt charge needs only one subtractor, behind the
-deficit multiplexer of the decision without a grant, because the prompt class comes straight
-from registers and its length passes one multiplexer. The registered limit
-bits are compared on the next deficits behind the final multiplexer, which makes them the
-end of the unit's longest register-to-register paths.
+they carry the length. The prompt class comes straight from registers, so its credits for
+every number of rounds are picked by one multiplexer and the prompt length is taken off each
+of them before a second copy of the decision without a grant picks one. With a single
+subtractor behind that decision, the full top's synthesis gave -103.6 ps from one class's
+deficit into another's. The limit bits are compared on the registered deficits.
 
 The classes allowed to present (``prompt_allow``, ``sel_allow``, ``fill_allow`` and their OR)
 and the CNP class allowance are register-only vectors marked ``keep``, so ``head_valid_i``
