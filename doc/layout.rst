@@ -586,8 +586,8 @@ the unit's reset timed for recovery and removal, by ``make PNR_DIR=build/pnr PNR
 SYNTH_THREADS=2 pnr-unit-<unit>``, two at a time, and read with ``pnr/pnr_table.py``. Every
 row but ``vg_txarb`` and ``vg_twheel`` is of the RTL of commit f3e733d, which holds the
 arbiter with the fill-in class and the latest notification point and event pipeline. The
-``vg_txarb`` row is of commit 7b6e24f, whose arbiter gates the fill-in offer itself while a
-grant waits. The ``vg_twheel`` row is of commit 5a3e955, whose timer outputs come from a
+``vg_txarb`` row is of commit 94cd0c5, the arbiter with prompt grants (``make PNR_CORES=2
+SYNTH_THREADS=2 pnr-unit-vg_txarb`` with ``PNR_DIR`` outside the tree). The ``vg_twheel`` row is of commit 5a3e955, whose timer outputs come from a
 register (``make PNR_DIR=build/pnr_wheel PNR_CORES=2 SYNTH_THREADS=2 pnr-unit-vg_twheel``).
 Slacks are in ps. Recovery and removal are
 timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
@@ -726,16 +726,16 @@ timed from ``rst_ni`` to the asynchronous pins of the unit's registers.
      - 0
      - proved
    * - ``vg_txarb``
-     - 5,597
-     - +29.7
-     - +60.1
-     - +126.9
-     - +5.5
-     - +1,552.4
-     - +65.9
-     - +1,793.8
-     - +26.7
-     - 8,415
+     - 12,987
+     - +37.1
+     - +65.4
+     - +128.0
+     - +6.8
+     - +1,705.9
+     - +93.7
+     - +1,858.8
+     - +43.6
+     - 17,802
      - 0
      - proved
 
@@ -748,8 +748,8 @@ tree inside a unit takes a few hundred. Removal is the tighter check at BC (19.8
 tree, and the hold repairs pad the reset net as they pad data.
 
 Under the budgets the worst setup path at WC of every unit but ``vg_stats`` starts or ends at
-a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``take_o`` (+29.7 ps), and the
-grant path from ``head_valid_i`` to ``take_tc_o`` keeps +133.4 ps. In ``vg_evpipe`` it runs
+a port between units. In ``vg_txarb`` it is ``cnp_i`` to ``take_o`` (+37.1 ps), and the
+worst path into a register runs from ``head_i`` into a deficit (+166.4 ps). In ``vg_evpipe`` it runs
 from the read pointer of its rate FIFO to ``rate_o`` (+4.6 ps), in ``vg_np`` from
 ``cnp_ready_i`` into the CNP queue (+34.5 ps), and in ``vg_rpalu`` to ``out_o``, a registered
 output that must reach the port by 380 ps (+8.7 ps).
@@ -949,9 +949,12 @@ loop.
 No unit's proof lets an unknown of the reference match any value. Only ``vg_pacer`` is named
 in the allowance list (see The equivalence check).
 
-On the RTL of commit 30f4d37 the top at the layout size has 901,762 cells, 169,075 registers
-and 119 macros, with -17.5 ps of setup before layout at 2 ends on the pacer's
-pending-correction loop, and its netlist passes the gate-level test and the reset check.
+On the RTL of commit 94cd0c5 the top at the layout size has 944,809 cells, 177,428 registers
+and 119 macros, with -22.9 ps of setup before layout at 2 ends, from one class's deficit to
+another's in the arbiter's decision after a prompt take, and its netlist passes the
+gate-level test (the CNP request 7 cycles after the mark) and the reset check (every control
+output known over 3,055 cycles, ready in cycle 10). On commit 30f4d37 it had 901,762 cells and
+-17.5 ps on the pacer's pending-correction loop.
 The paragraph that follows is of the earlier run.
 
 The top itself is synthesized whole at the layout size on the RTL of commit f3e733d
