@@ -111,15 +111,20 @@ RTL.
 Latest runs of the full top
 ---------------------------
 
-``make synth SYNTH_TOPS=vg_top`` on commit 30f4d37 puts the pacer at -104.6 ps at 78
-endpoints (total -2,480.2 ps), from the report path's issue stage (``u_hold.rd_ptr``) into a
-class head's ``report_hold``. The other units are the reciprocal +62.5, wheel +69.3,
-notification point +224.1, reaction datapath +231.2, byte counter +299.0, arbiter +397.4,
-statistics +425.7, event pipeline +1,052.8, csr +1,274.7 and ctx +1,958.4 ps. The estimate
-after layout is +50.7 ps, hold before layout -98.4 ps, and the top has 1,007,712 cells,
-158,080 registers and 1,006 macros. On commit 3d3472b, before the class head registered its
-crowded test and made its report-hold compares ahead of the take, the same run gave -138.1 ps
-at 141 endpoints from ``ring_count`` to ``report_hold``.
+``make synth SYNTH_TOPS=vg_top`` on commit 94cd0c5 puts the pacer at -156.1 ps, from a class
+head's register back into its head through the charge unit's gap, with 92 endpoints failing
+over the top. The other units are the wheel -78.8 (a bank's node hit into its cursor), the
+arbiter -34.5 (one class's deficit into another's in the decision after a prompt take),
+reciprocal +86.9, reaction datapath +110.3, byte counter +285.6, notification point +327.2,
+statistics +511.4, event pipeline +1,034.8, csr +1,286.7 and ctx +1,696.9 ps. The estimate
+after layout is +14.5 ps, hold before layout -98.3 ps, and the top has 1,051,142 cells,
+166,743 registers and 1,006 macros. Two earlier runs on the same pacer RTL gave the pacer
+-116.0 ps (the prefetch queue's read pick, eight entries deep, into a head's near departure)
+and -188.8 ps (the charge unit's negative correction into the head), and the wheel's RTL has
+not changed since a run that left it at +69.3 ps, so the spread between runs is as large as
+the misses. On commit 30f4d37 the pacer was at -104.6 ps at 78 endpoints, from the report
+path's issue stage into a class head's ``report_hold``, and on commit 3d3472b at -138.1 ps at
+141 endpoints from ``ring_count`` to ``report_hold``.
 
 These runs of ``make synth SYNTH_TOPS=vg_top`` were made after the pacer's head loop was
 narrowed to 35 bits and its return path gained the wait buffer (see the pacer's unit notes,
