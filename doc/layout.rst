@@ -891,29 +891,39 @@ each macro from 5 um to 10 um (``pnr/config.mk``). On the RTL of commit 3d3472b,
 M9 with 4 cores, the 5 um halo left 517 violations and one unrouted net after the second call
 of the router, and the 10 um halo left 14 with every net routed (``make PNR_DIR=build/pnr_halo
 pnr-unit-vg_pacer`` with the halo set in a copy of the settings). The run of this release's
-RTL (commit 30f4d37) with the halo in the settings routes clean but misses setup by far:
+RTL of commit 30f4d37 with the halo in the settings routed clean but missed setup by far,
+and so does the pacer RTL of commit 94524b3 (the prompt count and the deeper prefetch queues;
+commit 94cd0c5 leaves the pacer unchanged):
 
 .. list-table::
    :header-rows: 1
 
    * - figure
+     - ``vg_pacer``, commit 94524b3
      - ``vg_pacer``, commit 30f4d37
    * - command
+     - ``make PNR_CORES=4 SYNTH_THREADS=4 pnr-unit-vg_pacer``, ``PNR_DIR`` outside the tree
      - ``make PNR_DIR=build/pnr_final PNR_CORES=6 SYNTH_THREADS=6 pnr-unit-vg_pacer``
    * - route
+     - 1,269,646 nets routed, none unrouted, no router violation
      - 1,190,107 nets routed, none unrouted, no router violation
    * - WC setup
+     - -815.1 ps (total -263,927.5), ``now_dep[33]`` to ``head_valid_o[4]``; -427.4 ps from
+       a class parameter input into ``report_hold`` of class head 7
      - -713.1 ps (total -90,255.3), ``now_dep[33]`` to ``head_valid_o[0]``; between
        registers -425.7 ps, ``now_dep[31]`` to ``report_hold`` of class head 0
    * - WC hold
-     - -10.8 ps, a register-file read of the report path's interval table
+     - -10.0 ps, a register-file read of the report path's interval table
+     - -10.8 ps, the same read
    * - BC setup and hold
+     - -65.1 ps and -18.4 ps
      - -2.8 ps and -34.3 ps
    * - recovery and removal
+     - -3.9 (the reset into ``now_dep``) and +311.9 ps at WC, +1,078.1 and +113.6 ps at BC
      - +394.6 and +245.9 ps at WC, +1,260.0 and +75.4 ps at BC
-   * - wall time and memory
-     - 14 min in all (detailed route 5.6 min), 12.3 GB at the peak
    * - equivalence
+     - no answer within the 3,600 s budget (exit 2, 2,008 registers without a partner when
+       it stopped), with tests, synthesis and CI running beside it; not a pass
      - routed netlist proved equal to the RTL under the pacer's allowance (exit 0)
 
 The pacer's worst ends are still its heads, whose due test runs after the registers
