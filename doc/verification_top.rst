@@ -1497,53 +1497,49 @@ the two visits of class 1 around it, and every eighth of the round must be reach
        later than the latest lateness seen alone, and no later than ``allowance_ns`` after
        *d* plus one cycle. Due cycles in every eighth of the round.
 
-These tests were last run on the RTL with prompt grants whose arbiter still stops them at a
-deficit of -8,192 bytes, not at two quanta. The figures below are from the default
-simulator. At weight 1 the two limits are the same, so the debt, service and timing tests
-and class 0 of the share test do not depend on the change. The share test's classes of
-weight 2, 3 and 8 are held to the wider bound but stayed within the old one. They are
-registered as normal tests.
+These figures are from the default simulator in the local run of ``.ci/run`` on commit
+948c680, whose RTL is that of commit 94cd0c5: the arbiter with the prompt limit of two
+quanta, its limit bit from the registered deficit and the prompt charge taken off each
+round's credit, and the pacer's prompt count armed at the prefetch queue.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - result on the current RTL
+     - result
    * - ``top_tx_bound_share_prompt``
-     - passes: over 2,936 whole rounds the classes of weight 1, 2, 3 and 8 are within
-       4,418, 3,668, 4,188 and 9,374 bytes of their quanta, the marker exactly on them, and
-       1,666, 4,877, 14 and 5,183 of their grants fall inside another class's run
+     - passes: over 2,937 whole rounds the classes of weight 1, 2, 3 and 8 are within
+       4,840, 3,106, 4,188 and 4,192 bytes of their quanta (bounds 12,385, 20,577, 28,769
+       and 69,729), the marker exactly on them, and 10,279, 20,888, 11,364 and 33,278 of
+       their grants fall inside another class's run
    * - ``top_tx_bound_debt_headless``
      - passes: class 0 gets 151 grants in 154 rounds (0.566 Gb/s), -4,096 to +4,136 bytes off
        its quantum, and the heavy classes are within 156 bytes of the bound's 161
    * - ``top_tx_bound_service_prompt``, ``_ready``
-     - pass: the longest waits are 179 to 236 counted cycles (184 to 230 in ``_ready``)
-       against 1,995, with 17 to 1,132 grants per class inside another class's run
+     - pass: the longest waits are 177 to 223 counted cycles (181 to 224 in ``_ready``)
+       against 1,995, with thousands of grants per class inside another class's run
    * - ``top_tx_bound_prompt_timing``, ``_weight_4``
      - pass: alone the grants are shown -1 to 0 cycles after the end of the slot, beside the
-       busy classes 0 to 1, none later than the allowance, and due cycles fall in every
-       eighth of the round (8 to 12 in each)
+       busy classes 1 to 4 (2 to 4 at weight 4), none later than the allowance, and due
+       cycles fall in every eighth of the round (8 to 12 in each)
 
-The window-rate tests of the prompt loads were run on the same RTL.
+The window-rate tests of the prompt loads, in the same run:
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - result on the current RTL
-   * - ``top_tx_prompt_slow_busy``
-     - fails: 8 of 16 paced QPs over 0.5%, worst 1.195% low (QP 291, class 1)
-   * - ``top_tx_prompt_slow_busy_2``
-     - fails: 4 of 16 over 0.5%, worst 0.791% low (QP 891, class 7)
+     - result
+   * - ``top_tx_prompt_slow_busy``, ``_2``
+     - pass: worst window of the paced QPs 0.071% and 0.064% (1.037% and 1.072% low before
+       prompt grants)
    * - ``top_tx_prompt_heavy``
-     - passes: every window of the 1 Gb/s QP within 0.008%
+     - passes: every window of the 1 Gb/s QP within 0.008% (4.64% to 5.71% low before)
    * - ``top_tx_prompt_heavy_fast_paced``
-     - fails: the 1 Gb/s QP is within 0.008%, the 4 Gb/s QP's worst window is 1.076% low,
-       and the 40 Gb/s QP gets 5.03 to 6.07 Gb/s. The old limit of -8,192 holds classes 1 and
-       2 to about two and nine packets per round, so both failures depend on it. Two quanta
-       are 131,072 bytes at weight 16 and 1,048,576 at weight 128.
+     - passes: worst window 0.021% (the 10 and 100 Gb/s QPs were 81.2% and 98.5% low before
+       prompt grants, and stayed far low with a fixed limit of 8,192 bytes)
    * - ``top_tx_prompt_weights``
-     - fails: 13 of 16 over 0.5%, worst 2.223% low (a 3.953 Gb/s QP in class 5)
+     - passes: worst window 0.050% (1.444% before)
 
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
