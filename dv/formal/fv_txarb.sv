@@ -322,6 +322,33 @@ module fv_txarb
       prompt_allowed :
       assert (!(gnt_valid_o && dut.prompt_offer) || prompt_wait_q ||
               (prompt_q[gnt_o.tc] && limit_ok[gnt_o.tc] && dut.above_limit_q[gnt_o.tc]));
+
+      // Induction invariants
+      // The induction step starts from any state, so we tie the harness's copies of the port
+      // history to the arbiter's registers and the registered weights to their fixed values.
+      copy_pause : assert (pause_q == dut.pause_q);
+      copy_builder_ready : assert (builder_ready_q == dut.builder_ready_q);
+      copy_grant_wait : assert (grant_wait_q == dut.grant_wait_q);
+      copy_prompt : assert (prompt_q == dut.prompt_q);
+      copy_fill_set : assert ((head_valid_q & ~pause_q) == dut.fill_ready_q);
+      copy_prompt_wait :
+      assert (prompt_wait_q == dut.prompt_wait_q && prompt_last_q == dut.prompt_last_q);
+      selection_onehot : assert (dut.sel_onehot_q == NUM_TC'(1) << dut.sel_q);
+      for (int c = 0; c < NUM_TC; c++) begin
+        assert (dut.weight_q[c] == 8'(1 + c % 3) &&
+                dut.triple_weight_q[c] == 10'(3 * (1 + c % 3)) &&
+                dut.five_weight_q[c] == 11'(5 * (1 + c % 3)) &&
+                dut.minus_weight_q[c] == -11'(1 + c % 3));
+      end
+      // A waiting prompt grant keeps its class above the limit, and any other waiting grant
+      // belongs to the selected class with its deficit above zero
+      held_prompt_limit :
+      assert (!prompt_wait_q || (grant_wait_q && dut.above_limit_q[prompt_last_q]));
+      held_grant_class :
+      assert (!grant_wait_q || (prompt_wait_q ? prompt_last_q == grant_tc_q :
+                                dut.sel_valid_q && dut.sel_q == grant_tc_q &&
+                                dut.deficit_q[grant_tc_q] > 0));
+
       // Deficit range, prompt limit flag, no credit kept without a head
       for (int c = 0; c < NUM_TC; c++) begin
         assert (int'(dut.deficit_q[c]) >= prompt_limit(

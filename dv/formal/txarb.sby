@@ -5,13 +5,14 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 4
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
