@@ -9,7 +9,9 @@ Each proof has a harness in ``dv/formal`` that instantiates the unit with that c
 drives every input it does not fix from the solver, and keeps a small model of the rule
 being proved, written from the interface specification and the unit notes. The harness sees
 only the unit's ports, so a proof checks the design against the rule and never against its
-own internals.
+own internals. The arbiter's harness is the exception, because its rules are stated on the
+deficits and the selection, and its unbounded proof needs invariants on the arbiter's
+registers (Transmit arbiter below).
 
 The solver reads the design with its SystemVerilog front end and accepts only immediate
 assertions and a clocked assertion of one expression, so every rule is written twice. The
@@ -257,6 +259,39 @@ arithmetic folds into constants. The harness checks, in every cycle:
   agrees with the deficit, and a class without a head keeps no positive deficit unless it
   is the parked selected class.
 
+The unbounded proof (``txarb_prove``) is a k-induction in the SMT engine with k = 4. Its
+induction step starts from any four cycles in which every check held, which includes
+states that reset never reaches, for example a one-hot selection that disagrees with
+``sel_q``. The harness therefore also asserts the invariants below, and they are proved
+together with the rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - invariant
+   * - ``copy_pause``, ``copy_builder_ready``, ``copy_grant_wait``, ``copy_prompt``,
+       ``copy_prompt_wait``
+     - the harness's registered pause bits, builder ready, waiting grant, prompt flags,
+       waiting prompt grant and class of the last prompt grant equal the arbiter's own
+   * - ``copy_fill_set``
+     - the previous cycle's heads of unpaused classes equal the arbiter's fill-in set
+   * - ``selection_onehot``
+     - ``sel_onehot_q`` is the one-hot form of ``sel_q``
+   * - unnamed, one per class
+     - the registered weight and its multiples (3, 5 and the negated weight) hold the
+       fixed weight
+   * - ``held_prompt_limit``
+     - a waiting prompt grant is also a waiting grant, and its class keeps its limit bit
+   * - ``held_grant_class``
+     - any other waiting grant belongs to the selected class, whose deficit is above zero
+
+The checks are sampled at the clock edge, so the solver sees each one a step after the
+state it reads, and they start in the second cycle after reset. With k = 2 the induction
+step failed on the limit bits and the deficit ranges, read in a cycle whose checks it never
+assumed, and k = 4 passes. The invariants name the arbiter's registers, so they have to follow any change to
+them.
+
 Timing wheel
 ------------
 
@@ -397,7 +432,8 @@ Induction
 None of the unbounded proofs of the event pipeline, the notification point, the wheel or the
 calendar is decided, so each is listed as undecided in the script, is not counted, and stands
 on its bounded proof at the depth given in the results. The arbiter's unbounded proof
-passes. On the current design we ran k-induction in the SMT engine (k = 16):
+passes by k-induction with the invariants given under Transmit arbiter. For the other units
+we ran k-induction in the SMT engine (k = 16) on the current design:
 
 .. list-table::
    :header-rows: 1
@@ -417,9 +453,9 @@ own counters disagree with the unit's (for example its microsecond count against
 timebase's fraction, or its record of marks against the notification point's pending
 bits). Invariants that close them would have to name the units' internal state, which the
 harnesses avoid so that they survive a restructured unit, and we have not written them.
-``np_drain_kind`` and the PDR tasks (``*_prove``) were not run on the current design. An
-earlier design version left PDR undecided on the event pipeline, notification point and
-wheel after 10 to 40 minutes, having proved ``bad_qpn_no_extra`` and ``no_ignored_cnp``
+``np_drain_kind`` and the other units' PDR tasks (``*_prove``) were not run on the current
+design. An earlier design version left PDR undecided on the event pipeline, notification
+point and wheel after 10 to 40 minutes, having proved ``bad_qpn_no_extra`` and ``no_ignored_cnp``
 (event pipeline), ``one_per_two_cycles`` and ``request_fields`` (notification point) and
 ``arm_stall``, ``time_ns`` and ``time_us`` (wheel) for every depth.
 
@@ -528,19 +564,19 @@ met.
      - smtbmc, bitwuzla
      - 20
      - pass
-     - 198 s
+     - 511 s
    * - ``txarb_prove``
-     - undecided
-     - ABC pdr
-     - every depth
-     - open at the time-out (see below)
-     - not in CI
+     - unbounded
+     - smtbmc, bitwuzla
+     - every depth (k-induction, k = 4)
+     - pass
+     - 32 s
    * - ``txarb_cover``
      - cover
      - smtbmc, bitwuzla
      - 12
      - every cover by step 5
-     - 25 s
+     - 28 s
    * - ``twheel_events``
      - bounded
      - smtbmc, yices
@@ -651,6 +687,25 @@ the credits after a prompt take of classes 1 and 4, and the deficit range of cla
 and 4. A second run with helper assertions (fixed weights, the one-hot selection and the
 prompt registers matching the harness's copies) had proved fewer of the other checks
 after 17 minutes than the first run at the same point, so those assertions were not kept.
+
+With the prompt limit bit registered from the registered deficit and the prompt charge
+taken off every round's credit, ``txarb_prove`` on PDR was run alone and stopped by its
+1,800 s time-out, with a load average of 40 to 78 on the machine. PDR had proved 38 of the
+64 checks. Still open were the deficit range, the prompt charge and the credits after a
+prompt take of all eight classes, ``prompt_decision`` and ``no_idle_cycle``. Each of these
+compares a deficit or the selection with the harness's model of the cycle before, and it
+only holds where the harness's port history agrees with the arbiter's registers, which PDR
+had not found on its own. We added the invariants listed under Transmit arbiter and moved
+the task to k-induction in the SMT engine (bitwuzla, k = 4). It passed in 32 s, base case
+and induction step, with all 81 assertions. Without the invariants the induction step fails
+on ``grant_is_head``. To show that the task can fail, it was run on a copy of the RTL that
+charges a prompt take one byte more. The base case passed, because the earliest failure is
+in step 4, and the induction step failed on that class's charge check, so the task
+ends undecided and counts as a failure. The bounded task on the same copy failed the charge
+check in step 4. On the unchanged RTL with the invariants added, ``txarb_rules`` passed to
+depth 20 in 511 s, ``txarb_cover`` reached every cover by step 5 in 28 s and ``formal_sva``
+passed (32,716 arbiter grants). ``txarb_prove`` is now in the CI set, which has 19 proofs,
+and ``make formal`` as a whole was not run again.
 
 ``evpipe_latency`` with the bound of the unit notes was then run alone on the same RTL
 (``dv/formal/run_formal.py evpipe_latency``) and passed to depth 24 in 629 s, with the
