@@ -20,24 +20,6 @@ class vg_tx_phase_tests extends vg_tx_rate_tests;
     finish_transport();
   endtask
 
-  // "1000,1010,1020"
-  function automatic void parse_list(string text, ref int unsigned values[$]);
-    int unsigned value = 0;
-    bit digits = 1'b0;
-    for (int i = 0; i <= text.len(); i++) begin
-      byte c = i < text.len() ? text[i] : 8'h2C;
-      if (c >= 8'h30 && c <= 8'h39) begin
-        value  = value * 10 + int'(c - 8'h30);
-        digits = 1'b1;
-      end else if (c == 8'h2C) begin
-        if (!digits) st.error($sformatf("empty entry in the list \"%s\"", text));
-        else values.push_back(value);
-        value  = 0;
-        digits = 1'b0;
-      end else st.error($sformatf("bad character in the list \"%s\"", text));
-    end
-  endfunction
-
   // DCQCN class with fixed rates as in fixed_rate_class, at the given DRR weight
   task automatic weighted_class(int unsigned c, int unsigned weight);
     logic [31:0] ctrl = regs.CTRL_RESET;

@@ -138,13 +138,33 @@ class vg_tx_tests;
     env.wait_cycles(200);
   endtask
 
-  task automatic class_ctrl(int unsigned c, int unsigned mode, bit rp_en = 1'b1, bit np_en = 1'b1);
+  task automatic class_ctrl(int unsigned c, int unsigned mode, bit rp_en = 1'b1, bit np_en = 1'b1,
+                            int unsigned weight = 1);
     logic [31:0] v = regs.CTRL_RESET;
-    v[1:0] = 2'(mode);
-    v[4]   = rp_en;
-    v[5]   = np_en;
+    v[1:0]   = 2'(mode);
+    v[4]     = rp_en;
+    v[5]     = np_en;
+    v[31:24] = 8'(weight);
     env.write_shadow(regs.class_addr(c, regs.CTRL), v);
   endtask
+
+  // "1000,1010,1020"
+  function automatic void parse_list(string text, ref int unsigned values[$]);
+    int unsigned value = 0;
+    bit digits = 1'b0;
+    for (int i = 0; i <= text.len(); i++) begin
+      byte c = i < text.len() ? text[i] : 8'h2C;
+      if (c >= 8'h30 && c <= 8'h39) begin
+        value  = value * 10 + int'(c - 8'h30);
+        digits = 1'b1;
+      end else if (c == 8'h2C) begin
+        if (!digits) st.error($sformatf("empty entry in the list \"%s\"", text));
+        else values.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end else st.error($sformatf("bad character in the list \"%s\"", text));
+    end
+  endfunction
 
   // Rc and Rt to `rate` with alpha 1.0 and the stage counters cleared
   task automatic set_rate(int unsigned q, int unsigned rate);
