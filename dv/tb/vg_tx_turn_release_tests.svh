@@ -195,7 +195,7 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
           load_ahead[c]++;
           if (load_ahead[c] <= 3)
             st.error($sformatf(
-                     "class %0d: QP %0d granted at cycle %0d and again at %0d while QP %0d, eligible from cycle %0d (%sreports in %0d), waited",
+                     "class %0d: QP %0d granted at cycle %0d and again at %0d while QP %0d, eligible from cycle %0d (%sreports in %0d), waited %0d cycles",
                      c,
                      q,
                      previous,
@@ -203,7 +203,8 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
                      waiting,
                      oldest,
                      due_text,
-                     load_settled[waiting]
+                     load_settled[waiting],
+                     wait_cycles
                      ));
         end
       end
@@ -218,15 +219,20 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // +classes=8 or 4 classes with maximum rate 50 x (c + 1) Gb/s at the reset weights, DCQCN with
-  // K = T = 4,095 us (+modes=dcqcn), or with every second class static at its maximum rate or
-  // unlimited (+modes=mixed). 160 QPs (QPN 1 + 21 i in class i mod classes) go backlogged in
-  // one burst, each with packets of random length from 162 to 4,194 bytes, and each report
+  // +classes=N classes with maximum rate 50 x (c + 1) Gb/s, DCQCN with K = T = 4,095 us
+  // (+modes=dcqcn), or with every second class static at its maximum rate or unlimited
+  // (+modes=mixed). The classes keep the reset weight unless +weights=w0,w1,.. gives one per
+  // class. +qps=N QPs (QPN 1 + 21 i in class i mod classes, 160 by default) go backlogged in
+  // one burst, each with packets of random length from 162 to 4,194 bytes, or of the one wire
+  // length that +sizes=s0,s1,.. gives its class (0 keeps the random lengths). Each report
   // follows its grant by +report_min to +report_max cycles. +ready_gaps holds gnt_ready_i
   // low one cycle in four, and +ready_pct=N high in N% of cycles at random.
   task automatic test_turns_release_busy();
-    localparam int unsigned QPS = 160;
+    int unsigned qps = 160;
     int unsigned classes = 8;
+    int unsigned weights[$];
+    int unsigned sizes[$];
+    string list;
     string modes = "dcqcn";
     int unsigned report_min = 0;
     int unsigned report_max = 20;
@@ -245,7 +251,21 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
     void'($value$plusargs("report_min=%d", report_min));
     void'($value$plusargs("report_max=%d", report_max));
     void'($value$plusargs("run=%d", run));
+    void'($value$plusargs("qps=%d", qps));
+    if ($value$plusargs("weights=%s", list)) parse_list(list, weights);
+    if ($value$plusargs("sizes=%s", list)) parse_list(list, sizes);
     if (report_max < report_min) report_max = report_min;
+    if (classes < 1 || classes > 8) st.error($sformatf("+classes=%0d is outside 1 to 8", classes));
+    if (qps < classes || qps > 390)
+      st.error($sformatf("+qps=%0d is outside %0d to 390", qps, classes));
+    while (weights.size() < classes) weights.push_back(1);
+    while (sizes.size() < classes) sizes.push_back(0);
+    for (int c = 0; c < classes; c++) begin
+      if (weights[c] < 1 || weights[c] > 255)
+        st.error($sformatf("class %0d: weight %0d is outside 1 to 255", c, weights[c]));
+      if (sizes[c] != 0 && (sizes[c] < WIRE_64 || sizes[c] > WIRE_4K))
+        st.error($sformatf("class %0d: packets of %0d bytes", c, sizes[c]));
+    end
 
     contract_up(report_min);
     env.tp.report_delay_spread = report_max - report_min;
@@ -258,18 +278,18 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
       env.write_shadow(regs.class_addr(c, regs.MAX_RATE), rate);
       env.write_shadow(regs.class_addr(c, regs.TIMERS), {4'd0, 12'd4095, 4'd0, 12'd4095});
       if (modes == "mixed" && c % 4 == 1) begin
-        class_ctrl(c, vg_pkg::MODE_STATIC);
+        class_ctrl(c, vg_pkg::MODE_STATIC, 1'b1, 1'b1, weights[c]);
         env.write_shadow(regs.class_addr(c, regs.STATIC_RATE), rate);
         load_static[c] = rate_interval(rate);
       end else if (modes == "mixed" && c % 4 == 3) begin
-        class_ctrl(c, vg_pkg::MODE_UNLIMITED);
+        class_ctrl(c, vg_pkg::MODE_UNLIMITED, 1'b1, 1'b1, weights[c]);
         load_paced[c] = 1'b0;
-      end else class_ctrl(c, vg_pkg::MODE_DCQCN);
+      end else class_ctrl(c, vg_pkg::MODE_DCQCN, 1'b1, 1'b1, weights[c]);
     end
     env.commit_expect(vg_pkg::ST_OK);
 
     // QPs, each created at its class maximum
-    for (int i = 0; i < QPS; i++) begin
+    for (int i = 0; i < qps; i++) begin
       int unsigned q = (1 + 21 * i) % 8191;
       int unsigned c = i % classes;
       env.create(q, c);
@@ -299,13 +319,14 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
     env.tp.hold = 1'b1;
     foreach (all[i]) begin
       int unsigned lengths[$];
-      repeat (4093) lengths.push_back($urandom_range(WIRE_4K, WIRE_64));
+      int unsigned size = sizes[load_class[all[i]]];
+      repeat (4093) lengths.push_back(size != 0 ? size : $urandom_range(WIRE_4K, WIRE_64));
       keep_backlogged(all[i], lengths);
     end
-    limit = vif.cycle + 4 * QPS + 1_000;
-    while (load_active.size() < QPS && vif.cycle < limit) @(posedge vif.clk);
-    if (load_active.size() < QPS)
-      st.error($sformatf("%0d of %0d activations accepted by cycle %0d", load_active.size(), QPS,
+    limit = vif.cycle + 4 * qps + 1_000;
+    while (load_active.size() < qps && vif.cycle < limit) @(posedge vif.clk);
+    if (load_active.size() < qps)
+      st.error($sformatf("%0d of %0d activations accepted by cycle %0d", load_active.size(), qps,
                          vif.cycle));
     env.wait_cycles(10);
     env.tp.hold = 1'b0;
@@ -328,9 +349,10 @@ class vg_tx_turn_release_tests extends vg_tx_turn_sweep_tests;
     for (int c = 0; c < classes; c++) begin
       grants += load_grants[c];
       $display(
-          "MEASURED: turns under load, class %0d: %0d grants, %0d of them again for a QP while another was eligible, the longest such wait %0d cycles (grant at cycle %0d), %0d with a wait of %0d cycles or more",
-          c, load_grants[c], load_waits[c], load_longest[c], load_longest_at[c], load_ahead[c],
-          MARGIN_CYCLES);
+          "MEASURED: turns under load, class %0d (weight %0d, %0d QPs, %s bytes): %0d grants, %0d of them again for a QP while another was eligible, the longest such wait %0d cycles (grant at cycle %0d), %0d with a wait of %0d cycles or more",
+          c, weights[c], load_qps[c].size(), sizes[c] != 0 ? $sformatf("%0d", sizes[c]) :
+          "162 to 4,194", load_grants[c], load_waits[c], load_longest[c], load_longest_at[c],
+          load_ahead[c], MARGIN_CYCLES);
       if (load_ahead[c] != 0) begin
         failing = $sformatf("%s %0d", failing, c);
         st.error($sformatf(
