@@ -1738,7 +1738,13 @@ maximum rate of 50 x (*c* + 1) Gb/s and the reset weight, and DCQCN classes have
 its class maximum, and make them backlogged in one burst with every packet of random length
 from 162 to 4,194 bytes. The activations go in while ``gnt_ready_i`` is held low, because with
 a grant in every cycle the reports that follow grants would keep them out. After the burst we
-check 100,000 cycles.
+check 100,000 cycles (``+run=N`` changes that).
+
+Other loads are set with plusargs. ``+weights=8,7,6,5,4,3,2,1`` gives the classes those DRR
+weights, ``+classes=2 +qps=320`` puts 160 QPs in each of two classes, and
+``+sizes=162,4194,...`` fixes the wire length of every packet of a class (0 keeps the random
+lengths). A class of a higher weight is taken on more consecutive cycles in each round, and a
+class of many QPs keeps a long list of eligible QPs behind the one it shows.
 
 The check follows each QP from the ports. A QP counts as eligible once its last grant is
 taken, every report owed for its grants has reached the pacer's check (2 cycles after its
@@ -1750,7 +1756,7 @@ section Grants gives for the calendar walk and the return through the schedule p
 leave out the 4k added there, because with 160 backlogged QPs it allows about 700 cycles,
 more than a class needs to give every QP a turn. Each class prints how many of its grants
 went to a QP again while another was eligible and the longest such wait, and each failure
-names both QPs, the two grants and the cycle from which the waiting QP was eligible.
+names both QPs, the two grants, the cycle from which the waiting QP was eligible and its wait.
 
 .. list-table::
    :header-rows: 1
@@ -1760,27 +1766,70 @@ names both QPs, the two grants and the cycle from which the waiting QP was eligi
      - result on the current RTL
    * - ``top_tx_turns_release_busy``
      - 8 DCQCN classes, each report 0 to 20 cycles after its grant, ``gnt_ready_i`` high
-     - passes, longest wait 44 cycles (27 grants ahead of a waiting QP with prefetch queues of
+       (seed 341)
+     - passes, longest wait 46 cycles (27 grants ahead of a waiting QP with prefetch queues of
        four entries, and 1,672 before the class heads sent a QP to the ring when its release
        register is full)
+   * - ``top_tx_turns_release_busy_seed_2`` to ``_seed_5``
+     - the same load on seeds 345 to 348
+     - seed 345 fails: 6 grants ahead of a waiting QP (2 in class 2, 4 in class 7), waits of
+       74 to 84 cycles. Seeds 346 to 348 pass with longest waits of 38, 63 and 59 cycles
+   * - ``top_tx_turns_release_busy_long``
+     - the same load for 1,000,000 cycles (seed 356)
+     - fails: 4 grants ahead of a waiting QP, one each in classes 1, 3, 5 and 6, waits of 64
+       to 66 cycles
    * - ``top_tx_turns_release_busy_4``
      - 4 DCQCN classes (40 QPs each), each report in the cycle after its grant
-     - passes, longest wait 52 cycles (2 grants ahead of a waiting QP with four prefetch
+     - passes, longest wait 49 cycles (2 grants ahead of a waiting QP with four prefetch
        entries, 3,227 before the ring change)
    * - ``top_tx_turns_release_busy_mixed_late``
      - 8 classes, 1 and 5 static at their maximum, 3 and 7 unlimited, the others DCQCN, each
        report 40 to 60 cycles after its grant
-     - passes, longest wait 26 cycles (13 grants ahead of a waiting QP with four prefetch
+     - passes, longest wait 16 cycles (13 grants ahead of a waiting QP with four prefetch
        entries, 1,330 before the ring change)
+   * - ``top_tx_turns_release_busy_weights``
+     - as the first, class *c* at weight *c* + 1
+     - fails: 31 grants ahead of a waiting QP in classes 3 to 7 (2, 17, 9, 1 and 2), the
+       longest wait 124 cycles in class 4, none at weights 1 to 3
+   * - ``top_tx_turns_release_busy_weights_reversed``
+     - class *c* at weight 8 - *c*
+     - fails: 171 grants ahead of a waiting QP in classes 1 to 4 (131, 22, 15 and 3), the
+       longest wait 114 cycles in class 2. Class 0 at weight 8 stays at 60 cycles
+   * - ``top_tx_turns_release_busy_2_classes``
+     - 2 DCQCN classes of 160 QPs each
+     - fails: 24 and 29 grants ahead of a waiting QP, longest waits 291 and 306 cycles
+   * - ``top_tx_turns_release_busy_3_classes``
+     - 3 DCQCN classes of 100 QPs each
+     - fails: 5 and 3 grants ahead of a waiting QP in classes 1 and 2 (waits up to 276 and 267
+       cycles), none in class 0 (25 cycles)
+   * - ``top_tx_turns_release_busy_sizes``
+     - even classes send only 162-byte packets, odd classes only 4,194-byte packets
+     - fails: 90 grants ahead of a waiting QP in class 0 and 1 in class 6 (waits up to 85 and
+       83 cycles). Classes 2 and 4 stay at 7 and 10 cycles, and no QP of a 4,194-byte class
+       waits
    * - ``top_tx_turns_release_busy_ready``
      - as the first, with ``gnt_ready_i`` low one cycle in four
      - passes: every class keeps its order, so no grant finds a QP of its class waiting
+   * - ``top_tx_turns_release_busy_late_ready``
+     - each report 0 to 60 cycles after its grant, ``gnt_ready_i`` low one cycle in four
+     - passes the same way
+   * - ``top_tx_turns_release_busy_late_ready_random``
+     - the same with ``gnt_ready_i`` high in 75% of cycles at random
+     - passes the same way
 
 The longest wait counts from the cycle in which the waiting QP became eligible to the other QP's
-previous grant. The coverage simulator draws other lengths and delays. Before the ring change it
-gave 1,636, 3,024 and 1,382 grants ahead of a waiting QP in the first three tests, and it has
-not been run on the current RTL. A grant back-pressure of 75% at random (``+ready_pct=75``) was
-run once on the earlier RTL and passed the same way as the fixed pattern.
+previous grant. With 100 or 160 QPs in a class the waits of up to 306 cycles stay far below the
+64 + 4k cycles that section Grants allows a due QP, since k then counts nearly every backlogged
+QP. It is the turn rule of section Throughput, which has no such allowance, that these loads
+break.
+
+The coverage simulator draws other lengths and delays. Before the ring change it gave 1,636,
+3,024 and 1,382 grants ahead of a waiting QP in ``top_tx_turns_release_busy``, ``_4`` and
+``_mixed_late``. On the current RTL it passes the same tests as the team's simulator, except
+``top_tx_turns_release_busy_seed_2``, which passes there. The failing ones give figures of the
+same size: 2 grants ahead of a waiting QP in 1,000,000 cycles (64 and 65 cycles), 62 and 178
+at unequal weights (up to 132 and 142 cycles), 59 with two classes (up to 310), 5 with three
+(up to 284) and 88 in the 162-byte classes of the size mix (up to 117).
 
 Soak test
 ---------
