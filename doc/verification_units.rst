@@ -408,6 +408,9 @@ start 20 us after the QP's first take, and each must be within 0.5% of the rate.
        register rule checked on every measured take: a class must not take the QP of its
        last take again while another of its QPs has waited since 64 cycles before that take
        with its slot passed.
+   * - ``pacer_turns_spread_settled``
+     - ``pacer_turns_spread`` with the window opened 30,000 cycles after the creates instead
+       of 20,000, once the 8,192 activations of the start have issued (``+warmup=30000``).
    * - ``pacer_create_early``
      - ``pacer_rates`` with creates from 24 cycles after reset, as soon as the context
        sweep has passed the QP.
@@ -492,8 +495,9 @@ Results
    * - takes of a QP again while another QP of its class waited, full backlog
      - none
      - none in one class (40,000 takes checked), 646 over 8 classes (known issue, see the
-       pacer notes under Open issues)
-     - ``pacer_turns_class``, ``pacer_turns_spread``
+       pacer notes under Open issues), and none over 8 classes once the activations of the
+       start have issued (40,000 takes checked)
+     - ``pacer_turns_class``, ``pacer_turns_spread``, ``pacer_turns_spread_settled``
    * - one QP at 400 Gb/s, 162 B, takes per cycle
      - 0.9269
      - 0.9268

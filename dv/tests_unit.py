@@ -92,8 +92,14 @@ TESTS = [
     Test("pacer_turns_spread", seed=42,
          plusargs=["+phase=throughput_spread", "+cycles=40000", "+turns"],
          known_issue=("646 takes of a QP again while another QP of its class waited, every one "
-                      "a leaving QP shown while the return path is backed up. Hiding those QPs "
-                      "costs 650 of 40,000 cycles at this load (0.9838 heads per cycle)"),
+                      "a leaving QP shown in the first 1,780 cycles of the window, while the "
+                      "activations of the start still hold returns to five issue slots in eight "
+                      "of the schedule pipeline. Hiding those QPs costs 650 of 40,000 cycles "
+                      "(0.9838 heads per cycle)"),
+         **PACER),
+    # The same check once the activations of the start have all issued
+    Test("pacer_turns_spread_settled", seed=43,
+         plusargs=["+phase=throughput_spread", "+cycles=40000", "+turns", "+warmup=30000"],
          **PACER),
     Test("pacer_share", seed=16, plusargs=["+phase=share", "+cycles=20000"], **PACER),
     Test("pacer_walk_divert", seed=17, plusargs=["+phase=walk_divert", "+cycles=60000"],

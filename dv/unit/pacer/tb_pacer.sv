@@ -2218,6 +2218,7 @@ module tb_pacer;
     int seed, cycles;
     longint start_ns;
     int sweep_wait;
+    int warmup;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("phase=%s", phase)) phase = "random";
     if (!$value$plusargs("wd=%s", wd)) wd = ".";
@@ -2350,8 +2351,9 @@ module tb_pacer;
         phase_throughput(1, 1875, LEN_SMALL, 40_000, cycles);
       end
       "throughput_spread": begin
-        cycle_limit = cycles + 600_000;
-        phase_throughput(NUM_TC, RATE_400G, LEN_LARGE, 20_000, cycles);
+        if (!$value$plusargs("warmup=%d", warmup)) warmup = 20_000;
+        cycle_limit = cycles + warmup + 580_000;
+        phase_throughput(NUM_TC, RATE_400G, LEN_LARGE, warmup, cycles);
       end
       "share": begin
         cycle_limit = cycles + 200_000;
