@@ -290,11 +290,7 @@ TESTS = [
     # classes with reports in the next cycle, mixed DCQCN, static and unlimited classes with
     # reports 40 to 60 cycles late, and gnt_ready_i low one cycle in four
     Test("top_tx_turns_release_busy",
-         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341,
-         known_issue="no grant of a QP again while another QP of its class has been eligible "
-         "for 64 cycles: one in 100,000 cycles (78 cycles, class 0). A QP kept while its next "
-         "QP is still in the pop stages is shown again, and prompt grants take a class on "
-         "consecutive cycles more often", **TB),
+         plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=341, **TB),
     Test("top_tx_turns_release_busy_4",
          plusargs=["+test=tx_turns_release_busy", "+classes=4", "+report_min=0",
                    "+report_max=0", "+no_drain"], seed=342, **TB),
