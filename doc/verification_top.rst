@@ -1760,17 +1760,18 @@ names both QPs, the two grants and the cycle from which the waiting QP was eligi
      - result on the current RTL
    * - ``top_tx_turns_release_busy``
      - 8 DCQCN classes, each report 0 to 20 cycles after its grant, ``gnt_ready_i`` high
-     - passes, longest wait 44 cycles (27 grants ahead of a waiting QP with prefetch queues of
+     - passes, longest wait 46 cycles (one wait of 78 cycles and a failure before the arbiter
+       registered its prompt limit bit, 27 grants ahead of a waiting QP with prefetch queues of
        four entries, and 1,672 before the class heads sent a QP to the ring when its release
        register is full)
    * - ``top_tx_turns_release_busy_4``
      - 4 DCQCN classes (40 QPs each), each report in the cycle after its grant
-     - passes, longest wait 52 cycles (2 grants ahead of a waiting QP with four prefetch
+     - passes, longest wait 49 cycles (2 grants ahead of a waiting QP with four prefetch
        entries, 3,227 before the ring change)
    * - ``top_tx_turns_release_busy_mixed_late``
      - 8 classes, 1 and 5 static at their maximum, 3 and 7 unlimited, the others DCQCN, each
        report 40 to 60 cycles after its grant
-     - passes, longest wait 26 cycles (13 grants ahead of a waiting QP with four prefetch
+     - passes, longest wait 16 cycles (13 grants ahead of a waiting QP with four prefetch
        entries, 1,330 before the ring change)
    * - ``top_tx_turns_release_busy_ready``
      - as the first, with ``gnt_ready_i`` low one cycle in four

@@ -1436,6 +1436,18 @@ visited next with an empty queue. It gave 90, 3 and 40 such grants with four ent
 in ``top_tx_turns_release_busy`` with eight. Six entries alone still missed twice, as listed
 above.
 
+The table was taken with the arbiter of that time. Once the arbiter gave prompt grants,
+``top_tx_turns_release_busy`` missed once more, with a wait of 78 cycles in class 0. It passes
+again (longest wait 46 cycles) from the arbiter change that registers the prompt limit bit
+and holds back a class taken in the cycle, as runs of the RTL just before and just after that
+change show. We traced the miss on the RTL before it with a temporary probe (not kept). Class
+0 loaded QP 2857 with its prefetch queue empty and four QPs on its list. The take in the next
+cycle kept the QP, because the next QP was still in the pop stages, and the arbiter took the
+class again in the cycle after. QP 2857 was therefore granted in cycles 42,548 and 42,549,
+while QP 3025 had been eligible at the ports since cycle 42,470. On the current RTL the same
+probe finds no take of a kept QP that owes its turn and no take of a leaving QP in the run,
+and ``_4`` and ``_mixed_late`` pass with longest waits of 49 and 16 cycles.
+
 The head keeps the two rules that let a QP be shown again while another QP of its class
 waits. Both were tried without, on the queues of eight entries:
 
@@ -1460,6 +1472,29 @@ fails with 646 such takes, with four entries or eight, and is listed as a known 
 leaving QPs hidden the same test found none, so every one of them is a leaving QP shown, and
 it lost the 650 cycles above. ``pacer_turns_class`` runs the load of
 ``pacer_throughput_class`` (one class) with the same check and passes.
+
+The 646 takes come from the start of the test, not from the head. The window opens in cycle
+36,435, and every miss falls in cycles 36,450 to 38,213. The 8,192 activations of the start
+reach the schedule pipeline from about cycle 16,500 to 38,300, and while returns wait they
+take three issue slots in eight (see Issue share of the schedule pipeline). Returns get the
+other five, but at one take per cycle every take of a crowded class needs a return. For
+those 21,000 cycles a return waits unserved at the schedule pipeline in 374 of every 1,000
+cycles, and the release registers fill. The ring does not help either. Its entries wait for
+every QP counted ahead of them, and it was full at 11,910 of the 12,542 takes in the run that
+found the release register busy. About three takes in eight then leave their QP in the head,
+and a leaving QP was taken again 6,589 times before the activations ran out. Shown, such a QP
+keeps the port busy ahead of its class. Hidden, it costs the cycle.
+
+A deeper store behind the heads cannot close this gap, since it would have to hold some 7,000
+QPs by the time the window opens. We checked both ends with changed copies of the RTL and the
+testbench (not kept). With a return FIFO of 812 entries instead of 12 the test still found
+637 such takes. With the window opened 4,000 cycles later, after the activations, it found
+none at 1.0000 heads per cycle. A mend needs the return path to get more than five slots in
+eight while activations wait, or a QP that returns to its eligible list without a slot of
+the schedule pipeline, and both lie outside the class heads. ``pacer_turns_spread_settled``
+keeps the check on the settled load. It opens the window 30,000 cycles after the creates and
+passes with 40,000 takes checked. A copy of the head that keeps its QP at every take failed
+it 30,726 times.
 
 Configuration limits
 ====================

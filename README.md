@@ -149,7 +149,7 @@ target named. The targets are the requirements' figures.
 | window rate error, the same load with the slow QPs backlogged one every 5 cycles, so that they fall due in successive slots, and one every 3 and every 11 cycles | 0.019% (was 56.6% low), 0.012% and 0.013% | 0.5% | `make test`: `top_tx_fast_slow_spread`, `_3`, `_11` |
 | grants per QP in 3,000 cycles, 5, 8, 16, 18, 24, 32 and 64 QPs of one class always eligible, unlimited, static and DCQCN at 400 Gb/s, 162-byte packets | equal to within one grant, and every run of N grants holds each of the N QPs (8 QPs got 607 against 142 before, 18 QPs 150 to 169) | QPs take turns (section Throughput) | `make test`: `top_tx_turns_unlimited_*`, `_static_*`, `_dcqcn_8` |
 | turns over every count of 2 to 40 QPs and 100, 300 and 1,000 QPs of one unlimited class, activated before or while grants flow, reports in the next cycle or 1 to 21 cycles late with `gnt_ready_i` high three cycles in four; 20 and 30 QPs of a static or DCQCN class; two classes of 20 | every count takes turns: every run of N grants holds each QP and no QP is granted twice while another eligible one waits (17 to 24 QPs missed before) | QPs take turns | `make test`: `top_tx_turns_sweep_*`, `top_tx_turns_late_*`, `_static_20_30`, `_dcqcn_20_30`, `_static_late_20_30`, `_two_classes_20` |
-| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | one in 100,000 cycles in the 8-class load (a wait of 78 cycles; fails, known issue), none in the others; none with `gnt_ready_i` low one cycle in four (27, 2 and 13 with prefetch queues of four entries) | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
+| regrants of a QP while another QP of its class has been eligible for 64 cycles, 160 QPs at their class maximum in 8 or 4 DCQCN classes or 8 mixed classes, random lengths, every class taken in turn at one grant per cycle | none in 100,000 cycles of any of the four loads, with the longest wait 46 cycles in the 8-class load (78 and a failure before the arbiter registered its prompt limit bit, and 27, 2 and 13 regrants in the first three loads with prefetch queues of four entries) | none (section Throughput) | `make test`: `top_tx_turns_release_busy`, `_4`, `_mixed_late`, `_ready` |
 | held grants replaced at a withdrawal, at pauses and destroys (proof size), and under random pauses, back-pressure and destroys (full size) | none of 36 and none of 194 withdrawals (every one before this release) | none (section Grants) | `make test`: `top_tx_grant_withdraw`, `_random` |
 | grants earlier than their departure after the class went unlimited and back while paused | none, least margin 29.0 ns over 575 grants of the random variant (18 to 30 us early before) | none | `make test`: `top_tx_paced_mode_pause`, `_proof`, `_random` |
 | grants showing a head length older than six cycles after its report (section Backlog reports), every TX test and the soaks | none (17,086 of 87,258 before in `top_tx_destroy_corr_storm`), none of 45,018 with random lengths at the proof size | none | `make test`: the length check of every TX test, `top_tx_head_lengths_random`, `_2`, `*_lengths` |
@@ -251,9 +251,8 @@ in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_thr
 `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late`,
 `top_tx_alt_class_burst`, `top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`,
 `_400g`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
-`top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_turns_release_busy` and
-`pacer_turns_spread`. The list below holds the targets not yet met, the checks not yet run and the
-weaknesses we know of.
+`top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy` and `pacer_turns_spread`. The list below
+holds the targets not yet met, the checks not yet run and the weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
@@ -270,7 +269,7 @@ weaknesses we know of.
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets is at 0.484%, close to the limit, for the same reason; it was at 0.51% with another phase of the arbitration |
-| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and `top_tx_turns_release_busy` finds one in 100,000 cycles (a wait of 78 cycles; known issue). Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. Prompt grants take a class on consecutive cycles more often, which meets the first rule more often. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue |
+| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy`, `_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles. Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue. They all fall in the first 1,780 cycles of its window, while the activations of the start still hold returns to five issue slots in eight of the schedule pipeline, so about three takes in eight find no way out of the head. No store behind the heads can bridge the 21,000 cycles of activations, so the mend lies in the return path, outside the class heads (pacer notes, Open issues) |
 | CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
