@@ -1766,8 +1766,8 @@ names both QPs, the two grants, the cycle from which the waiting QP was eligible
      - result on the current RTL
    * - ``top_tx_turns_release_busy``
      - 8 DCQCN classes, each report 0 to 20 cycles after its grant, ``gnt_ready_i`` high
-       (seed 341)
-     - passes, longest wait 46 cycles (27 grants ahead of a waiting QP with prefetch queues of
+     - passes, longest wait 46 cycles (one wait of 78 cycles and a failure before the arbiter
+       registered its prompt limit bit, 27 grants ahead of a waiting QP with prefetch queues of
        four entries, and 1,672 before the class heads sent a QP to the ring when its release
        register is full)
    * - ``top_tx_turns_release_busy_seed_2`` to ``_seed_5``
