@@ -98,6 +98,11 @@ module vg_pacer
 
   assign now_slot = now_dep[DEP_W-1:SLOT_LSB];
 
+  // The heads register their slot tests from the value now_dep takes next
+  logic [SLOT_W-1:0] now_next_slot;
+
+  assign now_next_slot = now_in[DEP_W-1:SLOT_LSB];
+
   // Interval updates, creates and destroys
   logic ivl_valid_q;
   ivl_upd_t ivl_q;
@@ -449,6 +454,7 @@ module vg_pacer
       .class_ivl_i   (class_ivl),
       .floor_i       (floor_dep),
       .now_slot_i    (now_slot),
+      .next_slot_i   (now_next_slot),
       .pf_push_i     (pf_push),
       .pf_entry_i    (pf_entry),
       .pf_free_o     (pf_free),

@@ -24,6 +24,7 @@ module vg_pacer_class
     input vg_ivl_t               class_ivl_i,
     input logic     [ DEP_W-1:0] floor_i,
     input logic     [SLOT_W-1:0] now_slot_i,
+    input logic     [SLOT_W-1:0] next_slot_i,
 
     // Prefetch pushes from the pop engine
     input  logic                        pf_push_i,
@@ -141,6 +142,8 @@ module vg_pacer_class
   logic ring_front_due;
   logic ring_front_passed;
   logic [DEP_W-1:0] ring_front_dep;
+  logic pf_front_next_passed;
+  logic ring_front_next_passed;
   logic ring_room;
   logic ring_fits;
   logic ring_push;
@@ -244,9 +247,10 @@ module vg_pacer_class
   // until its departure is next rewritten.
   logic head_slot_passed;
   logic head_passed;
+  logic slot_due;
 
   assign due = head_full && (!leaving || leaving_shown_i || leaving_seen) && !add_pending && !adj_big && (head.len != '0) &&
-               !len_change && !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && (head_passed || head_slot_passed)));
+               !len_change && !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && slot_due));
   // Only a grant the arbiter has put on the port is held. A head that was due but not shown
   // (another class granted, or its class paused) is judged afresh every cycle, so a later
   // presentation carries the current length and departure.
@@ -274,6 +278,12 @@ module vg_pacer_class
   logic [NEAR_W-1:0] adj_near;
   logic [DEP_W-1:0] base;
   logic load_ring;
+  logic head_next_passed;
+  logic floor_next_passed;
+  logic base_next_passed;
+  logic next_next_passed;
+  logic own_next_passed;
+  logic adj_next_passed;
 
   vg_pacer_near #(
       .NEAR_W   (NEAR_W),
@@ -282,6 +292,7 @@ module vg_pacer_class
       .clk_i        (clk_i),
       .floor_i      (floor_i),
       .now_slot_i   (now_slot_i[NEAR_SLOT_W-1:0]),
+      .next_slot_i  (next_slot_i[NEAR_SLOT_W-1:0]),
       .gap_i        (charge[NEAR_W-1:0]),
       .head_near_i  (head_near),
       .head_dep_i   (head.dep),
@@ -298,6 +309,12 @@ module vg_pacer_class
       .adj_sum_o    (adj_near),
       .head_full_o  (head_dep),
       .next_full_o  (next_dep),
+      .head_due_o   (head_next_passed),
+      .floor_due_o  (floor_next_passed),
+      .base_due_o   (base_next_passed),
+      .next_due_o   (next_next_passed),
+      .own_due_o    (own_next_passed),
+      .adj_due_o    (adj_next_passed),
       .pf_dep_i     (pf_front_dep),
       .ring_dep_i   (ring_front_dep),
       .load_ring_i  (load_ring),
@@ -767,9 +784,10 @@ module vg_pacer_class
   end
 
   vg_pacer_queue #(
-      .CFG       (CFG),
-      .RING_DEPTH(RING_DEPTH),
-      .RING_GAP_W($clog2(RING_GAP))
+      .CFG        (CFG),
+      .RING_DEPTH (RING_DEPTH),
+      .RING_GAP_W ($clog2(RING_GAP)),
+      .NEAR_SLOT_W(NEAR_SLOT_W)
   ) u_queue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -779,6 +797,7 @@ module vg_pacer_class
       .class_ivl_i      (class_ivl_q),
       .setting_change_i (setting_change),
       .now_slot_i       (now_slot_i),
+      .next_slot_i      (next_slot_i[NEAR_SLOT_W-1:0]),
       .pf_push_i        (pf_push_i),
       .pf_entry_i       (pf_entry_i),
       .pf_free_o        (pf_free_o),
@@ -790,6 +809,8 @@ module vg_pacer_class
       .ring_due_o       (ring_front_due),
       .ring_passed_o    (ring_front_passed),
       .ring_dep_o       (ring_front_dep),
+      .pf_next_due_o    (pf_front_next_passed),
+      .ring_next_due_o  (ring_front_next_passed),
       .ring_fits_o      (ring_fits),
       .ring_room_o      (ring_room),
       .ring_count_o     (ring_count),
@@ -951,6 +972,44 @@ module vg_pacer_class
       if (len_snoop_i && head_full && head.qpn == len_upd_i.qpn && stays && !snoop_switch) begin
         len_pending <= 1'b1;
       end
+    end
+  end
+
+  // Registered slot test
+  // slot_due is head_passed or the head's slot test against now, taken a cycle ahead from the
+  // value head_near will hold and from the timebase the pacer registers as now. It follows the
+  // writes of head_near and head_passed above branch for branch.
+  logic load_next_passed;
+  logic slot_due_next;
+
+  assign load_next_passed = load_behind ||
+                            (load_ring ? ring_front_next_passed : pf_front_next_passed);
+
+  always_comb begin
+    if (head_killed || (!load && (to_ring || release_head))) begin
+      slot_due_next = 1'b0;
+    end else if (load) begin
+      slot_due_next = load_next_passed;
+    end else if (far_lands) begin
+      slot_due_next = floor_next_passed;
+    end else if (keep_take) begin
+      slot_due_next = keep_charge ? next_next_passed : base_next_passed;
+    end else if (apply_adj) begin
+      slot_due_next = (adj_early && slot_due) || adj_next_passed;
+    end else if (apply_gap) begin
+      slot_due_next = own_next_passed;
+    end else if (!add_pending && !head_far) begin
+      slot_due_next = slot_due || base_next_passed;
+    end else begin
+      slot_due_next = slot_due || head_next_passed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_due <= 1'b0;
+    end else begin
+      slot_due <= slot_due_next;
     end
   end
 
@@ -1127,11 +1186,17 @@ module vg_pacer_class
     end
   end
 
-  // The head unit has already filtered updates by class
+  // Bits the head does not read. The head unit has already filtered updates by class.
   logic unused_bits;
   logic unused_later;
 
-  assign unused_bits = ^{len_upd_i.cls, flight_i[0].cls, flight_i[1].cls, issue_i.cls};
+  assign unused_bits = ^{
+    len_upd_i.cls,
+    flight_i[0].cls,
+    flight_i[1].cls,
+    issue_i.cls,
+    next_slot_i[SLOT_W-1:NEAR_SLOT_W]
+  };
 
   always_comb begin
     unused_later = 1'b0;
@@ -1187,6 +1252,14 @@ module vg_pacer_class
   endproperty
   assert property (p_switch_keeps_gap)
   else $error("vg_pacer_class: length switch without a change lost the gap");
+
+  // The registered slot test matches the one it replaces
+  property p_slot_due;
+    @(posedge clk_i) disable iff (!rst_ni)
+      head_full && !head_far |-> slot_due == (head_passed || head_slot_passed);
+  endproperty
+  assert property (p_slot_due)
+  else $error("vg_pacer_class: registered slot test differs from the head's slot against now");
 
   // A QP whose slot had passed before its departure was raised to the floor stays due
   property p_never_early;

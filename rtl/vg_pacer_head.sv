@@ -18,6 +18,7 @@ module vg_pacer_head
     input vg_ivl_t         [NUM_TC-1:0]            class_ivl_i,
     input logic            [NUM_TC-1:0][DEP_W-1:0] floor_i,
     input logic            [SLOT_W-1:0]            now_slot_i,
+    input logic            [SLOT_W-1:0]            next_slot_i,
 
     // Prefetch pushes
     input  logic         [NUM_TC-1:0]               pf_push_i,
@@ -120,6 +121,7 @@ module vg_pacer_head
         .class_ivl_i(class_ivl_i[cls]),
         .floor_i(floor_i[cls]),
         .now_slot_i(now_slot_i),
+        .next_slot_i(next_slot_i),
         .pf_push_i(pf_push_i[cls]),
         .pf_entry_i(pf_entry_i),
         .pf_free_o(pf_free_o[cls]),

@@ -16,6 +16,7 @@ module vg_pacer_near
 
     input logic [      DEP_W-1:0] floor_i,
     input logic [NEAR_SLOT_W-1:0] now_slot_i,
+    input logic [NEAR_SLOT_W-1:0] next_slot_i,
     input logic [     NEAR_W-1:0] gap_i,
 
     // Head
@@ -34,6 +35,14 @@ module vg_pacer_near
     output logic [NEAR_W-1:0] adj_sum_o,
     output logic [ DEP_W-1:0] head_full_o,
     output logic [ DEP_W-1:0] next_full_o,
+
+    // Slot tests of each next departure against next cycle's now
+    output logic head_due_o,
+    output logic floor_due_o,
+    output logic base_due_o,
+    output logic next_due_o,
+    output logic own_due_o,
+    output logic adj_due_o,
 
     // Load
     input  logic [ DEP_W-1:0] pf_dep_i,
@@ -183,6 +192,52 @@ module vg_pacer_near
       endcase
     end
   end
+
+  // Slots against next cycle's now
+  // Every value the head register may take next is compared with the next now beside its own
+  // sum, so the head registers its slot test and presents a QP from registers alone. A sum
+  // a + b is tested in one carry tree as {now, ones} - a - b, whose upper bits are exactly
+  // now less the slot of a + b.
+  localparam logic [SLOT_LSB-1:0] LOW_ONES = '1;
+
+  function automatic logic age_passed(input logic [NEAR_W:0] age);
+    return !age[NEAR_W-1] && (age[NEAR_W-1:SLOT_LSB] != '0);
+  endfunction
+
+  function automatic logic sum_passed(input logic [NEAR_W-1:0] a, input logic [NEAR_W-1:0] b,
+                                      input logic [NEAR_SLOT_W-1:0] now_slot);
+    logic [NEAR_W-1:0] now_ones;
+    logic [NEAR_W-1:0] save;
+    logic [NEAR_W-2:0] carry;
+    now_ones = {now_slot, LOW_ONES};
+    save = now_ones ^ ~a ^ ~b;
+    carry = (now_ones[NEAR_W-2:0] & ~a[NEAR_W-2:0]) | (now_ones[NEAR_W-2:0] & ~b[NEAR_W-2:0]) |
+        (~a[NEAR_W-2:0] & ~b[NEAR_W-2:0]);
+    return age_passed(near_sum(save, {carry, 1'b1}, 1'b1));
+  endfunction
+
+  logic head_next_passed;
+  logic floor_next_passed;
+  logic own_next_passed;
+  logic floor_sum_next_passed;
+  logic adj_sum_next_passed;
+
+  assign head_next_passed = age_passed(
+      near_sum({next_slot_i, SLOT_LSB'(0)}, ~{head_near_i[NEAR_W-1:SLOT_LSB], SLOT_LSB'(0)}, 1'b1)
+  );
+  assign floor_next_passed = age_passed(
+      near_sum({next_slot_i, SLOT_LSB'(0)}, ~{floor_near[NEAR_W-1:SLOT_LSB], SLOT_LSB'(0)}, 1'b1)
+  );
+  assign own_next_passed = sum_passed(head_near_i, gap_i, next_slot_i);
+  assign floor_sum_next_passed = sum_passed(floor_near, gap_i, next_slot_i);
+  assign adj_sum_next_passed = sum_passed(head_near_i, adj_i, next_slot_i);
+
+  assign head_due_o = head_next_passed;
+  assign floor_due_o = floor_next_passed;
+  assign base_due_o = below ? floor_next_passed : head_next_passed;
+  assign next_due_o = below ? floor_sum_next_passed : own_next_passed;
+  assign own_due_o = own_next_passed;
+  assign adj_due_o = adj_offset[NEAR_W-1] ? floor_next_passed : adj_sum_next_passed;
 
   assign head_full_o = {head_high, head_near_i};
   assign next_full_o = {next_high, next_near_o};

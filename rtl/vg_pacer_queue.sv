@@ -10,6 +10,7 @@ module vg_pacer_queue
     parameter vg_cfg_t CFG = VG_CFG_DEFAULT,
     parameter int unsigned RING_DEPTH = 4,
     parameter int unsigned RING_GAP_W = DEP_W,
+    parameter int unsigned NEAR_SLOT_W = SLOT_W,
     localparam int unsigned PF_CNT_W = $clog2(CFG.prefetch_depth + 1),
     localparam int unsigned RING_CNT_W = $clog2(RING_DEPTH + 1),
     localparam int unsigned QI = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
@@ -18,12 +19,13 @@ module vg_pacer_queue
     input logic rst_ni,
 
     // Class settings as the head holds them
-    input vg_mode_e              mode_i,
-    input logic                  static_i,
-    input logic                  unlimited_i,
-    input vg_ivl_t               class_ivl_i,
-    input logic                  setting_change_i,
-    input logic     [SLOT_W-1:0] now_slot_i,
+    input vg_mode_e                   mode_i,
+    input logic                       static_i,
+    input logic                       unlimited_i,
+    input vg_ivl_t                    class_ivl_i,
+    input logic                       setting_change_i,
+    input logic     [     SLOT_W-1:0] now_slot_i,
+    input logic     [NEAR_SLOT_W-1:0] next_slot_i,
 
     // Prefetch pushes from the pop engine
     input  logic                        pf_push_i,
@@ -39,6 +41,8 @@ module vg_pacer_queue
     output logic                  ring_due_o,
     output logic                  ring_passed_o,
     output logic [     DEP_W-1:0] ring_dep_o,
+    output logic                  pf_next_due_o,
+    output logic                  ring_next_due_o,
     output logic                  ring_fits_o,
     output logic                  ring_room_o,
     output logic [RING_CNT_W-1:0] ring_count_o,
@@ -182,17 +186,21 @@ module vg_pacer_queue
   queued_t [PF_DEPTH-1:0] pf_item;
   logic [PF_DEPTH-1:0] pf_live;
   logic [PF_PTR_W-1:0] pf_rd;
-  logic [PF_PTR_W-1:0] pf_rd_pick;
+  logic [PF_DEPTH-1:0] pf_front_pick;
+  logic [DEP_W-1:0] pf_front_dep;
+  logic pf_front_next_due;
   logic [PF_PTR_W-1:0] pf_wr;
   logic [PF_CNT_W-1:0] pf_count;
+  logic [PF_CNT_W-1:0] pf_count_next;
+  logic pf_any;
   logic pf_front_dead;
   logic pf_pop;
   queued_t pf_new;
 
-  assign pf_valid_o = (pf_count != '0) && pf_live[pf_rd];
-  assign pf_front_dead = (pf_count != '0) && !pf_live[pf_rd];
+  assign pf_valid_o = pf_any && pf_live[pf_rd];
+  assign pf_front_dead = pf_any && !pf_live[pf_rd];
   assign pf_free_o = PF_CNT_W'(PF_DEPTH) - pf_count;
-  assign pf_dep_o = pf_item[pf_rd_pick].entry.dep;
+  assign pf_dep_o = pf_front_dep;
 
   // Both gaps of a pushed entry are multiplied side by side and the mode picks one, so the
   // mode select does not sit in front of the multiply.
@@ -215,6 +223,9 @@ module vg_pacer_queue
   logic [RING_PTR_W-1:0] ring_rd;
   logic [RING_PTR_W-1:0] ring_wr;
   logic [RING_CNT_W-1:0] ring_count;
+  logic [RING_CNT_W-1:0] ring_count_next;
+  logic ring_any;
+  logic ring_room;
   logic ring_front_dead;
   logic ring_pop;
   queued_t ring_new;
@@ -224,8 +235,8 @@ module vg_pacer_queue
   // fan-out into every bit of every entry stays off the load path. A second copy picks only the
   // departure and the due flags, which the head compares with the floor and with now, so that
   // path does not wait for the first copy's fan-out into the whole entry. Each copy steps from
-  // its own value, which keeps synthesis from merging them. The prefetch read pointer has a
-  // copy for the departure in the same way.
+  // its own value, which keeps synthesis from merging them. The prefetch queue picks its
+  // departure and due flag from a one-hot copy of its read pointer in the same way.
   logic [RING_DEPTH-1:0] ring_front;
   logic [RING_DEPTH-1:0] ring_front_pick;
   logic ring_front_live;
@@ -235,9 +246,9 @@ module vg_pacer_queue
   logic [DEP_W-1:0] ring_front_dep;
   queued_t ring_front_patched;
 
-  assign ring_valid_o = (ring_count != '0) && ring_front_live;
-  assign ring_front_dead = (ring_count != '0) && !ring_front_live;
-  assign ring_room_o = (ring_count != RING_CNT_W'(RING_DEPTH));
+  assign ring_valid_o = ring_any && ring_front_live;
+  assign ring_front_dead = ring_any && !ring_front_live;
+  assign ring_room_o = ring_room;
   assign ring_count_o = ring_count;
   assign ring_dep_o = ring_front_dep;
 
@@ -258,6 +269,44 @@ module vg_pacer_queue
 
   assign ring_passed_o = ring_valid_o && ring_front_passed;
   assign ring_due_o = ring_valid_o && ring_front_ready;
+
+  // Fronts against next cycle's now
+  // The head registers its slot test for the next cycle, so a loaded front is compared with
+  // the next now in the low slot bits the head keeps. Each entry has its own compare and the
+  // departure's read pointer picks one, as above.
+  function automatic logic passed_next(input logic [NEAR_SLOT_W-1:0] dep_slot,
+                                       input logic [NEAR_SLOT_W-1:0] now_slot);
+    logic [NEAR_SLOT_W-1:0] age;
+    age = now_slot - dep_slot;
+    return !age[NEAR_SLOT_W-1] && (age != '0);
+  endfunction
+
+  logic [  PF_DEPTH-1:0] pf_passed_next;
+  logic [RING_DEPTH-1:0] ring_passed_next;
+
+  always_comb begin
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      pf_passed_next[index] =
+          passed_next(pf_item[index].entry.dep[SLOT_LSB+:NEAR_SLOT_W], next_slot_i);
+    end
+    for (int index = 0; index < RING_DEPTH; index++) begin
+      ring_passed_next[index] =
+          passed_next(ring_item[index].entry.dep[SLOT_LSB+:NEAR_SLOT_W], next_slot_i);
+    end
+  end
+
+  always_comb begin
+    pf_front_dep = '0;
+    pf_front_next_due = 1'b0;
+    for (int index = 0; index < PF_DEPTH; index++) begin
+      if (pf_front_pick[index]) begin
+        pf_front_dep = pf_front_dep | pf_item[index].entry.dep;
+        pf_front_next_due = pf_front_next_due | pf_passed_next[index];
+      end
+    end
+  end
+
+  assign pf_next_due_o = pf_front_next_due;
 
   // Pops
   // A dead front is dropped in any cycle that does not load from its queue.
@@ -327,6 +376,7 @@ module vg_pacer_queue
     ring_front_ready = 1'b0;
     ring_front_late = 1'b0;
     ring_front_dep = '0;
+    ring_next_due_o = 1'b0;
     ring_front_patched = '0;
     for (int index = 0; index < RING_DEPTH; index++) begin
       if (ring_front[index]) begin
@@ -338,6 +388,7 @@ module vg_pacer_queue
         ring_front_passed = ring_front_passed | ring_passed[index];
         ring_front_ready = ring_front_ready | ring_ready[index];
         ring_front_dep = ring_front_dep | ring_item[index].entry.dep;
+        ring_next_due_o = ring_next_due_o | ring_passed_next[index];
       end
     end
   end
@@ -351,21 +402,29 @@ module vg_pacer_queue
   assign load_late_hit_o = load_ring_i ? ring_front_late : pf_late_match[pf_rd];
 
   // Pointers, counts and live bits
+  // The fronts' valid and the ring's room come from flags registered beside the counts, which
+  // keeps the count compares off the head's load decision.
+  assign pf_count_next = pf_count + PF_CNT_W'(pf_push_i) - PF_CNT_W'(pf_pop);
+  assign ring_count_next = ring_count + RING_CNT_W'(ring_push_i) - RING_CNT_W'(ring_pop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_late_match <= '0;
       ring_late_match <= '0;
       pf_live <= '0;
       pf_rd <= '0;
-      pf_rd_pick <= '0;
+      pf_front_pick <= PF_DEPTH'(1);
       pf_wr <= '0;
       pf_count <= '0;
+      pf_any <= 1'b0;
       ring_live <= '0;
       ring_rd <= '0;
       ring_front <= RING_DEPTH'(1);
       ring_front_pick <= RING_DEPTH'(1);
       ring_wr <= '0;
       ring_count <= '0;
+      ring_any <= 1'b0;
+      ring_room <= 1'b1;
     end else begin
       pf_late_match   <= pf_match;
       ring_late_match <= ring_match;
@@ -375,9 +434,10 @@ module vg_pacer_queue
       end
       if (pf_pop) begin
         pf_rd <= (32'(pf_rd) == PF_DEPTH - 1) ? '0 : pf_rd + PF_PTR_W'(1);
-        pf_rd_pick <= (32'(pf_rd_pick) == PF_DEPTH - 1) ? '0 : pf_rd_pick + PF_PTR_W'(1);
+        pf_front_pick <= (pf_front_pick << 1) | (pf_front_pick >> (PF_DEPTH - 1));
       end
-      pf_count <= pf_count + PF_CNT_W'(pf_push_i) - PF_CNT_W'(pf_pop);
+      pf_count <= pf_count_next;
+      pf_any   <= (pf_count_next != '0);
       if (ring_push_i) begin
         ring_wr <= (32'(ring_wr) == RING_DEPTH - 1) ? '0 : ring_wr + RING_PTR_W'(1);
         ring_live[ring_wr] <= 1'b1;
@@ -387,7 +447,9 @@ module vg_pacer_queue
         ring_front <= (ring_front << 1) | (ring_front >> (RING_DEPTH - 1));
         ring_front_pick <= (ring_front_pick << 1) | (ring_front_pick >> (RING_DEPTH - 1));
       end
-      ring_count <= ring_count + RING_CNT_W'(ring_push_i) - RING_CNT_W'(ring_pop);
+      ring_count <= ring_count_next;
+      ring_any   <= (ring_count_next != '0);
+      ring_room  <= (ring_count_next != RING_CNT_W'(RING_DEPTH));
       if (flush_i) begin
         for (int index = 0; index < PF_DEPTH; index++) begin
           if (pf_item[index].entry.qpn == flush_qpn_i &&
@@ -557,10 +619,19 @@ module vg_pacer_queue
   else $error("vg_pacer_queue: one-hot ring front differs from the read pointer");
 
   property p_front_copies;
-    @(posedge clk_i) disable iff (!rst_ni) ring_front_pick == ring_front && pf_rd_pick == pf_rd;
+    @(posedge clk_i) disable iff (!rst_ni) ring_front_pick == ring_front &&
+      pf_front_pick == (PF_DEPTH'(1) << pf_rd);
   endproperty
   assert property (p_front_copies)
   else $error("vg_pacer_queue: a copy of a front pointer differs from the pointer");
+
+  property p_count_flags;
+    @(posedge clk_i) disable iff (!rst_ni)
+      pf_any == (pf_count != '0) && ring_any == (ring_count != '0) &&
+        ring_room == (ring_count != RING_CNT_W'(RING_DEPTH));
+  endproperty
+  assert property (p_count_flags)
+  else $error("vg_pacer_queue: registered count flag differs from its count");
 
   property p_ring_narrow;
     @(posedge clk_i) disable iff (!rst_ni)
