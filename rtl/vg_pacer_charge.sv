@@ -7,7 +7,8 @@ module vg_pacer_charge
   import vg_pkg::*;
   import vg_pacer_pkg::*;
 #(
-    parameter int unsigned FIT_LSB = 32
+    parameter int unsigned FIT_LSB = 32,
+    parameter logic [DEP_W-1:0] SMALL_GAP = '1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,6 +40,7 @@ module vg_pacer_charge
     input logic signed [PEND_W-1:0] adj_amount_i,
 
     output logic        [ DEP_W-1:0] gap_o,
+    output logic                     gap_small_o,
     output logic                     gap_ok_o,
     output logic                     charge_ok_o,
     output logic        [ DEP_W-1:0] charge_o,
@@ -47,7 +49,8 @@ module vg_pacer_charge
     output logic signed [PEND_W-1:0] pend_o,
     output logic                     pend_live_o,
     output logic signed [PEND_W-1:0] neg_o,
-    output logic                     neg_live_o
+    output logic                     neg_live_o,
+    output logic signed [PEND_W-1:0] held_o
 );
 
   localparam int unsigned MANT_LOW_W = IVL_MANT_W / 2;
@@ -65,6 +68,7 @@ module vg_pacer_charge
   vg_ivl_t product_ivl;
   logic [31:0] product;
   logic [DEP_W-1:0] gap;
+  logic gap_small;
   logic [LEN_W-1:0] gap_len;
   vg_ivl_t gap_ivl;
   logic gap_ok;
@@ -137,21 +141,30 @@ module vg_pacer_charge
 
   assign product_new = (32'(product_new_high) << MANT_LOW_W) + 32'(product_new_low);
 
+  // The head's ring test of the gap is registered beside it, from each source's own compare
+  logic [DEP_W-1:0] gap_scaled;
+
+  assign gap_scaled = scale_product(product, product_ivl.exp);
+
   always_ff @(posedge clk_i) begin
     if (load_i && load_gap_valid_i) begin
       gap <= load_gap_i;
+      gap_small <= (load_gap_i < SMALL_GAP);
       gap_len <= load_len_i;
       gap_ivl <= load_ivl_i;
     end else if (snoop_switch_i) begin
       gap <= gap_snoop;
+      gap_small <= (gap_snoop < SMALL_GAP);
       gap_len <= gap_snoop_len;
       gap_ivl <= gap_snoop_ivl;
     end else if (len_switch_i) begin
       gap <= gap_new;
+      gap_small <= (gap_new < SMALL_GAP);
       gap_len <= gap_new_len;
       gap_ivl <= gap_new_ivl;
     end else if (!gap_ok || (product_len == head_len_i && product_ivl == head_ivl_i)) begin
-      gap <= scale_product(product, product_ivl.exp);
+      gap <= gap_scaled;
+      gap_small <= (gap_scaled < SMALL_GAP);
       gap_len <= product_len;
       gap_ivl <= product_ivl;
     end
@@ -340,12 +353,17 @@ module vg_pacer_charge
     end
   end
 
+  // The amount a head adds into its departure, negative corrections first, is registered
+  // from the next pending amounts, which keeps the sign select off the head's add.
+  logic signed [PEND_W-1:0] held;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_live <= 1'b0;
       neg_live <= 1'b0;
       pend <= '0;
       neg <= '0;
+      held <= '0;
       charge_used <= '0;
       charge_o <= '0;
       charge_fits_o <= 1'b0;
@@ -356,6 +374,7 @@ module vg_pacer_charge
       neg_live <= neg_live_next;
       pend <= pend_next;
       neg <= neg_next;
+      held <= neg_live_next ? neg_next : pend_next;
       charge_used <= charge_next.used;
       charge_o <= charge_next.amount;
       charge_fits_o <= charge_next.fits;
@@ -365,6 +384,8 @@ module vg_pacer_charge
   end
 
   assign gap_o = gap;
+  assign gap_small_o = gap_small;
+  assign held_o = held;
   assign gap_ok_o = gap_ok;
   assign charge_ok_o = (charge_len == head_len_i) && (charge_ivl == head_ivl_i);
   assign charge_used_o = charge_used;
@@ -388,6 +409,18 @@ module vg_pacer_charge
       armed <= 1'b1;
     end
   end
+
+  property p_held;
+    @(posedge clk_i) disable iff (!rst_ni) held == (neg_live ? neg : pend);
+  endproperty
+  assert property (p_held)
+  else $error("vg_pacer_charge: registered held amount differs from the pending amounts");
+
+  property p_gap_small;
+    @(posedge clk_i) disable iff (!rst_ni) armed && gap_ok |-> gap_small == (gap < SMALL_GAP);
+  endproperty
+  assert property (p_gap_small)
+  else $error("vg_pacer_charge: registered ring test differs from the gap");
 
   property p_charge_gap;
     @(posedge clk_i) disable iff (!rst_ni) armed && gap_ok && charge_ok_o |-> charge_base == gap;

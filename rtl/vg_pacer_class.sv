@@ -173,6 +173,7 @@ module vg_pacer_class
   logic neg_live;
   logic signed [PEND_W-1:0] adj_pend;
   logic signed [PEND_W-1:0] adj_neg;
+  // Amount an add into the departure takes, the negative corrections first
   logic signed [PEND_W-1:0] adj_held_amount;
   logic len_pending;
   logic [LEN_W-1:0] len_next;
@@ -190,8 +191,7 @@ module vg_pacer_class
   logic leaving;
   logic leaving_seen;
 
-  assign head_ivl  = mode_ivl(mode_q, head.ivl, class_ivl_q);
-  assign gap_small = (gap < RING_GAP);
+  assign head_ivl = mode_ivl(mode_q, head.ivl, class_ivl_q);
 
   // Size of corrections and length changes
   // A correction or length change that may reach 128 ns (2^LATE_LOG) at the head's interval
@@ -376,8 +376,6 @@ module vg_pacer_class
   assign adj_early = neg_live;
   assign adj_small = (adj_pend[PEND_W-1:REACH_LSB] == '0) &&
                      (adj_neg[PEND_W-1:REACH_LSB] == '1 || !neg_live);
-  // The amount an add into the departure takes: the negative corrections first
-  assign adj_held_amount = neg_live ? adj_neg : adj_pend;
   assign adj_stuck = adj_held && (head_far || near_ahead || !adj_small);
 
   // A QP that cannot stay leaves as soon as the release register takes it: a far QP outside
@@ -889,7 +887,8 @@ module vg_pacer_class
   end
 
   vg_pacer_charge #(
-      .FIT_LSB(KEEP_GAP_LSB)
+      .FIT_LSB  (KEEP_GAP_LSB),
+      .SMALL_GAP(RING_GAP)
   ) u_charge (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -912,6 +911,7 @@ module vg_pacer_class
       .adj_hit_i       (adj_hit),
       .adj_amount_i    (adj_amount_i),
       .gap_o           (gap),
+      .gap_small_o     (gap_small),
       .gap_ok_o        (gap_ok),
       .charge_ok_o     (charge_ok),
       .charge_o        (charge),
@@ -920,7 +920,8 @@ module vg_pacer_class
       .pend_o          (adj_pend),
       .pend_live_o     (pend_live),
       .neg_o           (adj_neg),
-      .neg_live_o      (neg_live)
+      .neg_live_o      (neg_live),
+      .held_o          (adj_held_amount)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1195,7 +1196,9 @@ module vg_pacer_class
     flight_i[0].cls,
     flight_i[1].cls,
     issue_i.cls,
-    next_slot_i[SLOT_W-1:NEAR_SLOT_W]
+    next_slot_i[SLOT_W-1:NEAR_SLOT_W],
+    adj_pend[LATE_LSB-1:0],
+    adj_neg[REACH_LSB-1:0]
   };
 
   always_comb begin
