@@ -454,9 +454,11 @@ another class holds the port or its own class is paused, is judged again in ever
 it drops when a length change or a mode change makes it not due. This keeps a QP that waited
 at the head of an unlimited class from being granted early after the class is paced again,
 and keeps a head that waited behind other classes from showing a length that a newer report
-has replaced. Both outputs depend only on the head's own registers and the registered
-timebase, so no input port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same
-cycle, and ``offer_i`` and ``take_i`` act at the clock edge.
+has replaced. Both outputs depend only on the head's own registers, so no input port of the
+pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``offer_i`` and ``take_i``
+act at the clock edge. ``head_valid_o`` is the OR of the held flag with an AND of single-bit
+registers and short tests of the head's length and pending correction, with no compare of
+the departure with ``now`` in front of it (the registered slot test is described below).
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -524,6 +526,17 @@ slot. The head therefore remembers that the slot of the QP's departure has passe
 (``head_passed``) until a take, a positive correction or a deferred charge writes a new
 departure, and a loaded departure close behind the floor keeps its own bits instead of being
 raised at the load. A negative correction keeps the flag, because it only moves *d* earlier.
+
+The slot test itself is registered (``slot_due``, which equals ``head_passed`` or the head's
+slot against ``now``). In every cycle we compare each value that ``head_near`` can take next
+(its own, the floor, the raised departure, both sums of a take, the sum of a correction and
+the fronts of the prefetch queue and the ring) with the value ``now_dep`` takes next, which is
+the registered timebase's own input, and the branches that write ``head_near`` and
+``head_passed`` pick one result. A sum ``a + b`` is tested in one carry tree as
+``{now, ones} - a - b``, whose upper bits are exactly the slot of ``now`` less the slot of
+``a + b``, so no compare follows the sum. The presented head is the same in every cycle as
+with the compare after the register, and ``p_slot_due`` checks the register against that
+compare wherever a near QP is held.
 
 A QP that leaves takes a full 64-bit departure to the release register or the ring. Its
 upper 29 bits are those of the floor moved by the carry out of the low bits: the borrow of
@@ -1911,3 +1924,40 @@ path among the 200 worst started at the prefetch queue's read pointer, count or 
 the queue's worst endpoint was the late correction into ``pf_item`` (+94.9 ps), which this
 change did not touch. As noted above, one run moves by 100 ps and more, so the gain on the
 report path is not credited to this change.
+
+Tests registered ahead of the head loop
+---------------------------------------
+
+Runs of the full top on the previous RTL failed in the pacer on four kinds of path: the
+prefetch queue's read pick into a head's ``head_near``, the charge unit's negative correction
+into the head, a head's register back into itself through the gap, and the ring's count into
+``report_hold``. After layout, the head's slot compare with ``now_dep`` in front of
+``head_valid_o`` failed by far the most. We now register the tests below beside the values
+they read, so each starts its path from a register, and no port of the pacer behaves
+differently.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - register
+     - where it is formed
+   * - slot of the head against ``now``
+     - ``slot_due``
+     - from every value ``head_near`` can take next, against the timebase's next value (see
+       Head loop)
+   * - prefetch queue and ring not empty, ring not full
+     - ``pf_any``, ``ring_any``, ``ring_room``
+     - from the next counts, beside ``pf_count`` and ``ring_count``
+   * - gap below the ring's two slots
+     - ``gap_small``
+     - beside the gap register, one compare for each source of the gap
+   * - amount a correction adds into the departure
+     - ``held``
+     - from the next pending amounts, negative ones first
+
+The prefetch queue now picks its front departure and that front's slot test from a one-hot
+copy of its read pointer, as the ring already did. The load's compare of that departure with
+the floor still follows the pick. Each register has an assertion that
+compares it with the test it replaces (``p_slot_due``, ``p_count_flags``, ``p_gap_small`` and
+``p_held``).
