@@ -1961,3 +1961,37 @@ copy of its read pointer, as the ring already did. The load's compare of that de
 the floor still follows the pick. Each register has an assertion that
 compares it with the test it replaces (``p_slot_due``, ``p_count_flags``, ``p_gap_small`` and
 ``p_held``).
+
+``make synth SYNTH_TOPS=vg_pacer`` on this RTL gave -147.2 ps at 173 endpoints (777,392 cells,
+109,749 registers, 630 macros), an estimate after layout of +1.1 ps and hold before layout of
+-92.1 ps. No path among the 200 worst starts at ``now_dep`` or ends at a head's ``slot_due``,
+and none starts at a count or at ``neg_live``. The failing paths are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - worst (ps)
+     - failing ends
+   * - a head's ``seen`` total into itself through its 56-bit add, which synthesis built as a
+       chain of full adders
+     - -147.2
+     - 5
+   * - the charge unit's pending amount into ``held`` and into ``pend``, through the rest after
+       a take (``pend`` alone ends at -48.8 ps, so the select in front of ``held`` costs about
+       60 ps here)
+     - -112.4
+     - 3
+   * - the queues' read picks (``pf_front_pick``, ``ring_front_pick``) into ``head_near``,
+       through the load's compare with the floor
+     - -110.3
+     - 126
+   * - the hold queue of creates and destroys (``u_hold.count``) into ``report_hold``
+     - -94.8
+     - 8
+   * - the release turn into the wait buffer's ``arrival_allowance``
+     - -75.7
+     - 3
+   * - a ring entry's late correction match into ``pf_item``
+     - -34.5
+     - 28
