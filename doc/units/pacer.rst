@@ -1995,3 +1995,12 @@ and none starts at a count or at ``neg_live``. The failing paths are these:
    * - a ring entry's late correction match into ``pf_item``
      - -34.5
      - 28
+
+``make synth SYNTH_TOPS=vg_top`` on the same RTL puts the pacer at -175.4 ps, with 12 failing
+endpoints over the top, all of them in the pacer (1,071,954 cells, 166,764 registers, 1,006
+macros, estimate after layout +50.5 ps, hold before layout -98.4 ps). The worst is the
+release turn into the wait buffer's ``arrival_allowance`` (4 endpoints, the same path that set
+-115.3 ps in an earlier run), which these changes did not touch. Next come a head's ``seen``
+add from ``charge_used`` and from ``seen`` itself (-93.9 ps, 6 endpoints) and the pending
+amount into ``held`` (-26.9 ps, 2 endpoints). The queues' read picks into ``head_near`` pass
+with +11.3 ps. Every other unit passes, the arbiter with the least margin (+55.3 ps).
