@@ -454,9 +454,11 @@ another class holds the port or its own class is paused, is judged again in ever
 it drops when a length change or a mode change makes it not due. This keeps a QP that waited
 at the head of an unlimited class from being granted early after the class is paced again,
 and keeps a head that waited behind other classes from showing a length that a newer report
-has replaced. Both outputs depend only on the head's own registers and the registered
-timebase, so no input port of the pacer reaches ``head_valid_o`` or ``head_o`` in the same
-cycle, and ``offer_i`` and ``take_i`` act at the clock edge.
+has replaced. Both outputs depend only on the head's own registers, so no input port of the
+pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``offer_i`` and ``take_i``
+act at the clock edge. ``head_valid_o`` is the OR of the held flag with an AND of single-bit
+registers and short tests of the head's length and pending correction, with no compare of
+the departure with ``now`` in front of it (the registered slot test is described below).
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
@@ -524,6 +526,17 @@ slot. The head therefore remembers that the slot of the QP's departure has passe
 (``head_passed``) until a take, a positive correction or a deferred charge writes a new
 departure, and a loaded departure close behind the floor keeps its own bits instead of being
 raised at the load. A negative correction keeps the flag, because it only moves *d* earlier.
+
+The slot test itself is registered (``slot_due``, which equals ``head_passed`` or the head's
+slot against ``now``). In every cycle we compare each value that ``head_near`` can take next
+(its own, the floor, the raised departure, both sums of a take, the sum of a correction and
+the fronts of the prefetch queue and the ring) with the value ``now_dep`` takes next, which is
+the registered timebase's own input, and the branches that write ``head_near`` and
+``head_passed`` pick one result. A sum ``a + b`` is tested in one carry tree as
+``{now, ones} - a - b``, whose upper bits are exactly the slot of ``now`` less the slot of
+``a + b``, so no compare follows the sum. The presented head is the same in every cycle as
+with the compare after the register, and ``p_slot_due`` checks the register against that
+compare wherever a near QP is held.
 
 A QP that leaves takes a full 64-bit departure to the release register or the ring. Its
 upper 29 bits are those of the floor moved by the carry out of the low bits: the borrow of
@@ -1946,3 +1959,83 @@ path among the 200 worst started at the prefetch queue's read pointer, count or 
 the queue's worst endpoint was the late correction into ``pf_item`` (+94.9 ps), which this
 change did not touch. As noted above, one run moves by 100 ps and more, so the gain on the
 report path is not credited to this change.
+
+Tests registered ahead of the head loop
+---------------------------------------
+
+Runs of the full top on the previous RTL failed in the pacer on four kinds of path: the
+prefetch queue's read pick into a head's ``head_near``, the charge unit's negative correction
+into the head, a head's register back into itself through the gap, and the ring's count into
+``report_hold``. After layout, the head's slot compare with ``now_dep`` in front of
+``head_valid_o`` failed by far the most. We now register the tests below beside the values
+they read, so each starts its path from a register, and no port of the pacer behaves
+differently.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - register
+     - where it is formed
+   * - slot of the head against ``now``
+     - ``slot_due``
+     - from every value ``head_near`` can take next, against the timebase's next value (see
+       Head loop)
+   * - prefetch queue and ring not empty, ring not full
+     - ``pf_any``, ``ring_any``, ``ring_room``
+     - from the next counts, beside ``pf_count`` and ``ring_count``
+   * - gap below the ring's two slots
+     - ``gap_small``
+     - beside the gap register, one compare for each source of the gap
+   * - amount a correction adds into the departure
+     - ``held``
+     - from the next pending amounts, negative ones first
+
+The prefetch queue now picks its front departure and that front's slot test from a one-hot
+copy of its read pointer, as the ring already did. The load's compare of that departure with
+the floor still follows the pick. Each register has an assertion that
+compares it with the test it replaces (``p_slot_due``, ``p_count_flags``, ``p_gap_small`` and
+``p_held``).
+
+``make synth SYNTH_TOPS=vg_pacer`` on this RTL gave -147.2 ps at 173 endpoints (777,392 cells,
+109,749 registers, 630 macros), an estimate after layout of +1.1 ps and hold before layout of
+-92.1 ps. No path among the 200 worst starts at ``now_dep`` or ends at a head's ``slot_due``,
+and none starts at a count or at ``neg_live``. The failing paths are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - worst (ps)
+     - failing ends
+   * - a head's ``seen`` total into itself through its 56-bit add, which synthesis built as a
+       chain of full adders
+     - -147.2
+     - 5
+   * - the charge unit's pending amount into ``held`` and into ``pend``, through the rest after
+       a take (``pend`` alone ends at -48.8 ps, so the select in front of ``held`` costs about
+       60 ps here)
+     - -112.4
+     - 3
+   * - the queues' read picks (``pf_front_pick``, ``ring_front_pick``) into ``head_near``,
+       through the load's compare with the floor
+     - -110.3
+     - 126
+   * - the hold queue of creates and destroys (``u_hold.count``) into ``report_hold``
+     - -94.8
+     - 8
+   * - the release turn into the wait buffer's ``arrival_allowance``
+     - -75.7
+     - 3
+   * - a ring entry's late correction match into ``pf_item``
+     - -34.5
+     - 28
+
+``make synth SYNTH_TOPS=vg_top`` on the same RTL puts the pacer at -175.4 ps, with 12 failing
+endpoints over the top, all of them in the pacer (1,071,954 cells, 166,764 registers, 1,006
+macros, estimate after layout +50.5 ps, hold before layout -98.4 ps). The worst is the
+release turn into the wait buffer's ``arrival_allowance`` (4 endpoints, the same path that set
+-115.3 ps in an earlier run), which these changes did not touch. Next come a head's ``seen``
+add from ``charge_used`` and from ``seen`` itself (-93.9 ps, 6 endpoints) and the pending
+amount into ``held`` (-26.9 ps, 2 endpoints). The queues' read picks into ``head_near`` pass
+with +11.3 ps. Every other unit passes, the arbiter with the least margin (+55.3 ps).
