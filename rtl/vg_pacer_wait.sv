@@ -67,6 +67,18 @@ module vg_pacer_wait
   logic arrival_valid;
   vg_pc_rel_t arrival;
   logic [SLOT_W-1:0] arrival_allowance;
+  logic [NUM_TC-1:0][SLOT_W-1:0] class_allowance;
+  logic [SLOT_W-1:0] picked_allowance;
+
+  // Every class's allowance is formed beside the release pick, which then only selects one.
+  // The select is an AND-OR so that synthesis does not fold the subtractors back behind it.
+  always_comb begin
+    picked_allowance = '0;
+    for (int cls = 0; cls < NUM_TC; cls++) begin
+      class_allowance[cls] = now_slot_i - floor_slot_i[cls];
+      picked_allowance |= class_allowance[cls] & {SLOT_W{arrive_cls_i == TC_W'(cls)}};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,7 +91,7 @@ module vg_pacer_wait
   always_ff @(posedge clk_i) begin
     if (arrive_valid_i) begin
       arrival <= arrive_i;
-      arrival_allowance <= now_slot_i - floor_slot_i[arrive_cls_i];
+      arrival_allowance <= picked_allowance;
     end
   end
 
