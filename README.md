@@ -272,7 +272,7 @@ weaknesses we know of.
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets is at 0.484%, close to the limit, for the same reason; it was at 0.51% with another phase of the arbitration |
-| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and neither does `top_tx_turns_release_busy` on this RTL. The same load on seed 345 and over 1,000,000 cycles, unequal weights, two or three classes of many QPs and classes of 162-byte packets beside classes of 4,194-byte packets still find such grants, with waits of 64 to 306 cycles (known issues). With 100 or 160 QPs in a class the waits of up to 306 cycles stay far below the 64 + 4k cycles that section Grants allows a due QP, since k counts nearly every backlogged QP, so it is the turn rule that these loads break. Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue. They all fall in the first 1,780 cycles of its window, while the activations of the start still hold returns to five issue slots in eight of the schedule pipeline, so about three takes in eight find no way out of the head. No store behind the heads can bridge the 21,000 cycles of activations, so the mend lies in the return path, outside the class heads (pacer notes, Open issues) |
+| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and neither does `top_tx_turns_release_busy` on this RTL. Since a kept or leaving QP yields its head to a queued QP of its class, the same load at unequal weights, with two or three classes of many QPs and with classes of 162-byte packets beside classes of 4,194-byte packets passes as well. Seed 345, 1,000,000 cycles and the reversed weights still find 1, 1 and 19 such grants, with waits of 64 to 95 cycles (known issues, not traced). A head still shows a kept or leaving QP again while at most one other class shows a head, unless the class is crowded, and once the arbiter has seen it. Hiding it always cost the 300 Gb/s QP of `top_tx_fast_slow_spread_3` 21.7% of its window, and `pacer_throughput_spread` 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 650 takes of a QP ahead of waiting QPs of its class and is a known issue. Before the yield they were 646, all of leaving QPs in the first 1,780 cycles of its window, while the activations of the start still hold returns to five issue slots in eight of the schedule pipeline, so about three takes in eight find no way out of the head. No store behind the heads can bridge the 21,000 cycles of activations, so the mend lies in the return path, outside the class heads (pacer notes, Open issues) |
 | CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
