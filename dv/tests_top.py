@@ -122,7 +122,7 @@ TESTS = [
          seed=117, **TB),
     Test("top_tx_throughput_dcqcn", plusargs=["+test=tx_throughput_dcqcn"], post=[TX_CHECK],
          seed=114, known_issue="with packet lengths mixed in every QP the reports queued behind "
-         "the activations of the start drain only inside the window, 0.9151 grants per cycle; "
+         "the activations of the start drain only inside the window, 0.8915 grants per cycle; "
          "the settled run of the same load gives 1.0000", **TB),
     Test("top_tx_throughput_dcqcn_settled", plusargs=["+test=tx_throughput_dcqcn", "+settle"],
          post=[TX_CHECK], seed=115, **TB),
@@ -464,7 +464,7 @@ TESTS = [
                                                "+slow=2", "+check_ready"],
          post=[TX_CHECK], seed=215,
          known_issue="the test holds bl_ready_o to the earlier rule, low only behind activations: it "
-         "is low in 307 cycles with no activation waiting. Section Backlog reports now "
+         "is low in 316 cycles with no activation waiting. Section Backlog reports now "
          "also lets it fall behind reports with non-zero adj, which the fast QPs here "
          "send, and the check has not been rewritten to that rule", **TB),
     # The slow-busy load with the slow QPs started at shifted phases of the busy classes'
