@@ -466,18 +466,18 @@ TESTS = [
          plusargs=[PHASE, "+slow=2", DRIFT, "+offset=3001", "+lateness"], post=[TX_CHECK],
          seed=232,
          **TB),
-    # Paced QPs served as prompt classes beside busy classes, at every phase of the rounds
+    # Paced QPs served as prompt classes beside busy classes, at every phase of the rounds,
+    # 6 to 8 minutes each alone in the coverage simulator
     Test("top_tx_prompt_slow_busy", plusargs=["+test=tx_prompt_slow_busy"], post=[TX_CHECK],
-         seed=241, **TB),
+         seed=241, timeout=1800, **TB),
     Test("top_tx_prompt_slow_busy_2", plusargs=["+test=tx_prompt_slow_busy"], post=[TX_CHECK],
-         seed=242, **TB),
+         seed=242, timeout=1800, **TB),
     Test("top_tx_prompt_heavy", plusargs=["+test=tx_prompt_heavy"], post=[TX_CHECK], seed=243,
-         **TB),
+         timeout=1800, **TB),
     Test("top_tx_prompt_heavy_fast_paced", plusargs=["+test=tx_prompt_heavy", "+fast_paced"],
-         post=[TX_CHECK], seed=244, **TB),
+         post=[TX_CHECK], seed=244, timeout=1800, **TB),
     Test("top_tx_prompt_weights", plusargs=["+test=tx_prompt_weights"], post=[TX_CHECK],
-         seed=245,
-         **TB),
+         seed=245, timeout=1800, **TB),
     Test("top_tx_rate_corr_odd_200g", plusargs=["+test=tx_rate_corr_odd"], post=[TX_CHECK],
          defines=["VG_TB_PROOF"], seed=214,
          known_issue="every 100 us window within 0.5% of 200 Gb/s: the QP alone in its class "
@@ -496,9 +496,10 @@ TESTS = [
     Test("top_tx_bound_service_prompt_ready",
          plusargs=["+test=tx_bound_service_prompt", "+ready_pct=75", "+no_drain"], seed=244,
          **TB),
+    # About 10 minutes each alone in the coverage simulator
     Test("top_tx_bound_prompt_timing", plusargs=["+test=tx_bound_prompt_timing", "+no_drain"],
-         seed=245, **TB),
+         seed=245, timeout=1800, **TB),
     Test("top_tx_bound_prompt_timing_weight_4",
          plusargs=["+test=tx_bound_prompt_timing", "+busy_weight=4", "+no_drain"], seed=246,
-         **TB),
+         timeout=1800, **TB),
 ]
