@@ -489,8 +489,9 @@ TESTS = [
     Test("model_selftest_prompt", "unit", pre=["{PY} {ROOT}/dv/model/selftest_prompt.py"]),
     Test("top_tx_bound_share_prompt", plusargs=["+test=tx_bound_share_prompt", "+no_drain"],
          seed=241, **TB),
+    # About 26 minutes alone in the coverage simulator, for its 3,000,000 cycles
     Test("top_tx_bound_debt_headless", plusargs=["+test=tx_bound_debt_headless", "+no_drain"],
-         seed=242, **TB),
+         seed=242, timeout=3600, **TB),
     Test("top_tx_bound_service_prompt", plusargs=["+test=tx_bound_service_prompt",
                                                   "+no_drain"], seed=243, **TB),
     Test("top_tx_bound_service_prompt_ready",
