@@ -271,7 +271,7 @@ weaknesses we know of.
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets is at 0.484%, close to the limit, for the same reason; it was at 0.51% with another phase of the arbitration |
 | turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and `top_tx_turns_release_busy` finds one in 100,000 cycles (a wait of 78 cycles; known issue). Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. Prompt grants take a class on consecutive cycles more often, which meets the first rule more often. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue |
-| CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace |
+| CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace. In the coverage simulator `top_tx_bound_debt_headless` alone takes about 26 minutes, and the prompt tests 6 to 10 minutes each |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
 | timer deadline range | 18-bit deadlines cover a timer event applied up to 131,071 us late, 2.56 times the stated worst case L_max at 333 MHz; a slower timebase increment or about 26.6 million cycles of commit drains on top of L_max would pass it |
