@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Checks the grant and CNP logs of a transmit-path test against the reference model."""
+import bisect
 import os
 import sys
 from collections import defaultdict
@@ -89,6 +90,7 @@ class Checker:
         self.destroyed = set()
         self.held = {}
         self.sent = None
+        self.lateness = None
 
     def fail(self, text):
         self.failures += 1
@@ -373,9 +375,36 @@ class Checker:
               f"({len(windows)} distinct sets of grants), "
               f"{gbps(low):.4f} to {gbps(high):.4f} Gb/s against {gbps(rate):.4f}, worst error "
               f"{float(worst) * 100:.4f}% (limit 0.5%)")
+        self.window_ends(qpn, cycles, start, seen, windows)
         if worst > TOLERANCE:
             self.fail(f"{label}: window from cycle {float(start):.0f} at {gbps(seen):.4f} Gb/s, "
                       f"{float(worst) * 100:.3f}% from {gbps(rate):.4f} Gb/s")
+
+    def load_lateness(self):
+        """Lateness in ns of each grant against the pacer's departure, keyed by (qpn, cycle),
+        from the lateness.txt that some tests write. Empty when there is none."""
+        if self.lateness is None:
+            self.lateness = {}
+            path = os.path.join(self.wd, "lateness.txt")
+            if os.path.exists(path):
+                with open(path) as f:
+                    for line in f:
+                        words = line.split()
+                        if words and not words[0].startswith("#"):
+                            self.lateness[(int(words[0]), int(words[1]))] = float(words[2])
+        return self.lateness
+
+    def window_ends(self, qpn, cycles, start, seen, windows):
+        """The first and last grant of the worst window, with their lateness where the test
+        logged it"""
+        count = next(n for s, r, n in windows if s == start and r == seen)
+        first = bisect.bisect_left(cycles, start)
+        ends = [cycles[first], cycles[first + count - 1]]
+        late = self.load_lateness()
+        text = ", ".join(f"{c}" + (f" ({late[(qpn, c)]:.1f} ns late)" if (qpn, c) in late else "")
+                         for c in ends)
+        print(f"MEASURED: worst window of QP {qpn}: {count} grants, first and last at cycles "
+              f"{text}")
 
     def departure(self, label, qpn, rate, allowance):
         """Every grant of the QP at or after the lower bound of its departure, which each grant

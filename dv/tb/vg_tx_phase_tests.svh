@@ -186,6 +186,57 @@ class vg_tx_phase_tests extends vg_tx_rate_tests;
     end
   endfunction
 
+  // Lateness of every grant of the given QPs against the pacer's d of section Pacer, written
+  // one grant a line to lateness.txt for the window check's report. The first grant is taken
+  // to follow an activation that set d to now less the allowance.
+  function void write_lateness(int unsigned qpns[$], int unsigned rate_of[int],
+                               longint unsigned first, longint unsigned last);
+    int fd = $fopen("lateness.txt", "w");
+    longint unsigned grants = 0, above = 0, worst_cycle = 0;
+    real worst_ns = -1.0e9;
+    int unsigned worst_qpn = 0;
+
+    if (fd == 0) begin
+      st.error("cannot open lateness.txt");
+      return;
+    end
+    $fdisplay(fd, "# qpn cycle lateness_ns");
+    foreach (qpns[i]) begin
+      int unsigned q = qpns[i];
+      real ivl = reciprocal_ns(rate_of[q]);
+      real allowance = real'(regs.class_params(st.qp_tc[q]).allowance_ns);
+      real dep = 0.0;
+      bit have_dep = 1'b0;
+
+      foreach (env.tp.grant_log[g]) begin
+        vg_grant_rec_t rec = env.tp.grant_log[g];
+        real t;
+        if (rec.qpn != q) continue;
+        t = now_ns(rec.cycle);
+        if (have_dep) begin
+          real late_ns = (real'(rec.cycle) - real'(due_cycle(dep) - 1)) * NS_PER_CYCLE;
+          $fdisplay(fd, "%0d %0d %0.1f", q, rec.cycle, late_ns);
+          if (rec.cycle >= first && rec.cycle <= last) begin
+            grants++;
+            if (late_ns > 256.0) above++;
+            if (late_ns > worst_ns) begin
+              worst_ns = late_ns;
+              worst_qpn = q;
+              worst_cycle = rec.cycle;
+            end
+          end
+        end
+        if (!have_dep || dep < t - allowance) dep = t - allowance;
+        dep += real'(rec.len) * ivl;
+        have_dep = 1'b1;
+      end
+    end
+    $fclose(fd);
+    $display(
+        "MEASURED: lateness of %0d slow grants against d: worst %0.1f ns (QP %0d at cycle %0d), %0d more than 256 ns",
+        grants, worst_ns, worst_qpn, worst_cycle, above);
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // The load of tx_rate_slow_busy, with the slow QPs started at a chosen phase of the busy
   // classes' rounds. Classes 0 to +classes=N - 1 (8) each hold two QPs at +fast_gbps=N (80)
@@ -319,7 +370,10 @@ class vg_tx_phase_tests extends vg_tx_rate_tests;
                counted_longest,
                counted_longest_at
                ));
-    if ($test$plusargs("lateness")) report_lateness(slow, rate_of, first, last);
+    if ($test$plusargs("lateness")) begin
+      report_lateness(slow, rate_of, first, last);
+      write_lateness(slow, rate_of, first, last);
+    end
 
     // Window rate
     foreach (fast[i]) begin
