@@ -11,6 +11,10 @@ TX_CHECK_LEN_FIGURE = "{PY} {ROOT}/dv/tb/check_tx.py {WD} lengths=figure"
 PHASE = "+test=tx_rate_slow_busy_phase"
 DRIFT = "+slow_mbps=1000,1010,1020"
 WEIGHTS = "+weights=1,2,3,4,5,6,7,8"
+SWEEP = "+test=tx_slow_sweep"
+SLOW_105 = "+slow_mbps=1000,1010,1020,1030,1040,1050"
+SLOW_FAST = "+slow_mbps=2000,5000,10000"
+SPREAD = "+weights=1,2,8,32,96,160,255"
 
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
@@ -501,4 +505,33 @@ TESTS = [
     Test("top_tx_bound_prompt_timing_weight_4",
          plusargs=["+test=tx_bound_prompt_timing", "+busy_weight=4", "+no_drain"], seed=246,
          **TB),
+
+    # Slow QPs beside seven busy classes and a round marker, over drawn busy lengths and slow
+    # start offsets, other rates and payloads, and weights up to 255, with the byte share bound
+    *[Test(f"top_tx_slow_sweep_seed_{k}", plusargs=[SWEEP], post=[TX_CHECK], seed=260 + k,
+           timeout=1200, **TB)
+      for k in range(1, 13)],
+    Test("top_tx_slow_sweep_drift_105", plusargs=[SWEEP, SLOW_105], post=[TX_CHECK], seed=281,
+         timeout=1200, **TB),
+    Test("top_tx_slow_sweep_drift_105_2", plusargs=[SWEEP, SLOW_105], post=[TX_CHECK], seed=282,
+         timeout=1200, **TB),
+    Test("top_tx_slow_sweep_2g_5g_10g", plusargs=[SWEEP, "+slow=3", SLOW_FAST], post=[TX_CHECK],
+         seed=283, timeout=1200, **TB),
+    Test("top_tx_slow_sweep_64b_drift_105", plusargs=[SWEEP, "+slow_len=162", SLOW_105],
+         post=[TX_CHECK], seed=284, timeout=1200, **TB),
+    Test("top_tx_slow_sweep_64b_2g_5g_10g",
+         plusargs=[SWEEP, "+slow_len=162", "+slow=3", SLOW_FAST], post=[TX_CHECK], seed=285,
+         timeout=1200, **TB),
+    Test("top_tx_slow_sweep_weights_spread",
+         plusargs=[SWEEP, SPREAD, "+shuffle_weights", "+busy_gbps=400", SLOW_105],
+         post=[TX_CHECK], seed=286, timeout=1200, **TB),
+    Test("top_tx_slow_sweep_weights_spread_2",
+         plusargs=[SWEEP, SPREAD, "+shuffle_weights", "+busy_gbps=400", SLOW_105],
+         post=[TX_CHECK], seed=287, timeout=1200, **TB),
+    Test("top_tx_slow_sweep_weights_random",
+         plusargs=[SWEEP, "+random_weights", "+busy_gbps=400", SLOW_105], post=[TX_CHECK],
+         seed=288, timeout=1200, **TB),
+    Test("top_tx_slow_sweep_weights_random_2",
+         plusargs=[SWEEP, "+random_weights", "+busy_gbps=400", SLOW_105], post=[TX_CHECK],
+         seed=289, timeout=1200, **TB),
 ]

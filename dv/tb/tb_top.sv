@@ -85,6 +85,7 @@ module tb_top;
   vg_tx_phase_tests phase_tests;
   vg_tx_prompt_tests prompt_tests;
   vg_tx_bound_tests bound_tests;
+  vg_tx_slow_sweep_tests slow_sweep_tests;
   vg_soak_tests soak_tests;
   longint unsigned max_cycles = 4_000_000;
   longint unsigned idle_cycles = 100_000;
@@ -218,6 +219,10 @@ module tb_top;
     if (!handled) begin
       bound_tests = new(env);
       bound_tests.run_bound(name, handled);
+    end
+    if (!handled) begin
+      slow_sweep_tests = new(env);
+      slow_sweep_tests.run_slow_sweep(name, handled);
     end
     if (!handled) tests.run(name);
     finish();

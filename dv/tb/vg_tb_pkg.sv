@@ -32,4 +32,5 @@ package vg_tb_pkg;
   `include "vg_tx_phase_tests.svh"
   `include "vg_tx_prompt_tests.svh"
   `include "vg_tx_bound_tests.svh"
+  `include "vg_tx_slow_sweep_tests.svh"
 endpackage
