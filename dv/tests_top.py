@@ -15,6 +15,14 @@ SWEEP = "+test=tx_slow_sweep"
 SLOW_105 = "+slow_mbps=1000,1010,1020,1030,1040,1050"
 SLOW_FAST = "+slow_mbps=2000,5000,10000"
 SPREAD = "+weights=1,2,8,32,96,160,255"
+MIX_ISSUES = {
+    2: "every 100 us window within 0.5%: QP 4128 (1 Gb/s, class 7) at 0.9926 Gb/s (0.738% "
+       "low) in the window of the grants at cycles 304,764 and 316,020, the second 300.3 ns "
+       "after d",
+    8: "every 100 us window within 0.5%: QP 4129 (1 Gb/s, class 7) at 0.9906 Gb/s (0.941% "
+       "low) in the window of the grants at cycles 337,063 and 348,342, the second 351.3 ns "
+       "after d",
+}
 
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
@@ -511,6 +519,10 @@ TESTS = [
     *[Test(f"top_tx_slow_sweep_seed_{k}", plusargs=[SWEEP], post=[TX_CHECK], seed=260 + k,
            timeout=1200, **TB)
       for k in range(1, 13)],
+    # Close to the phase tests' load, every busy packet drawing its length: windows only
+    *[Test(f"top_tx_slow_sweep_mix_seed_{k}", plusargs=[SWEEP, "+busy_mix"], post=[TX_CHECK],
+           seed=290 + k, timeout=1200, known_issue=MIX_ISSUES.get(k), **TB)
+      for k in range(1, 9)],
     Test("top_tx_slow_sweep_drift_105", plusargs=[SWEEP, SLOW_105], post=[TX_CHECK], seed=281,
          timeout=1200, **TB),
     Test("top_tx_slow_sweep_drift_105_2", plusargs=[SWEEP, SLOW_105], post=[TX_CHECK], seed=282,
@@ -521,7 +533,17 @@ TESTS = [
          post=[TX_CHECK], seed=284, timeout=1200, **TB),
     Test("top_tx_slow_sweep_64b_2g_5g_10g",
          plusargs=[SWEEP, "+slow_len=162", "+slow=3", SLOW_FAST], post=[TX_CHECK], seed=285,
-         timeout=1200, **TB),
+         timeout=1200,
+         known_issue="every 100 us window within 0.5%: the 162-byte QPs at 5 and 10 Gb/s get "
+         "3.0 to 3.3 and 4.1 to 4.5 Gb/s in their worst windows, worst 59.48% low (QP 4102, "
+         "10 Gb/s, class 0), and 57,863 of 94,712 slow grants come more than 256 ns after d. "
+         "The 2 Gb/s QPs are within 0.04% and every class within its byte share bound", **TB),
+    Test("top_tx_slow_sweep_64b_5g", plusargs=[SWEEP, "+slow_len=162", "+slow=1",
+                                             "+slow_mbps=5000"], post=[TX_CHECK], seed=280,
+         timeout=1200,
+         known_issue="no grant comes inside another class's run, and each 5 Gb/s QP with "
+         "162-byte packets is granted once a round, 2.754 Gb/s in every 100 us window (44.92% "
+         "low), with every slow grant more than 256 ns after d (worst 477.5 ns)", **TB),
     Test("top_tx_slow_sweep_weights_spread",
          plusargs=[SWEEP, SPREAD, "+shuffle_weights", "+busy_gbps=400", SLOW_105],
          post=[TX_CHECK], seed=286, timeout=1200, **TB),

@@ -24,6 +24,12 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
     finish_transport();
   endtask
 
+  function real class_gbps(int unsigned c, longint unsigned first, longint unsigned last);
+    longint unsigned bytes = 0;
+    foreach (run_grants[i]) if (run_grants[i].tc == c) bytes += run_grants[i].len;
+    return real'(bytes) * 8.0 / (real'(last - first) * NS_PER_CYCLE);
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Classes 0 to 6 are busy DCQCN classes, each with +busy=N (2) QPs at +busy_gbps=N (80) Gb/s
   // that keep one packet length drawn from 162 to 202 bytes, and up to +slow=N (2) slow QPs
@@ -39,11 +45,15 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
   // class that loses its head loses its positive deficit outside the byte share bound. With a
   // new length at every packet the busy classes got about 59% of their quanta per round.
   //
+  // With +busy_mix the load is close to that of the phase tests instead: all eight classes are
+  // busy, every busy packet draws its length, and there is no marker. Only the windows are held then,
+  // since the busy classes lose their heads.
+  //
   // A class gets slow QPs only while they ask for at most half of its byte share at the busy
   // lengths, since no round robin by weight can meet the window rate of a QP that asks for
   // more than its class is credited. Reports leave 40 cycles after their grants.
   task automatic test_slow_sweep();
-    localparam int unsigned BUSY_CLASSES = 7;
+    localparam int unsigned PATTERN = 4_096;
     localparam longint unsigned SETTLE = 25_000;
     localparam longint unsigned SLOW_SETTLE = 15_000;
     localparam int unsigned MIN_ROUNDS = 20;
@@ -56,6 +66,8 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
     longint unsigned interleaved[8], interleaved_total = 0, bytes[8];
     real mean_len, unit_gbps;
     int unsigned weight_sum = 0, longest;
+    bit busy_mix = $test$plusargs("busy_mix");
+    int unsigned busy_classes = busy_mix ? 8 : 7;
     logic [7:0] prompt;
     string list, text;
 
@@ -79,14 +91,14 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
     for (int c = 0; c < 8; c++) weights[c] = 1;
     if ($value$plusargs("weights=%s", list)) begin
       parse_list(list, weight_list);
-      if (weight_list.size() != BUSY_CLASSES)
+      if (weight_list.size() != busy_classes)
         st.error($sformatf(
-                 "%0d weights given for %0d busy classes", weight_list.size(), BUSY_CLASSES));
+                 "%0d weights given for %0d busy classes", weight_list.size(), busy_classes));
       if ($test$plusargs("shuffle_weights")) weight_list.shuffle();
-      foreach (weight_list[c]) if (c < BUSY_CLASSES) weights[c] = weight_list[c];
+      foreach (weight_list[c]) if (c < busy_classes) weights[c] = weight_list[c];
     end else if ($test$plusargs("random_weights"))
-      for (int c = 0; c < BUSY_CLASSES; c++) weights[c] = $urandom_range(255, 1);
-    for (int c = 0; c < BUSY_CLASSES; c++) weight_sum += weights[c];
+      for (int c = 0; c < busy_classes; c++) weights[c] = $urandom_range(255, 1);
+    for (int c = 0; c < busy_classes; c++) weight_sum += weights[c];
 
     // Byte share per unit of weight: a round carries the quanta at the busy lengths and one
     // marker grant, at one grant per cycle
@@ -96,22 +108,22 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
     // Classes and QPs
     late_reports(40, 40);
     axi.max_delay = 0;
-    for (int c = 0; c < BUSY_CLASSES; c++) weighted_class(c, weights[c]);
-    mode_class(MARK_TC, vg_pkg::MODE_UNLIMITED, weights[MARK_TC]);
+    for (int c = 0; c < busy_classes; c++) weighted_class(c, weights[c]);
+    if (!busy_mix) mode_class(MARK_TC, vg_pkg::MODE_UNLIMITED, weights[MARK_TC]);
     env.commit_expect(vg_pkg::ST_OK);
     prompt = prompt_capable();
 
-    for (int c = 0; c < BUSY_CLASSES; c++) begin
+    for (int c = 0; c < busy_classes; c++) begin
       real ask = 0.0, share = unit_gbps * real'(weights[c]);
       int unsigned placed = 0;
       int unsigned first_busy = busy.size();
       create_range(3000 + 16 * c, busy_per_class, c, busy);
       longest_of[c] = 0;
-      text = "";
+      text = busy_mix ? " drawn per packet" : "";
       for (int unsigned i = first_busy; i < busy.size(); i++) begin
-        len_of[busy[i]] = $urandom_range(BUSY_MAX, BUSY_MIN);
+        len_of[busy[i]] = busy_mix ? BUSY_MAX : $urandom_range(BUSY_MAX, BUSY_MIN);
         if (len_of[busy[i]] > longest_of[c]) longest_of[c] = len_of[busy[i]];
-        text = {text, $sformatf(" %0d", len_of[busy[i]])};
+        if (!busy_mix) text = {text, $sformatf(" %0d", len_of[busy[i]])};
       end
       for (int unsigned i = 0; i < slow_per_class; i++) begin
         int unsigned mbps = slow_mbps[slow.size()%slow_mbps.size()];
@@ -128,8 +140,10 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
           "MEASURED: class %0d weight %0d: busy lengths%s, byte share about %0.2f Gb/s, %0d slow QPs asking %0.2f Gb/s",
           c, weights[c], text, share, placed, ask);
     end
-    create_range(3000 + 16 * MARK_TC, 4, MARK_TC, marks);
-    longest_of[MARK_TC] = MARK_LEN;
+    if (!busy_mix) begin
+      create_range(3000 + 16 * MARK_TC, 4, MARK_TC, marks);
+      longest_of[MARK_TC] = MARK_LEN;
+    end
     if (slow.size() == 0) begin
       st.error("no class has room for a slow QP");
       return;
@@ -142,7 +156,13 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
 
     // Busy classes and the marker first, released together once their activations have left
     env.tp.hold = 1'b1;
-    foreach (busy[i]) keep_backlogged(busy[i], '{len_of[busy[i]]}, 6);
+    foreach (busy[i]) begin
+      int unsigned pattern[$];
+      if (busy_mix)
+        for (int k = 0; k < PATTERN; k++) pattern.push_back($urandom_range(BUSY_MAX, BUSY_MIN));
+      else pattern.push_back(len_of[busy[i]]);
+      keep_backlogged(busy[i], pattern, 6);
+    end
     foreach (marks[i]) keep_backlogged(marks[i], '{MARK_LEN});
     env.wait_cycles(2_000);
     env.tp.hold = 1'b0;
@@ -212,7 +232,17 @@ class vg_tx_slow_sweep_tests extends vg_tx_bound_tests;
                  ));
       if (tc == MARK_TC) starts.push_back(i);
     end
-    if (starts.size() < MIN_ROUNDS + 1)
+    if (busy_mix)
+      for (int c = 0; c < 8; c++)
+        $display(
+            "MEASURED: class %0d weight %0d granted %0.2f Gb/s over the run",
+            c,
+            weights[c],
+            class_gbps(
+                c, first, last
+            )
+        );
+    else if (starts.size() < MIN_ROUNDS + 1)
       st.error($sformatf(
                "only %0d marker grants in the run, %0d needed", starts.size(), MIN_ROUNDS + 1));
     else begin
