@@ -1541,6 +1541,124 @@ The window-rate tests of the prompt loads, in the same run:
    * - ``top_tx_prompt_weights``
      - passes: worst window 0.050% (1.444% before)
 
+Slow QPs over drawn phases
+--------------------------
+
+The phase tests place the slow QPs at a few chosen offsets of the rounds. The
+``top_tx_slow_sweep_*`` tests (``dv/tb/vg_tx_slow_sweep_tests.svh``) let the seed draw the
+phase instead, and hold the byte share bound of every class in the same run. Classes 0 to 6
+are busy DCQCN classes, each with two QPs at 80 Gb/s and up to two slow QPs, and reports leave
+40 cycles after their grants. Class 7 is an unlimited marker of weight 1 with four QPs of
+4,096-byte packets, as in ``top_tx_bound_share_prompt``, so each round holds exactly one
+marker grant and the spans of whole rounds are cut there. The marker takes the place of the
+eighth busy class, and a round is about 160 cycles instead of 180. We measure 600,000 cycles
+once the slow QPs have settled.
+
+The seed draws one length from 162 to 202 bytes for each busy QP, the offset of the first
+slow activation within one period of a slow QP, and gaps of 1 to 501 cycles between the
+activations that follow. A busy QP keeps its length for the whole run. In the first trial
+every busy packet drew its length, as in the prompt tests, and each busy class got only about
+59% of its quantum per round beside the marker. A report that changes the head's length holds
+the class head for a few cycles (Pacer unit document, section Runs without a grant), a class
+that loses its head loses its positive deficit, and the byte share bound says nothing about
+such intervals. The ``_mix`` tests run that load as the phase tests do, with all eight classes
+busy, a new length at every busy packet and no marker, and hold only the windows.
+
+A class is given slow QPs only while they ask for at most half of its byte share at the busy
+lengths, because no round robin by weight can give a QP more than its class is credited. With
+weights of 1 to 255 a class of weight 1 is credited well under 1 Gb/s and gets none. The test
+prints each class's share and what its slow QPs ask. The weighted loads run the busy QPs at
+400 Gb/s, because at 80 Gb/s the QPs of a class of weight 255 would catch up with their
+departures during its long visits, and their class would no longer be backlogged.
+
+Every 100 us window of every slow QP is held to 0.5% (``rate_sent`` lines), with the grant-gap
+rule and the departure bound as in the phase tests. The TX check prints the first and last
+grant of each QP's worst window. The test writes the lateness of every slow grant against the
+pacer's *d* to ``lateness.txt`` (the phase test does the same under ``+lateness``), and the
+check adds it to those two grants. Over every span of whole rounds each busy class must get
+R x weight x 4,096 bytes within two quanta and its longest packet less one byte, the marker
+within 4,095, and some grant must fall inside another class's run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``top_tx_slow_sweep_seed_1`` to ``_12``
+     - two 1 Gb/s QPs with 4,194-byte packets in each busy class of weight 1, seeds 261 to 272
+   * - ``_drift_105``, ``_drift_105_2``
+     - the same with the slow QPs at 1.00, 1.01, 1.02, 1.03, 1.04 and 1.05 Gb/s in turn
+   * - ``_2g_5g_10g``
+     - three slow QPs per class at 2, 5 and 10 Gb/s
+   * - ``_64b_drift_105``, ``_64b_2g_5g_10g``
+     - as ``_drift_105`` and ``_2g_5g_10g`` with 162-byte packets (64-byte payloads)
+   * - ``_64b_5g``
+     - one 5 Gb/s QP with 162-byte packets per class
+   * - ``_weights_spread``, ``_2``
+     - weights 1, 2, 8, 32, 96, 160 and 255 in an order drawn by the seed, busy QPs at
+       400 Gb/s, slow QPs at 1.00 to 1.05 Gb/s where their class has room
+   * - ``_weights_random``, ``_2``
+     - the same with each weight drawn from 1 to 255
+   * - ``_mix_seed_1`` to ``_8``
+     - eight busy classes of weight 1 whose busy packets each draw a length from 162 to 202
+       bytes, two 1 Gb/s slow QPs per class, no marker, windows only
+
+These results are from the default simulator on the RTL of commit 94cd0c5. Each test ran
+in 57 to 132 s of wall time with two simulations at a time on a shared machine, so every one
+is well inside ten minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``_seed_1`` to ``_12``
+     - pass: worst window 0.044% to 0.055%, lateness at most 57 ns, every busy class within
+       5,266 bytes of its quanta over 3,775 to 4,010 whole rounds (bound 12,385), and the
+       marker exactly on them
+   * - ``_drift_105``, ``_2``
+     - pass: worst window 0.044%, busy classes within 9,086 bytes (bound 12,385)
+   * - ``_2g_5g_10g``
+     - passes: worst window 0.033% (the 10 Gb/s QPs need one grant in about seven rounds),
+       busy classes within 5,723 bytes
+   * - ``_64b_drift_105``
+     - passes: worst window 0.032%, busy classes within 1,253 bytes (bound about 8,390)
+   * - ``_64b_2g_5g_10g``
+     - fails (known issue): the 2 Gb/s QPs are within 0.04%, but the 5 and 10 Gb/s QPs get
+       3.0 to 3.3 and 4.1 to 4.5 Gb/s in their worst windows (worst 59.48% low, QP 4102 at
+       10 Gb/s in class 0), and 57,863 of 94,712 slow grants come more than 256 ns after
+       *d*. Every class is within 1,061 bytes of its quanta
+   * - ``_64b_5g``
+     - fails (known issue): no grant falls inside another class's run, and each 5 Gb/s QP
+       is granted once a round, 2.754 Gb/s in every window (44.92% low, from the TX check
+       run by hand, since the runner skips it after a failed simulation). Every slow grant
+       is more than 256 ns after *d* (worst 477.5 ns), and every class within 200 bytes of
+       its quanta
+   * - ``_weights_spread``, ``_2``
+     - pass: worst window 0.044% with slow QPs in the classes of weight 8 and up, every class
+       within 4,758 bytes of its quanta over 47 rounds
+   * - ``_weights_random``, ``_2``
+     - pass: worst window 0.044% (weights 45 to 222 in the first), every class within
+       9,259 bytes over 27 and 32 rounds
+   * - ``_mix_seed_1`` to ``_8``
+     - six pass with worst windows of 0.062% to 0.073%. ``_mix_seed_2`` and ``_mix_seed_8``
+       fail (known issues): QP 4128 at 0.738% low, and QP 4129 at 0.941% low, both in
+       class 7, each in a window of two grants whose second came 300.3 and 351.3 ns after
+       *d*
+
+Where the windows pass, no slow grant came more than 66 ns after *d*, and at weight 1 the
+byte share error stayed within 43% of its bound (73% with the drifting rates). A slow QP
+with 162-byte packets holds its rate at 2 Gb/s, about 0.7 grants per round of its class, and
+falls far behind at 5 and 10 Gb/s, which need about 1.9 and 3.7 grants per round. With a new
+busy length at every packet, two of the eight draws made a 1 Gb/s QP of class 7 more than
+256 ns late once, which costs its window the rate.
+
+In the same runs every existing slow-busy, phase, prompt and bound test passed except
+``top_tx_rate_slow_busy_phase_drift_8x1``, which failed twice on seed 226. QP 4124 (1 Gb/s,
+class 6) is at 1.0054 Gb/s, 0.539% high, in the window of its grants at cycles 93,574 and
+104,687. A third run with ``+lateness`` added shows the first of them 234.2 ns after *d*,
+inside the allowance, so the gap to the second was 60 cycles short.
+
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
 
