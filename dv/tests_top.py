@@ -15,14 +15,29 @@ SWEEP = "+test=tx_slow_sweep"
 SLOW_105 = "+slow_mbps=1000,1010,1020,1030,1040,1050"
 SLOW_FAST = "+slow_mbps=2000,5000,10000"
 SPREAD = "+weights=1,2,8,32,96,160,255"
+# The draws differ between the simulators, and so do the draws that miss
 MIX_ISSUES = {
-    2: "every 100 us window within 0.5%: QP 4128 (1 Gb/s, class 7) at 0.9926 Gb/s (0.738% "
-       "low) in the window of the grants at cycles 304,764 and 316,020, the second 300.3 ns "
-       "after d",
-    8: "every 100 us window within 0.5%: QP 4129 (1 Gb/s, class 7) at 0.9906 Gb/s (0.941% "
-       "low) in the window of the grants at cycles 337,063 and 348,342, the second 351.3 ns "
-       "after d",
+    2: ("onestep", "every 100 us window within 0.5%: QP 4128 (1 Gb/s, class 7) at 0.9926 Gb/s "
+        "(0.738% low) in the window of the grants at cycles 304,764 and 316,020, the second "
+        "300.3 ns after d"),
+    6: ("verilator", "every 100 us window within 0.5%: QP 4125 (1 Gb/s, class 6) at 0.9934 "
+        "Gb/s (0.659% low) in the window of the grants at cycles 262,552 and 273,799, the "
+        "second 279.3 ns after d"),
+    7: ("verilator", "every 100 us window within 0.5%: QP 4101 (1 Gb/s, class 0) at 0.9925 "
+        "Gb/s (0.747% low) in the window of the grants at cycles 180,823 and 192,080, the "
+        "second 309.3 ns after d"),
+    8: ("onestep", "every 100 us window within 0.5%: QP 4129 (1 Gb/s, class 7) at 0.9906 Gb/s "
+        "(0.941% low) in the window of the grants at cycles 337,063 and 348,342, the second "
+        "351.3 ns after d"),
 }
+
+
+def mix_issue(k):
+    if k not in MIX_ISSUES:
+        return {}
+    sim, text = MIX_ISSUES[k]
+    return dict(known_issue=text, known_in=[sim])
+
 
 TESTS = [
     Test("top_reg_reset", plusargs=["+test=reg_reset"], seed=11, **TB),
@@ -521,7 +536,7 @@ TESTS = [
       for k in range(1, 13)],
     # Close to the phase tests' load, every busy packet drawing its length: windows only
     *[Test(f"top_tx_slow_sweep_mix_seed_{k}", plusargs=[SWEEP, "+busy_mix"], post=[TX_CHECK],
-           seed=290 + k, timeout=1200, known_issue=MIX_ISSUES.get(k), **TB)
+           seed=290 + k, timeout=1200, **mix_issue(k), **TB)
       for k in range(1, 9)],
     Test("top_tx_slow_sweep_drift_105", plusargs=[SWEEP, SLOW_105], post=[TX_CHECK], seed=281,
          timeout=1200, **TB),
@@ -536,7 +551,8 @@ TESTS = [
          timeout=1200,
          known_issue="every 100 us window within 0.5%: the 162-byte QPs at 5 and 10 Gb/s get "
          "3.0 to 3.3 and 4.1 to 4.5 Gb/s in their worst windows, worst 59.48% low (QP 4102, "
-         "10 Gb/s, class 0), and 57,863 of 94,712 slow grants come more than 256 ns after d. "
+         "10 Gb/s, class 0, 60.10% for QP 4110 in the coverage simulator), and 57,863 of "
+         "94,712 slow grants come more than 256 ns after d. "
          "The 2 Gb/s QPs are within 0.04% and every class within its byte share bound", **TB),
     Test("top_tx_slow_sweep_64b_5g", plusargs=[SWEEP, "+slow_len=162", "+slow=1",
                                              "+slow_mbps=5000"], post=[TX_CHECK], seed=280,
