@@ -1653,6 +1653,15 @@ falls far behind at 5 and 10 Gb/s, which need about 1.9 and 3.7 grants per round
 busy length at every packet, two of the eight draws made a 1 Gb/s QP of class 7 more than
 256 ns late once, which costs its window the rate.
 
+We also ran the ``_mix`` tests, the three ``_64b`` tests, ``_seed_1`` and
+``_weights_random`` in the coverage simulator, 222 to 307 s each. Its seeds draw other
+lengths and offsets, so different draws miss. There ``_mix_seed_6`` (QP 4125, class 6,
+0.659% low, second grant 279.3 ns after *d*) and ``_mix_seed_7`` (QP 4101, class 0, 0.747%
+low, 309.3 ns) fail, ``_mix_seed_2`` and ``_mix_seed_8`` pass, and the test list records each
+known issue for the simulator it was seen in. The two failing ``_64b`` tests fail there in the
+same way (worst 60.10% low), and the others pass. The remaining sweep tests have not been run
+in the coverage simulator.
+
 In the same runs every existing slow-busy, phase, prompt and bound test passed except
 ``top_tx_rate_slow_busy_phase_drift_8x1``, which failed twice on seed 226. QP 4124 (1 Gb/s,
 class 6) is at 1.0054 Gb/s, 0.539% high, in the window of its grants at cycles 93,574 and

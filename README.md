@@ -176,7 +176,7 @@ target named. The targets are the requirements' figures.
 | the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.046% to 0.398% (0.082% in `_stagger_29_8x3`, where one QP was at 0.906% before the prompt limit bit was registered). Before prompt grants 11 of the 12 failed at 0.539% to 2.164%. On the default simulator `_drift_8x1` now fails at 0.539% high (QP 4124, one grant 234 ns after its departure) | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
 | window rate error of paced QPs beside busy classes with prompt grants: two 1.00 to 1.02 Gb/s QPs beside two 80 Gb/s QPs in each of eight classes (two draws), a 1 Gb/s QP alone in a weight-1 class beside two classes of weight 255 (and 10 and 100 Gb/s QPs in classes of weight 16 and 128), weights 1 to 8 with paced QPs at 1 to 5 Gb/s and reports 0 to 60 cycles late | worst 0.071%, 0.053%, 0.008%, 0.021% and 0.050% | 0.5% | `make test`: `top_tx_prompt_*` |
 | byte share over whole rounds with prompt grants, the debt of a class whose only QP is paced at 200 Gb/s beside classes of weight 255, the service bound beside prompt classes, and the grant of a lone slow QP at every phase of the round | every class within its bound of two quanta and one packet; the paced class within its share over whole rounds; longest waits within `W_c` (1,995 cycles); the lone QP granted 0 to 1 cycles after its slot at every phase | the specification's bounds (sections Arbitration, Service bound, Byte share bound) | `make test`: `top_tx_bound_*` |
-| window rate and byte share of slow QPs beside seven busy classes and a round marker, over 12 drawn busy lengths and start offsets, at 1.00 to 1.05, 2, 5 and 10 Gb/s, with 64-byte payloads and weights up to 255, and the phase tests' load over 8 draws | the 4,194-byte loads and weights pass (worst window 0.055%, share errors within 73% of the bound); 64-byte QPs at 5 and 10 Gb/s get 44% to 59% less than their rate; two of the 8 draws of the phase load miss by 0.738% and 0.941% | 0.5%, and the byte share bound | `make test`: `top_tx_slow_sweep_*` |
+| window rate and byte share of slow QPs beside seven busy classes and a round marker, over 12 drawn busy lengths and start offsets, at 1.00 to 1.05, 2, 5 and 10 Gb/s, with 64-byte payloads and weights up to 255, and the phase tests' load over 8 draws | the 4,194-byte loads and weights pass (worst window 0.055%, share errors within 73% of the bound); 64-byte QPs at 5 and 10 Gb/s get 44% to 59% less than their rate; two of the 8 draws of the phase load miss by 0.738% and 0.941% on the default simulator (two others on the coverage simulator) | 0.5%, and the byte share bound | `make test`: `top_tx_slow_sweep_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
