@@ -1666,7 +1666,11 @@ In the same runs every existing slow-busy, phase, prompt and bound test passed e
 ``top_tx_rate_slow_busy_phase_drift_8x1``, which failed twice on seed 226. QP 4124 (1 Gb/s,
 class 6) is at 1.0054 Gb/s, 0.539% high, in the window of its grants at cycles 93,574 and
 104,687. A third run with ``+lateness`` added shows the first of them 234.2 ns after *d*,
-inside the allowance, so the gap to the second was 60 cycles short.
+inside the allowance, so the gap to the second was 60 cycles short. The QP reached its head
+65 cycles before that grant with its class not prompt: a fast QP kept in the head and granted
+in the cycle of the push had been counted off the prompt count. On the current RTL (class
+heads that yield to a queued QP, registered slot test) the test passes at 0.062%, because the
+rounds fall at other phases, and the counting fault is still there.
 
 Turns, spread departures, class returns and CNP latency under load
 ------------------------------------------------------------------
