@@ -1,5 +1,6 @@
 # Builds one simulation binary: make -f tools/sim.mk TOP=tb FILELIST=list OUT=dir [DEFINES=...] [COV=1]
-include $(dir $(lastword $(MAKEFILE_LIST)))tools.mk
+SIM_TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+include $(SIM_TOOLS_DIR)tools.mk
 
 ifeq ($(COV),1)
 COV_FLAGS = $(VERILATOR_COV)
@@ -16,5 +17,5 @@ build:
 # TOP=tb FILELIST=list SEED=n ARGS="+plusargs"
 .PHONY: run-onestep
 run-onestep:
-	$(POPPY) sim -f $(FILELIST) $(addprefix +define+,$(DEFINES)) --top $(TOP) --seed $(SEED) \
+	$(SIM_TOOLS_DIR)poppy_once_more.sh $(POPPY) sim -f $(FILELIST) $(addprefix +define+,$(DEFINES)) --top $(TOP) --seed $(SEED) \
 	  $(if $(RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(RANDOM_INIT)) $(ARGS)
