@@ -458,9 +458,7 @@ has replaced. Both outputs depend only on the head's own registers, so no input 
 pacer reaches ``head_valid_o`` or ``head_o`` in the same cycle, and ``offer_i`` and ``take_i``
 act at the clock edge. ``head_valid_o`` is the OR of the held flag with an AND of single-bit
 registers and short tests of the head's length and pending correction, with no compare of
-the departure with ``now`` in front of it (the registered slot test is described below). The
-yield of a kept or leaving QP adds the release register's ready and the ring's room, both
-formed from registers inside the pacer, and has not been through synthesis on its own.
+the departure with ``now`` in front of it (the registered slot test is described below).
 
 .. list-table:: Re-grant of one QP at 400 Gb/s with 162-byte packets
    :header-rows: 1
