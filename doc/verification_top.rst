@@ -1903,13 +1903,12 @@ names both QPs, the two grants, the cycle from which the waiting QP was eligible
        register is full)
    * - ``top_tx_turns_release_busy_seed_2`` to ``_seed_5``
      - the same load on seeds 345 to 348
-     - seed 345 fails: 1 grant ahead of a waiting QP in class 2, a wait of 75 cycles (6 before
-       the class heads yielded to a queued QP). Seeds 346 to 348 pass with longest waits of
-       38, 57 and 59 cycles
+     - seed 345 fails: 6 grants ahead of a waiting QP (2 in class 2, 4 in class 7), waits of
+       74 to 84 cycles. Seeds 346 to 348 pass with longest waits of 38, 63 and 59 cycles
    * - ``top_tx_turns_release_busy_long``
      - the same load for 1,000,000 cycles (seed 356)
-     - fails: 1 grant ahead of a waiting QP in class 4, a wait of 64 cycles (4 before the
-       class heads yielded)
+     - fails: 4 grants ahead of a waiting QP, one each in classes 1, 3, 5 and 6, waits of 64
+       to 66 cycles
    * - ``top_tx_turns_release_busy_4``
      - 4 DCQCN classes (40 QPs each), each report in the cycle after its grant
      - passes, longest wait 49 cycles (2 grants ahead of a waiting QP with four prefetch
@@ -1921,25 +1920,24 @@ names both QPs, the two grants, the cycle from which the waiting QP was eligible
        entries, 1,330 before the ring change)
    * - ``top_tx_turns_release_busy_weights``
      - as the first, class *c* at weight *c* + 1
-     - passes, longest wait 50 cycles (31 grants ahead of a waiting QP, up to 124 cycles,
-       before the class heads yielded)
+     - fails: 31 grants ahead of a waiting QP in classes 3 to 7 (2, 17, 9, 1 and 2), the
+       longest wait 124 cycles in class 4, none at weights 1 to 3
    * - ``top_tx_turns_release_busy_weights_reversed``
      - class *c* at weight 8 - *c*
-     - fails: 19 grants ahead of a waiting QP in classes 1 to 4 (1, 9, 5 and 4), the longest
-       wait 95 cycles in classes 3 and 4 (171, up to 114 cycles, before the class heads
-       yielded). Class 0 at weight 8 stays at 49 cycles
+     - fails: 171 grants ahead of a waiting QP in classes 1 to 4 (131, 22, 15 and 3), the
+       longest wait 114 cycles in class 2. Class 0 at weight 8 stays at 60 cycles
    * - ``top_tx_turns_release_busy_2_classes``
      - 2 DCQCN classes of 160 QPs each
-     - passes, longest waits 37 and 39 cycles (53 grants ahead of a waiting QP, up to 306
-       cycles, before the class heads yielded)
+     - fails: 24 and 29 grants ahead of a waiting QP, longest waits 291 and 306 cycles
    * - ``top_tx_turns_release_busy_3_classes``
      - 3 DCQCN classes of 100 QPs each
-     - passes, longest wait 39 cycles (8 grants ahead of a waiting QP, up to 276 cycles,
-       before the class heads yielded)
+     - fails: 5 and 3 grants ahead of a waiting QP in classes 1 and 2 (waits up to 276 and 267
+       cycles), none in class 0 (25 cycles)
    * - ``top_tx_turns_release_busy_sizes``
      - even classes send only 162-byte packets, odd classes only 4,194-byte packets
-     - passes, and no class grants a QP again while another QP of it is eligible (91
-       grants ahead of a waiting QP, up to 85 cycles, before the class heads yielded)
+     - fails: 90 grants ahead of a waiting QP in class 0 and 1 in class 6 (waits up to 85 and
+       83 cycles). Classes 2 and 4 stay at 7 and 10 cycles, and no QP of a 4,194-byte class
+       waits
    * - ``top_tx_turns_release_busy_ready``
      - as the first, with ``gnt_ready_i`` low one cycle in four
      - passes: every class keeps its order, so no grant finds a QP of its class waiting
@@ -1951,19 +1949,16 @@ names both QPs, the two grants, the cycle from which the waiting QP was eligible
      - passes the same way
 
 The longest wait counts from the cycle in which the waiting QP became eligible to the other QP's
-previous grant. Even the waits of up to 306 cycles that two classes of 160 QPs gave before the
-class heads yielded stay far below the 64 + 4k cycles that section Grants allows a due QP,
-since k then counts nearly every backlogged QP. It is the turn rule of section Throughput,
-which has no such allowance, that these loads break.
-
-The remaining misses re-grant a QP 4 to 58 cycles after its previous grant, so the QP has left
-its head in between and come back ahead of the waiting one. We did not trace them.
+previous grant. With 100 or 160 QPs in a class the waits of up to 306 cycles stay far below the
+64 + 4k cycles that section Grants allows a due QP, since k then counts nearly every backlogged
+QP. It is the turn rule of section Throughput, which has no such allowance, that these loads
+break.
 
 The coverage simulator draws other lengths and delays. Before the ring change it gave 1,636,
 3,024 and 1,382 grants ahead of a waiting QP in ``top_tx_turns_release_busy``, ``_4`` and
-``_mixed_late``. On the RTL before the class heads yielded it passed the same tests as the
-team's simulator, except ``top_tx_turns_release_busy_seed_2``, which passed there. The failing
-ones gave figures of the same size: 2 grants ahead of a waiting QP in 1,000,000 cycles (64 and 65 cycles), 62 and 178
+``_mixed_late``. On the current RTL it passes the same tests as the team's simulator, except
+``top_tx_turns_release_busy_seed_2``, which passes there. The failing ones give figures of the
+same size: 2 grants ahead of a waiting QP in 1,000,000 cycles (64 and 65 cycles), 62 and 178
 at unequal weights (up to 132 and 142 cycles), 59 with two classes (up to 310), 5 with three
 (up to 284) and 88 in the 162-byte classes of the size mix (up to 117).
 

@@ -494,7 +494,7 @@ Results
      - ``pacer_throughput_spread``
    * - takes of a QP again while another QP of its class waited, full backlog
      - none
-     - none in one class (40,000 takes checked), 650 over 8 classes (known issue, see the
+     - none in one class (40,000 takes checked), 646 over 8 classes (known issue, see the
        pacer notes under Open issues), and none over 8 classes once the activations of the
        start have issued (40,000 takes checked)
      - ``pacer_turns_class``, ``pacer_turns_spread``, ``pacer_turns_spread_settled``

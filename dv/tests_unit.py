@@ -91,12 +91,11 @@ TESTS = [
          plusargs=["+phase=throughput_class", "+cycles=40000", "+turns"], **PACER),
     Test("pacer_turns_spread", seed=42,
          plusargs=["+phase=throughput_spread", "+cycles=40000", "+turns"],
-         known_issue=("650 takes of a QP again while another QP of its class waited, from the "
-                      "start of the window, while the activations of the start still hold "
-                      "returns to five issue slots in eight of the schedule pipeline. Before "
-                      "kept QPs yielded their heads there were 646, every one a leaving QP "
-                      "shown, and hiding those QPs cost 650 of 40,000 cycles (0.9838 heads per "
-                      "cycle)"),
+         known_issue=("646 takes of a QP again while another QP of its class waited, every one "
+                      "a leaving QP shown in the first 1,780 cycles of the window, while the "
+                      "activations of the start still hold returns to five issue slots in eight "
+                      "of the schedule pipeline. Hiding those QPs costs 650 of 40,000 cycles "
+                      "(0.9838 heads per cycle)"),
          **PACER),
     # The same check once the activations of the start have all issued
     Test("pacer_turns_spread_settled", seed=43,

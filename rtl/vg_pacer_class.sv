@@ -190,8 +190,6 @@ module vg_pacer_class
   logic due;
   logic leaving;
   logic leaving_seen;
-  logic owes_turn;
-  logic yield_head;
 
   assign head_ivl = mode_ivl(mode_q, head.ivl, class_ivl_q);
 
@@ -251,7 +249,7 @@ module vg_pacer_class
   logic head_passed;
   logic slot_due;
 
-  assign due = head_full && (!(leaving || owes_turn) || leaving_shown_i || leaving_seen) && !yield_head && !add_pending && !adj_big && (head.len != '0) &&
+  assign due = head_full && (!leaving || leaving_shown_i || leaving_seen) && !add_pending && !adj_big && (head.len != '0) &&
                !len_change && !report_hold && ((mode_q == MODE_UNLIMITED) || (!head_far && slot_due));
   // Only a grant the arbiter has put on the port is held. A head that was due but not shown
   // (another class granted, or its class paused) is judged afresh every cycle, so a later
@@ -406,25 +404,13 @@ module vg_pacer_class
   logic keep_charge;
   logic send_back;
   logic ring_spare;
-  logic swap_ok;
+  logic owes_turn;
 
   assign stay_ok = !must_leave && (gap_ok || !len_pending);
   assign keep_fits = !head_far && (!charge_ok || charge_fits) && !adj_stuck;
   assign keep_charge = charge_ok && charge_fits && !head_far;
   assign ring_spare = keep_charge && gap_ok && ring_room && ring_fits && !must_leave && !adj_hit &&
                       !adj_held && (near_schedule || !walk_lagging_i);
-
-  // Yield to the next QP
-  // A kept or leaving QP is hidden once a QP of its class is in the prefetch queue and the
-  // head can be emptied in the same cycle, through the release register or else the ring,
-  // whose entry puts it behind the waiting QPs. It does not yield once the arbiter has seen
-  // it, and while the port may fall idle (leaving_shown_i) it yields only in a crowded class.
-  // A fast QP of a short class would otherwise fall behind the QPs on their way back, while
-  // the QP it yields to was appended only a few cycles earlier.
-  assign swap_ok = keep_charge && gap_ok && ring_room && ring_fits && !must_leave && !adj_held &&
-                   !len_pending && (near_schedule || !walk_lagging_i);
-  assign yield_head = (leaving || owes_turn) && pf_front_valid && !presented && !add_pending &&
-                      (!leaving_shown_i || crowded) && !leaving_seen && (rel_ready_i || swap_ok);
 
   always_comb begin
     keep = 1'b0;
@@ -469,20 +455,16 @@ module vg_pacer_class
       load = candidate;
     end else if (send_back && take_i) begin
       keep = 1'b1;
-    end else if (send_back && yield_head && !adj_hit) begin
-      send_back = 1'b0;
-      to_ring = 1'b1;
-      load = candidate;
     end
   end
 
-  assign leaving_o = leaving || owes_turn;
+  assign leaving_o = leaving;
 
   // Head ahead of its turn
   // A QP kept at a take while another QP of its class was still on its way from the eligible
-  // list is shown again only as a leaving QP is. Once that QP is ready to load and the arbiter
-  // has not shown the head, the kept one yields, or leaves while the release register has
-  // room, so it is not granted again ahead of it.
+  // list still shows while it waits for the arbiter. Once that QP is ready to load and the
+  // arbiter has not shown the head, the kept one leaves while the release register has room,
+  // so it is not granted again ahead of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owes_turn <= 1'b0;
@@ -497,7 +479,7 @@ module vg_pacer_class
     if (!rst_ni) begin
       leaving <= 1'b0;
       leaving_seen <= 1'b0;
-    end else if (head_killed || release_head || to_ring) begin
+    end else if (head_killed || release_head) begin
       leaving <= 1'b0;
       leaving_seen <= 1'b0;
     end else if (take_i) begin
@@ -507,7 +489,7 @@ module vg_pacer_class
       if (send_back) begin
         leaving <= 1'b1;
       end
-      leaving_seen <= (leaving || owes_turn) && head_valid_o;
+      leaving_seen <= leaving && head_valid_o;
     end
   end
 
@@ -793,7 +775,7 @@ module vg_pacer_class
 
   always_comb begin
     ring_entry = head;
-    ring_entry.dep = take_i ? next_dep : base;
+    ring_entry.dep = next_dep;
     if (len_pending) begin
       ring_entry.len = len_next;
     end
@@ -1421,8 +1403,7 @@ module vg_pacer_class
   else $error("vg_pacer_class: narrow departure differs from its full-width model");
 
   property p_ring_model;
-    @(posedge clk_i) disable iff (!rst_ni)
-      ring_push |-> ring_entry.dep == (take_i ? model_base + gap : model_base);
+    @(posedge clk_i) disable iff (!rst_ni) ring_push |-> ring_entry.dep == model_base + gap;
   endproperty
   assert property (p_ring_model)
   else $error("vg_pacer_class: ring departure differs from its full-width model");

@@ -203,13 +203,12 @@ module vg_pacer_head
   assign back_stays  = back_full & ~back_killed;
 
   // Heads waiting to leave
-  // A class whose QP waits in its head for the release register, or was kept while another QP
-  // of the class is on its way, shows it again only when at most one other class showed a
-  // head in the previous cycle, or no class was taken then, since hiding it could leave the
-  // port idle. A take removes at most one head a cycle, so two other heads in one cycle leave
-  // at least one for the next. The second case covers heads that the arbiter cannot grant (a
-  // paused class), which the head unit does not see. Judging a cycle late keeps one class's
-  // valid off the others' decisions.
+  // A class whose QP waits in its head for the release register shows it again only when at
+  // most one other class showed a head in the previous cycle, or no class was taken then,
+  // since hiding it could leave the port idle. A take removes at most one head a cycle, so
+  // two other heads in one cycle leave at least one for the next. The second case covers
+  // heads that the arbiter cannot grant (a paused class), which the head unit does not see.
+  // Judging a cycle late keeps one class's valid off the others' decisions.
   logic [NUM_TC-1:0] class_shown;
 
   assign class_shown = head_valid_o & ~class_leaving;

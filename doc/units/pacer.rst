@@ -593,9 +593,10 @@ keep the head from falling idle for a cycle:
 * If nothing can be loaded in the take cycle (the prefetch queue and the ring are empty and
   the waiting QP is still on its way from the eligible list), the QP stays. Leaving would
   only leave the head empty for a cycle and then load the same QP from the ring. The kept QP
-  owes its turn (``owes_turn``) and is treated like a leaving QP (below). It is shown only
-  while the port may otherwise fall idle, and it yields the head once the waiting QP is in
-  the prefetch queue.
+  owes its turn (``owes_turn``), so once the waiting QP can be loaded, in a cycle in which
+  the arbiter does not show the head and the release register has room, the kept QP leaves
+  and the waiting one is loaded. A kept QP that the arbiter shows before then is still
+  granted again.
 * A QP with a gap of 32 ns or more does not stay for a ring entry whose slot has not passed.
   It goes back to the schedule pipeline and the ring entry is loaded at once, since the slow
   QP would not be due in the next cycle anyway.
@@ -637,25 +638,13 @@ the simulation, not kept).
 
 A leaving QP remains possible when the ring is full or cannot hold the QP. Hiding every
 such QP can leave the port idle while the return path is backed up, so the head unit lets
-leaving QPs and QPs that owe their turn be presented when at most one other class showed a
-head in the previous cycle, or when no class was taken in it (``leaving_shown``). A take removes
+leaving QPs be presented when at most one other class showed a head
+in the previous cycle, or when no class was taken in it (``leaving_shown``). A take removes
 at most one head a cycle, so two heads shown in one cycle leave at least one for the next.
 The second case covers heads that the arbiter cannot grant, such as those of a paused class,
 which the head unit does not see. A leaving QP once shown stays valid until its next take
 (``leaving_seen``), since the arbiter may have picked it. Such a QP can be granted again ahead of the QPs waiting in its class, as described under
-Open issues. Both flags are registers.
-
-A leaving QP or one that owes its turn yields the head (``yield_head``) once a QP of its
-class is in the prefetch queue. It is hidden, and in the same cycle it enters the release
-register or, if that is full, the ring, while the queued QP is loaded. The ring entry counts
-the QPs waiting ahead of it, so the QP goes back behind them. The head yields only when one
-of the two ways out is free in that cycle, when the arbiter has not seen it, and either while
-``leaving_shown`` is low or while the class is crowded. In a crowded class the queued QP has
-waited behind many others, so it goes first even at the risk of one idle cycle of the port.
-In a class with few QPs the queued QP has only just been appended, and a fast QP that yielded
-to it would fall behind the QPs returning through the schedule pipeline. ``head_valid_o`` then
-depends on the room in the release register and the ring as well, which both come from
-registers inside the pacer.
+Open issues. Both flags are registers, so ``head_valid_o`` still comes from registers.
 ``p_turn_owed`` checks that a QP kept at a take while another QP of its class waited to be
 loaded is not shown again otherwise, and ``p_leave_at_room`` that a hidden leaving QP leaves
 when its release register has room.
@@ -1472,8 +1461,8 @@ while QP 3025 had been eligible at the ports since cycle 42,470. On the current 
 probe finds no take of a kept QP that owes its turn and no take of a leaving QP in the run,
 and ``_4`` and ``_mixed_late`` pass with longest waits of 49 and 16 cycles.
 
-The head kept two rules that let a QP be shown again while another QP of its class waits.
-Both were tried without, on the queues of eight entries:
+The head keeps the two rules that let a QP be shown again while another QP of its class
+waits. Both were tried without, on the queues of eight entries:
 
 * A QP kept at a take because the waiting QP is still in the pop stages is shown again. Held
   back until that QP can be loaded, the 300 Gb/s QP of ``top_tx_fast_slow_spread_3`` had a
@@ -1490,31 +1479,9 @@ On four entries, holding back a ring entry that had not had its turn while the e
 held a QP was tried as well. It left the head empty until the QP from the list arrived and
 cost the same 300 Gb/s QP 3.2% of its window (290.3 Gb/s).
 
-Both rules are now narrowed instead (see Head loop). A kept QP that owes its turn is shown
-again only where a leaving QP would be, and either QP yields the head once the QP it waits
-for is in the prefetch queue. We traced the misses of the release-busy tests on the RTL before
-this with a temporary probe (not kept). With weights 1 to 8, class 4 kept QP 2941 at takes
-in cycles 14,421 and 14,422 with its prefetch queue empty and nine QPs on its list, and the
-arbiter took it again in 14,423, with the next QP already in the prefetch queue. QP 2269 had
-been eligible since cycle 14,298. With two classes of 160 QPs, class 1 took QP 6196 in cycle
-21,248 with both entries of its release register full and its charge deferred, which keeps a
-QP out of the ring. The QP stayed as a leaving QP, and with one other class ``leaving_shown`` was high. Three cycles
-later the register had room, but the head was shown and not picked, so nothing released it,
-and the QP was granted again in cycle 21,252 while QP 316 had been eligible since cycle
-20,962. With the narrowed rules, ``top_tx_turns_release_busy_weights``, ``_2_classes``,
-``_3_classes`` and ``_sizes`` pass, ``top_tx_fast_slow_spread_3`` keeps its 300 Gb/s window
-within 0.012%, and ``pacer_throughput_spread`` still takes a head in all 40,000 cycles.
-
-Yielding at every chance was tried and not kept. With the yield allowed after the arbiter had
-seen the head, ``pacer_throughput_spread`` lost 52 cycles, because the arbiter fills a cycle
-from the heads of the previous one. With the yield allowed in a short class while
-``leaving_shown`` was high, the 300 Gb/s QP of ``top_tx_fast_slow_spread_3`` fell to
-195.3 Gb/s, since it waited in the ring behind the slow QPs on their way back.
-
 ``pacer_turns_spread`` runs the same load as ``pacer_throughput_spread`` and checks on every
 take that no QP of the class has waited since 64 cycles before the class's last take. It
-failed with 646 such takes, with four entries or eight, and fails with 650 since the heads
-yield. It is listed as a known issue. With
+fails with 646 such takes, with four entries or eight, and is listed as a known issue. With
 leaving QPs hidden the same test found none, so every one of them is a leaving QP shown, and
 it lost the 650 cycles above. ``pacer_turns_class`` runs the load of
 ``pacer_throughput_class`` (one class) with the same check and passes.

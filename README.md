@@ -140,7 +140,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 1.0000 settled (was 0.9569 before the arbiter's fill-in), 0.8915 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 1.0000 settled (was 0.9569 before the arbiter's fill-in), 0.9151 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.484% (one QP at 271.6 Gb/s; see small corrections) | 0.5% | `make test`: `top_tx_window_sweep`, `_lengths` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -267,13 +267,13 @@ weaknesses we know of.
 | alternating lengths, lone QP | a QP that its class head keeps after a take is not held while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.81% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_*`, `top_tx_alt_lone_400g_late`). With reports 0 to 60 cycles late at random it is 2.73% to 5.31% over 16 seeds at 12.5 Gb/s, 3.26% at 50 and 2.91% at 100 Gb/s (`top_tx_rate_alt_random_*`, all known issues). Two attempts at a hold of a kept QP until the report of its take are not in this release. The second, ending at the last owed report, 96 cycles after the take or when the departure comes within 4 slots of the floor, gave 0.115%, 0.188% and 0.213% on the 60-cycle loads at 12.5, 50 and 100 Gb/s and 1.91% at 400 Gb/s, but 2.66%, 4.65% and 4.33% on the random-delay loads (a QP activated at the floor is granted several times at its activating length), and merged with the other pacer changes it took `top_tx_destroy_corr_storm` to 0.549%. A QP at 400 Gb/s with reports 40 cycles late needs about three grants per report latency, more than a hold for one report allows |
 | window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed. The worst figures measured are 5.31% (a lone 12.5 Gb/s QP, reports 0 to 60 cycles late, one of 16 seeds), 3.25% (100 Gb/s, reports 40 to 64 cycles late), 2.77% (a QP sharing its class with three others, and QPs sharing a class at 200 Gb/s with odd lengths) |
 | prompt grants | a class that holds a QP which waited for its departure is served ahead of the round, one grant at a time, within two quanta of debt (interface specification, sections Arbitration and Pacer), so a slow QP beside busy classes is granted within a few cycles of being shown whatever the phase of the rounds. The bounds grow with it: the byte share error is two quanta and one packet, and the service bound gains a term for the prompt grants of the other classes (1,995 cycles for eight busy classes of weight 1 with 162-byte packets, against 189 without prompt classes). The prompt count is an estimate. It is armed when the QP reaches its class's prefetch queue and counts every take, follows at most two waiting QPs down an eligible list, and is not counted off for a QP that empties or is destroyed, so a class can stay prompt for a few takes longer than it needs, and a third waiting QP close behind two others, or a kept fast QP granted twice while the waiting QP is loaded, can leave a waiting QP shown with its class not prompt, to wait for its class's turn. A take in the cycle of the push is counted off even when the head kept its QP, which is how `_drift_8x1` lost a grant by 60 cycles on the RTL before this one. Counting it off only when the QP left the head mends that case and keeps the turn tests as they are, but it has not been through the full suite and is not in this release. With the limit bit compared on the next deficit, one grant in each of `top_tx_rate_slow_busy_phase_stagger_29_8x3` and `top_tx_prompt_weights` came about a round late (0.906% and 0.506%), cause not traced; on this RTL both pass, so they sit near the phases where it can happen. The QPs ahead of a waiting QP in its class are served in the class's turns, so a class whose eligible list is long still delays it. The arbiter's unbounded proof (`txarb_prove`) passes by k-induction, and the bounded proof at depth 20 and the simulation checkers pass |
-| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 316 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
+| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit, which prompt debts make more frequent. With a lone 1 Gb/s QP in the heaviest class and pauses, no cycle of 399,603 had no grant while an unpaused class was backlogged and due (`top_tx_arb_lone_slow`, which passes since its QPs are activated while their classes are paused; the reports of later classes had been held behind the grants of the first). The arbiter's `take_tc_o` depends on `head_valid_i`, as `take_o` does |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
 | report wait | a report accepted while its QP is still in its head or release register extends no wait, and the 8-bit take stamp lets a QP that leaves 256 to 351 cycles after its grant wait (design review, row 28) |
 | small corrections | positive corrections below 128 ns do not hold the head, and several in a row add up before the head's pending amount reaches 128 ns: a QP at 400 Gb/s switching from 162 to 4,194-byte packets has windows up to 0.409% fast against 0.5% (`top_tx_alt_jump`; design review, row 29). In `top_tx_window_sweep` a QP at 271.6 Gb/s with 4,113, 386 and 4,171-byte packets is at 0.484%, close to the limit, for the same reason; it was at 0.51% with another phase of the arbitration |
-| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and neither does `top_tx_turns_release_busy` on this RTL. Since a kept or leaving QP yields its head to a queued QP of its class, the same load at unequal weights, with two or three classes of many QPs and with classes of 162-byte packets beside classes of 4,194-byte packets passes as well. Seed 345, 1,000,000 cycles and the reversed weights still find 1, 1 and 19 such grants, with waits of 64 to 95 cycles (known issues, not traced). A head still shows a kept or leaving QP again while at most one other class shows a head, unless the class is crowded, and once the arbiter has seen it. Hiding it always cost the 300 Gb/s QP of `top_tx_fast_slow_spread_3` 21.7% of its window, and `pacer_throughput_spread` 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 650 takes of a QP ahead of waiting QPs of its class and is a known issue. Before the yield they were 646, all of leaving QPs in the first 1,780 cycles of its window, while the activations of the start still hold returns to five issue slots in eight of the schedule pipeline, so about three takes in eight find no way out of the head. No store behind the heads can bridge the 21,000 cycles of activations, so the mend lies in the return path, outside the class heads (pacer notes, Open issues) |
+| turns under full load | with prefetch queues of eight entries per class, `top_tx_turns_release_busy_4`, `_mixed_late` and `_ready` find no QP granted again while another of its class has been eligible for 64 cycles, and neither does `top_tx_turns_release_busy` on this RTL. The same load on seed 345 and over 1,000,000 cycles, unequal weights, two or three classes of many QPs and classes of 162-byte packets beside classes of 4,194-byte packets still find such grants, with waits of 64 to 306 cycles (known issues). With 100 or 160 QPs in a class the waits of up to 306 cycles stay far below the 64 + 4k cycles that section Grants allows a due QP, since k counts nearly every backlogged QP, so it is the turn rule that these loads break. Two rules still let a head show a QP again while another QP of its class waits: a QP kept because its next QP is still in the pop stages, and a leaving QP while at most one other class shows a head. Without the first, the 300 Gb/s QP of `top_tx_fast_slow_spread_3` lost 21.7% of its window, and without the second `pacer_throughput_spread` lost 650 of 40,000 cycles. `pacer_turns_spread` (8,192 QPs over eight classes, 4 KB packets) finds 646 takes of a leaving QP ahead of waiting QPs of its class and is a known issue. They all fall in the first 1,780 cycles of its window, while the activations of the start still hold returns to five issue slots in eight of the schedule pipeline, so about three takes in eight find no way out of the head. No store behind the heads can bridge the 21,000 cycles of activations, so the mend lies in the return path, outside the class heads (pacer notes, Open issues). A yield of a kept or leaving QP to a queued QP of its class passed the unequal-weight, two-class, three-class and size-mix loads, but left 2 ready cycles without a grant in the ramp of `top_tx_cold_start` and 4 in the 100,000 cycles after it, against one grant in every ready cycle (section Throughput), so it is not in this release |
 | CI time | every check of `.ci/run` runs beside the test suite in as many job slots as the machine has cores. The last full run took 114 min on 4 cores and the one before it on 8 cores 53 min 30 s, against the aim of half an hour. The coverage simulation of the top-level tests and the calendar proofs set the pace. In the coverage simulator `top_tx_bound_debt_headless` alone takes about 26 minutes, and the prompt tests 6 to 10 minutes each |
 | wait buffer size | the wait buffer is 64 entries in flops (about 13,900 registers, 14 bits an entry more than before the wait for every owed report), not yet through synthesis. Its depth is kept from the buffer that folded one report. Its occupancy at one grant per cycle with reports 60 cycles late has not been measured |
 | CNP drops under overload | above the event pipeline's capacity, due timer events and urgent byte events take issue cycles from CNPs (an urgent byte event holds every CNP back), so a CNP in every cycle for more than about 32,000 cycles, or arms into one wheel bank at one per cycle, can overflow the CNP FIFO; drops are counted and raise the CNP overflow interrupt (`top_rp_timer_bank_arms` drops 162 of 66,616) |
