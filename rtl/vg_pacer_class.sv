@@ -1014,7 +1014,7 @@ module vg_pacer_class
   // out, never ran out while a fast QP was granted again and again. Two trackers follow the
   // last two waiting QPs down the list as the pushes go by, because slow QPs of one class
   // often fall due together. The arrival is registered once more before it sets the count,
-  // which keeps the wide list compares off the count, and the takes in between are taken off.
+  // which keeps the wide list compares off the count, and the takes after the push come off.
   localparam int unsigned POS_W = QI + 2;
   localparam int unsigned PROMPT_W = $clog2(CFG.prefetch_depth + RING_DEPTH + 3);
 
@@ -1032,7 +1032,6 @@ module vg_pacer_class
   logic [1:0][POS_W-1:0] pos_next;
   logic [1:0][POS_W-1:0] prompt_pos;
   logic arrived;
-  logic [PROMPT_W:0] target_sum;
   logic [PROMPT_W-1:0] target_kept;
   logic [PROMPT_W-1:0] target_taken;
   logic prompt_event;
@@ -1094,9 +1093,11 @@ module vg_pacer_class
                    (prompt_pos[1] != '0 && pos_next[1] == '0);
 
   // Arrival stage
-  // The late take only picks between two finished values
-  assign target_sum = (PROMPT_W + 1)'(queue_sum) + (PROMPT_W + 1)'(arrived) - (PROMPT_W + 1)'(took);
-  assign target_kept = target_sum[PROMPT_W] ? '0 : target_sum[PROMPT_W-1:0];
+  // The target is what the class held in the cycle of the push, with the arriving QP. A take
+  // in that same cycle is not taken off, because a kept head granted again stays ahead of the
+  // QP, and taking it off let the count run out before the QP reached the head. The late take
+  // only picks between two finished values.
+  assign target_kept = queue_sum + PROMPT_W'(arrived);
   assign target_taken = (target_kept == '0) ? '0 : target_kept - PROMPT_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
