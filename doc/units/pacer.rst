@@ -810,9 +810,13 @@ due together, so two are followed. A third waiting QP takes over the tracker of 
 of it, whose place its own count then covers.
 
 The count is set from registers only. An arrival or due event is registered together with its
-target, the QPs held in the event's cycle less the takes since, and the count takes the
-larger of the target and what it has left in the next cycle, so the flag rises three cycles
-after the event. Setting the count straight from the arrival compare put the wide list
+target, and the count takes the larger of the target and what it has left in the next cycle,
+so the flag rises three cycles after the event. The target is the QPs held in the cycle of
+the push (or of the due event), with the arriving QP, less the takes after that cycle. A take
+in the cycle of the push is not taken off, because it is often a kept head granted again,
+which stays ahead of the QP. Taking it off let the count reach zero before the QP reached
+its head, and the QP then waited for its class's turn (65 cycles late at 1 Gb/s beside eight
+busy classes, 0.54% on one window). Setting the count straight from the arrival compare put the wide list
 compares in front of it (-195.9 ps into ``prompt_count`` in the pacer's synthesis). A QP
 that leaves without a take (emptied or destroyed) is not counted off, and the count
 then runs out at the class's next takes.
