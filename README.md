@@ -174,7 +174,7 @@ target named. The targets are the requirements' figures.
 | window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.81% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
 | window rate error, the same loads with each report 0 to 60 cycles late at random (0 to 40 at 400 Gb/s), one seed and 16 seeds at 12.5 Gb/s; 100 Gb/s with reports 40 to 64 cycles late; the 12.5 Gb/s QP sharing its class with three others; QPs sharing a class at 200 Gb/s with odd lengths and reports 60 cycles late | 2.73%, 2.73% to 5.31% over the seeds, 3.26% at 50, 2.91% at 100 and 1.94% at 400 Gb/s; 3.25%; 2.77%; 2.77% (fail, known issues) | 0.5% | `make test`: `top_tx_rate_alt_random_*`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`, `top_tx_rate_corr_odd_200g` |
 | window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | worst 0.055%, 0.153% and 0.180% with 1, 2 and 3 a class in 8 classes (0.774% and 0.602% with 1 and 3 before prompt grants), within 0.12% in every 4-class load | 0.5% | `make test`: `top_tx_rate_slow_busy_8x*`, `_4x*` |
-| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.046% to 0.398% (0.082% in `_stagger_29_8x3`, where one QP was at 0.906% before the prompt limit bit was registered). Before prompt grants 11 of the 12 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
+| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.048% to 0.180% on this RTL. `_drift_8x1` was at 0.539% while the pacer's prompt target took off a take in the cycle of the push, which a kept head granted again had spent. Before prompt grants 11 of the 12 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
 | window rate error of paced QPs beside busy classes with prompt grants: two 1.00 to 1.02 Gb/s QPs beside two 80 Gb/s QPs in each of eight classes (two draws), a 1 Gb/s QP alone in a weight-1 class beside two classes of weight 255 (and 10 and 100 Gb/s QPs in classes of weight 16 and 128), weights 1 to 8 with paced QPs at 1 to 5 Gb/s and reports 0 to 60 cycles late | worst 0.071%, 0.053%, 0.008%, 0.021% and 0.050% | 0.5% | `make test`: `top_tx_prompt_*` |
 | byte share over whole rounds with prompt grants, the debt of a class whose only QP is paced at 200 Gb/s beside classes of weight 255, the service bound beside prompt classes, and the grant of a lone slow QP at every phase of the round | every class within its bound of two quanta and one packet; the paced class within its share over whole rounds; longest waits within `W_c` (1,995 cycles); the lone QP granted 0 to 1 cycles after its slot at every phase | the specification's bounds (sections Arbitration, Service bound, Byte share bound) | `make test`: `top_tx_bound_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
@@ -265,7 +265,7 @@ weaknesses we know of.
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
 | alternating lengths, lone QP | a QP that its class head keeps after a take is not held while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.81% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_*`, `top_tx_alt_lone_400g_late`). With reports 0 to 60 cycles late at random it is 2.73% to 5.31% over 16 seeds at 12.5 Gb/s, 3.26% at 50 and 2.91% at 100 Gb/s (`top_tx_rate_alt_random_*`, all known issues). Two attempts at a hold of a kept QP until the report of its take are not in this release. The second, ending at the last owed report, 96 cycles after the take or when the departure comes within 4 slots of the floor, gave 0.115%, 0.188% and 0.213% on the 60-cycle loads at 12.5, 50 and 100 Gb/s and 1.91% at 400 Gb/s, but 2.66%, 4.65% and 4.33% on the random-delay loads (a QP activated at the floor is granted several times at its activating length), and merged with the other pacer changes it took `top_tx_destroy_corr_storm` to 0.549%. A QP at 400 Gb/s with reports 40 cycles late needs about three grants per report latency, more than a hold for one report allows |
 | window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed. The worst figures measured are 5.31% (a lone 12.5 Gb/s QP, reports 0 to 60 cycles late, one of 16 seeds), 3.25% (100 Gb/s, reports 40 to 64 cycles late), 2.77% (a QP sharing its class with three others, and QPs sharing a class at 200 Gb/s with odd lengths) |
-| prompt grants | a class that holds a QP which waited for its departure is served ahead of the round, one grant at a time, within two quanta of debt (interface specification, sections Arbitration and Pacer), so a slow QP beside busy classes is granted within a few cycles of being shown whatever the phase of the rounds. The bounds grow with it: the byte share error is two quanta and one packet, and the service bound gains a term for the prompt grants of the other classes (1,995 cycles for eight busy classes of weight 1 with 162-byte packets, against 189 without prompt classes). The prompt count is an estimate. It is armed when the QP reaches its class's prefetch queue and counts every take, follows at most two waiting QPs down an eligible list, and is not counted off for a QP that empties or is destroyed, so a class can stay prompt for a few takes longer than it needs, and a third waiting QP close behind two others, or a kept fast QP granted twice while the waiting QP is loaded, can leave a waiting QP shown with its class not prompt, to wait for its class's turn. With the limit bit compared on the next deficit, one grant in each of `top_tx_rate_slow_busy_phase_stagger_29_8x3` and `top_tx_prompt_weights` came about a round late (0.906% and 0.506%), cause not traced; on this RTL both pass, so they sit near the phases where it can happen. The QPs ahead of a waiting QP in its class are served in the class's turns, so a class whose eligible list is long still delays it. The arbiter's unbounded proof (`txarb_prove`) passes by k-induction, and the bounded proof at depth 20 and the simulation checkers pass |
+| prompt grants | a class that holds a QP which waited for its departure is served ahead of the round, one grant at a time, within two quanta of debt (interface specification, sections Arbitration and Pacer), so a slow QP beside busy classes is granted within a few cycles of being shown whatever the phase of the rounds. The bounds grow with it: the byte share error is two quanta and one packet, and the service bound gains a term for the prompt grants of the other classes (1,995 cycles for eight busy classes of weight 1 with 162-byte packets, against 189 without prompt classes). The prompt count is an estimate. It is armed when the QP reaches its class's prefetch queue and counts every take, follows at most two waiting QPs down an eligible list, and is not counted off for a QP that empties or is destroyed, so a class can stay prompt for a few takes longer than it needs, and a third waiting QP close behind two others, or a kept fast QP granted twice after the waiting QP is pushed to the prefetch queue, can leave a waiting QP shown with its class not prompt, to wait for its class's turn. With the limit bit compared on the next deficit, one grant in each of `top_tx_rate_slow_busy_phase_stagger_29_8x3` and `top_tx_prompt_weights` came about a round late (0.906% and 0.506%), cause not traced; on this RTL both pass, so they sit near the phases where it can happen. The QPs ahead of a waiting QP in its class are served in the class's turns, so a class whose eligible list is long still delays it. The arbiter's unbounded proof (`txarb_prove`) passes by k-induction, and the bounded proof at depth 20 and the simulation checkers pass |
 | reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit, which prompt debts make more frequent. With a lone 1 Gb/s QP in the heaviest class and pauses, no cycle of 399,603 had no grant while an unpaused class was backlogged and due (`top_tx_arb_lone_slow`, which passes since its QPs are activated while their classes are paused; the reports of later classes had been held behind the grants of the first). The arbiter's `take_tc_o` depends on `head_valid_i`, as `take_o` does |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
