@@ -1024,6 +1024,7 @@ module vg_pacer_class
   logic pushed;
   logic appended_waited;
   logic took;
+  logic took_left;
   logic head_moved;
   logic head_waiting;
   logic head_waited;
@@ -1057,6 +1058,7 @@ module vg_pacer_class
       pushed <= 1'b0;
       appended_waited <= 1'b0;
       took <= 1'b0;
+      took_left <= 1'b0;
       head_moved <= 1'b0;
       head_waited <= 1'b0;
     end else begin
@@ -1066,6 +1068,7 @@ module vg_pacer_class
       pushed <= pf_push_i;
       appended_waited <= list_append_i && list_prompt_i;
       took <= take_i;
+      took_left <= take_i && !keep_take;
       head_moved <= (load && !(load_ring && !ring_front_passed)) || keep_take ||
                     (apply_adj && !adj_early) || apply_gap;
       head_waited <= head_waiting;
@@ -1093,11 +1096,15 @@ module vg_pacer_class
                    (prompt_pos[1] != '0 && pos_next[1] == '0);
 
   // Arrival stage
-  // The target is what the class held in the cycle of the push, with the arriving QP. A take
-  // in that same cycle is not taken off, because a kept head granted again stays ahead of the
-  // QP, and taking it off let the count run out before the QP reached the head. The late take
+  // The target is what the class held in the cycle of the push, with the arriving QP, less a
+  // take in that cycle that moved its QP out. A kept head granted again stays ahead of the QP,
+  // and taking it off too let the count run out before the QP reached the head. The late take
   // only picks between two finished values.
-  assign target_kept = queue_sum + PROMPT_W'(arrived);
+  logic [PROMPT_W:0] target_sum;
+
+  assign target_sum = (PROMPT_W + 1)'(queue_sum) + (PROMPT_W + 1)'(arrived) -
+                      (PROMPT_W + 1)'(took_left);
+  assign target_kept = target_sum[PROMPT_W] ? '0 : target_sum[PROMPT_W-1:0];
   assign target_taken = (target_kept == '0) ? '0 : target_kept - PROMPT_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
