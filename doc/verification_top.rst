@@ -1314,16 +1314,16 @@ longest, and a probe of ``_weights_8x2`` with ``+lateness`` found 35% of slow gr
 far more than 335 ns here: a weight-1 class with a 4,194-byte head needs two visits, so beside
 seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us) without prompt classes.
 
-On the RTL with prompt grants and the pacer's prompt target counting only the takes after
-the push, all twelve pass in the default simulator. The worst slow-QP windows are 0.062%,
+On the RTL with prompt grants, and with the pacer's prompt target no longer counting off a
+kept head granted again in the cycle of the push, all twelve pass in the default simulator. The worst slow-QP windows are 0.062%,
 0.082% and 0.103% in ``_drift_8x1``, ``_8x2`` and ``_8x3``, 0.162% to 0.180% in the three
 offset tests, 0.090% and 0.098% in the stagger tests, 0.082% and 0.062% with weights, 0.048%
 in ``_fit_drift_8x2`` (fast QPs included), and
 0.064% in ``_lateness``, whose slow grants come at most 69.1 ns after *d*. Before that
 target was mended, ``_drift_8x1`` failed at 0.539% on QP 4124. Its grant at cycle 93,574 came
 65 cycles after the QP reached the head of class 6, because a kept fast QP of the class was
-granted in the cycle of the push and that take was counted off the target, so the count was
-set to zero and the QP waited for the class's turn. The next gap was then 11,113 cycles
+granted again in the cycle of the push and that take was counted off the target, so the
+count was set to zero and the QP waited for the class's turn. The next gap was then 11,113 cycles
 against about 11,173.
 
 Prompt classes beside busy classes

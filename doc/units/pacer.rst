@@ -812,11 +812,13 @@ of it, whose place its own count then covers.
 The count is set from registers only. An arrival or due event is registered together with its
 target, and the count takes the larger of the target and what it has left in the next cycle,
 so the flag rises three cycles after the event. The target is the QPs held in the cycle of
-the push (or of the due event), with the arriving QP, less the takes after that cycle. A take
-in the cycle of the push is not taken off, because it is often a kept head granted again,
-which stays ahead of the QP. Taking it off let the count reach zero before the QP reached
-its head, and the QP then waited for its class's turn (65 cycles late at 1 Gb/s beside eight
-busy classes, 0.54% on one window). Setting the count straight from the arrival compare put the wide list
+the push (or of the due event), with the arriving QP, less a take in that cycle that moved
+its QP out and less the takes after it. A kept head granted again in the cycle of the push
+stays ahead of the QP, so that take is not counted off. Counting it let the count reach zero
+before the QP reached its head, and the QP then waited for its class's turn (65 cycles late
+at 1 Gb/s beside eight busy classes, 0.54% on one window). Leaving every take of that cycle
+uncounted instead kept classes prompt one take longer and broke the turn rule under load
+(waits of 64 to 68 cycles in three seeds). Setting the count straight from the arrival compare put the wide list
 compares in front of it (-195.9 ps into ``prompt_count`` in the pacer's synthesis). A QP
 that leaves without a take (emptied or destroyed) is not counted off, and the count
 then runs out at the class's next takes.
