@@ -305,8 +305,8 @@ TESTS = [
     Test("top_tx_turns_release_busy_seed_2",
          plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=345,
          known_issue="no grant of a QP again while another QP of its class has been eligible "
-         "for 64 cycles: 6 in 100,000 cycles (2 in class 2, 4 in class 7), waits of 74 to 84 "
-         "cycles. The printed ones grant the QP again 1 to 13 cycles after its previous "
+         "for 64 cycles: 3 in 100,000 cycles (2 in class 2, 1 in class 7), waits of 64 to 75 "
+         "cycles. The printed ones grant the QP again 2 to 13 cycles after its previous "
          "grant", known_in=["onestep"], **TB),
     Test("top_tx_turns_release_busy_seed_3",
          plusargs=["+test=tx_turns_release_busy", "+no_drain"], seed=346, **TB),
@@ -329,15 +329,14 @@ TESTS = [
          plusargs=["+test=tx_turns_release_busy", "+weights=8,7,6,5,4,3,2,1", "+no_drain"],
          seed=350,
          known_issue="no grant of a QP again while another QP of its class has been eligible "
-         "for 64 cycles: 171 in 100,000 cycles in classes 1 to 4 (weights 7 to 4, 131 in class "
+         "for 64 cycles: 174 in 100,000 cycles in classes 1 to 4 (weights 7 to 4, 136 in class "
          "1), the longest wait 114 cycles (class 2)", **TB),
     Test("top_tx_turns_release_busy_2_classes",
          plusargs=["+test=tx_turns_release_busy", "+classes=2", "+qps=320", "+no_drain"],
          seed=351,
          known_issue="no grant of a QP again while another QP of its class has been eligible "
-         "for 64 cycles: 24 and 29 in 100,000 cycles in the two classes of 160 QPs, waits up "
-         "to 291 and 306 cycles. The printed ones grant the QP again 4 to 6 cycles after its "
-         "previous grant", **TB),
+         "for 64 cycles: 24 and 25 in 100,000 cycles in the two classes of 160 QPs, waits up "
+         "to 307 and 306 cycles", **TB),
     Test("top_tx_turns_release_busy_3_classes",
          plusargs=["+test=tx_turns_release_busy", "+classes=3", "+qps=300", "+no_drain"],
          seed=352,
