@@ -1314,12 +1314,14 @@ longest, and a probe of ``_weights_8x2`` with ``+lateness`` found 35% of slow gr
 far more than 335 ns here: a weight-1 class with a 4,194-byte head needs two visits, so beside
 seven classes of weight 1 ``W_c`` is 378 cycles (1.1 us) without prompt classes.
 
-On the RTL with prompt grants, and with the pacer's prompt target no longer counting off a
-kept head granted again in the cycle of the push, all twelve pass in the default simulator. The worst slow-QP windows are 0.062%,
+With the pacer's prompt target leaving every take of the cycle of the push uncounted, all
+twelve passed in the default simulator. The worst slow-QP windows were 0.062%,
 0.082% and 0.103% in ``_drift_8x1``, ``_8x2`` and ``_8x3``, 0.162% to 0.180% in the three
 offset tests, 0.090% and 0.098% in the stagger tests, 0.082% and 0.062% with weights, 0.048%
 in ``_fit_drift_8x2`` (fast QPs included), and
-0.064% in ``_lateness``, whose slow grants come at most 69.1 ns after *d*. Before that
+0.064% in ``_lateness``, whose slow grants came at most 69.1 ns after *d*. That variant
+broke the turn rule under load, and the RTL now leaves only a kept head's take uncounted.
+On it ``_drift_8x1`` passes at 0.055%, and ``_offset_0`` and ``_offset_59`` pass. Before that
 target was mended, ``_drift_8x1`` failed at 0.539% on QP 4124. Its grant at cycle 93,574 came
 65 cycles after the QP reached the head of class 6, because a kept fast QP of the class was
 granted again in the cycle of the push and that take was counted off the target, so the

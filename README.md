@@ -174,7 +174,7 @@ target named. The targets are the requirements' figures.
 | window rate error, one QP alone at 12.5, 50, 100 and 400 Gb/s, 162 and 4,194-byte packets alternating, reports 60 cycles late (40 at 400 Gb/s) | worst 2.72%, 2.72%, 2.38% and 1.81% (fail, known issues) | 0.5% | `make test`: `top_tx_alt_lone_late_12g5`, `_50g`, `_100g`, `top_tx_alt_lone_400g_late` |
 | window rate error, the same loads with each report 0 to 60 cycles late at random (0 to 40 at 400 Gb/s), one seed and 16 seeds at 12.5 Gb/s; 100 Gb/s with reports 40 to 64 cycles late; the 12.5 Gb/s QP sharing its class with three others; QPs sharing a class at 200 Gb/s with odd lengths and reports 60 cycles late | 2.73%, 2.73% to 5.31% over the seeds, 3.26% at 50, 2.91% at 100 and 1.94% at 400 Gb/s; 3.25%; 2.77%; 2.77% (fail, known issues) | 0.5% | `make test`: `top_tx_rate_alt_random_*`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`, `top_tx_rate_corr_odd_200g` |
 | window rate error of 1 Gb/s QPs with 4,194-byte packets beside two 80 Gb/s QPs in each of 8 or 4 classes, 1 to 3 slow QPs a class | worst 0.055%, 0.153% and 0.180% with 1, 2 and 3 a class in 8 classes (0.774% and 0.602% with 1 and 3 before prompt grants), within 0.12% in every 4-class load | 0.5% | `make test`: `top_tx_rate_slow_busy_8x*`, `_4x*` |
-| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.048% to 0.180% on this RTL. `_drift_8x1` was at 0.539% while the pacer's prompt target counted off a kept head granted again in the cycle of the push. Before prompt grants 11 of the 12 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
+| the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.048% to 0.180% with the prompt target leaving every take of the cycle of the push uncounted, and `_drift_8x1` at 0.055%, `_offset_0` and `_offset_59` passing on this RTL. `_drift_8x1` was at 0.539% while the pacer's prompt target counted off a kept head granted again in the cycle of the push. Before prompt grants 11 of the 12 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
 | window rate error of paced QPs beside busy classes with prompt grants: two 1.00 to 1.02 Gb/s QPs beside two 80 Gb/s QPs in each of eight classes (two draws), a 1 Gb/s QP alone in a weight-1 class beside two classes of weight 255 (and 10 and 100 Gb/s QPs in classes of weight 16 and 128), weights 1 to 8 with paced QPs at 1 to 5 Gb/s and reports 0 to 60 cycles late | worst 0.071%, 0.053%, 0.008%, 0.021% and 0.050% | 0.5% | `make test`: `top_tx_prompt_*` |
 | byte share over whole rounds with prompt grants, the debt of a class whose only QP is paced at 200 Gb/s beside classes of weight 255, the service bound beside prompt classes, and the grant of a lone slow QP at every phase of the round | every class within its bound of two quanta and one packet; the paced class within its share over whole rounds; longest waits within `W_c` (1,995 cycles); the lone QP granted 0 to 1 cycles after its slot at every phase | the specification's bounds (sections Arbitration, Service bound, Byte share bound) | `make test`: `top_tx_bound_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
