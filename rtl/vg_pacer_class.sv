@@ -1074,7 +1074,7 @@ module vg_pacer_class
   // out, never ran out while a fast QP was granted again and again. Two trackers follow the
   // last two waiting QPs down the list as the pushes go by, because slow QPs of one class
   // often fall due together. The arrival is registered once more before it sets the count,
-  // which keeps the wide list compares off the count, and the takes in between are taken off.
+  // which keeps the wide list compares off the count, and the takes after the push come off.
   localparam int unsigned POS_W = QI + 2;
   localparam int unsigned PROMPT_W = $clog2(CFG.prefetch_depth + RING_DEPTH + 3);
 
@@ -1084,6 +1084,7 @@ module vg_pacer_class
   logic pushed;
   logic appended_waited;
   logic took;
+  logic took_left;
   logic head_moved;
   logic head_waiting;
   logic head_waited;
@@ -1092,7 +1093,6 @@ module vg_pacer_class
   logic [1:0][POS_W-1:0] pos_next;
   logic [1:0][POS_W-1:0] prompt_pos;
   logic arrived;
-  logic [PROMPT_W:0] target_sum;
   logic [PROMPT_W-1:0] target_kept;
   logic [PROMPT_W-1:0] target_taken;
   logic prompt_event;
@@ -1118,6 +1118,7 @@ module vg_pacer_class
       pushed <= 1'b0;
       appended_waited <= 1'b0;
       took <= 1'b0;
+      took_left <= 1'b0;
       head_moved <= 1'b0;
       head_waited <= 1'b0;
     end else begin
@@ -1127,6 +1128,7 @@ module vg_pacer_class
       pushed <= pf_push_i;
       appended_waited <= list_append_i && list_prompt_i;
       took <= take_i;
+      took_left <= take_i && !keep_take;
       head_moved <= (load && !(load_ring && !ring_front_passed)) || keep_take ||
                     (apply_adj && !adj_early) || apply_gap;
       head_waited <= head_waiting;
@@ -1154,8 +1156,14 @@ module vg_pacer_class
                    (prompt_pos[1] != '0 && pos_next[1] == '0);
 
   // Arrival stage
-  // The late take only picks between two finished values
-  assign target_sum = (PROMPT_W + 1)'(queue_sum) + (PROMPT_W + 1)'(arrived) - (PROMPT_W + 1)'(took);
+  // The target is what the class held in the cycle of the push, with the arriving QP, less a
+  // take in that cycle that moved its QP out. A kept head granted again stays ahead of the QP,
+  // and taking it off too let the count run out before the QP reached the head. The late take
+  // only picks between two finished values.
+  logic [PROMPT_W:0] target_sum;
+
+  assign target_sum = (PROMPT_W + 1)'(queue_sum) + (PROMPT_W + 1)'(arrived) -
+                      (PROMPT_W + 1)'(took_left);
   assign target_kept = target_sum[PROMPT_W] ? '0 : target_sum[PROMPT_W-1:0];
   assign target_taken = (target_kept == '0) ? '0 : target_kept - PROMPT_W'(1);
 
