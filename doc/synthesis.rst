@@ -111,6 +111,24 @@ RTL.
 Latest runs of the full top
 ---------------------------
 
+``make synth SYNTH_TOPS=vg_top`` on the RTL of this release misses 3.0 ns by 75.7 ps at 26
+endpoints. The arbiter is at -75.7 ps (one class's deficit into another's in the decision
+after a prompt take) and the pacer at -25.9 ps (a class head's departure into its own
+update). The other units are reciprocal +70.2, wheel +171.9, reaction datapath +228.0,
+notification point +308.7, byte counter +320.6, statistics +558.9, event pipeline +1,154.3,
+csr +1,280.9 and ctx +1,931.7 ps. The estimate after layout is +11.5 ps, hold before layout
+-98.3 ps, and the top has 1,076,037 cells, 166,716 registers and 1,006 macros.
+
+The pacer's gain comes from four changes: each class head registers its slot test a cycle
+ahead from every value its departure can take, the queues register their empty and full
+flags and pick the prefetch front from a one-hot pointer, the charge unit registers its ring
+test and the amount a correction adds, and the wait buffer forms every class's allowance
+beside the release pick and selects one through an AND-OR. Synthesis folds eight
+subtractors behind a plain select back into one after it, so the select is written as an
+AND-OR. Before that last change the pacer was at -175.4 ps, from the release pick into the
+wait buffer, with the arbiter at +55.3 ps on the same arbiter RTL, and the pacer alone at
+-147.2 ps at 173 endpoints.
+
 ``make synth SYNTH_TOPS=vg_top`` on commit 94cd0c5 puts the pacer at -156.1 ps, from a class
 head's register back into its head through the charge unit's gap, with 92 endpoints failing
 over the top. The other units are the wheel -78.8 (a bank's node hit into its cursor), the

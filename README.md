@@ -220,7 +220,7 @@ this release (commit 94cd0c5); the fourth is older.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | full-size top (8,192 QPs): cells, registers, register-file macros | 1,051,142 cells, 166,743 registers, 1,006 macros | reported | `make synth` |
-| full-size top: worst setup slack in the top, by unit | pacer -156.1 ps at 92 endpoints over the top, from a class head's register back into its head through the charge unit's gap; wheel -78.8 (a bank's node hit into its cursor, RTL unchanged), arbiter -34.5 (one class's deficit into another's), recip +86.9, rpalu +110.3, np +327.2, txacct +285.6, stats +511.4, evpipe +1,034.8, csr +1,286.7, ctx +1,696.9 ps. Two earlier runs with the same pacer RTL gave the pacer -116.0 and -188.8 ps | 0 ps | `make synth` |
+| full-size top: worst setup slack in the top, by unit | arbiter -75.7 ps (one class's deficit into another's, arbiter RTL unchanged since a run that left it at +55.3 ps), pacer -25.9 ps (a class head's departure into its own update), 26 endpoints in all; recip +70.2, wheel +171.9, rpalu +228.0, np +308.7, txacct +320.6, stats +558.9, evpipe +1,154.3, csr +1,280.9, ctx +1,931.7 ps | 0 ps | `make synth` |
 | full-size top: estimate after layout | +14.5 ps | 0 ps | `make synth` |
 | flop arrays over 4,096 bits | one, the pacer's 24,576-bit location table (up to five writes per cycle) | none without a reason | `make synth` (on the RTL before the calendar's second insert family; the table grew from 2 to 3 bits per QP with it) |
 
@@ -260,7 +260,7 @@ weaknesses we know of.
 
 | issue | reason or status |
 |---|---|
-| setup timing | synthesis of the full top at the slow corner on the RTL of this release (commit 94cd0c5) puts the pacer at -156.1 ps, the wheel at -78.8 ps and the arbiter at -34.5 ps, 92 endpoints in all, with an estimate after layout of +14.5 ps (`make synth SYNTH_TOPS=vg_top`: 1,051,142 cells, 166,743 registers). The pacer's RTL was the same in two earlier runs of this session, which gave it -116.0 ps (the prefetch queue's read pick into a head's near departure, a queue now eight entries deep) and -188.8 ps (the charge unit's negative correction into the head), and the wheel's RTL has not changed since it was +69.3 ps, so one run is one sample and runs spread by 60 to 200 ps on untouched paths. The listed figure before this release was -104.6 ps; this release does not meet it in any of the three runs, and the pacer's miss is recorded here with its best figure, -116.0 ps. The arbiter's decision after a prompt take was restructured twice: the limit bit is compared on the registered deficit (it ended at -98.2 ps behind the decision) and the prompt length is taken off each round's credit before the decision picks one (-103.6 ps with one subtractor after it); its unit layout closes with +37.1 ps |
+| setup timing | synthesis of the full top at the slow corner on the RTL of this release misses 3.0 ns by 75.7 ps at 26 endpoints (`make synth SYNTH_TOPS=vg_top`: 1,076,037 cells, 166,716 registers, estimate after layout +11.5 ps, hold before layout -98.3 ps). The arbiter is at -75.7 ps, in the decision after a prompt take (one class's deficit into another's), and the pacer at -25.9 ps, within the -104.6 ps listed before. The pacer's class heads now register their slot test a cycle ahead, so no compare of the departure with `now` lies in front of `head_valid_o`; the queues register their flags and pick the prefetch front one-hot; the charge unit registers its ring test and the amount a correction adds; and the wait buffer forms every class's allowance beside the release pick. Runs on the same RTL of a unit spread by 40 to 130 ps with the rest of the top: the arbiter, unchanged, was at +55.3 ps in a run of this pacer before the wait buffer's change, where the pacer was at -175.4 ps from the release pick into the wait buffer |
 | layout | the pacer's unit layout does not close. Its flow takes the platform's register-file abstract as shipped, with each macro snapped onto the M4 and M5 tracks after macro placement (`pnr/macro_snap.tcl`), a 10 um halo around each macro, routing up to M9 and the router's passes capped. On the pacer RTL of this release (commit 94524b3, which 94cd0c5 leaves unchanged) it routes all 1,269,646 nets with no violation, and misses WC setup by 815.1 ps (`now_dep` to `head_valid_o`, and 427.4 ps into a head's `report_hold`), WC hold by 10.0 ps, WC recovery by 3.9 ps, BC setup by 65.1 ps and BC hold by 18.4 ps; the equivalence check of the routed netlist gave no answer within its 3,600 s budget on a machine loaded with other runs (exit 2, not a pass), where on commit 30f4d37 it proved the netlist equal (`doc/layout.rst`). On commit 30f4d37 the misses were 713.1, 10.8, 2.8 and 34.3 ps. With a 5 um halo the router had left 7,515 and then 517 violations at the macro pin edges. The heads' `head_valid_o` was formed from `head_near` and `now_dep` after the registers. Each head now registers its slot test a cycle ahead, so `head_valid_o` comes from registers, and the pacer has not been laid out again on that RTL. `vg_rpalu` misses BC hold by 11.4 ps after two attempts (-31.4 ps at the first, with WC setup -13.9 ps), on the reaction loop that runs through the event pipeline without a register (`alu_i` to `alu_o`); a register there would cost a cycle of the loop and was not added. The wheel closes since its timer outputs come from a register, with +11.7 ps of WC setup at `arm_ready_o`, the AND of its banks' readies after their registers. Routed up to M9 it missed 68.0 ps at its timebase inputs, so it stays at M7. The other units were not laid out again, since their RTL did not change; the top's gate-level run and reset check were run again on this RTL and pass |
 | heads presented from registers | the pacer registers its timebase where it enters, and a head's valid and QP come from the head's own registers, so no path runs from a pacer input port to `head_valid_o` or `head_o` (a timing report of a synthesized pacer netlist found none; one before the change found `now_ns_i` to `head_valid_o`). The layout report now fails on any such path. A new path runs from `bl_i` through the report path's issue stage into the head's hold registers, and one from the heads through the arbiter's grant valid (`offer_i`) back into each head's held flag and length update, beside the take. The budgets between units give the grant loop 920 ps to the arbiter and 1,720 ps back |
 | corrections with late reports | a QP leaving its head register waits in the wait buffer while a report of one of its takes is owed, folds every report it meets, and leaves at the last owed report, 96 cycles after its take at most, or at a deadline of its departure plus the allowance less 64 ns. This fixed `top_tx_alt_class_late` (0.184%, was 31.9%) and keeps `top_tx_adj_slow_class` at 0.106%. The transport of `top_tx_adj_slow_class_late` reports every head at 4,194 bytes and sends 162, which the report contract of section Backlog reports does not allow (a report states the true length of the new head), and its 10 Gb/s QPs stay at 6.85 Gb/s, 31.5% low. A correction that misses its QP still costs a schedule-pipeline operation, and the issue shares for corrections are still there |
