@@ -13,10 +13,11 @@ and environment in `doc/verification*.rst`, synthesis in `doc/synthesis.rst` and
 This is not release 1.0. The features of the requirements are all in the RTL, but these are
 still missing: the pacer's layout has never closed (it routes clean on the platform's macro
 abstract but misses setup by 815 ps), the reaction datapath misses hold at BC by 11.4 ps, the
-pacer misses 3.0 ns in synthesis, one grant per cycle is not sustained from a cold start with
-packet lengths mixed in every QP, the window rate misses 0.5% for a QP granted again
-before its reports with alternating lengths arrive and for a class whose reports queue behind
-another class's activations, and QPs of a fully loaded class do not always take turns.
+full top misses 3.0 ns in synthesis by 75.7 ps (arbiter and pacer), one grant per cycle is not
+sustained from a cold start with packet lengths mixed in every QP, the window rate misses 0.5%
+for a QP granted again before its reports with alternating lengths arrive, for a class whose
+reports queue behind another class's activations and for slow QPs with short packets beside
+busy classes, and QPs of a fully loaded class do not always take turns.
 Each is in the known-issues list below with its figure.
 
 ## Block diagram
