@@ -1655,17 +1655,18 @@ is well inside ten minutes.
      - pass: worst window 0.044% (weights 45 to 222 in the first), every class within
        9,259 bytes over 27 and 32 rounds
    * - ``_mix_seed_1`` to ``_8``
-     - six pass with worst windows of 0.062% to 0.073%. ``_mix_seed_2`` and ``_mix_seed_8``
-       fail (known issues): QP 4128 at 0.738% low, and QP 4129 at 0.941% low, both in
-       class 7, each in a window of two grants whose second came 300.3 and 351.3 ns after
-       *d*
+     - all eight pass on the current RTL. Before the prompt count's last change
+       ``_mix_seed_2`` and ``_mix_seed_8`` failed: QP 4128 at 0.738% low, and QP 4129 at
+       0.941% low, both in class 7, each in a window of two grants whose second came 300.3
+       and 351.3 ns after *d*
 
 Where the windows pass, no slow grant came more than 66 ns after *d*, and at weight 1 the
 byte share error stayed within 43% of its bound (73% with the drifting rates). A slow QP
 with 162-byte packets holds its rate at 2 Gb/s, about 0.7 grants per round of its class, and
 falls far behind at 5 and 10 Gb/s, which need about 1.9 and 3.7 grants per round. With a new
 busy length at every packet, two of the eight draws made a 1 Gb/s QP of class 7 more than
-256 ns late once, which costs its window the rate.
+256 ns late once on the RTL before the prompt count's last change, which cost its window the
+rate. The draws depend on the phases of the rounds, so other draws can still meet the case.
 
 We also ran the ``_mix`` tests, the three ``_64b`` tests, ``_seed_1`` and
 ``_weights_random`` in the coverage simulator, 222 to 307 s each. Its seeds draw other

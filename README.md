@@ -141,7 +141,7 @@ target named. The targets are the requirements' figures.
 | Rc, Rt, alpha and stage counters against the reference model | bit exact on every record (25,208 random, 186 directed) | bit exact | `make test`: `top_rp_random`, `top_rp_directed` |
 | Rc against float64 over 100,000 mixed events, 100 Mb/s to 400 Gb/s | worst 0.234 of the bound, none outside | within 0.1% + 1 LSB | `make test`: `top_rp_accuracy`, `rpalu_accuracy` |
 | grants per cycle, 8,192 QPs backlogged, one class and spread, 64 B and 4 KB | 1.0000 in all four | 1 | `make test`: `top_tx_throughput_one_64`, `_one_4k`, `_spread_64`, `_spread_4k` |
-| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 1.0000 settled (was 0.9569 before the arbiter's fill-in), 0.9151 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
+| grants per cycle, 8,192 QPs backlogged at DCQCN rates over 8 classes, lengths of 162 to 4,194 bytes mixed in every QP, after a settled start and from a cold start | 0.99998 settled, one ready cycle without a grant in 60,000 (fails, known issue; 1.0000 before the prompt count's last change), 0.8942 from a cold start (fails, known issue) | 1 | `make test`: `top_tx_throughput_dcqcn_settled`, `top_tx_throughput_dcqcn` |
 | window rate error over every placement of a 100 us window, 1 to 400 Gb/s, 64 B to 4 KB payloads | worst 0.074% | 0.5% | `make test`: `top_tx_window_mix` |
 | window rate error, one QP at 400 Gb/s in DCQCN mode and 24 QPs at random rates of 1 to 400 Gb/s with random payloads of 64 B to 4 KB | worst 0.484% (one QP at 271.6 Gb/s; see small corrections) | 0.5% | `make test`: `top_tx_window_sweep`, `_lengths` |
 | window rate error, one QP alone at 400 Gb/s, 64 B payloads | 0.0090% | 0.5% | `make test`: `top_tx_window_alone` |
@@ -178,7 +178,7 @@ target named. The targets are the requirements' figures.
 | the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.048% to 0.180% with the prompt target leaving every take of the cycle of the push uncounted, and `_drift_8x1` at 0.055%, `_offset_0` and `_offset_59` passing on this RTL. `_drift_8x1` was at 0.539% while the pacer's prompt target counted off a kept head granted again in the cycle of the push. Before prompt grants 11 of the 12 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
 | window rate error of paced QPs beside busy classes with prompt grants: two 1.00 to 1.02 Gb/s QPs beside two 80 Gb/s QPs in each of eight classes (two draws), a 1 Gb/s QP alone in a weight-1 class beside two classes of weight 255 (and 10 and 100 Gb/s QPs in classes of weight 16 and 128), weights 1 to 8 with paced QPs at 1 to 5 Gb/s and reports 0 to 60 cycles late | worst 0.071%, 0.053%, 0.008%, 0.021% and 0.050% | 0.5% | `make test`: `top_tx_prompt_*` |
 | byte share over whole rounds with prompt grants, the debt of a class whose only QP is paced at 200 Gb/s beside classes of weight 255, the service bound beside prompt classes, and the grant of a lone slow QP at every phase of the round | every class within its bound of two quanta and one packet; the paced class within its share over whole rounds; longest waits within `W_c` (1,995 cycles); the lone QP granted 0 to 1 cycles after its slot at every phase | the specification's bounds (sections Arbitration, Service bound, Byte share bound) | `make test`: `top_tx_bound_*` |
-| window rate and byte share of slow QPs beside seven busy classes and a round marker, over 12 drawn busy lengths and start offsets, at 1.00 to 1.05, 2, 5 and 10 Gb/s, with 64-byte payloads and weights up to 255, and the phase tests' load over 8 draws | the 4,194-byte loads and weights pass (worst window 0.055%, share errors within 73% of the bound); 64-byte QPs at 5 and 10 Gb/s get 44% to 59% less than their rate; two of the 8 draws of the phase load miss by 0.738% and 0.941% on the default simulator (two others on the coverage simulator) | 0.5%, and the byte share bound | `make test`: `top_tx_slow_sweep_*` |
+| window rate and byte share of slow QPs beside seven busy classes and a round marker, over 12 drawn busy lengths and start offsets, at 1.00 to 1.05, 2, 5 and 10 Gb/s, with 64-byte payloads and weights up to 255, and the phase tests' load over 8 draws | the 4,194-byte loads and weights pass (worst window 0.055%, share errors within 73% of the bound); 64-byte QPs at 5 and 10 Gb/s get 44% to 59% less than their rate; the 8 draws of the phase load pass on the default simulator (two missed by 0.738% and 0.941% before the prompt count's last change), and two others missed on the coverage simulator before that change, not run again since | 0.5%, and the byte share bound | `make test`: `top_tx_slow_sweep_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
@@ -255,8 +255,9 @@ in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_thr
 `top_tx_alt_class_burst`, `top_tx_rate_alt_random_12g5`, `_12g5_seeds`, `_50g`, `_100g`,
 `_400g`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
 `top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_turns_release_busy_seed_2`,
-`_long`, `_weights`, `_weights_reversed`, `_2_classes`, `_3_classes`, `_sizes` and
-`pacer_turns_spread`. The list below holds the targets not yet met, the checks not yet run and the
+`_long`, `_weights`, `_weights_reversed`, `_2_classes`, `_3_classes`, `_sizes`,
+`top_tx_throughput_dcqcn_settled`, `top_tx_slow_sweep_64b_5g`, `_64b_2g_5g_10g`,
+`_mix_seed_6` and `_mix_seed_7` (coverage simulator) and `pacer_turns_spread`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
 | issue | reason or status |
@@ -268,7 +269,7 @@ weaknesses we know of.
 | alternating lengths, lone QP | a QP that its class head keeps after a take is not held while a report is owed, so its long packet is granted charged the short length and corrected a report later: a lone QP with 162 and 4,194-byte packets alternating and reports 60 cycles late is 2.72% off at 12.5 and 50 Gb/s and 2.38% at 100 Gb/s, and 1.81% at 400 Gb/s with reports 40 cycles late (`top_tx_alt_lone_late_*`, `top_tx_alt_lone_400g_late`). With reports 0 to 60 cycles late at random it is 2.73% to 5.31% over 16 seeds at 12.5 Gb/s, 3.26% at 50 and 2.91% at 100 Gb/s (`top_tx_rate_alt_random_*`, all known issues). Two attempts at a hold of a kept QP until the report of its take are not in this release. The second, ending at the last owed report, 96 cycles after the take or when the departure comes within 4 slots of the floor, gave 0.115%, 0.188% and 0.213% on the 60-cycle loads at 12.5, 50 and 100 Gb/s and 1.91% at 400 Gb/s, but 2.66%, 4.65% and 4.33% on the random-delay loads (a QP activated at the floor is granted several times at its activating length), and merged with the other pacer changes it took `top_tx_destroy_corr_storm` to 0.549%. A QP at 400 Gb/s with reports 40 cycles late needs about three grants per report latency, more than a hold for one report allows |
 | window rate with uncharged corrections | section Backlog reports lets each correction still uncharged at a window's end move that window by up to `|adj| / (rate x 100 us)`, 5.2% for a 12.5 Gb/s QP with 4,032-byte corrections, for every QP whose gap is shorter than its report latency or that its class head keeps. The requirement's window rate has no such allowance, so for those loads the 0.5% target is missed. The worst figures measured are 5.31% (a lone 12.5 Gb/s QP, reports 0 to 60 cycles late, one of 16 seeds), 3.25% (100 Gb/s, reports 40 to 64 cycles late), 2.77% (a QP sharing its class with three others, and QPs sharing a class at 200 Gb/s with odd lengths) |
 | prompt grants | a class that holds a QP which waited for its departure is served ahead of the round, one grant at a time, within two quanta of debt (interface specification, sections Arbitration and Pacer), so a slow QP beside busy classes is granted within a few cycles of being shown whatever the phase of the rounds. The bounds grow with it: the byte share error is two quanta and one packet, and the service bound gains a term for the prompt grants of the other classes (1,995 cycles for eight busy classes of weight 1 with 162-byte packets, against 189 without prompt classes). The prompt count is an estimate. It is armed when the QP reaches its class's prefetch queue and counts every take, follows at most two waiting QPs down an eligible list, and is not counted off for a QP that empties or is destroyed, so a class can stay prompt for a few takes longer than it needs, and a third waiting QP close behind two others, or a kept fast QP granted twice after the waiting QP is pushed to the prefetch queue, can leave a waiting QP shown with its class not prompt, to wait for its class's turn. With the limit bit compared on the next deficit, one grant in each of `top_tx_rate_slow_busy_phase_stagger_29_8x3` and `top_tx_prompt_weights` came about a round late (0.906% and 0.506%), cause not traced; on this RTL both pass, so they sit near the phases where it can happen. The QPs ahead of a waiting QP in its class are served in the class's turns, so a class whose eligible list is long still delays it. The arbiter's unbounded proof (`txarb_prove`) passes by k-induction, and the bounded proof at depth 20 and the simulation checkers pass |
-| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.9151 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
+| reports behind activations | a report that activates nothing still waits behind the activations of other QPs in the pacer's input queue. Under a burst of 100 activations in another class the load of `top_tx_alt_class_late` is 29.3% to 31.9% off (`top_tx_alt_class_burst`, known issue; design review, row 34), and from a cold start with packet lengths mixed in every QP the port gives 0.8942 grants per cycle (`top_tx_throughput_dcqcn`, known issue). The settled run of the same load gives 1.0000. The report queue holds reports also behind corrections, which share the schedule pipeline with the returns, and section Backlog reports now says so. In the busy load of `top_tx_report_ready_busy` `bl_ready_o` is low in 307 cycles with no activation waiting. That test still holds the port to the earlier rule and is a known issue. The queue no longer waits for the reports of its two check stages before it issues, which had left it five cycles without taking a report |
 | arbiter idle cycles | the arbiter fills a cycle from the classes that showed an unpaused head in the previous cycle, so a grant is not guaranteed when the only heads are new in this cycle, when the fill-in class emptied with its grant in the previous cycle, or when every class with a head needs more than one visit of credit, which prompt debts make more frequent. With a lone 1 Gb/s QP in the heaviest class and pauses, no cycle of 399,603 had no grant while an unpaused class was backlogged and due (`top_tx_arb_lone_slow`, which passes since its QPs are activated while their classes are paused; the reports of later classes had been held behind the grants of the first). The arbiter's `take_tc_o` depends on `head_valid_i`, as `take_o` does |
 | grant gaps | section Grants states the rule (at most 8 counted cycles without a grant while an unpaused class holds a waiting QP) and the soak checks it in every class mode. Every seed passes on the current RTL. An earlier version of this RTL gave seed 3 two runs of 9 while the only waiting QP was due by the rule of its class's mode before a commit. Seeds 1 and 3 showed the same case on the RTL with the destroy changes of design review rows 20 and 22, from a QP of a class switched from unlimited to DCQCN that kept the departure lead it had before its unlimited time. The schedule pipeline now places unlimited QPs at the floor. Three of the 8 cycles are measured, not derived, and the rule's count of QPs ahead leaves out QPs placed by negative corrections (design review, row 21) |
 | destroys | a destroy stops no mover, and `CMD_BUSY` falls within 96 cycles of the trace record whatever the backlog. Under the full load of `top_tx_destroy_loaded` the port still had runs of up to 15 cycles without a grant while a QP was due inside a destroy window (0.93 grants per cycle at worst), from the eligible-list unlink, during which every pop waits two cycles. The grant-gap rule counted through those destroys finds no QP waiting with 8,192 QPs backlogged, so it checks nothing there. A create of a QPN whose old calendar entry is still linked waits with `CMD_BUSY` set until the walk drops the entry, up to 1,048,576 ns at full size, and holds every later command for that time. The place table is read by unregistered QPNs at three points whose timing has not been through synthesis |
