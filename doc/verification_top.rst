@@ -1672,8 +1672,8 @@ We also ran the ``_mix`` tests, the three ``_64b`` tests, ``_seed_1`` and
 ``_weights_random`` in the coverage simulator, 222 to 307 s each. Its seeds draw other
 lengths and offsets, so different draws miss. There ``_mix_seed_6`` (QP 4125, class 6,
 0.659% low, second grant 279.3 ns after *d*) and ``_mix_seed_7`` (QP 4101, class 0, 0.747%
-low, 309.3 ns) fail, ``_mix_seed_2`` and ``_mix_seed_8`` pass, and the test list records each
-known issue for the simulator it was seen in. The two failing ``_64b`` tests fail there in the
+low, 309.3 ns) failed there before the prompt count's last change, and all eight pass there
+on the current RTL. The two failing ``_64b`` tests fail there in the
 same way (worst 60.10% low), and the others pass. The remaining sweep tests have not been run
 in the coverage simulator.
 

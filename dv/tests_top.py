@@ -15,22 +15,6 @@ SWEEP = "+test=tx_slow_sweep"
 SLOW_105 = "+slow_mbps=1000,1010,1020,1030,1040,1050"
 SLOW_FAST = "+slow_mbps=2000,5000,10000"
 SPREAD = "+weights=1,2,8,32,96,160,255"
-# The draws differ between the simulators, and so do the draws that miss
-MIX_ISSUES = {
-    6: ("verilator", "every 100 us window within 0.5%: QP 4125 (1 Gb/s, class 6) at 0.9934 "
-        "Gb/s (0.659% low) in the window of the grants at cycles 262,552 and 273,799, the "
-        "second 279.3 ns after d"),
-    7: ("verilator", "every 100 us window within 0.5%: QP 4101 (1 Gb/s, class 0) at 0.9925 "
-        "Gb/s (0.747% low) in the window of the grants at cycles 180,823 and 192,080, the "
-        "second 309.3 ns after d"),
-}
-
-
-def mix_issue(k):
-    if k not in MIX_ISSUES:
-        return {}
-    sim, text = MIX_ISSUES[k]
-    return dict(known_issue=text, known_in=[sim])
 
 
 TESTS = [
@@ -589,7 +573,7 @@ TESTS = [
       for k in range(1, 13)],
     # Close to the phase tests' load, every busy packet drawing its length: windows only
     *[Test(f"top_tx_slow_sweep_mix_seed_{k}", plusargs=[SWEEP, "+busy_mix"], post=[TX_CHECK],
-           seed=290 + k, timeout=1200, **mix_issue(k), **TB)
+           seed=290 + k, timeout=1200, **TB)
       for k in range(1, 9)],
     Test("top_tx_slow_sweep_drift_105", plusargs=[SWEEP, SLOW_105], post=[TX_CHECK], seed=281,
          timeout=1200, **TB),

@@ -178,7 +178,7 @@ target named. The targets are the requirements' figures.
 | the same load with the slow QPs started at shifted phases of the rounds, spaced apart, at 1.00, 1.01 and 1.02 Gb/s so that they drift through every phase, and under weights of 1 to 8 | worst 0.048% to 0.180% with the prompt target leaving every take of the cycle of the push uncounted, and `_drift_8x1` at 0.055%, `_offset_0` and `_offset_59` passing on this RTL. `_drift_8x1` was at 0.539% while the pacer's prompt target counted off a kept head granted again in the cycle of the push. Before prompt grants 11 of the 12 failed at 0.539% to 2.164% | 0.5% | `make test`: `top_tx_rate_slow_busy_phase_*` |
 | window rate error of paced QPs beside busy classes with prompt grants: two 1.00 to 1.02 Gb/s QPs beside two 80 Gb/s QPs in each of eight classes (two draws), a 1 Gb/s QP alone in a weight-1 class beside two classes of weight 255 (and 10 and 100 Gb/s QPs in classes of weight 16 and 128), weights 1 to 8 with paced QPs at 1 to 5 Gb/s and reports 0 to 60 cycles late | worst 0.071%, 0.053%, 0.008%, 0.021% and 0.050% | 0.5% | `make test`: `top_tx_prompt_*` |
 | byte share over whole rounds with prompt grants, the debt of a class whose only QP is paced at 200 Gb/s beside classes of weight 255, the service bound beside prompt classes, and the grant of a lone slow QP at every phase of the round | every class within its bound of two quanta and one packet; the paced class within its share over whole rounds; longest waits within `W_c` (1,995 cycles); the lone QP granted 0 to 1 cycles after its slot at every phase | the specification's bounds (sections Arbitration, Service bound, Byte share bound) | `make test`: `top_tx_bound_*` |
-| window rate and byte share of slow QPs beside seven busy classes and a round marker, over 12 drawn busy lengths and start offsets, at 1.00 to 1.05, 2, 5 and 10 Gb/s, with 64-byte payloads and weights up to 255, and the phase tests' load over 8 draws | the 4,194-byte loads and weights pass (worst window 0.055%, share errors within 73% of the bound); 64-byte QPs at 5 and 10 Gb/s get 44% to 59% less than their rate; the 8 draws of the phase load pass on the default simulator (two missed by 0.738% and 0.941% before the prompt count's last change), and two others missed on the coverage simulator before that change, not run again since | 0.5%, and the byte share bound | `make test`: `top_tx_slow_sweep_*` |
+| window rate and byte share of slow QPs beside seven busy classes and a round marker, over 12 drawn busy lengths and start offsets, at 1.00 to 1.05, 2, 5 and 10 Gb/s, with 64-byte payloads and weights up to 255, and the phase tests' load over 8 draws | the 4,194-byte loads and weights pass (worst window 0.055%, share errors within 73% of the bound); 64-byte QPs at 5 and 10 Gb/s get 44% to 59% less than their rate; the 8 draws of the phase load pass on the default simulator (two missed by 0.738% and 0.941% before the prompt count's last change), and on the coverage simulator, where two others had missed before that change | 0.5%, and the byte share bound | `make test`: `top_tx_slow_sweep_*` |
 | every correction charged once: bytes charged plus `adj` against the bytes sent, per QP, every transmit test that runs the TX check | balanced in every QP of every such test (QPs with reports owed at the end, lost at a reset or dropped with a destroy are left out and counted) | exact | `make test`: the contract check of every TX test |
 | grant of a QP after five -16,319-byte corrections back to back in its head | 127 cycles before the grant-gap rule's deadline (was 197 us after it) | by the deadline | `make test`: `top_tx_head_neg_wrap` |
 | window rate error at 1, 25, 100 and 400 Gb/s, heads reported at 4,194 bytes and shorter packets sent, corrections at once and 40 cycles late | worst 0.062% and 0.28% | 0.5% | `make test`: `top_tx_adj_negative`, `top_tx_adj_negative_late` |
@@ -256,8 +256,8 @@ in the test list and reported as such: `top_tx_adj_slow_class_late`, `top_tx_thr
 `_400g`, `top_tx_rate_alt_gap_below_latency_100g`, `top_tx_rate_alt_shared_class`,
 `top_tx_rate_corr_odd_200g`, `top_tx_report_ready_busy`, `top_tx_turns_release_busy_seed_2`,
 `_long`, `_weights`, `_weights_reversed`, `_2_classes`, `_3_classes`, `_sizes`,
-`top_tx_throughput_dcqcn_settled`, `top_tx_slow_sweep_64b_5g`, `_64b_2g_5g_10g`,
-`_mix_seed_6` and `_mix_seed_7` (coverage simulator) and `pacer_turns_spread`. The list below holds the targets not yet met, the checks not yet run and the
+`top_tx_throughput_dcqcn_settled`, `top_tx_slow_sweep_64b_5g`, `_64b_2g_5g_10g` and
+`pacer_turns_spread`. The list below holds the targets not yet met, the checks not yet run and the
 weaknesses we know of.
 
 | issue | reason or status |
