@@ -107,13 +107,19 @@ module vg_pacer_near
   assign floor_high_up_two = floor_up_two[DEP_W-1:NEAR_W];
   assign floor_near_o = floor_near;
 
-  // Slot of the head against now
-  logic [NEAR_W:0] slot_age;
+  // Slot tests
+  // A slot has passed once now is past its end, judged on now less the departure
+  function automatic logic age_passed(input logic [NEAR_W:0] age);
+    return !age[NEAR_W-1] && (age[NEAR_W-1:SLOT_LSB] != '0);
+  endfunction
 
-  assign slot_age = near_sum(
-      {now_slot_i, SLOT_LSB'(0)}, ~{head_near_i[NEAR_W-1:SLOT_LSB], SLOT_LSB'(0)}, 1'b1
-  );
-  assign slot_passed_o = !slot_age[NEAR_W-1] && (slot_age[NEAR_W-1:SLOT_LSB] != '0);
+  function automatic logic near_slot_passed(input logic [NEAR_SLOT_W-1:0] slot,
+                                            input logic [NEAR_SLOT_W-1:0] now_slot);
+    return age_passed(near_sum({now_slot, SLOT_LSB'(0)}, ~{slot, SLOT_LSB'(0)}, 1'b1));
+  endfunction
+
+  // Slot of the head against now
+  assign slot_passed_o = near_slot_passed(head_near_i[NEAR_W-1:SLOT_LSB], now_slot_i);
 
   // Ring threshold, now less the gap and the slack, a cycle behind now
   localparam logic [NEAR_W-1:0] RING_SLACK = NEAR_W'(64) << DEP_FRAC_W;
@@ -200,10 +206,6 @@ module vg_pacer_near
   // now less the slot of a + b.
   localparam logic [SLOT_LSB-1:0] LOW_ONES = '1;
 
-  function automatic logic age_passed(input logic [NEAR_W:0] age);
-    return !age[NEAR_W-1] && (age[NEAR_W-1:SLOT_LSB] != '0);
-  endfunction
-
   function automatic logic sum_passed(input logic [NEAR_W-1:0] a, input logic [NEAR_W-1:0] b,
                                       input logic [NEAR_SLOT_W-1:0] now_slot);
     logic [NEAR_W-1:0] now_ones;
@@ -222,12 +224,8 @@ module vg_pacer_near
   logic floor_sum_next_passed;
   logic adj_sum_next_passed;
 
-  assign head_next_passed = age_passed(
-      near_sum({next_slot_i, SLOT_LSB'(0)}, ~{head_near_i[NEAR_W-1:SLOT_LSB], SLOT_LSB'(0)}, 1'b1)
-  );
-  assign floor_next_passed = age_passed(
-      near_sum({next_slot_i, SLOT_LSB'(0)}, ~{floor_near[NEAR_W-1:SLOT_LSB], SLOT_LSB'(0)}, 1'b1)
-  );
+  assign head_next_passed = near_slot_passed(head_near_i[NEAR_W-1:SLOT_LSB], next_slot_i);
+  assign floor_next_passed = near_slot_passed(floor_near[NEAR_W-1:SLOT_LSB], next_slot_i);
   assign own_next_passed = sum_passed(head_near_i, gap_i, next_slot_i);
   assign floor_sum_next_passed = sum_passed(floor_near, gap_i, next_slot_i);
   assign adj_sum_next_passed = sum_passed(head_near_i, adj_i, next_slot_i);
@@ -284,8 +282,7 @@ module vg_pacer_near
     floor_threshold[NEAR_W],
     adj_sum[NEAR_W],
     adj_offset[NEAR_W],
-    adj_carry[NEAR_W-1],
-    slot_age[NEAR_W]
+    adj_carry[NEAR_W-1]
   };
 
 endmodule
